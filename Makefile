@@ -1,0 +1,57 @@
+# Ogeechee-SCL
+
+SHELL      := /bin/bash
+BUILD      ?= build
+RESULTS    := $(BUILD)/results
+NPROC      ?= $(shell nproc)
+RTL_F      := rtl/ogc.f
+MODELS_V   := dv/models/ogc_macro_models.v
+RUN_TEST   := dv/scripts/run_test.sh
+PYTHON     ?= python3
+
+include tools/tools.mk
+
+UNIT_TESTS :=
+TOP_TESTS  :=
+
+include $(sort $(wildcard dv/unit/*/unit.mk))
+include $(wildcard dv/tb/top.mk)
+
+ALL_TESTS  := $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: all lint test elab tests-all clean $(ALL_TESTS)
+
+all: lint test
+
+# Lint both shipped builds
+LINT_WAIVERS := dv/lint/waivers.vlt
+LINT_BUILDS  := default small
+PARAMS_default := -GENABLE_ENC=1 -GENABLE_COMB=1 -GMAX_L=8
+PARAMS_small   := -GENABLE_ENC=0 -GENABLE_COMB=0 -GMAX_L=4
+
+lint: $(addprefix lint-,$(LINT_BUILDS))
+
+lint-%:
+	@echo "[lint] $* build: verilator -Wall"
+	verilator --lint-only -Wall $(LINT_WAIVERS) -Irtl $(PARAMS_$*) -f $(RTL_F) $(MODELS_V) --top-module ogc_top
+	@echo "[lint] $* build: slang"
+	slang -Irtl $(subst -G,-G ,$(PARAMS_$*)) -f $(RTL_F) $(MODELS_V) --top ogc_top
+
+# Self-checking tests
+test:
+	@rm -rf $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(NPROC) tests-all; true
+	@dv/scripts/summary.sh $(RESULTS) dv/known_failures.txt $(ALL_TESTS)
+
+tests-all: $(ALL_TESTS)
+
+# Synthesis-tool elaboration checks on both builds
+elab: $(addprefix elab-,$(LINT_BUILDS))
+
+elab-%:
+	@echo "[elab] $* build"
+	@mkdir -p $(BUILD)/elab
+	$(call elab_run,ogc_top,$(PARAMS_$*) --blackbox-macros,$(RTL_F))
+
+clean:
+	rm -rf $(BUILD)

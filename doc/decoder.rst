@@ -1,0 +1,192 @@
+Decoder algorithm specification
+===============================
+
+This is the arithmetic of the decode path, bit for bit. The reference model
+follows it exactly, and the RTL must give the same decoded bits, CRC verdict
+and path metrics for every input. Numbers are two's complement unless stated.
+``sat(x, m)`` clamps x to the range -m to +m. ``>>`` is an arithmetic shift
+right (rounding toward minus infinity).
+
+Code construction
+-----------------
+
+Code construction is that of TS 38.212 section 5.3.1 and 5.4.1 with
+n_max = 10 for decoding and n_max = 9 for encoding.
+
+* CRC length: UCI uses 6 bits for 12 <= A <= 19 (n_PC = 3) and 11 bits for
+  A >= 20 (n_PC = 0). DCI and broadcast use 24 bits (n_PC = 0). K = A + CRC
+  length.
+* N = 2^n with n = max(min(n1, n2, n_max), 5). n1 = ceil(log2 E) - 1 when E <=
+  (9/8) 2^(ceil(log2 E) - 1) and K / E < 9/16, else ceil(log2 E). n2 =
+  ceil(log2(8 K)).
+* Rate-matching mode: repetition when E >= N. Otherwise puncturing when 16 K
+  <= 7 E, else shortening.
+* Frozen set: with puncturing, the u-domain indices J(n) for n < N - E, and when
+  16 K <= 7 E also the indices 0 to T - 1, T = ceil(3N/4 - E/2) for E >= 3N/4
+  and ceil(9N/16 - E/4) otherwise. With shortening, J(n) for n >= E. J is the
+  sub-block interleaver of section 5.4.1.1.
+* The information set holds the K + n_PC most reliable remaining indices of
+  the reliability sequence (Table 5.3.1.2-1) restricted to indices below N.
+* Parity-check positions (n_PC = 3): the n_PC - n_wm least reliable indices of
+  the information set, with n_wm = 1 when E - K + 3 > 192 and 0 otherwise.
+  The n_wm remaining one is the index of minimum row weight (2^popcount(i))
+  among the K most reliable indices of the information set, the most reliable
+  of them on a tie.
+* The K information and CRC bits are placed at the non-parity-check positions
+  of the information set in ascending index order. UCI uses no input
+  interleaver, DCI and broadcast use the interleaver of section 5.3.1.1 with
+  K_max = 164.
+
+Rate recovery
+-------------
+
+Rate recovery turns the E received 8-bit LLRs into N channel LLRs of 6 bits in
+mother-code order.
+
+1. Undo the channel interleaver of section 5.4.1.3 when ``IBIL`` is set, to
+   obtain the sequence e_0 to e_(E-1).
+2. For each mother position j (0 to N - 1), find its sub-block position m with
+   J(m) = j. Sum, in at least 13 bits without saturation, every e_k that
+   carries it: with repetition every k = m + t N below E; with puncturing k =
+   m - (N - E) when m >= N - E; with shortening k = m when m < E.
+3. Shift the sum right by ``SCALE`` and saturate it to 8 bits:
+   ``s_j = sat(sum >> SCALE, 127)``. The shift comes before saturation so
+   that heavy repetition keeps its soft information.
+4. With combining, ``s_j`` is added to the stored sum of the context and
+   saturated: ``s_j = sat(s_j + stored_j, 127)``, and the new ``s_j`` is
+   stored back.
+5. The channel LLR is ``c_j = sat(s_j, 31)``. A punctured position (no k
+   carries it, puncturing) is 0. A shortened position (no k carries it,
+   shortening) is +31.
+
+Tree and LLRs
+-------------
+
+The decoder walks the SC tree of x = u G_N with G_N = F^(kron n), F = [[1, 0],
+[1, 1]]. Level n holds the N channel LLRs, level 0 is a leaf. A node at level
+t has 2^t LLRs alpha; its left child gets ``f(alpha[i], alpha[i + 2^(t-1)])``
+and its right child ``g(alpha[i], alpha[i + 2^(t-1)], beta_left[i])`` for i <
+2^(t-1), where beta_left are the partial sums of the left child. The partial
+sums of a node are ``(beta_left XOR beta_right, beta_right)``. Leaf i, in
+left-to-right order, is u_i.
+
+* Channel LLRs are 6 bits (-31 to +31). Internal LLRs are 8 bits, in the
+  range -127 to +127.
+* ``f(a, b) = s * min(|a|, |b|)``, where s is -1 when exactly one of a and b
+  is negative, else +1.
+* ``g(a, b, u) = sat(b + a, 127)`` when u = 0 and ``sat(b - a, 127)`` when u
+  = 1.
+* The hard decision of an LLR lambda is ``hd = 1`` when lambda < 0, else 0.
+
+Every path runs the same tree on its own LLRs and partial sums.
+
+Path metrics
+------------
+
+Each live path p has a 12-bit unsigned metric PM[p] (0 to 4095). A register
+M, also 12 bits, holds the pending normalization. At the start of a codeword
+only path 0 is live, PM[0] = 0 and M = 0.
+
+Every leaf (frozen, parity-check or information) does this, with all values
+taken from before the leaf:
+
+* ``M_next = min(PM[p] over live p) - M``. This is never negative.
+* A path p that takes bit b at the leaf gets ``sat12(PM[p] - M + d |lambda_p|)``
+  where ``d = b XOR hd(lambda_p)`` and ``sat12`` clamps to 4095.
+
+The minimum therefore lags one leaf behind the metrics it is subtracted from,
+which keeps it out of the one-cycle leaf loop, and the subtraction never
+makes a metric negative.
+
+Leaves
+------
+
+Frozen leaf
+  Every live path takes bit 0.
+
+Parity-check leaf
+  Every live path takes the bit y0 of its parity-check register (below).
+
+Information leaf
+  Every live path p gives two candidates, one with bit ``hd(lambda_p)``
+  (d = 0) and one with the other bit (d = 1). Each candidate has the key
+  ``(metric, p, d)`` and keys are ordered by metric, then p, then d, smaller
+  first. Keys are unique, so the order is total. Paths that are dead, or at or
+  above the run-time L, give no candidate. The survivors are the
+  min(L, number of candidates) candidates with the smallest keys.
+
+  Because a metric never decreases with d, the d = 0 candidate of a path
+  always has the smaller key of the two, also when both metrics saturate at
+  4095. The filter therefore treats positions 2p (d = 0) and 2p + 1 (d = 1)
+  as already sorted.
+
+After the leaf every survivor is a live path. The number of live paths after
+information bit k (counting from 1) is min(L, 2^k).
+
+Slot assignment
+~~~~~~~~~~~~~~~
+
+Paths live in slots 0 to L - 1, and a slot's state is its LLRs (by pointer),
+partial sums, CRC register, parity-check register and metric. After an
+information leaf:
+
+* A parent slot with one survivor keeps that survivor in its own slot.
+* A parent slot with two survivors keeps its d = 0 survivor in its own slot.
+  Its d = 1 survivor goes to the lowest-numbered free slot, where a slot is
+  free when its old path has no survivor (dead slots included) and it is
+  below L. Parents are served in ascending slot order.
+
+The new path in a slot copies its parent's whole state and then takes its
+bit. A slot whose old path has no survivor and that receives no child is
+dead.
+
+CRC and parity-check registers
+------------------------------
+
+Each path has a CRC register R of the job's CRC length, zero at the start.
+At each information leaf, the path's bit b is shifted in:
+``fb = b XOR R[msb]``, ``R = (R << 1) XOR (fb ? poly : 0)`` truncated to the
+CRC length. The polynomials are those of section 5.1: CRC6 is 0x21 (D^6 + D^5
++ 1 without the D^6 term) and CRC11 is 0x621 (D^11 + D^10 + D^9 + D^5 + 1).
+The CRC passes when R is zero after the last information leaf.
+
+Each path has a 5-bit parity-check register y0 to y4, zero at the start. At
+every leaf, before the bit is chosen, the register rotates (y0 takes y1, y1
+takes y2, y2 takes y3, y3 takes y4, y4 takes the old y0). A parity-check leaf
+takes bit y0. An information leaf with bit b then sets y0 = y0 XOR b. Jobs
+without parity-check bits keep the register but never read it.
+
+Verdict and traceback
+---------------------
+
+After the last leaf the verdict takes the live slot whose CRC passes and whose
+metric is smallest, the lowest slot on a tie. When no live slot passes, the
+CRC fails and the verdict takes the live slot with the smallest metric, the
+lowest slot on a tie. The decoded information and CRC bits are those of the
+chosen path. The payload is the first A of its K bits in information-leaf
+order.
+
+Storage of decoded bits
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Decoded bits are not kept per path in flops. Keeping 8 paths of 1,024 bits
+with their clone selects would cost about 41,000 cells at 5 cells a bit and
+take the default build to about 185,000 cells against its 150,000-cell target.
+Instead every information leaf writes one row of a survivor memory that holds,
+for each slot, its parent slot and its bit. After the verdict a traceback
+reads the rows backwards, one a cycle, following parent slots from the chosen
+slot. The result is the same set of decoded bits for every path, the same
+best CRC-passing path and the same failure flag. The traceback time falls
+outside the verdict latency and inside the slot budget.
+
+Segmented jobs
+--------------
+
+A segmented job decodes two codewords, each with A' = ceil(A / 2), K = A' +
+11 and E_r = floor(E / 2). The first codeword takes received LLRs 0 to E_r - 1
+and the second E_r to 2 E_r - 1. When A is odd, the first codeword's payload
+begins with one filler bit of value 0, which the decoder treats as a frozen
+information bit only in the sense that the CRC includes it, and which is
+dropped when the two payloads are joined. The joined payload is the first
+codeword's payload without its filler bit, then the second codeword's payload.
+The job passes only when both CRCs pass.

@@ -1,0 +1,628 @@
+Ogeechee-SCL interface specification
+====================================
+
+Ogeechee-SCL is a polar codec for 5G NR control channels. Software places
+64-byte job descriptors in up to four rings in memory, rings a doorbell, and
+collects one 16-byte completion record per job from a completion ring. The
+block decodes uplink control information with CRC-aided successive-cancellation
+list decoding and encodes DCI and broadcast codewords. Every memory access
+goes through one 128-bit AXI4 master. This document gives everything that is
+visible at the ports and registers, and is the reference for verification.
+
+The code construction, CRCs, interleavers and rate matching follow 3GPP TS
+38.212, sections 5.1 to 5.4 and 6.3.1 (UCI) and 7.1 and 7.3 (broadcast and
+DCI). The decoder's arithmetic is given bit for bit in the decoder algorithm
+specification (``decoder.rst``).
+
+Clock, reset and build parameters
+---------------------------------
+
+The block has one clock, ``clk``, with a target of 320 MHz. ``rst_n`` is
+active low and sampled on the rising edge of ``clk``. While ``rst_n`` is low,
+every valid and ready output is low, so no port accepts or offers a
+transfer. The first cycle with ``rst_n`` high is an ordinary cycle, and a
+register access or an AXI response may arrive in it.
+
+A reset returns every register, ring and job to its reset state and forgets
+every AXI transaction in flight. Because an AXI interface has one reset for
+both ends, you must assert ``rst_n`` together with the reset of the
+interconnect and memory that the master port talks to. Bursts left open by a
+reset that reaches only the block are outside this specification. Reset is
+the only recovery from a fatal error.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``ADDR_WIDTH``
+     - 40
+     - Width of the AXI4 master addresses. Higher descriptor address bits are ignored.
+   * - ``ENABLE_ENC``
+     - 1
+     - Encoder present. With 0, encode descriptors complete as ``INVALID``.
+   * - ``ENABLE_COMB``
+     - 1
+     - Soft-combining store present. With 0, descriptors that ask for combining complete as ``INVALID``.
+   * - ``MAX_L``
+     - 8
+     - Largest list size, 4 or 8. A descriptor with a larger L completes as ``INVALID``.
+
+Two builds ship: the default build (``ENABLE_ENC`` = 1, ``ENABLE_COMB`` = 1,
+``MAX_L`` = 8) and the small build (0, 0, 4).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axil_awaddr``, ``s_axil_araddr``
+     - in
+     - 16
+     - Register byte address. Bits 1:0 are ignored.
+   * - ``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_wvalid``, ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_bready``, ``s_axil_arvalid``, ``s_axil_arready``, ``s_axil_rvalid``, ``s_axil_rready``
+     - in/out
+     - 1
+     - AXI4-Lite handshakes
+   * - ``s_axil_wdata``, ``s_axil_wstrb``
+     - in
+     - 32, 4
+     - Write data. Byte lanes with a low strobe are not written.
+   * - ``s_axil_bresp``, ``s_axil_rresp``
+     - out
+     - 2
+     - ``OKAY``, or ``SLVERR`` for an unmapped address
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - Read data, zero with ``SLVERR``
+   * - ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``, ``m_axi_awvalid``, ``m_axi_awready``
+     - out/in
+     - 4, ``ADDR_WIDTH``, 8, 3, 2, 1, 1
+     - Write address channel
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_wvalid``, ``m_axi_wready``
+     - out/in
+     - 128, 16, 1, 1, 1
+     - Write data channel
+   * - ``m_axi_bid``, ``m_axi_bresp``, ``m_axi_bvalid``, ``m_axi_bready``
+     - in/out
+     - 4, 2, 1, 1
+     - Write response channel
+   * - ``m_axi_arid``, ``m_axi_araddr``, ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``, ``m_axi_arvalid``, ``m_axi_arready``
+     - out/in
+     - 4, ``ADDR_WIDTH``, 8, 3, 2, 1, 1
+     - Read address channel
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``, ``m_axi_rvalid``, ``m_axi_rready``
+     - in/out
+     - 4, 128, 2, 1, 1, 1
+     - Read data channel
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while ``IRQ_STATUS & IRQ_MASK`` is nonzero
+
+The register slave accepts one read and one write at a time. A read and a
+write may be in progress together, and their order is free.
+
+Master port rules
+~~~~~~~~~~~~~~~~~
+
+Every burst is INCR with ``AxSIZE`` = 4 (16 bytes), 1 to 16 beats, and never
+crosses a 4 KiB boundary. Addresses of bursts are 16-byte aligned. Writes to
+a buffer that starts or ends inside a 16-byte word use ``WSTRB`` so that no
+byte outside the buffer is written. At most eight read bursts are
+outstanding. ``m_axi_rready`` and ``m_axi_bready`` are held high outside
+reset: a read burst is issued only when its data has room, so the block never
+stalls the R or B channel.
+
+Each internal client uses one fixed ID, so responses of one client return in
+order and responses of different clients may be reordered by the memory
+system.
+
+.. list-table:: AXI IDs
+   :header-rows: 1
+
+   * - ID
+     - Client
+     - Traffic
+   * - 0
+     - Job queues
+     - Descriptor reads, completion-record writes
+   * - 1
+     - Rate recovery
+     - LLR reads
+   * - 2
+     - Soft combining
+     - Stored-sum reads and writes
+   * - 3
+     - Result writer
+     - Decoded payload writes
+   * - 4
+     - Encoder
+     - Payload reads, codeword writes
+
+A ``SLVERR`` or ``DECERR`` response is turned into an error status of the job
+that issued the access. The remaining beats of that burst are still taken.
+Accesses of different clients have no defined order among themselves.
+
+Data formats in memory
+----------------------
+
+Bits are packed little-endian within bytes: bit i of a bit sequence is bit
+``i mod 8`` of byte ``i / 8``. Unused bits of the last byte are written as 0
+and ignored when read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Size
+     - Content
+   * - Decode input
+     - E bytes
+     - One signed 8-bit LLR per received coded bit, in transmission order (the
+       sequence f of TS 38.212 section 5.4.1.3, or e when the channel
+       interleaver is off). A positive LLR favours bit 0.
+   * - Decode output
+     - ceil(A / 8) bytes
+     - Decoded payload a_0 to a_(A-1), without CRC bits.
+   * - Encode input
+     - ceil(A / 8) bytes
+     - Payload a_0 to a_(A-1). For broadcast this is the 32-bit payload that
+       TS 38.212 section 7.1.3 produces.
+   * - Encode output
+     - ceil(E / 8) bytes
+     - Rate-matched codeword bits e_0 to e_(E-1).
+
+Buffers may start at any byte address.
+
+Descriptors
+-----------
+
+A descriptor is 64 bytes (16 little-endian 32-bit words) at ``base + 64 *
+index`` in its ring. Words 8 to 15 are reserved and ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 3:0
+     - ``OPCODE``
+     - 1 decode, 2 DCI encode, 3 broadcast encode. Any other value is invalid.
+   * - 0
+     - 5:4
+     - ``LOG2L``
+     - Decode list size L = 2^LOG2L (1, 2, 4 or 8)
+   * - 0
+     - 6
+     - ``IBIL``
+     - Decode: the channel interleaver was applied (set for UCI)
+   * - 0
+     - 10:8
+     - ``SCALE``
+     - Decode: LLR sums are shifted right by this amount before saturation
+   * - 0
+     - 13:12
+     - ``COMB_OP``
+     - Decode: 0 no combining, 1 first transmission, 2 accumulate, 3 invalid
+   * - 0
+     - 20:16
+     - ``COMB_CTX``
+     - Decode: combining context 0 to 31
+   * - 1
+     - 31:0
+     - ``TAG``
+     - Copied into the completion record
+   * - 2
+     - 10:0
+     - ``A``
+     - Payload bits
+   * - 2
+     - 29:16
+     - ``E``
+     - Rate-matched length in bits
+   * - 3
+     - 15:0
+     - ``RNTI``
+     - DCI encode: RNTI that scrambles the last 16 CRC bits
+   * - 4, 5
+     - 63:0
+     - ``IN_ADDR``
+     - Input buffer byte address
+   * - 6, 7
+     - 63:0
+     - ``OUT_ADDR``
+     - Output buffer byte address
+
+Fields and bits that an opcode does not use are ignored.
+
+Validation
+~~~~~~~~~~
+
+The CRC length of a decode is 6 bits with 3 parity-check bits for 12 <= A <=
+19, and 11 bits with no parity-check bits for A >= 20. K is A plus the CRC
+length. A decode with A >= 1013, or with A >= 360 and E >= 1088, is
+segmented into two codewords as in TS 38.212 section 6.3.1.2.1. A descriptor
+completes as ``INVALID``, with no memory access beyond its own fetch, when
+any of these holds:
+
+* the opcode is not 1, 2 or 3, or names a unit that the build leaves out;
+* decode with A < 12, A > 1706, E < 1, E > 8192, L > ``MAX_L``, ``COMB_OP``
+  = 3, or ``COMB_OP`` nonzero with ``ENABLE_COMB`` = 0;
+* decode with K + n_PC > E, where for a segmented job K, n_PC and E are those
+  of one codeword (K_r = ceil(A / 2) + 11, E_r = floor(E / 2));
+* DCI encode with A < 12, A > 140, E < A + 24 or E > 8192;
+* broadcast encode with A other than 32, E < 56 or E > 8192.
+
+Completion records
+------------------
+
+A completion record is 16 bytes (four words) at ``CQ_BASE + 16 * CQ_PROD``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 31:0
+     - ``TAG``
+     - Descriptor tag, or 0 when the descriptor could not be read
+   * - 1
+     - 7:0
+     - ``INDEX``
+     - Ring index of the descriptor
+   * - 1
+     - 9:8
+     - ``RING``
+     - Ring number
+   * - 1
+     - 19:16
+     - ``STATUS``
+     - Status code below
+   * - 1
+     - 24
+     - ``CRC0``
+     - CRC of codeword 0 passed (decode)
+   * - 1
+     - 25
+     - ``CRC1``
+     - CRC of codeword 1 passed (segmented decode)
+   * - 1
+     - 26
+     - ``SEG``
+     - The decode was segmented
+   * - 2
+     - 31:0
+     - ``CYCLES``
+     - Decode cycles, from the start of decoding on a full channel buffer to
+       the CRC verdict, summed over the codewords. 0 for encodes and for jobs
+       that never decoded.
+   * - 3
+     - 31:0
+     - reserved
+     - 0
+
+Other bits of word 1 are 0.
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``OK``
+     - Done. For a decode, every CRC passed.
+   * - 1
+     - ``CRC_FAIL``
+     - Decode done, and a CRC failed. The payload of the best-metric path was written.
+   * - 2
+     - ``INVALID``
+     - The descriptor failed validation. No data was touched.
+   * - 3
+     - ``FETCH_ERR``
+     - The descriptor read returned an error. The ring halts.
+   * - 4
+     - ``READ_ERR``
+     - An input read returned an error. No output was written.
+   * - 5
+     - ``WRITE_ERR``
+     - An output write returned an error.
+   * - 6
+     - ``ABORTED``
+     - The job was aborted. No output was written after the abort took effect.
+   * - 7
+     - ``COMB_ERR``
+     - The combining context was invalid or did not match N, E or segmentation.
+
+Every accepted descriptor gets exactly one completion record.
+
+Registers
+---------
+
+Registers are 32 bits wide. Unlisted addresses inside 0x0000 to 0x0FFF and
+every address above answer ``SLVERR``; writes to them have no effect.
+Reserved bits read as 0. Read-only registers ignore writes and answer
+``OKAY``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4F474353
+     - Block identifier
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - build
+     - Bit 0 ``ENABLE_ENC``, bit 1 ``ENABLE_COMB``, bits 7:4 ``MAX_L``, bits 31:16 register map version (1)
+   * - 0x0010
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - Interrupt sources below. Writing 1 clears a bit. A set in the same cycle wins over the clear.
+   * - 0x0014
+     - ``IRQ_MASK``
+     - RW
+     - 0
+     - A 1 enables the source onto ``irq``
+   * - 0x0018
+     - ``FATAL``
+     - RO
+     - 0
+     - Bit 0: a completion-record write failed. Only reset clears it.
+   * - 0x0020
+     - ``CQ_BASE_LO``
+     - RW
+     - 0
+     - Completion ring base, bits 31:4 (bits 3:0 read as 0)
+   * - 0x0024
+     - ``CQ_BASE_HI``
+     - RW
+     - 0
+     - Completion ring base, bits 63:32
+   * - 0x0028
+     - ``CQ_LOG2SIZE``
+     - RW
+     - 0
+     - Bits 3:0, completion ring size 2^n records, n from 1 to 10
+   * - 0x002C
+     - ``CQ_PROD``
+     - RO
+     - 0
+     - Index of the next record the block writes
+   * - 0x0030
+     - ``CQ_CONS``
+     - RW
+     - 0
+     - Index of the next record software reads (bits 9:0)
+   * - 0x0040
+     - ``ABORT_REQ``
+     - WO
+     - 
+     - Bits 7:0 index, bits 9:8 ring. Requests abort of that job.
+   * - 0x0044
+     - ``ABORT_STATUS``
+     - RO
+     - 0
+     - Bits 1:0: 0 idle, 1 in progress, 2 found (the job completes as ``ABORTED``), 3 not found
+   * - 0x0050
+     - ``COMB_BASE_LO``
+     - RW
+     - 0
+     - Combining store base, bits 31:11 (bits 10:0 read as 0)
+   * - 0x0054
+     - ``COMB_BASE_HI``
+     - RW
+     - 0
+     - Combining store base, bits 63:32
+   * - 0x0058
+     - ``COMB_TIMEOUT``
+     - RW
+     - 0
+     - Bits 15:0, context lifetime in slot ticks
+   * - 0x005C
+     - ``SLOT_TICK``
+     - WO
+     - 
+     - Any write advances the slot tick by one
+   * - 0x0060
+     - ``LAST_DEC_CYCLES``
+     - RO
+     - 0
+     - ``CYCLES`` of the latest decode verdict
+   * - 0x0100 + 0x20 r
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - Ring r base, bits 31:6 (bits 5:0 read as 0)
+   * - 0x0104 + 0x20 r
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - Ring r base, bits 63:32
+   * - 0x0108 + 0x20 r
+     - ``RING_LOG2SIZE``
+     - RW
+     - 0
+     - Bits 3:0, ring size 2^n descriptors, n from 1 to 8
+   * - 0x010C + 0x20 r
+     - ``RING_PROD``
+     - RW
+     - 0
+     - Bits 7:0, producer index (doorbell)
+   * - 0x0110 + 0x20 r
+     - ``RING_CONS``
+     - RO
+     - 0
+     - Bits 7:0, index of the oldest job whose completion is not yet written
+   * - 0x0114 + 0x20 r
+     - ``RING_CTRL``
+     - RW
+     - 0
+     - Bit 0 enable. Writing 1 also clears the ring's halt.
+   * - 0x0118 + 0x20 r
+     - ``RING_STATUS``
+     - RO
+     - 0
+     - Bit 0 halted after a fetch error, bit 1 fatal halt
+   * - 0x0200 + 4 s
+     - ``CNT_STATUS``
+     - RW
+     - 0
+     - Completions with status s (s from 0 to 7). Saturates at 2^32 - 1. A write clears it.
+   * - 0x0220
+     - ``CNT_FETCH_ERR``
+     - RW
+     - 0
+     - Descriptor reads answered with an error
+   * - 0x0224
+     - ``CNT_RD_ERR``
+     - RW
+     - 0
+     - Read bursts answered with an error, all clients
+   * - 0x0228
+     - ``CNT_WR_ERR``
+     - RW
+     - 0
+     - Write bursts answered with an error, all clients
+
+.. list-table:: Interrupt sources
+   :header-rows: 1
+
+   * - Bit
+     - Source
+   * - 0
+     - A completion record was written and ``CQ_PROD`` advanced
+   * - 1 to 4
+     - Ring 0 to 3 halted after a descriptor fetch error
+   * - 5
+     - Fatal error
+   * - 6
+     - An abort request finished (``ABORT_STATUS`` is 2 or 3)
+
+When a counter increments in the cycle that software clears it, the clear is
+applied first and the counter reads 1.
+
+Job flow
+--------
+
+Rings and doorbells
+~~~~~~~~~~~~~~~~~~~
+
+Software programs a ring's base and size while the ring is disabled and empty
+(``RING_PROD`` = ``RING_CONS``), writes descriptors, then writes
+``RING_PROD``. A ring holds at most size - 1 jobs. Indices wrap at the ring
+size. The block fetches descriptors from ``RING_CONS`` onward up to the last
+written ``RING_PROD``, several per burst. Software must make the descriptors
+visible in memory before it writes ``RING_PROD``. A doorbell that arrives
+while a fetch is in flight is honoured by the next fetch.
+
+``RING_CONS`` advances past a job when its completion record has been
+written, so a ring slot is never reused while its job is in the block. Jobs of
+one ring complete in index order. Jobs of different rings complete in any
+order.
+
+Disabling a ring stops further fetches from it. Jobs already fetched run to
+completion.
+
+Priority and dispatch
+~~~~~~~~~~~~~~~~~~~~~
+
+Ring 0 has the highest priority. The block holds up to 16 fetched jobs. Two
+places are reserved for each ring and eight are shared. A ring holds at most
+four fetched jobs that are waiting for their engine. Fetch takes the
+highest-priority enabled ring that has unfetched descriptors, a free place it
+may use, and fewer than four waiting jobs. Each engine (decoder, encoder)
+takes the oldest waiting job of its type from the highest-priority ring that
+has one, so a job of one type never waits behind a job of the other type.
+A job that has finished but waits to complete in index order keeps its place.
+
+Completion
+~~~~~~~~~~
+
+A completion record is written only after every write of its job has been
+answered. ``CQ_PROD`` advances, and interrupt bit 0 is set, after the record's
+own write response. The completion ring is full when ``(CQ_PROD + 1) mod
+size`` equals ``CQ_CONS``. While it is full, completions wait and none is
+dropped. Software frees records by writing ``CQ_CONS``, and the block sees the
+new value from the next cycle.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Result
+   * - Descriptor read answered with an error
+     - Every descriptor of that read completes ``FETCH_ERR`` with tag 0. The
+       ring halts (``RING_STATUS`` bit 0, interrupt bit 1 + r) until software
+       writes 1 to its enable. Fetch then resumes after the failed descriptors.
+   * - Invalid descriptor
+     - Completes ``INVALID`` without touching data.
+   * - Input read answered with an error
+     - The job stops, writes no output and completes ``READ_ERR``.
+   * - Output write answered with an error
+     - Completes ``WRITE_ERR``.
+   * - Completion-record write answered with an error
+     - ``FATAL`` bit 0 and interrupt bit 5 are set, every ring halts
+       (``RING_STATUS`` bit 1) and no further record is written. Only reset
+       recovers.
+
+Abort
+~~~~~
+
+A write to ``ABORT_REQ`` names one job by ring and index. A job that is still
+in the ring or waiting in the block completes ``ABORTED`` without running. A
+running job stops at its next step, waits for its outstanding bursts, releases
+its combining context and completes ``ABORTED``. A job whose completion record
+is already being written completes normally, and the abort reports "not
+found", as does an index that no posted job has. Abort requests are queued,
+so several may be outstanding.
+
+Soft combining
+~~~~~~~~~~~~~~
+
+Context c keeps the stored 8-bit sums of a transmission in memory at
+``COMB_BASE + 2048 c``, the second codeword of a segmented job at offset 1024.
+A decode with ``COMB_OP`` = 1 overwrites the context. One with ``COMB_OP`` = 2
+adds the stored sums to the new ones (saturating to 8 bits), decodes the
+result and stores it back. An accumulate whose N, E, segmentation or
+``SCALE`` disagree with the context, or that names an invalid context,
+completes ``COMB_ERR`` before any data moves and leaves the context as it
+was. A job that names a busy context waits for it without holding a
+channel-buffer slot. A CRC pass frees the context. A CRC fail keeps it. An
+abort or error after the job has read or written the context's sums frees it
+once its writes are answered. A write to ``SLOT_TICK`` frees every context
+that is not busy and whose last update is more than ``COMB_TIMEOUT`` ticks
+old.

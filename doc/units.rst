@@ -1,0 +1,457 @@
+Unit interfaces
+===============
+
+This is the contract between the units of ``ogc_top``. Every unit is one
+module with the prefix ``ogc_``, and the names below are its port names. All
+handshakes are valid and ready: the payload is held stable while valid is high
+and ready is low, and a transfer happens in a cycle where both are high. A
+pulse is high for exactly one cycle. RAM reads have one cycle of latency.
+``AW`` is the build's ``ADDR_WIDTH``. Widths and codes come from
+``rtl/ogc_defines.vh``.
+
+.. code-block:: text
+
+       s_axil --> ogc_regs <--> ogc_jobq <------------------> ogc_enc
+                                   |   \                        |  |
+                                   |    ogc_seq -- ogc_rrec     |  |
+                                   |     |   |        |         |  |
+                                   |     |  ogc_dec   |   ogc_froz |
+                                   v     v            v            v
+                                 ogc_dma (clients: jobq, rrec, comb, result, enc) --> m_axi
+
+DMA client ports
+----------------
+
+``ogc_dma`` has five clients (``OGC_CLIENT_*``), each with one read and one
+write port. In ``ogc_dma`` the per-client signals are packed buses, client c
+at bits ``[c*W +: W]``. A client that does not use a port ties its valid low
+and its ready high.
+
+.. list-table:: Read port of one client
+   :header-rows: 1
+
+   * - Signal
+     - Dir (client view)
+     - Width
+     - Meaning
+   * - ``rd_cmd_valid``, ``rd_cmd_ready``
+     - out, in
+     - 1
+     - Command handshake
+   * - ``rd_cmd_addr``
+     - out
+     - AW
+     - Byte address, any alignment
+   * - ``rd_cmd_len``
+     - out
+     - 16
+     - Length in bytes, 1 to 65,535
+   * - ``rd_data_valid``, ``rd_data_ready``
+     - in, out
+     - 1
+     - Data handshake
+   * - ``rd_data``
+     - in
+     - 128
+     - The command's bytes in order from bit 0 of its first beat. A command
+       gives ceil(len / 16) beats. Unused bytes of the last beat are 0.
+   * - ``rd_data_last``
+     - in
+     - 1
+     - Last beat of the command
+   * - ``rd_data_err``
+     - in
+     - 1
+     - Valid with ``rd_data_last``: a burst of the command had an error response
+
+A client may issue its next command before the data of the previous one has
+arrived. Commands of one client are served in order. The DMA holds a receive
+buffer per client and issues a read burst only when the buffer has room for
+every beat of it, so a client that holds ``rd_data_ready`` low stalls only
+itself.
+
+.. list-table:: Write port of one client
+   :header-rows: 1
+
+   * - Signal
+     - Dir (client view)
+     - Width
+     - Meaning
+   * - ``wr_cmd_valid``, ``wr_cmd_ready``
+     - out, in
+     - 1
+     - Command handshake
+   * - ``wr_cmd_addr``
+     - out
+     - AW
+     - Byte address, any alignment
+   * - ``wr_cmd_len``
+     - out
+     - 16
+     - Length in bytes, 1 to 65,535
+   * - ``wr_data_valid``, ``wr_data_ready``
+     - out, in
+     - 1
+     - Data handshake
+   * - ``wr_data``
+     - out
+     - 128
+     - The bytes in order from bit 0 of the first beat, ceil(len / 16) beats
+   * - ``wr_data_last``
+     - out
+     - 1
+     - Last beat of the command
+   * - ``wr_done_valid``
+     - in
+     - 1
+     - Pulse once per command, in command order, after every burst of it is answered
+   * - ``wr_done_err``
+     - in
+     - 1
+     - With ``wr_done_valid``: a burst of the command was answered with an error
+
+The DMA gathers the data of a write burst before it issues the burst's
+address, so a slow client never holds the W channel.
+
+Other DMA ports: ``rd_err_event`` and ``wr_err_event`` pulse once per burst
+answered with an error, for the counters in ``ogc_regs``.
+
+Registers and job queues
+------------------------
+
+.. list-table:: ogc_regs to ogc_jobq
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``ring_base``
+     - 4 AW
+     - Ring r base at ``[r*AW +: AW]``, low 6 bits 0
+   * - ``ring_log2size``
+     - 16
+     - Ring r at ``[4r +: 4]``
+   * - ``ring_prod``
+     - 32
+     - Ring r producer index at ``[8r +: 8]``
+   * - ``ring_enable``
+     - 4
+     - Enable bits
+   * - ``ring_enable_set``
+     - 4
+     - Pulse when software writes 1 to a ring's enable (clears its halt)
+   * - ``cq_base``, ``cq_log2size``, ``cq_cons``
+     - AW, 4, 10
+     - Completion ring
+   * - ``abort_req_valid``, ``abort_req_ring``, ``abort_req_index``
+     - 1, 2, 8
+     - Pulse on a write to ``ABORT_REQ``
+
+.. list-table:: ogc_jobq to ogc_regs
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``ring_cons``
+     - 32
+     - Ring r consumer index at ``[8r +: 8]``
+   * - ``ring_halted``, ``ring_fatal``
+     - 4, 1
+     - ``RING_STATUS`` bits
+   * - ``cq_prod``
+     - 10
+     - Completion producer index
+   * - ``cpl_event``, ``cpl_status``
+     - 1, 4
+     - Pulse when a record is written and ``CQ_PROD`` advances, with its status
+   * - ``halt_event``
+     - 4
+     - Pulse when a ring halts on a fetch error
+   * - ``fatal_event``
+     - 1
+     - Pulse when a completion write fails
+   * - ``fetch_err_event``
+     - 1
+     - Pulse per descriptor read answered with an error
+   * - ``abort_status``, ``abort_done_event``
+     - 2, 1
+     - ``ABORT_STATUS`` and its completion pulse
+
+``ogc_regs`` also takes ``dec_cycles_valid`` (pulse) and ``dec_cycles`` (32)
+from ``ogc_seq``, ``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and
+gives ``comb_base``, ``comb_timeout`` and ``slot_tick`` to ``ogc_comb``.
+
+Dispatch and completion
+-----------------------
+
+.. list-table:: Decode jobs, ogc_jobq to ogc_seq
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dec_job_valid``, ``dec_job_ready``
+     - 1
+     - Handshake. ``ogc_seq`` is ready when it can take a job into a free channel-buffer slot.
+   * - ``dec_job_id``
+     - 4
+     - Job table entry, returned with the completion
+   * - ``dec_job_a``, ``dec_job_e``
+     - 11, 14
+     - A and E
+   * - ``dec_job_log2l``, ``dec_job_ibil``, ``dec_job_scale``
+     - 2, 1, 3
+     - Descriptor fields
+   * - ``dec_job_comb_op``, ``dec_job_comb_ctx``
+     - 2, 5
+     - Descriptor fields
+   * - ``dec_job_in_addr``, ``dec_job_out_addr``
+     - AW, AW
+     - Buffer addresses
+
+Only validated jobs are dispatched. ``ogc_jobq`` completes invalid
+descriptors itself.
+
+.. list-table:: Decode completion, ogc_seq to ogc_jobq
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dec_done_valid``, ``dec_done_ready``
+     - 1
+     - Handshake, after every write of the job is answered
+   * - ``dec_done_id``
+     - 4
+     - Job table entry
+   * - ``dec_done_status``
+     - 4
+     - ``OK``, ``CRC_FAIL``, ``READ_ERR``, ``WRITE_ERR``, ``ABORTED`` or ``COMB_ERR``
+   * - ``dec_done_crc``, ``dec_done_seg``
+     - 2, 1
+     - CRC pass per codeword, segmented flag
+   * - ``dec_done_cycles``
+     - 32
+     - Decode cycles
+
+The encoder has the same pair of interfaces with the prefixes ``enc_job_``
+and ``enc_done_``: ``enc_job_id``, ``enc_job_bch`` (1 for broadcast),
+``enc_job_a``, ``enc_job_e``, ``enc_job_rnti`` (16), ``enc_job_in_addr``,
+``enc_job_out_addr``, and ``enc_done_id``, ``enc_done_status``.
+
+Abort of a running job: ``ogc_jobq`` gives ``dec_abort_valid`` with
+``dec_abort_id``, and ``enc_abort_valid`` with ``enc_abort_id``. The engine
+completes that job as ``ABORTED`` if it holds it, and ignores the request
+otherwise.
+
+Code construction
+-----------------
+
+``ogc_froz`` serves two requesters, port 0 for ``ogc_seq`` and port 1 for
+``ogc_enc``, one request at a time, round robin.
+
+.. list-table:: One requester port of ogc_froz
+   :header-rows: 1
+
+   * - Signal
+     - Dir (froz view)
+     - Width
+     - Meaning
+   * - ``cc_req_valid``, ``cc_req_ready``
+     - in, out
+     - 1
+     - Request handshake
+   * - ``cc_req_target``
+     - in
+     - 2
+     - Mask RAM to write: ``OGC_CC_SLOT0``, ``OGC_CC_SLOT1`` or ``OGC_CC_ENC``
+   * - ``cc_req_dec``
+     - in
+     - 1
+     - 1: decode (n_max = 10, parity-check rules). 0: encode (n_max = 9)
+   * - ``cc_req_k``, ``cc_req_e``
+     - in
+     - 11, 14
+     - K (information and CRC bits, without parity-check bits) and E
+   * - ``cc_req_npc``
+     - in
+     - 2
+     - n_PC, 0 or 3
+   * - ``cc_done_valid``
+     - out
+     - 1
+     - Pulse when the mask RAM is fully written
+   * - ``cc_done_log2n``
+     - out
+     - 4
+     - log2 N, 5 to 10
+   * - ``cc_done_rm_mode``
+     - out
+     - 2
+     - ``OGC_RM_REPEAT``, ``OGC_RM_PUNCTURE`` or ``OGC_RM_SHORTEN``
+   * - ``cc_done_pc_pos``
+     - out
+     - 30
+     - Parity-check leaf indices, three 10-bit fields, the unused ones 1023
+
+The mask RAMs belong to their readers (two in ``ogc_seq``, one in
+``ogc_enc``). ``ogc_froz`` writes them through ``mask_wr_en``,
+``mask_wr_target`` (2), ``mask_wr_addr`` (5) and ``mask_wr_data`` (32). Bit b
+of word w is leaf 32 w + b, 1 for an information or CRC bit and 0 for a frozen
+or parity-check leaf. Only words below N / 32 (at least one) are written.
+
+Rate recovery
+-------------
+
+.. list-table:: ogc_seq to ogc_rrec
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``rr_start_valid``, ``rr_start_ready``
+     - 1
+     - Start handshake
+   * - ``rr_slot``
+     - 1
+     - Channel-buffer slot to fill
+   * - ``rr_addr``, ``rr_e``
+     - AW, 14
+     - LLR buffer address and E of this codeword
+   * - ``rr_log2n``, ``rr_rm_mode``
+     - 4, 2
+     - From code construction
+   * - ``rr_ibil``, ``rr_scale``
+     - 1, 3
+     - Descriptor fields
+   * - ``rr_comb_op``, ``rr_comb_ctx``, ``rr_cw``
+     - 2, 5, 1
+     - Combining operation, context and codeword index
+   * - ``rr_done_valid``, ``rr_done_err``
+     - 1, 1
+     - Pulse when the slot is full, or when the job stopped on a read error
+   * - ``rr_abort``
+     - 1
+     - Pulse: stop, drain outstanding reads, then report done
+
+``ogc_rrec`` writes whole rows of the channel buffer with ``chan_wr_en``,
+``chan_wr_slot``, ``chan_wr_row`` (5) and ``chan_wr_data`` (192). Row r holds
+the LLRs of positions 16 r to 16 r + 15 in bits 95:0 (position 16 r + i at
+bits ``6i +: 6``) and of positions N/2 + 16 r to N/2 + 16 r + 15 in bits
+191:96. For N = 32, row 0 holds all positions. N / 32 rows are written.
+
+Between the 8-bit sums and the 6-bit saturation, a row passes through the
+combining store as 32 sums of 8 bits (the same position order as the row,
+lower half in bits 127:0): ``comb_in_valid``, ``comb_in_ready``,
+``comb_in_data`` (256) from ``ogc_rrec``, and ``comb_out_valid``,
+``comb_out_ready``, ``comb_out_data`` (256) back. Without combining the row
+goes straight through inside ``ogc_rrec``.
+
+Decoder
+-------
+
+.. list-table:: ogc_seq to ogc_dec
+   :header-rows: 1
+
+   * - Signal
+     - Dir (dec view)
+     - Width
+     - Meaning
+   * - ``dec_start``
+     - in
+     - 1
+     - Pulse: decode the current slot
+   * - ``dec_log2n``, ``dec_log2l``
+     - in
+     - 4, 2
+     - Code length and run-time list size
+   * - ``dec_k``, ``dec_crc11``
+     - in
+     - 11, 1
+     - K, and 1 for CRC11 or 0 for CRC6
+   * - ``dec_npc``, ``dec_pc_pos``
+     - in
+     - 2, 30
+     - Parity-check count and leaf indices
+   * - ``dec_abort``
+     - in
+     - 1
+     - Pulse: stop and return to idle without a verdict
+   * - ``chan_rd_en``, ``chan_rd_row``, ``chan_rd_data``
+     - out, out, in
+     - 1, 5, 192
+     - Channel-buffer read of the slot being decoded
+   * - ``mask_rd_en``, ``mask_rd_addr``, ``mask_rd_data``
+     - out, out, in
+     - 1, 5, 32
+     - Mask RAM read of the slot being decoded
+   * - ``dec_busy``
+     - out
+     - 1
+     - High from start until traceback ends
+   * - ``verdict_valid``, ``verdict_pass``
+     - out
+     - 1, 1
+     - Pulse with the CRC verdict
+   * - ``tb_valid``, ``tb_index``, ``tb_bit``
+     - out
+     - 1, 10, 1
+     - One decoded bit a cycle, information-bit index K - 1 down to 0
+   * - ``tb_done``
+     - out
+     - 1
+     - Pulse after the bit of index 0
+
+``CYCLES`` counts the cycles from ``dec_start`` to ``verdict_valid``.
+
+Inside ``ogc_dec``, ``ogc_prune`` has these ports (``PW`` = 3 bits per slot
+index):
+
+.. list-table:: ogc_prune
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``init``, ``log2l``
+     - in
+     - 1, 2
+     - Pulse at the start of a codeword: slot 0 live with metric 0, M = 0
+   * - ``leaf_valid``, ``leaf_kind``
+     - in
+     - 1, 2
+     - One leaf (``OGC_LEAF_FROZEN``, ``_INFO``, ``_PC``)
+   * - ``leaf_llr``
+     - in
+     - 8 MAX_L
+     - Leaf LLR of slot s at ``[8s +: 8]``
+   * - ``leaf_pcbit``
+     - in
+     - MAX_L
+     - Bit y0 of each slot, for a parity-check leaf
+   * - ``pm``, ``live``
+     - out
+     - 12 MAX_L, MAX_L
+     - Registered metrics and live mask
+   * - ``info_done``
+     - out
+     - 1
+     - High in cycle c + 3 for an information leaf given in cycle c
+   * - ``info_parent``, ``info_bit``, ``info_live``
+     - out
+     - 3 MAX_L, MAX_L, MAX_L
+     - With ``info_done``: parent slot, bit and liveness of each slot after the leaf
+
+A frozen or parity-check leaf updates ``pm`` at the end of its own cycle, so
+such leaves may come every cycle. After an information leaf in cycle c no leaf
+may be given in cycles c + 1 to c + 3. ``pm`` and ``live`` take the new values
+at the end of cycle c + 3.
+
+Files
+-----
+
+RTL sits in ``rtl/<unit>/`` with one module per file. ``rtl/ogc.f`` lists the
+design, ``dv/models/ogc_macro_models.v`` models the RAM macros for
+simulation, and bound checkers sit in ``dv/checkers/``.

@@ -1,0 +1,11 @@
+// Binds for the common library checkers
+
+bind ogc_fifo ogc_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH),
+    .AW   (AW)
+) u_fifo_chk (.*);
+
+bind ogc_skid ogc_skid_chk #(
+    .WIDTH(WIDTH)
+) u_skid_chk (.*);

@@ -1,0 +1,33 @@
+// FIFO checker
+
+module ogc_fifo_chk #(
+    parameter WIDTH = 8,
+    parameter DEPTH = 4,
+    parameter AW    = 2
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             in_valid,
+    input wire             in_ready,
+    input wire [WIDTH-1:0] in_data,
+    input wire             out_valid,
+    input wire             out_ready,
+    input wire [WIDTH-1:0] out_data,
+    input wire [AW:0]      count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Occupancy stays in range
+  a_count_range: assert property (count <= DEPTH);
+
+  // Ready and valid follow the count
+  a_full_not_ready: assert property ((count == DEPTH) |-> !in_ready);
+  a_empty_not_valid: assert property ((count == 0) |-> !out_valid);
+
+  // Head entry is stable until popped
+  a_out_stable: assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
+
+endmodule

@@ -1,0 +1,26 @@
+// Skid buffer checker
+
+module ogc_skid_chk #(
+    parameter WIDTH = 8
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             in_valid,
+    input wire             in_ready,
+    input wire [WIDTH-1:0] in_data,
+    input wire             out_valid,
+    input wire             out_ready,
+    input wire [WIDTH-1:0] out_data
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Output holds while stalled
+  a_out_stable: assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
+
+  // Input is never refused while the output is empty
+  a_no_needless_stall: assert property (!out_valid |-> in_ready);
+
+endmodule

@@ -1,0 +1,10 @@
++incdir+rtl
+-f rtl/common/common.f
+-f rtl/top/top.f
+-f rtl/jobq/jobq.f
+-f rtl/dma/dma.f
+-f rtl/seq/seq.f
+-f rtl/rrec/rrec.f
+-f rtl/froz/froz.f
+-f rtl/dec/dec.f
+-f rtl/enc/enc.f
