@@ -1,0 +1,13 @@
+# Tool commands for the Makefile
+
+# Simulator
+SIM_CMD        := poppy sim
+sim_run         = $(SIM_CMD) $(1) --top $(2) --seed $(3)
+sim_rand_state  = --two-state=random:$(1) --two-state-module $(2)
+
+# Elaboration checks by the synthesis tool
+ELAB_CMD       := gatesyn lint --rules chip --no-latches
+elab_run        = $(ELAB_CMD) --top $(1) $(2) -f $(3)
+
+# Synthesis
+SYNTH_CMD      := gatesyn
