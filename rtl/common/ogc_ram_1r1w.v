@@ -95,10 +95,13 @@ module ogc_ram_1r1w #(
         end
       end
     end else begin : g_macro
+      // Padding bits above the array width are unused by design
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [COLS*M_WIDTH+WIDTH-1:0] wr_data_wide = {{(COLS * M_WIDTH){1'b0}}, wr_data};
       wire [COLS*M_WIDTH-1:0]       wr_data_pad = wr_data_wide[COLS*M_WIDTH-1:0];
       wire [M_AW+AW-1:0]            wr_addr_wide = {{M_AW{1'b0}}, wr_addr};
       wire [M_AW+AW-1:0]            rd_addr_wide = {{M_AW{1'b0}}, rd_addr};
+      /* verilator lint_on UNUSEDSIGNAL */
       wire [COLS*M_WIDTH-1:0]       row_rdata [0:ROWS-1];
       wire [ROW_W-1:0]              wr_row;
       wire [ROW_W-1:0]              rd_row;

@@ -119,9 +119,12 @@ module ogc_ram_sp #(
         end
       end
     end else begin : g_macro
+      // Padding bits above the array width are unused by design
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [COLS*M_WIDTH+WIDTH-1:0] wdata_wide = {{(COLS * M_WIDTH){1'b0}}, wdata};
       wire [COLS*M_WIDTH-1:0]       wdata_pad = wdata_wide[COLS*M_WIDTH-1:0];
       wire [M_AW+AW-1:0]            addr_wide = {{M_AW{1'b0}}, addr};
+      /* verilator lint_on UNUSEDSIGNAL */
       wire [COLS*M_WIDTH-1:0] row_rdata [0:ROWS-1];
       wire [ROW_W-1:0]        row_sel;
       wire [M_AW-1:0]         macro_addr;

@@ -1,0 +1,576 @@
+// Decode-job sequencer
+
+`include "ogc_defines.vh"
+
+module ogc_seq #(
+    parameter ADDR_WIDTH = 40
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+
+    // Decode jobs from the job queues
+    input  wire                         dec_job_valid,
+    output wire                         dec_job_ready,
+    input  wire [`OGC_JOB_W-1:0]        dec_job_id,
+    input  wire [`OGC_A_W-1:0]          dec_job_a,
+    input  wire [`OGC_E_W-1:0]          dec_job_e,
+    input  wire [1:0]                   dec_job_log2l,
+    input  wire                         dec_job_ibil,
+    input  wire [2:0]                   dec_job_scale,
+    input  wire [1:0]                   dec_job_comb_op,
+    input  wire [4:0]                   dec_job_comb_ctx,
+    input  wire [ADDR_WIDTH-1:0]        dec_job_in_addr,
+    input  wire [ADDR_WIDTH-1:0]        dec_job_out_addr,
+    input  wire                         dec_abort_valid,
+    input  wire [`OGC_JOB_W-1:0]        dec_abort_id,
+
+    // Completions to the job queues
+    output wire                         dec_done_valid,
+    input  wire                         dec_done_ready,
+    output wire [`OGC_JOB_W-1:0]        dec_done_id,
+    output wire [`OGC_STATUS_W-1:0]     dec_done_status,
+    output wire [1:0]                   dec_done_crc,
+    output wire                         dec_done_seg,
+    output wire [31:0]                  dec_done_cycles,
+
+    // Code construction, requester port 0
+    output wire                         cc_req_valid,
+    input  wire                         cc_req_ready,
+    output wire [1:0]                   cc_req_target,
+    output wire                         cc_req_dec,
+    output wire [`OGC_K_W-1:0]          cc_req_k,
+    output wire [`OGC_E_W-1:0]          cc_req_e,
+    output wire [1:0]                   cc_req_npc,
+    input  wire                         cc_done_valid,
+    input  wire [`OGC_LOG2N_W-1:0]      cc_done_log2n,
+    input  wire [1:0]                   cc_done_rm_mode,
+    input  wire [3*`OGC_POS_W-1:0]      cc_done_pc_pos,
+
+    // Mask RAM writes from code construction
+    input  wire                         mask_wr_en,
+    input  wire [1:0]                   mask_wr_target,
+    input  wire [`OGC_MASK_AW-1:0]      mask_wr_addr,
+    input  wire [31:0]                  mask_wr_data,
+
+    // Rate recovery
+    output wire                         rr_start_valid,
+    input  wire                         rr_start_ready,
+    output wire                         rr_slot,
+    output wire [ADDR_WIDTH-1:0]        rr_addr,
+    output wire [`OGC_E_W-1:0]          rr_e,
+    output wire [`OGC_LOG2N_W-1:0]      rr_log2n,
+    output wire [1:0]                   rr_rm_mode,
+    output wire                         rr_ibil,
+    output wire [2:0]                   rr_scale,
+    output wire [1:0]                   rr_comb_op,
+    output wire [4:0]                   rr_comb_ctx,
+    output wire                         rr_cw,
+    input  wire                         rr_done_valid,
+    input  wire                         rr_done_err,
+    output wire                         rr_abort,
+
+    // Channel-buffer writes from rate recovery
+    input  wire                         chan_wr_en,
+    input  wire                         chan_wr_slot,
+    input  wire [`OGC_CHAN_ROW_AW-1:0]  chan_wr_row,
+    input  wire [`OGC_CHAN_ROW_W-1:0]   chan_wr_data,
+
+    // Decoder
+    output wire                         dec_start,
+    output wire [`OGC_LOG2N_W-1:0]      dec_log2n,
+    output wire [1:0]                   dec_log2l,
+    output wire [`OGC_K_W-1:0]          dec_k,
+    output wire                         dec_crc11,
+    output wire [1:0]                   dec_npc,
+    output wire [3*`OGC_POS_W-1:0]      dec_pc_pos,
+    output wire                         dec_abort,
+    input  wire                         chan_rd_en,
+    input  wire [`OGC_CHAN_ROW_AW-1:0]  chan_rd_row,
+    output wire [`OGC_CHAN_ROW_W-1:0]   chan_rd_data,
+    input  wire                         mask_rd_en,
+    input  wire [`OGC_MASK_AW-1:0]      mask_rd_addr,
+    output wire [31:0]                  mask_rd_data,
+    input  wire                         dec_busy,
+    input  wire                         verdict_valid,
+    input  wire                         verdict_pass,
+    input  wire                         tb_valid,
+    input  wire [`OGC_POS_W-1:0]        tb_index,
+    input  wire                         tb_bit,
+    input  wire                         tb_done,
+
+    // Result writes, DMA client port
+    output wire                         wr_cmd_valid,
+    input  wire                         wr_cmd_ready,
+    output wire [ADDR_WIDTH-1:0]        wr_cmd_addr,
+    output wire [`OGC_DMA_LEN_W-1:0]    wr_cmd_len,
+    output wire                         wr_data_valid,
+    input  wire                         wr_data_ready,
+    output wire [`OGC_AXI_DATA_W-1:0]   wr_data,
+    output wire                         wr_data_last,
+    input  wire                         wr_done_valid,
+    input  wire                         wr_done_err,
+
+    // Decode cycle count to the registers
+    output wire                         dec_cycles_valid,
+    output wire [31:0]                  dec_cycles
+);
+
+  localparam SLOTS = 2;
+
+  // Slot states
+  localparam [2:0] SL_FREE  = 3'd0;
+  localparam [2:0] SL_FILL  = 3'd1;
+  localparam [2:0] SL_FULL  = 3'd2;
+  localparam [2:0] SL_DEC   = 3'd3;
+
+  // Front-end states
+  localparam [2:0] FE_IDLE    = 3'd0;
+  localparam [2:0] FE_CC_REQ  = 3'd1;
+  localparam [2:0] FE_CC_WAIT = 3'd2;
+  localparam [2:0] FE_RR_REQ  = 3'd3;
+  localparam [2:0] FE_RR_WAIT = 3'd4;
+  localparam [2:0] FE_REPORT  = 3'd5;
+
+  // Back-end states
+  localparam [1:0] BE_IDLE  = 2'd0;
+  localparam [1:0] BE_DEC   = 2'd1;
+  localparam [1:0] BE_TB    = 2'd2;
+  localparam [1:0] BE_ABORT = 2'd3;
+
+  localparam DONE_W    = `OGC_JOB_W + `OGC_STATUS_W + 2 + 32;
+  localparam PENDING_D = 4;
+
+  // Slot records
+  reg  [2:0]                  slot_state_reg [0:SLOTS-1];
+  reg                         slot_younger_reg [0:SLOTS-1];
+  reg  [`OGC_JOB_W-1:0]       slot_id_reg [0:SLOTS-1];
+  reg  [`OGC_A_W-1:0]         slot_a_reg [0:SLOTS-1];
+  reg  [`OGC_K_W-1:0]         slot_k_reg [0:SLOTS-1];
+  reg                         slot_crc11_reg [0:SLOTS-1];
+  reg  [1:0]                  slot_npc_reg [0:SLOTS-1];
+  reg  [3*`OGC_POS_W-1:0]     slot_pc_pos_reg [0:SLOTS-1];
+  reg  [`OGC_LOG2N_W-1:0]     slot_log2n_reg [0:SLOTS-1];
+  reg  [1:0]                  slot_log2l_reg [0:SLOTS-1];
+  reg  [ADDR_WIDTH-1:0]       slot_out_addr_reg [0:SLOTS-1];
+
+  // Front-end job
+  reg  [2:0]                  fe_state_reg;
+  reg                         fe_slot_reg;
+  reg                         fe_abort_reg;
+  reg                         fe_rr_abort_sent_reg;
+  reg  [`OGC_STATUS_W-1:0]    fe_status_reg;
+  reg  [`OGC_E_W-1:0]         fe_e_reg;
+  reg                         fe_ibil_reg;
+  reg  [2:0]                  fe_scale_reg;
+  reg  [1:0]                  fe_comb_op_reg;
+  reg  [4:0]                  fe_comb_ctx_reg;
+  reg  [ADDR_WIDTH-1:0]       fe_in_addr_reg;
+  reg  [1:0]                  fe_rm_mode_reg;
+
+  // Back-end job
+  reg  [1:0]                  be_state_reg;
+  reg                         be_slot_reg;
+  reg                         be_abort_pulse_reg;
+  reg  [31:0]                 cycle_count_reg;
+  reg  [`OGC_JOB_W-1:0]       be_id_reg;
+  reg  [`OGC_STATUS_W-1:0]    be_status_reg;
+  reg                         be_crc_reg;
+  reg  [31:0]                 be_cycles_reg;
+
+  // Full slot to decode next, oldest first
+  wire full0 = (slot_state_reg[0] == SL_FULL);
+  wire full1 = (slot_state_reg[1] == SL_FULL);
+  wire pick_slot = full1 && (!full0 || slot_younger_reg[0]);
+  wire any_full = full0 || full1;
+
+  // Free slot for a new job
+  wire free0 = (slot_state_reg[0] == SL_FREE);
+  wire free1 = (slot_state_reg[1] == SL_FREE);
+  wire free_slot = free0 ? 1'b0 : 1'b1;
+
+  // Done and pending-write queues
+  wire                        pend_in_valid;
+  wire                        pend_in_ready;
+  wire [DONE_W-1:0]           pend_in_data;
+  wire                        pend_out_valid;
+  wire [DONE_W-1:0]           pend_out_data;
+  wire [2:0]                  pend_count;
+  wire                        done_in_valid;
+  wire                        done_in_ready;
+  wire [DONE_W-1:0]           done_in_data;
+  wire [DONE_W-1:0]           done_out_data;
+  wire [3:0]                  done_count;
+
+  wire                        join_busy;
+  wire                        join_sent;
+
+  // Requests to push a completion that did not go through the result write
+  wire                        fe_report = (fe_state_reg == FE_REPORT);
+  wire                        be_report = (be_state_reg == BE_ABORT) && !dec_busy && !be_abort_pulse_reg;
+  wire [`OGC_STATUS_W-1:0]    wr_status = wr_done_err ? `OGC_ST_WRITE_ERR :
+                                          pend_out_data[DONE_W-`OGC_JOB_W-1 -: `OGC_STATUS_W];
+  wire                        room_for_other = (done_count + {1'b0, pend_count} + 4'd1) < 4'd8;
+  wire                        push_wr = wr_done_valid;
+  wire                        push_fe = fe_report && !push_wr && room_for_other;
+  wire                        push_be = be_report && !push_wr && !push_fe && room_for_other;
+
+  assign done_in_valid = push_wr || push_fe || push_be;
+  assign done_in_data  = push_wr ? {pend_out_data[DONE_W-1 -: `OGC_JOB_W], wr_status,
+                                    pend_out_data[33:0]} :
+                         push_fe ? {slot_id_reg[fe_slot_reg], fe_status_reg, 2'b00, 32'd0} :
+                                   {slot_id_reg[be_slot_reg], `OGC_ST_ABORTED, 2'b00, 32'd0};
+
+  // Accept a job when the front end is idle and a slot is free
+  assign dec_job_ready = (fe_state_reg == FE_IDLE) && (free0 || free1);
+
+  wire accept = dec_job_valid && dec_job_ready;
+
+  // Abort matches
+  wire abort_fe = dec_abort_valid && (fe_state_reg != FE_IDLE) && (fe_state_reg != FE_REPORT) &&
+                  (slot_id_reg[fe_slot_reg] == dec_abort_id);
+  wire abort_full0 = dec_abort_valid && full0 && (slot_id_reg[0] == dec_abort_id);
+  wire abort_full1 = dec_abort_valid && full1 && (slot_id_reg[1] == dec_abort_id);
+  wire abort_be = dec_abort_valid && (be_state_reg == BE_DEC) && (slot_id_reg[be_slot_reg] == dec_abort_id);
+
+  // Decode start when the decoder, the payload buffer and the queues allow it
+  wire start_ok = (be_state_reg == BE_IDLE) && !dec_busy && !join_busy && any_full &&
+                  ((done_count + {1'b0, pend_count}) < 4'd7) && !abort_full0 && !abort_full1 && !(fe_report || be_report);
+
+  assign dec_start = start_ok;
+
+  // Front end: code construction, then rate recovery
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fe_state_reg         <= FE_IDLE;
+      fe_slot_reg          <= 1'b0;
+      fe_abort_reg         <= 1'b0;
+      fe_rr_abort_sent_reg <= 1'b0;
+      fe_status_reg        <= `OGC_ST_OK;
+    end else begin
+      case (fe_state_reg)
+        FE_IDLE: begin
+          fe_abort_reg         <= 1'b0;
+          fe_rr_abort_sent_reg <= 1'b0;
+          if (accept) begin
+            fe_slot_reg  <= free_slot;
+            fe_state_reg <= FE_CC_REQ;
+          end
+        end
+        FE_CC_REQ: begin
+          if (abort_fe) begin
+            fe_abort_reg <= 1'b1;
+          end
+          if (cc_req_ready) begin
+            fe_state_reg <= FE_CC_WAIT;
+          end
+        end
+        FE_CC_WAIT: begin
+          if (abort_fe) begin
+            fe_abort_reg <= 1'b1;
+          end
+          if (cc_done_valid) begin
+            if (fe_abort_reg || abort_fe) begin
+              fe_status_reg <= `OGC_ST_ABORTED;
+              fe_state_reg  <= FE_REPORT;
+            end else begin
+              fe_state_reg <= FE_RR_REQ;
+            end
+          end
+        end
+        FE_RR_REQ: begin
+          if (abort_fe || fe_abort_reg) begin
+            fe_status_reg <= `OGC_ST_ABORTED;
+            fe_state_reg  <= FE_REPORT;
+          end else if (rr_start_ready) begin
+            fe_state_reg <= FE_RR_WAIT;
+          end
+        end
+        FE_RR_WAIT: begin
+          if (abort_fe) begin
+            fe_abort_reg <= 1'b1;
+          end
+          if (rr_abort) begin
+            fe_rr_abort_sent_reg <= 1'b1;
+          end
+          if (rr_done_valid) begin
+            if (fe_abort_reg || abort_fe) begin
+              fe_status_reg <= `OGC_ST_ABORTED;
+              fe_state_reg  <= FE_REPORT;
+            end else if (rr_done_err) begin
+              fe_status_reg <= `OGC_ST_READ_ERR;
+              fe_state_reg  <= FE_REPORT;
+            end else begin
+              fe_state_reg <= FE_IDLE;
+            end
+          end
+        end
+        default: begin
+          if (push_fe) begin
+            fe_state_reg <= FE_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Record the job and its code construction
+  always @(posedge clk) begin
+    if (accept) begin
+      slot_id_reg[free_slot]       <= dec_job_id;
+      slot_a_reg[free_slot]        <= dec_job_a;
+      slot_log2l_reg[free_slot]    <= dec_job_log2l;
+      slot_out_addr_reg[free_slot] <= dec_job_out_addr;
+
+      // Pick the UCI CRC by payload size
+      if (dec_job_a <= 11'd19) begin
+        slot_k_reg[free_slot]     <= dec_job_a + 11'd6;
+        slot_crc11_reg[free_slot] <= 1'b0;
+        slot_npc_reg[free_slot]   <= 2'd3;
+      end else begin
+        slot_k_reg[free_slot]     <= dec_job_a + 11'd11;
+        slot_crc11_reg[free_slot] <= 1'b1;
+        slot_npc_reg[free_slot]   <= 2'd0;
+      end
+
+      fe_e_reg        <= dec_job_e;
+      fe_ibil_reg     <= dec_job_ibil;
+      fe_scale_reg    <= dec_job_scale;
+      fe_comb_op_reg  <= dec_job_comb_op;
+      fe_comb_ctx_reg <= dec_job_comb_ctx;
+      fe_in_addr_reg  <= dec_job_in_addr;
+    end
+
+    if (fe_state_reg == FE_CC_WAIT && cc_done_valid) begin
+      slot_log2n_reg[fe_slot_reg]  <= cc_done_log2n;
+      slot_pc_pos_reg[fe_slot_reg] <= cc_done_pc_pos;
+      fe_rm_mode_reg               <= cc_done_rm_mode;
+    end
+  end
+
+  assign cc_req_valid  = (fe_state_reg == FE_CC_REQ);
+  assign cc_req_target = fe_slot_reg ? `OGC_CC_SLOT1 : `OGC_CC_SLOT0;
+  assign cc_req_dec    = 1'b1;
+  assign cc_req_k      = slot_k_reg[fe_slot_reg];
+  assign cc_req_e      = fe_e_reg;
+  assign cc_req_npc    = slot_npc_reg[fe_slot_reg];
+
+  assign rr_start_valid = (fe_state_reg == FE_RR_REQ) && !fe_abort_reg && !abort_fe;
+  assign rr_slot        = fe_slot_reg;
+  assign rr_addr        = fe_in_addr_reg;
+  assign rr_e           = fe_e_reg;
+  assign rr_log2n       = slot_log2n_reg[fe_slot_reg];
+  assign rr_rm_mode     = fe_rm_mode_reg;
+  assign rr_ibil        = fe_ibil_reg;
+  assign rr_scale       = fe_scale_reg;
+  assign rr_comb_op     = fe_comb_op_reg;
+  assign rr_comb_ctx    = fe_comb_ctx_reg;
+  assign rr_cw          = 1'b0;
+  assign rr_abort       = (fe_state_reg == FE_RR_WAIT) && (abort_fe || fe_abort_reg) && !fe_rr_abort_sent_reg;
+
+  // Slot life cycle
+  integer slot;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        slot_state_reg[slot]   <= SL_FREE;
+        slot_younger_reg[slot] <= 1'b0;
+      end
+    end else begin
+      if (accept) begin
+        slot_state_reg[free_slot] <= SL_FILL;
+      end
+
+      // Mark the slot full, younger than a slot that is already full
+      if (fe_state_reg == FE_RR_WAIT && rr_done_valid && !rr_done_err && !fe_abort_reg && !abort_fe) begin
+        slot_state_reg[fe_slot_reg]   <= SL_FULL;
+        slot_younger_reg[fe_slot_reg] <= (slot_state_reg[!fe_slot_reg] == SL_FULL);
+      end
+
+      if (push_fe) begin
+        slot_state_reg[fe_slot_reg] <= SL_FREE;
+      end
+
+      if (abort_full0) begin
+        slot_state_reg[0] <= SL_FREE;
+      end
+      if (abort_full1) begin
+        slot_state_reg[1] <= SL_FREE;
+      end
+
+      if (start_ok) begin
+        slot_state_reg[pick_slot]    <= SL_DEC;
+        slot_younger_reg[!pick_slot] <= 1'b0;
+      end
+
+      // Free the channel buffer at the verdict
+      if (be_state_reg == BE_DEC && verdict_valid) begin
+        slot_state_reg[be_slot_reg] <= SL_FREE;
+      end
+
+      if (push_be) begin
+        slot_state_reg[be_slot_reg] <= SL_FREE;
+      end
+    end
+  end
+
+  // Back end: decode, traceback, result write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      be_state_reg       <= BE_IDLE;
+      be_slot_reg        <= 1'b0;
+      be_abort_pulse_reg <= 1'b0;
+      cycle_count_reg    <= 32'd0;
+    end else begin
+      be_abort_pulse_reg <= 1'b0;
+      case (be_state_reg)
+        BE_IDLE: begin
+          if (start_ok) begin
+            be_slot_reg     <= pick_slot;
+            be_state_reg    <= BE_DEC;
+            cycle_count_reg <= 32'd0;
+          end
+        end
+        BE_DEC: begin
+          cycle_count_reg <= cycle_count_reg + 32'd1;
+          if (abort_be) begin
+            be_abort_pulse_reg <= 1'b1;
+            be_state_reg       <= BE_ABORT;
+          end else if (verdict_valid) begin
+            be_state_reg <= BE_TB;
+          end
+        end
+        BE_TB: begin
+          if (tb_done) begin
+            be_state_reg <= BE_IDLE;
+          end
+        end
+        default: begin
+          if (push_be) begin
+            be_state_reg <= BE_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Capture the verdict for the completion
+  always @(posedge clk) begin
+    if (be_state_reg == BE_DEC && verdict_valid) begin
+      be_id_reg     <= slot_id_reg[be_slot_reg];
+      be_status_reg <= verdict_pass ? `OGC_ST_OK : `OGC_ST_CRC_FAIL;
+      be_crc_reg    <= verdict_pass;
+      be_cycles_reg <= cycle_count_reg + 32'd1;
+    end
+  end
+
+  assign dec_log2n  = slot_log2n_reg[be_slot_reg];
+  assign dec_log2l  = slot_log2l_reg[be_slot_reg];
+  assign dec_k      = slot_k_reg[be_slot_reg];
+  assign dec_crc11  = slot_crc11_reg[be_slot_reg];
+  assign dec_npc    = slot_npc_reg[be_slot_reg];
+  assign dec_pc_pos = slot_pc_pos_reg[be_slot_reg];
+  assign dec_abort  = be_abort_pulse_reg;
+
+  // Decoder reads the slot it was started on, so select by the start pick too
+  wire read_slot = (be_state_reg == BE_IDLE) ? pick_slot : be_slot_reg;
+
+  assign dec_cycles_valid = (be_state_reg == BE_DEC) && verdict_valid;
+  assign dec_cycles       = cycle_count_reg + 32'd1;
+
+  // Channel buffer, both slots
+  ogc_ram_1r1w #(
+      .DEPTH(SLOTS * `OGC_CHAN_ROWS),
+      .WIDTH(`OGC_CHAN_ROW_W)
+  ) u_chan_buffer (
+      .clk    (clk),
+      .wr_en  (chan_wr_en),
+      .wr_addr({chan_wr_slot, chan_wr_row}),
+      .wr_data(chan_wr_data),
+      .rd_en  (chan_rd_en),
+      .rd_addr({read_slot, chan_rd_row}),
+      .rd_data(chan_rd_data)
+  );
+
+  // Mask RAMs, both slots
+  wire mask_slot_wr = mask_wr_en && (mask_wr_target != `OGC_CC_ENC);
+
+  ogc_ram_1r1w #(
+      .DEPTH(SLOTS * `OGC_MASK_WORDS),
+      .WIDTH(32)
+  ) u_mask_ram (
+      .clk    (clk),
+      .wr_en  (mask_slot_wr),
+      .wr_addr({mask_wr_target[0], mask_wr_addr}),
+      .wr_data(mask_wr_data),
+      .rd_en  (mask_rd_en),
+      .rd_addr({read_slot, mask_rd_addr}),
+      .rd_data(mask_rd_data)
+  );
+
+  // Payload buffer and result write
+  ogc_rrec_join #(
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_join (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load_valid   (be_state_reg == BE_DEC && verdict_valid),
+      .load_a       (slot_a_reg[be_slot_reg]),
+      .load_addr    (slot_out_addr_reg[be_slot_reg]),
+      .busy         (join_busy),
+      .sent         (join_sent),
+      .tb_valid     (tb_valid),
+      .tb_index     (tb_index),
+      .tb_bit       (tb_bit),
+      .tb_done      (tb_done),
+      .wr_cmd_valid (wr_cmd_valid),
+      .wr_cmd_ready (wr_cmd_ready),
+      .wr_cmd_addr  (wr_cmd_addr),
+      .wr_cmd_len   (wr_cmd_len),
+      .wr_data_valid(wr_data_valid),
+      .wr_data_ready(wr_data_ready),
+      .wr_data      (wr_data),
+      .wr_data_last (wr_data_last)
+  );
+
+  // Jobs whose result write awaits its response
+  assign pend_in_valid = join_sent;
+  assign pend_in_data  = {be_id_reg, be_status_reg, 1'b0, be_crc_reg, be_cycles_reg};
+
+  ogc_fifo #(
+      .WIDTH(DONE_W),
+      .DEPTH(PENDING_D)
+  ) u_pending (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pend_in_valid),
+      .in_ready (pend_in_ready),
+      .in_data  (pend_in_data),
+      .out_valid(pend_out_valid),
+      .out_ready(wr_done_valid),
+      .out_data (pend_out_data),
+      .count    (pend_count)
+  );
+
+  // Completions to the job queues
+  ogc_fifo #(
+      .WIDTH(DONE_W),
+      .DEPTH(8)
+  ) u_done (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (done_in_valid),
+      .in_ready (done_in_ready),
+      .in_data  (done_in_data),
+      .out_valid(dec_done_valid),
+      .out_ready(dec_done_ready),
+      .out_data (done_out_data),
+      .count    (done_count)
+  );
+
+  assign dec_done_id     = done_out_data[DONE_W-1 -: `OGC_JOB_W];
+  assign dec_done_status = done_out_data[DONE_W-`OGC_JOB_W-1 -: `OGC_STATUS_W];
+  assign dec_done_crc    = done_out_data[33:32];
+  assign dec_done_seg    = 1'b0;
+  assign dec_done_cycles = done_out_data[31:0];
+
+endmodule

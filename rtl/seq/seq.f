@@ -1,0 +1,2 @@
+rtl/seq/ogc_seq.v
+rtl/seq/ogc_rrec_join.v
