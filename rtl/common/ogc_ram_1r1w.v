@@ -102,7 +102,7 @@ module ogc_ram_1r1w #(
       wire [M_AW+AW-1:0]            wr_addr_wide = {{M_AW{1'b0}}, wr_addr};
       wire [M_AW+AW-1:0]            rd_addr_wide = {{M_AW{1'b0}}, rd_addr};
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [COLS*M_WIDTH-1:0]       row_rdata [0:ROWS-1];
+      wire [COLS*M_WIDTH-1:0]       row_rdata [0:(1<<ROW_W)-1];
       wire [ROW_W-1:0]              wr_row;
       wire [ROW_W-1:0]              rd_row;
       reg  [ROW_W-1:0]              rd_row_reg;
@@ -126,6 +126,12 @@ module ogc_ram_1r1w #(
 
       genvar row;
       genvar col;
+
+      // Tie off row selects past the last row
+      for (row = ROWS; row < (1 << ROW_W); row = row + 1) begin : g_pad
+        assign row_rdata[row] = {(COLS * M_WIDTH){1'b0}};
+      end
+
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         wire row_wen = wr_en && (wr_row == row);
         wire row_ren = rd_en && (rd_row == row);

@@ -125,7 +125,7 @@ module ogc_ram_sp #(
       wire [COLS*M_WIDTH-1:0]       wdata_pad = wdata_wide[COLS*M_WIDTH-1:0];
       wire [M_AW+AW-1:0]            addr_wide = {{M_AW{1'b0}}, addr};
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [COLS*M_WIDTH-1:0] row_rdata [0:ROWS-1];
+      wire [COLS*M_WIDTH-1:0] row_rdata [0:(1<<ROW_W)-1];
       wire [ROW_W-1:0]        row_sel;
       wire [M_AW-1:0]         macro_addr;
       reg  [ROW_W-1:0]        row_sel_reg;
@@ -149,6 +149,12 @@ module ogc_ram_sp #(
 
       genvar row;
       genvar col;
+
+      // Tie off row selects past the last row
+      for (row = ROWS; row < (1 << ROW_W); row = row + 1) begin : g_pad
+        assign row_rdata[row] = {(COLS * M_WIDTH){1'b0}};
+      end
+
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         wire row_en = en && (row_sel == row);
         for (col = 0; col < COLS; col = col + 1) begin : g_col
