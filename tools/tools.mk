@@ -5,9 +5,9 @@ SIM_CMD        := poppy sim
 sim_run         = $(SIM_CMD) $(1) --top $(2) --seed $(3)
 sim_rand_state  = --two-state=random:$(1) --two-state-module $(2)
 
-# Elaboration checks by the synthesis tool
+# Elaboration checks by the synthesis tool: $(call elab_run,TOP,PARAMS,FILELIST,MACRO_MODELS)
 ELAB_CMD       := gatesyn lint --rules chip --no-latches
-elab_run        = $(ELAB_CMD) --top $(1) $(2) -f $(3)
+elab_run        = $(ELAB_CMD) --top $(1) $(2) --ours $(4) -Irtl -f $(3)
 
 # Synthesis
 SYNTH_CMD      := gatesyn
