@@ -50,8 +50,7 @@ elab: $(addprefix elab-,$(LINT_BUILDS))
 
 elab-%:
 	@echo "[elab] $* build"
-	@mkdir -p $(BUILD)/elab
-	$(call elab_run,ogc_top,$(PARAMS_$*) --blackbox-macros,$(RTL_F))
+	$(call elab_run,ogc_top,$(PARAMS_$*),$(RTL_F),$(MODELS_V))
 
 clean:
 	rm -rf $(BUILD)
