@@ -1,0 +1,139 @@
+Design review
+=============
+
+The plan was checked against the requirements by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the latency, load and area budgets. Each row gives
+the failing case, its severity, the fix now in the design or the reason for
+none, and the test or run that covers it. A covering entry marked "not built"
+names the test that the later work must add.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 48 encodes on ring 0 and 24 decodes on ring 1 (or encodes ahead of
+       decodes on one ring). The 16-entry job table fills with encodes and
+       the last decode misses the 160,000-cycle slot.
+     - Serious
+     - A ring holds at most four waiting jobs, and fetch moves to the next
+       ring with work at that cap.
+     - ``test-top-load`` (both arrangements)
+   * - Segmented accumulate on context 30 with two N = 1,024 codewords. Its
+       sums overrun context 31 when contexts are 1 KiB apart.
+     - Serious
+     - Contexts are 2 KiB apart, the second codeword at offset 1 KiB, and
+       the context records segmentation.
+     - Not built (soft combining)
+   * - Accumulate with N = 1,024 and E = 8,192. Prefetched sums have nowhere
+       to go, R stalls and every client hangs.
+     - Serious
+     - A burst is issued only when its client has room for every beat, and
+       combining gets a 1 KiB prefetch RAM.
+     - ``test-dma-stalled-client``; prefetch RAM not built
+   * - The two-cycle filter held four compare layers of about 1 ns in one
+       stage at L = 8.
+     - Serious
+     - The first layer is wiring and six layers are split three and three,
+       each compare doing the metric and index comparison in parallel.
+     - ``make synth-prune`` at the slow corner
+   * - Partial sums at about 7 cells a bit were undercounted and pushed both
+       builds to their area limits.
+     - Serious
+     - No separate 64:1 read multiplexer, frozen masks in small RAMs, budget
+       redone.
+     - ``make synth`` area per unit
+   * - Decoded bits per path in flops cost about 41,000 cells, taking the
+       default build to about 185,000.
+     - Serious
+     - A survivor memory row per information leaf and a traceback after the
+       verdict. The feature and the area target stand.
+     - ``test-dec``, top-level decodes with several CRC passes and none
+   * - A = 1,013 and E = 1,060 is two codewords in TS 38.212 but was decoded
+       as one.
+     - Minor
+     - Segment when A >= 1,013, or A >= 360 with E >= 1,088.
+     - Segmentation not built. Validation completes such jobs ``INVALID``
+       (``test-jobq``).
+   * - Context 3 holds N = 512 and E = 600, and an accumulate names it with E
+       = 700. One rule kept the context and another freed it.
+     - Minor
+     - A mismatch completes ``COMB_ERR`` before any data moves and leaves the
+       context as it was.
+     - Not built (soft combining)
+   * - A = 100 and E = 100 give K = 111 with 100 usable positions.
+     - Minor
+     - K + n_PC > E completes ``INVALID``.
+     - ``test-jobq`` (E = 100 invalid, E = 111 valid)
+   * - Copies +100, +100, -100, -60 of one position at E = 4N. An 8-bit
+       running sum gives -33 where the sum is +40.
+     - Minor
+     - Repetitions are summed in at least 13 bits and saturated once.
+     - ``test-rrec``
+   * - Shortening with scale 3 turned the +127 fill into +15 against channel
+       LLRs of up to 31.
+     - Minor
+     - Shortened positions are written as +31 after the shift.
+     - ``test-rrec``
+   * - N = 1,024 with K about 100 at low SNR. The single path's metric
+       saturated over the frozen prefix and the first split tied.
+     - Minor
+     - Metrics are normalized at every leaf from a registered minimum.
+     - ``test-prune``, ``test-dec``
+   * - A 4-entry ring whose fetched slots were reposted while their jobs were
+       still in the block held two jobs with one (ring, index).
+     - Minor
+     - The consumer index advances when the completion record is written.
+     - ``test-jobq`` (4-entry ring kept full)
+   * - The staging banks needed 566 entries at E = 8,192 with the plain
+       diagonal skew, against 512.
+     - Minor
+     - The bank depth follows the chosen mapping, checked for every E.
+     - ``test-rrec-staging-map``, ``test-rrec`` at E = 8,192
+   * - Counting and wording slips (30 LLRs per path at levels 1 to 4, the
+       encoder staging array below the macro threshold).
+     - Minor
+     - Corrected.
+     - None needed
+   * - A reset of the block alone in mid-traffic leaves AXI bursts open, and
+       the memory then delivers stale beats to new jobs.
+     - Serious
+     - The specification requires ``rst_n`` to be asserted together with the
+       interconnect and memory reset, as AXI has one reset for both ends.
+     - ``test-top-reset`` (mid-traffic reset with the memory model reset too)
+   * - A segmented job's second codeword finds both channel-buffer slots
+       taken by later jobs, one of which waits for the first job's context.
+     - Serious
+     - A segmented job's second codeword has first claim on the next free
+       slot, and a job waiting for a busy context holds no slot.
+     - Not built (segmentation, soft combining)
+   * - Aborts of jobs still in the ring (20 and 30 of ring 2) and of a
+       running job, one after another, with one abort register.
+     - Serious
+     - Rings have at most 256 entries, and one abort bit per entry remembers
+       every outstanding request until the descriptor is fetched.
+     - ``test-jobq`` abort cases
+   * - Finished encodes of ring 3 hold ten table places while they wait
+       behind a decode, and a later encode on ring 1 waits some 70,000
+       cycles.
+     - Serious
+     - Two table places are reserved for each ring and eight are shared,
+       finished jobs counted.
+     - ``test-jobq`` (reservation case)
+   * - 32 repetitions at N = 256 with noise deviation 30. The sums are
+       clipped to 8 bits before the scale and about half saturate.
+     - Serious
+     - The unsaturated sum is shifted by the scale first and saturated
+       after.
+     - ``test-rrec`` (scale with heavy repetition), ``make accuracy``
+   * - At L = 4 with path 0 at 4,095 and a negative LLR, both candidates
+       saturate and the disagreeing bit 0 had the smaller key (metric, p,
+       bit), so the wired first layer was wrong.
+     - Serious
+     - The key is (metric, p, d) with d = bit XOR hard decision, so the
+       agreeing candidate always sorts first.
+     - ``test-prune`` saturation case, ``make formal-prune``

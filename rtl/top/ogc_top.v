@@ -1,0 +1,732 @@
+// Ogeechee-SCL top level
+
+`include "ogc_defines.vh"
+
+module ogc_top #(
+    parameter ADDR_WIDTH  = 40,
+    parameter ENABLE_ENC  = 1,
+    parameter ENABLE_COMB = 1,
+    parameter MAX_L       = 8
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+
+    // Register slave
+    input  wire [`OGC_AXIL_ADDR_W-1:0]   s_axil_awaddr,
+    input  wire                          s_axil_awvalid,
+    output wire                          s_axil_awready,
+    input  wire [`OGC_AXIL_DATA_W-1:0]   s_axil_wdata,
+    input  wire [3:0]                    s_axil_wstrb,
+    input  wire                          s_axil_wvalid,
+    output wire                          s_axil_wready,
+    output wire [1:0]                    s_axil_bresp,
+    output wire                          s_axil_bvalid,
+    input  wire                          s_axil_bready,
+    input  wire [`OGC_AXIL_ADDR_W-1:0]   s_axil_araddr,
+    input  wire                          s_axil_arvalid,
+    output wire                          s_axil_arready,
+    output wire [`OGC_AXIL_DATA_W-1:0]   s_axil_rdata,
+    output wire [1:0]                    s_axil_rresp,
+    output wire                          s_axil_rvalid,
+    input  wire                          s_axil_rready,
+
+    // Memory master
+    output wire [`OGC_AXI_ID_W-1:0]      m_axi_awid,
+    output wire [ADDR_WIDTH-1:0]         m_axi_awaddr,
+    output wire [7:0]                    m_axi_awlen,
+    output wire [2:0]                    m_axi_awsize,
+    output wire [1:0]                    m_axi_awburst,
+    output wire                          m_axi_awvalid,
+    input  wire                          m_axi_awready,
+    output wire [`OGC_AXI_DATA_W-1:0]    m_axi_wdata,
+    output wire [`OGC_AXI_STRB_W-1:0]    m_axi_wstrb,
+    output wire                          m_axi_wlast,
+    output wire                          m_axi_wvalid,
+    input  wire                          m_axi_wready,
+    input  wire [`OGC_AXI_ID_W-1:0]      m_axi_bid,
+    input  wire [1:0]                    m_axi_bresp,
+    input  wire                          m_axi_bvalid,
+    output wire                          m_axi_bready,
+    output wire [`OGC_AXI_ID_W-1:0]      m_axi_arid,
+    output wire [ADDR_WIDTH-1:0]         m_axi_araddr,
+    output wire [7:0]                    m_axi_arlen,
+    output wire [2:0]                    m_axi_arsize,
+    output wire [1:0]                    m_axi_arburst,
+    output wire                          m_axi_arvalid,
+    input  wire                          m_axi_arready,
+    input  wire [`OGC_AXI_ID_W-1:0]      m_axi_rid,
+    input  wire [`OGC_AXI_DATA_W-1:0]    m_axi_rdata,
+    input  wire [1:0]                    m_axi_rresp,
+    input  wire                          m_axi_rlast,
+    input  wire                          m_axi_rvalid,
+    output wire                          m_axi_rready,
+
+    output wire                          irq
+);
+
+  localparam NC  = `OGC_NUM_CLIENTS;
+  localparam AW  = ADDR_WIDTH;
+  localparam LW  = `OGC_DMA_LEN_W;
+  localparam DW  = `OGC_AXI_DATA_W;
+
+  // Registers to job queues
+  wire [`OGC_NUM_RINGS*AW-1:0]   ring_base;
+  wire [15:0]                    ring_log2size;
+  wire [31:0]                    ring_prod;
+  wire [`OGC_NUM_RINGS-1:0]      ring_enable;
+  wire [`OGC_NUM_RINGS-1:0]      ring_enable_set;
+  wire [AW-1:0]                  cq_base;
+  wire [3:0]                     cq_log2size;
+  wire [`OGC_CQ_IDX_W-1:0]       cq_cons;
+  wire                           abort_req_valid;
+  wire [`OGC_RING_W-1:0]         abort_req_ring;
+  wire [`OGC_RING_IDX_W-1:0]     abort_req_index;
+  wire [31:0]                    ring_cons;
+  wire [`OGC_NUM_RINGS-1:0]      ring_halted;
+  wire                           ring_fatal;
+  wire [`OGC_CQ_IDX_W-1:0]       cq_prod;
+  wire                           cpl_event;
+  wire [`OGC_STATUS_W-1:0]       cpl_status;
+  wire [`OGC_NUM_RINGS-1:0]      halt_event;
+  wire                           fatal_event;
+  wire                           fetch_err_event;
+  wire [1:0]                     abort_status;
+  wire                           abort_done_event;
+  wire                           dec_cycles_valid;
+  wire [31:0]                    dec_cycles;
+  wire                           rd_err_event;
+  wire                           wr_err_event;
+  wire [AW-1:0]                  comb_base;
+  wire [15:0]                    comb_timeout;
+  wire                           slot_tick;
+
+  // DMA client buses
+  wire [NC-1:0]                  rd_cmd_valid;
+  wire [NC-1:0]                  rd_cmd_ready;
+  wire [NC*AW-1:0]               rd_cmd_addr;
+  wire [NC*LW-1:0]               rd_cmd_len;
+  wire [NC-1:0]                  rd_data_valid;
+  wire [NC-1:0]                  rd_data_ready;
+  wire [NC*DW-1:0]               rd_data;
+  wire [NC-1:0]                  rd_data_last;
+  wire [NC-1:0]                  rd_data_err;
+  wire [NC-1:0]                  wr_cmd_valid;
+  wire [NC-1:0]                  wr_cmd_ready;
+  wire [NC*AW-1:0]               wr_cmd_addr;
+  wire [NC*LW-1:0]               wr_cmd_len;
+  wire [NC-1:0]                  wr_data_valid;
+  wire [NC-1:0]                  wr_data_ready;
+  wire [NC*DW-1:0]               wr_data;
+  wire [NC-1:0]                  wr_data_last;
+  wire [NC-1:0]                  wr_done_valid;
+  wire [NC-1:0]                  wr_done_err;
+
+  // Decode dispatch and completion
+  wire                           dec_job_valid;
+  wire                           dec_job_ready;
+  wire [`OGC_JOB_W-1:0]          dec_job_id;
+  wire [`OGC_A_W-1:0]            dec_job_a;
+  wire [`OGC_E_W-1:0]            dec_job_e;
+  wire [1:0]                     dec_job_log2l;
+  wire                           dec_job_ibil;
+  wire [2:0]                     dec_job_scale;
+  wire [1:0]                     dec_job_comb_op;
+  wire [4:0]                     dec_job_comb_ctx;
+  wire [AW-1:0]                  dec_job_in_addr;
+  wire [AW-1:0]                  dec_job_out_addr;
+  wire                           dec_done_valid;
+  wire                           dec_done_ready;
+  wire [`OGC_JOB_W-1:0]          dec_done_id;
+  wire [`OGC_STATUS_W-1:0]       dec_done_status;
+  wire [1:0]                     dec_done_crc;
+  wire                           dec_done_seg;
+  wire [31:0]                    dec_done_cycles;
+  wire                           dec_abort_valid;
+  wire [`OGC_JOB_W-1:0]          dec_abort_id;
+
+  // Encode dispatch and completion
+  wire                           enc_job_valid;
+  wire                           enc_job_ready;
+  wire [`OGC_JOB_W-1:0]          enc_job_id;
+  wire                           enc_job_bch;
+  wire [`OGC_A_W-1:0]            enc_job_a;
+  wire [`OGC_E_W-1:0]            enc_job_e;
+  wire [15:0]                    enc_job_rnti;
+  wire [AW-1:0]                  enc_job_in_addr;
+  wire [AW-1:0]                  enc_job_out_addr;
+  wire                           enc_done_valid;
+  wire                           enc_done_ready;
+  wire [`OGC_JOB_W-1:0]          enc_done_id;
+  wire [`OGC_STATUS_W-1:0]       enc_done_status;
+  wire                           enc_abort_valid;
+  wire [`OGC_JOB_W-1:0]          enc_abort_id;
+
+  // Code construction, two requesters
+  wire [1:0]                     cc_req_valid;
+  wire [1:0]                     cc_req_ready;
+  wire [3:0]                     cc_req_target;
+  wire [1:0]                     cc_req_dec;
+  wire [2*`OGC_K_W-1:0]          cc_req_k;
+  wire [2*`OGC_E_W-1:0]          cc_req_e;
+  wire [3:0]                     cc_req_npc;
+  wire [1:0]                     cc_done_valid;
+  wire [`OGC_LOG2N_W-1:0]        cc_done_log2n;
+  wire [1:0]                     cc_done_rm_mode;
+  wire [3*`OGC_POS_W-1:0]        cc_done_pc_pos;
+  wire                           mask_wr_en;
+  wire [1:0]                     mask_wr_target;
+  wire [`OGC_MASK_AW-1:0]        mask_wr_addr;
+  wire [31:0]                    mask_wr_data;
+
+  // Rate recovery
+  wire                           rr_start_valid;
+  wire                           rr_start_ready;
+  wire                           rr_slot;
+  wire [AW-1:0]                  rr_addr;
+  wire [`OGC_E_W-1:0]            rr_e;
+  wire [`OGC_LOG2N_W-1:0]        rr_log2n;
+  wire [1:0]                     rr_rm_mode;
+  wire                           rr_ibil;
+  wire [2:0]                     rr_scale;
+  wire [1:0]                     rr_comb_op;
+  wire [4:0]                     rr_comb_ctx;
+  wire                           rr_cw;
+  wire                           rr_done_valid;
+  wire                           rr_done_err;
+  wire                           rr_abort;
+  wire                           chan_wr_en;
+  wire                           chan_wr_slot;
+  wire [`OGC_CHAN_ROW_AW-1:0]    chan_wr_row;
+  wire [`OGC_CHAN_ROW_W-1:0]     chan_wr_data;
+
+  // Decoder core
+  wire                           dec_start;
+  wire [`OGC_LOG2N_W-1:0]        dec_log2n;
+  wire [1:0]                     dec_log2l;
+  wire [`OGC_K_W-1:0]            dec_k;
+  wire                           dec_crc11;
+  wire [1:0]                     dec_npc;
+  wire [3*`OGC_POS_W-1:0]        dec_pc_pos;
+  wire                           dec_abort;
+  wire                           chan_rd_en;
+  wire [`OGC_CHAN_ROW_AW-1:0]    chan_rd_row;
+  wire [`OGC_CHAN_ROW_W-1:0]     chan_rd_data;
+  wire                           mask_rd_en;
+  wire [`OGC_MASK_AW-1:0]        mask_rd_addr;
+  wire [31:0]                    mask_rd_data;
+  wire                           dec_busy;
+  wire                           verdict_valid;
+  wire                           verdict_pass;
+  wire                           tb_valid;
+  wire [`OGC_POS_W-1:0]          tb_index;
+  wire                           tb_bit;
+  wire                           tb_done;
+
+  ogc_regs #(
+      .ADDR_WIDTH (ADDR_WIDTH),
+      .ENABLE_ENC (ENABLE_ENC),
+      .ENABLE_COMB(ENABLE_COMB),
+      .MAX_L      (MAX_L)
+  ) u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .ring_base       (ring_base),
+      .ring_log2size   (ring_log2size),
+      .ring_prod       (ring_prod),
+      .ring_enable     (ring_enable),
+      .ring_enable_set (ring_enable_set),
+      .cq_base         (cq_base),
+      .cq_log2size     (cq_log2size),
+      .cq_cons         (cq_cons),
+      .abort_req_valid (abort_req_valid),
+      .abort_req_ring  (abort_req_ring),
+      .abort_req_index (abort_req_index),
+      .ring_cons       (ring_cons),
+      .ring_halted     (ring_halted),
+      .ring_fatal      (ring_fatal),
+      .cq_prod         (cq_prod),
+      .cpl_event       (cpl_event),
+      .cpl_status      (cpl_status),
+      .halt_event      (halt_event),
+      .fatal_event     (fatal_event),
+      .fetch_err_event (fetch_err_event),
+      .abort_status    (abort_status),
+      .abort_done_event(abort_done_event),
+      .dec_cycles_valid(dec_cycles_valid),
+      .dec_cycles      (dec_cycles),
+      .rd_err_event    (rd_err_event),
+      .wr_err_event    (wr_err_event),
+      .comb_base       (comb_base),
+      .comb_timeout    (comb_timeout),
+      .slot_tick       (slot_tick),
+      .irq             (irq)
+  );
+
+  ogc_jobq #(
+      .ADDR_WIDTH (ADDR_WIDTH),
+      .ENABLE_ENC (ENABLE_ENC),
+      .ENABLE_COMB(ENABLE_COMB),
+      .MAX_L      (MAX_L)
+  ) u_jobq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring_base       (ring_base),
+      .ring_log2size   (ring_log2size),
+      .ring_prod       (ring_prod),
+      .ring_enable     (ring_enable),
+      .ring_enable_set (ring_enable_set),
+      .cq_base         (cq_base),
+      .cq_log2size     (cq_log2size),
+      .cq_cons         (cq_cons),
+      .abort_req_valid (abort_req_valid),
+      .abort_req_ring  (abort_req_ring),
+      .abort_req_index (abort_req_index),
+      .ring_cons       (ring_cons),
+      .ring_halted     (ring_halted),
+      .ring_fatal      (ring_fatal),
+      .cq_prod         (cq_prod),
+      .cpl_event       (cpl_event),
+      .cpl_status      (cpl_status),
+      .halt_event      (halt_event),
+      .fatal_event     (fatal_event),
+      .fetch_err_event (fetch_err_event),
+      .abort_status    (abort_status),
+      .abort_done_event(abort_done_event),
+      .rd_cmd_valid    (rd_cmd_valid[`OGC_CLIENT_JOBQ]),
+      .rd_cmd_ready    (rd_cmd_ready[`OGC_CLIENT_JOBQ]),
+      .rd_cmd_addr     (rd_cmd_addr[`OGC_CLIENT_JOBQ*AW+:AW]),
+      .rd_cmd_len      (rd_cmd_len[`OGC_CLIENT_JOBQ*LW+:LW]),
+      .rd_data_valid   (rd_data_valid[`OGC_CLIENT_JOBQ]),
+      .rd_data_ready   (rd_data_ready[`OGC_CLIENT_JOBQ]),
+      .rd_data         (rd_data[`OGC_CLIENT_JOBQ*DW+:DW]),
+      .rd_data_last    (rd_data_last[`OGC_CLIENT_JOBQ]),
+      .rd_data_err     (rd_data_err[`OGC_CLIENT_JOBQ]),
+      .wr_cmd_valid    (wr_cmd_valid[`OGC_CLIENT_JOBQ]),
+      .wr_cmd_ready    (wr_cmd_ready[`OGC_CLIENT_JOBQ]),
+      .wr_cmd_addr     (wr_cmd_addr[`OGC_CLIENT_JOBQ*AW+:AW]),
+      .wr_cmd_len      (wr_cmd_len[`OGC_CLIENT_JOBQ*LW+:LW]),
+      .wr_data_valid   (wr_data_valid[`OGC_CLIENT_JOBQ]),
+      .wr_data_ready   (wr_data_ready[`OGC_CLIENT_JOBQ]),
+      .wr_data         (wr_data[`OGC_CLIENT_JOBQ*DW+:DW]),
+      .wr_data_last    (wr_data_last[`OGC_CLIENT_JOBQ]),
+      .wr_done_valid   (wr_done_valid[`OGC_CLIENT_JOBQ]),
+      .wr_done_err     (wr_done_err[`OGC_CLIENT_JOBQ]),
+      .dec_job_valid   (dec_job_valid),
+      .dec_job_ready   (dec_job_ready),
+      .dec_job_id      (dec_job_id),
+      .dec_job_a       (dec_job_a),
+      .dec_job_e       (dec_job_e),
+      .dec_job_log2l   (dec_job_log2l),
+      .dec_job_ibil    (dec_job_ibil),
+      .dec_job_scale   (dec_job_scale),
+      .dec_job_comb_op (dec_job_comb_op),
+      .dec_job_comb_ctx(dec_job_comb_ctx),
+      .dec_job_in_addr (dec_job_in_addr),
+      .dec_job_out_addr(dec_job_out_addr),
+      .dec_done_valid  (dec_done_valid),
+      .dec_done_ready  (dec_done_ready),
+      .dec_done_id     (dec_done_id),
+      .dec_done_status (dec_done_status),
+      .dec_done_crc    (dec_done_crc),
+      .dec_done_seg    (dec_done_seg),
+      .dec_done_cycles (dec_done_cycles),
+      .dec_abort_valid (dec_abort_valid),
+      .dec_abort_id    (dec_abort_id),
+      .enc_job_valid   (enc_job_valid),
+      .enc_job_ready   (enc_job_ready),
+      .enc_job_id      (enc_job_id),
+      .enc_job_bch     (enc_job_bch),
+      .enc_job_a       (enc_job_a),
+      .enc_job_e       (enc_job_e),
+      .enc_job_rnti    (enc_job_rnti),
+      .enc_job_in_addr (enc_job_in_addr),
+      .enc_job_out_addr(enc_job_out_addr),
+      .enc_done_valid  (enc_done_valid),
+      .enc_done_ready  (enc_done_ready),
+      .enc_done_id     (enc_done_id),
+      .enc_done_status (enc_done_status),
+      .enc_abort_valid (enc_abort_valid),
+      .enc_abort_id    (enc_abort_id)
+  );
+
+  ogc_dma #(
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_dma (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_cmd_valid (rd_cmd_valid),
+      .rd_cmd_ready (rd_cmd_ready),
+      .rd_cmd_addr  (rd_cmd_addr),
+      .rd_cmd_len   (rd_cmd_len),
+      .rd_data_valid(rd_data_valid),
+      .rd_data_ready(rd_data_ready),
+      .rd_data      (rd_data),
+      .rd_data_last (rd_data_last),
+      .rd_data_err  (rd_data_err),
+      .wr_cmd_valid (wr_cmd_valid),
+      .wr_cmd_ready (wr_cmd_ready),
+      .wr_cmd_addr  (wr_cmd_addr),
+      .wr_cmd_len   (wr_cmd_len),
+      .wr_data_valid(wr_data_valid),
+      .wr_data_ready(wr_data_ready),
+      .wr_data      (wr_data),
+      .wr_data_last (wr_data_last),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_err  (wr_done_err),
+      .rd_err_event (rd_err_event),
+      .wr_err_event (wr_err_event),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  ogc_seq #(
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dec_job_valid   (dec_job_valid),
+      .dec_job_ready   (dec_job_ready),
+      .dec_job_id      (dec_job_id),
+      .dec_job_a       (dec_job_a),
+      .dec_job_e       (dec_job_e),
+      .dec_job_log2l   (dec_job_log2l),
+      .dec_job_ibil    (dec_job_ibil),
+      .dec_job_scale   (dec_job_scale),
+      .dec_job_comb_op (dec_job_comb_op),
+      .dec_job_comb_ctx(dec_job_comb_ctx),
+      .dec_job_in_addr (dec_job_in_addr),
+      .dec_job_out_addr(dec_job_out_addr),
+      .dec_abort_valid (dec_abort_valid),
+      .dec_abort_id    (dec_abort_id),
+      .dec_done_valid  (dec_done_valid),
+      .dec_done_ready  (dec_done_ready),
+      .dec_done_id     (dec_done_id),
+      .dec_done_status (dec_done_status),
+      .dec_done_crc    (dec_done_crc),
+      .dec_done_seg    (dec_done_seg),
+      .dec_done_cycles (dec_done_cycles),
+      .cc_req_valid    (cc_req_valid[0]),
+      .cc_req_ready    (cc_req_ready[0]),
+      .cc_req_target   (cc_req_target[1:0]),
+      .cc_req_dec      (cc_req_dec[0]),
+      .cc_req_k        (cc_req_k[0+:`OGC_K_W]),
+      .cc_req_e        (cc_req_e[0+:`OGC_E_W]),
+      .cc_req_npc      (cc_req_npc[1:0]),
+      .cc_done_valid   (cc_done_valid[0]),
+      .cc_done_log2n   (cc_done_log2n),
+      .cc_done_rm_mode (cc_done_rm_mode),
+      .cc_done_pc_pos  (cc_done_pc_pos),
+      .mask_wr_en      (mask_wr_en),
+      .mask_wr_target  (mask_wr_target),
+      .mask_wr_addr    (mask_wr_addr),
+      .mask_wr_data    (mask_wr_data),
+      .rr_start_valid  (rr_start_valid),
+      .rr_start_ready  (rr_start_ready),
+      .rr_slot         (rr_slot),
+      .rr_addr         (rr_addr),
+      .rr_e            (rr_e),
+      .rr_log2n        (rr_log2n),
+      .rr_rm_mode      (rr_rm_mode),
+      .rr_ibil         (rr_ibil),
+      .rr_scale        (rr_scale),
+      .rr_comb_op      (rr_comb_op),
+      .rr_comb_ctx     (rr_comb_ctx),
+      .rr_cw           (rr_cw),
+      .rr_done_valid   (rr_done_valid),
+      .rr_done_err     (rr_done_err),
+      .rr_abort        (rr_abort),
+      .chan_wr_en      (chan_wr_en),
+      .chan_wr_slot    (chan_wr_slot),
+      .chan_wr_row     (chan_wr_row),
+      .chan_wr_data    (chan_wr_data),
+      .dec_start       (dec_start),
+      .dec_log2n       (dec_log2n),
+      .dec_log2l       (dec_log2l),
+      .dec_k           (dec_k),
+      .dec_crc11       (dec_crc11),
+      .dec_npc         (dec_npc),
+      .dec_pc_pos      (dec_pc_pos),
+      .dec_abort       (dec_abort),
+      .chan_rd_en      (chan_rd_en),
+      .chan_rd_row     (chan_rd_row),
+      .chan_rd_data    (chan_rd_data),
+      .mask_rd_en      (mask_rd_en),
+      .mask_rd_addr    (mask_rd_addr),
+      .mask_rd_data    (mask_rd_data),
+      .dec_busy        (dec_busy),
+      .verdict_valid   (verdict_valid),
+      .verdict_pass    (verdict_pass),
+      .tb_valid        (tb_valid),
+      .tb_index        (tb_index),
+      .tb_bit          (tb_bit),
+      .tb_done         (tb_done),
+      .wr_cmd_valid    (wr_cmd_valid[`OGC_CLIENT_RES]),
+      .wr_cmd_ready    (wr_cmd_ready[`OGC_CLIENT_RES]),
+      .wr_cmd_addr     (wr_cmd_addr[`OGC_CLIENT_RES*AW+:AW]),
+      .wr_cmd_len      (wr_cmd_len[`OGC_CLIENT_RES*LW+:LW]),
+      .wr_data_valid   (wr_data_valid[`OGC_CLIENT_RES]),
+      .wr_data_ready   (wr_data_ready[`OGC_CLIENT_RES]),
+      .wr_data         (wr_data[`OGC_CLIENT_RES*DW+:DW]),
+      .wr_data_last    (wr_data_last[`OGC_CLIENT_RES]),
+      .wr_done_valid   (wr_done_valid[`OGC_CLIENT_RES]),
+      .wr_done_err     (wr_done_err[`OGC_CLIENT_RES]),
+      .dec_cycles_valid(dec_cycles_valid),
+      .dec_cycles      (dec_cycles)
+  );
+
+  // Result writer reads nothing
+  assign rd_cmd_valid[`OGC_CLIENT_RES]         = 1'b0;
+  assign rd_cmd_addr[`OGC_CLIENT_RES*AW+:AW]   = {AW{1'b0}};
+  assign rd_cmd_len[`OGC_CLIENT_RES*LW+:LW]    = {LW{1'b0}};
+  assign rd_data_ready[`OGC_CLIENT_RES]        = 1'b1;
+
+  // Combining store is not built, so its client is idle
+  assign rd_cmd_valid[`OGC_CLIENT_COMB]        = 1'b0;
+  assign rd_cmd_addr[`OGC_CLIENT_COMB*AW+:AW]  = {AW{1'b0}};
+  assign rd_cmd_len[`OGC_CLIENT_COMB*LW+:LW]   = {LW{1'b0}};
+  assign rd_data_ready[`OGC_CLIENT_COMB]       = 1'b1;
+  assign wr_cmd_valid[`OGC_CLIENT_COMB]        = 1'b0;
+  assign wr_cmd_addr[`OGC_CLIENT_COMB*AW+:AW]  = {AW{1'b0}};
+  assign wr_cmd_len[`OGC_CLIENT_COMB*LW+:LW]   = {LW{1'b0}};
+  assign wr_data_valid[`OGC_CLIENT_COMB]       = 1'b0;
+  assign wr_data[`OGC_CLIENT_COMB*DW+:DW]      = {DW{1'b0}};
+  assign wr_data_last[`OGC_CLIENT_COMB]        = 1'b0;
+
+  // Rate recovery has no write traffic
+  assign wr_cmd_valid[`OGC_CLIENT_RREC]        = 1'b0;
+  assign wr_cmd_addr[`OGC_CLIENT_RREC*AW+:AW]  = {AW{1'b0}};
+  assign wr_cmd_len[`OGC_CLIENT_RREC*LW+:LW]   = {LW{1'b0}};
+  assign wr_data_valid[`OGC_CLIENT_RREC]       = 1'b0;
+  assign wr_data[`OGC_CLIENT_RREC*DW+:DW]      = {DW{1'b0}};
+  assign wr_data_last[`OGC_CLIENT_RREC]        = 1'b0;
+
+  // Neither does the result writer read
+  wire unused_clients = &{1'b0, rd_cmd_ready[`OGC_CLIENT_RES], rd_cmd_ready[`OGC_CLIENT_COMB],
+                          rd_data_valid[`OGC_CLIENT_RES], rd_data_valid[`OGC_CLIENT_COMB],
+                          rd_data[`OGC_CLIENT_RES*DW+:DW], rd_data[`OGC_CLIENT_COMB*DW+:DW],
+                          rd_data_last[`OGC_CLIENT_RES], rd_data_last[`OGC_CLIENT_COMB],
+                          rd_data_err[`OGC_CLIENT_RES], rd_data_err[`OGC_CLIENT_COMB],
+                          wr_cmd_ready[`OGC_CLIENT_COMB], wr_cmd_ready[`OGC_CLIENT_RREC],
+                          wr_data_ready[`OGC_CLIENT_COMB], wr_data_ready[`OGC_CLIENT_RREC],
+                          wr_done_valid[`OGC_CLIENT_COMB], wr_done_valid[`OGC_CLIENT_RREC],
+                          wr_done_err[`OGC_CLIENT_COMB], wr_done_err[`OGC_CLIENT_RREC],
+                          comb_base, comb_timeout, slot_tick};
+
+  ogc_rrec #(
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_rrec (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rr_start_valid(rr_start_valid),
+      .rr_start_ready(rr_start_ready),
+      .rr_slot       (rr_slot),
+      .rr_addr       (rr_addr),
+      .rr_e          (rr_e),
+      .rr_log2n      (rr_log2n),
+      .rr_rm_mode    (rr_rm_mode),
+      .rr_ibil       (rr_ibil),
+      .rr_scale      (rr_scale),
+      .rr_comb_op    (rr_comb_op),
+      .rr_comb_ctx   (rr_comb_ctx),
+      .rr_cw         (rr_cw),
+      .rr_done_valid (rr_done_valid),
+      .rr_done_err   (rr_done_err),
+      .rr_abort      (rr_abort),
+      .rd_cmd_valid  (rd_cmd_valid[`OGC_CLIENT_RREC]),
+      .rd_cmd_ready  (rd_cmd_ready[`OGC_CLIENT_RREC]),
+      .rd_cmd_addr   (rd_cmd_addr[`OGC_CLIENT_RREC*AW+:AW]),
+      .rd_cmd_len    (rd_cmd_len[`OGC_CLIENT_RREC*LW+:LW]),
+      .rd_data_valid (rd_data_valid[`OGC_CLIENT_RREC]),
+      .rd_data_ready (rd_data_ready[`OGC_CLIENT_RREC]),
+      .rd_data       (rd_data[`OGC_CLIENT_RREC*DW+:DW]),
+      .rd_data_last  (rd_data_last[`OGC_CLIENT_RREC]),
+      .rd_data_err   (rd_data_err[`OGC_CLIENT_RREC]),
+      .chan_wr_en    (chan_wr_en),
+      .chan_wr_slot  (chan_wr_slot),
+      .chan_wr_row   (chan_wr_row),
+      .chan_wr_data  (chan_wr_data)
+  );
+
+  ogc_froz u_froz (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cc_req_valid   (cc_req_valid),
+      .cc_req_ready   (cc_req_ready),
+      .cc_req_target  (cc_req_target),
+      .cc_req_dec     (cc_req_dec),
+      .cc_req_k       (cc_req_k),
+      .cc_req_e       (cc_req_e),
+      .cc_req_npc     (cc_req_npc),
+      .cc_done_valid  (cc_done_valid),
+      .cc_done_log2n  (cc_done_log2n),
+      .cc_done_rm_mode(cc_done_rm_mode),
+      .cc_done_pc_pos (cc_done_pc_pos),
+      .mask_wr_en     (mask_wr_en),
+      .mask_wr_target (mask_wr_target),
+      .mask_wr_addr   (mask_wr_addr),
+      .mask_wr_data   (mask_wr_data)
+  );
+
+  ogc_dec #(
+      .MAX_L(MAX_L)
+  ) u_dec (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dec_start    (dec_start),
+      .dec_log2n    (dec_log2n),
+      .dec_log2l    (dec_log2l),
+      .dec_k        (dec_k),
+      .dec_crc11    (dec_crc11),
+      .dec_npc      (dec_npc),
+      .dec_pc_pos   (dec_pc_pos),
+      .dec_abort    (dec_abort),
+      .chan_rd_en   (chan_rd_en),
+      .chan_rd_row  (chan_rd_row),
+      .chan_rd_data (chan_rd_data),
+      .mask_rd_en   (mask_rd_en),
+      .mask_rd_addr (mask_rd_addr),
+      .mask_rd_data (mask_rd_data),
+      .dec_busy     (dec_busy),
+      .verdict_valid(verdict_valid),
+      .verdict_pass (verdict_pass),
+      .tb_valid     (tb_valid),
+      .tb_index     (tb_index),
+      .tb_bit       (tb_bit),
+      .tb_done      (tb_done)
+  );
+
+  // Encoder, or an idle engine and client in the small build
+  generate
+    if (ENABLE_ENC != 0) begin : g_enc
+      ogc_enc #(
+          .ADDR_WIDTH(ADDR_WIDTH)
+      ) u_enc (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .enc_job_valid   (enc_job_valid),
+          .enc_job_ready   (enc_job_ready),
+          .enc_job_id      (enc_job_id),
+          .enc_job_bch     (enc_job_bch),
+          .enc_job_a       (enc_job_a),
+          .enc_job_e       (enc_job_e),
+          .enc_job_rnti    (enc_job_rnti),
+          .enc_job_in_addr (enc_job_in_addr),
+          .enc_job_out_addr(enc_job_out_addr),
+          .enc_done_valid  (enc_done_valid),
+          .enc_done_ready  (enc_done_ready),
+          .enc_done_id     (enc_done_id),
+          .enc_done_status (enc_done_status),
+          .enc_abort_valid (enc_abort_valid),
+          .enc_abort_id    (enc_abort_id),
+          .cc_req_valid    (cc_req_valid[1]),
+          .cc_req_ready    (cc_req_ready[1]),
+          .cc_req_target   (cc_req_target[3:2]),
+          .cc_req_dec      (cc_req_dec[1]),
+          .cc_req_k        (cc_req_k[`OGC_K_W+:`OGC_K_W]),
+          .cc_req_e        (cc_req_e[`OGC_E_W+:`OGC_E_W]),
+          .cc_req_npc      (cc_req_npc[3:2]),
+          .cc_done_valid   (cc_done_valid[1]),
+          .cc_done_log2n   (cc_done_log2n),
+          .cc_done_rm_mode (cc_done_rm_mode),
+          .mask_wr_en      (mask_wr_en),
+          .mask_wr_target  (mask_wr_target),
+          .mask_wr_addr    (mask_wr_addr),
+          .mask_wr_data    (mask_wr_data),
+          .rd_cmd_valid    (rd_cmd_valid[`OGC_CLIENT_ENC]),
+          .rd_cmd_ready    (rd_cmd_ready[`OGC_CLIENT_ENC]),
+          .rd_cmd_addr     (rd_cmd_addr[`OGC_CLIENT_ENC*AW+:AW]),
+          .rd_cmd_len      (rd_cmd_len[`OGC_CLIENT_ENC*LW+:LW]),
+          .rd_data_valid   (rd_data_valid[`OGC_CLIENT_ENC]),
+          .rd_data_ready   (rd_data_ready[`OGC_CLIENT_ENC]),
+          .rd_data         (rd_data[`OGC_CLIENT_ENC*DW+:DW]),
+          .rd_data_last    (rd_data_last[`OGC_CLIENT_ENC]),
+          .rd_data_err     (rd_data_err[`OGC_CLIENT_ENC]),
+          .wr_cmd_valid    (wr_cmd_valid[`OGC_CLIENT_ENC]),
+          .wr_cmd_ready    (wr_cmd_ready[`OGC_CLIENT_ENC]),
+          .wr_cmd_addr     (wr_cmd_addr[`OGC_CLIENT_ENC*AW+:AW]),
+          .wr_cmd_len      (wr_cmd_len[`OGC_CLIENT_ENC*LW+:LW]),
+          .wr_data_valid   (wr_data_valid[`OGC_CLIENT_ENC]),
+          .wr_data_ready   (wr_data_ready[`OGC_CLIENT_ENC]),
+          .wr_data         (wr_data[`OGC_CLIENT_ENC*DW+:DW]),
+          .wr_data_last    (wr_data_last[`OGC_CLIENT_ENC]),
+          .wr_done_valid   (wr_done_valid[`OGC_CLIENT_ENC]),
+          .wr_done_err     (wr_done_err[`OGC_CLIENT_ENC])
+      );
+    end else begin : g_no_enc
+      assign enc_job_ready                        = 1'b0;
+      assign enc_done_valid                       = 1'b0;
+      assign enc_done_id                          = {`OGC_JOB_W{1'b0}};
+      assign enc_done_status                      = `OGC_ST_OK;
+      assign cc_req_valid[1]                      = 1'b0;
+      assign cc_req_target[3:2]                   = `OGC_CC_ENC;
+      assign cc_req_dec[1]                        = 1'b0;
+      assign cc_req_k[`OGC_K_W+:`OGC_K_W]         = {`OGC_K_W{1'b0}};
+      assign cc_req_e[`OGC_E_W+:`OGC_E_W]         = {`OGC_E_W{1'b0}};
+      assign cc_req_npc[3:2]                      = 2'd0;
+      assign rd_cmd_valid[`OGC_CLIENT_ENC]        = 1'b0;
+      assign rd_cmd_addr[`OGC_CLIENT_ENC*AW+:AW]  = {AW{1'b0}};
+      assign rd_cmd_len[`OGC_CLIENT_ENC*LW+:LW]   = {LW{1'b0}};
+      assign rd_data_ready[`OGC_CLIENT_ENC]       = 1'b1;
+      assign wr_cmd_valid[`OGC_CLIENT_ENC]        = 1'b0;
+      assign wr_cmd_addr[`OGC_CLIENT_ENC*AW+:AW]  = {AW{1'b0}};
+      assign wr_cmd_len[`OGC_CLIENT_ENC*LW+:LW]   = {LW{1'b0}};
+      assign wr_data_valid[`OGC_CLIENT_ENC]       = 1'b0;
+      assign wr_data[`OGC_CLIENT_ENC*DW+:DW]      = {DW{1'b0}};
+      assign wr_data_last[`OGC_CLIENT_ENC]        = 1'b0;
+
+      wire unused_enc = &{1'b0, enc_job_valid, enc_job_id, enc_job_bch, enc_job_a, enc_job_e,
+                          enc_job_rnti, enc_job_in_addr, enc_job_out_addr, enc_done_ready,
+                          enc_abort_valid, enc_abort_id, cc_req_ready[1], cc_done_valid[1],
+                          rd_cmd_ready[`OGC_CLIENT_ENC], rd_data_valid[`OGC_CLIENT_ENC],
+                          rd_data[`OGC_CLIENT_ENC*DW+:DW], rd_data_last[`OGC_CLIENT_ENC],
+                          rd_data_err[`OGC_CLIENT_ENC], wr_cmd_ready[`OGC_CLIENT_ENC],
+                          wr_data_ready[`OGC_CLIENT_ENC], wr_done_valid[`OGC_CLIENT_ENC],
+                          wr_done_err[`OGC_CLIENT_ENC]};
+    end
+  endgenerate
+
+endmodule
