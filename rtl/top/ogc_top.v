@@ -198,6 +198,12 @@ module ogc_top #(
   wire                           chan_wr_slot;
   wire [`OGC_CHAN_ROW_AW-1:0]    chan_wr_row;
   wire [`OGC_CHAN_ROW_W-1:0]     chan_wr_data;
+  wire                           comb_in_valid;
+  wire                           comb_in_ready;
+  wire [255:0]                   comb_in_data;
+  wire                           comb_out_valid;
+  wire                           comb_out_ready;
+  wire [255:0]                   comb_out_data;
 
   // Decoder core
   wire                           dec_start;
@@ -588,8 +594,19 @@ module ogc_top #(
       .chan_wr_en    (chan_wr_en),
       .chan_wr_slot  (chan_wr_slot),
       .chan_wr_row   (chan_wr_row),
-      .chan_wr_data  (chan_wr_data)
+      .chan_wr_data  (chan_wr_data),
+      .comb_in_valid (comb_in_valid),
+      .comb_in_ready (comb_in_ready),
+      .comb_in_data  (comb_in_data),
+      .comb_out_valid(comb_out_valid),
+      .comb_out_ready(comb_out_ready),
+      .comb_out_data (comb_out_data)
   );
+
+  // Combining store is not built, so sums pass straight back
+  assign comb_out_valid = comb_in_valid;
+  assign comb_out_data  = comb_in_data;
+  assign comb_in_ready  = comb_out_ready;
 
   ogc_froz u_froz (
       .clk            (clk),
