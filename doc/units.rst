@@ -116,6 +116,50 @@ address, so a slow client never holds the W channel.
 Other DMA ports: ``rd_err_event`` and ``wr_err_event`` pulse once per burst
 answered with an error, for the counters in ``ogc_regs``.
 
+The receive buffers are partitions of one RAM of 128 beats, sized by the
+parameter ``RD_BUF_DEPTHS`` (8 bits per client, each a power of two of at
+least 16 beats, or 0). The default shares are below. A client with a share of
+0 has no read port: its ``rd_cmd_ready`` and ``rd_data_valid`` stay low.
+
+.. list-table:: Receive-buffer shares
+   :header-rows: 1
+
+   * - Client
+     - Beats
+   * - ``OGC_CLIENT_JOBQ``
+     - 16
+   * - ``OGC_CLIENT_RREC``
+     - 64
+   * - ``OGC_CLIENT_COMB``
+     - 32
+   * - ``OGC_CLIENT_RES``
+     - 0
+   * - ``OGC_CLIENT_ENC``
+     - 16
+
+Each client's data leaves through an output queue of one or two beats, set
+by ``RD_OUT_DEPTHS`` (2 bits per client). With two beats a client can take
+one beat a cycle, and with one beat, one beat every other cycle. The default
+gives two beats to ``OGC_CLIENT_RREC``, the one client that streams long
+buffers, and one beat to the other readers.
+
+Write bursts take slots of 16 beats from a pool of eight, granted round robin
+per burst. The data of the clients that hold a slot is taken round robin, one
+beat a cycle in all, and a burst's address is issued when its slot is full.
+
+A read command is accepted while up to two earlier commands of the same
+client still wait for their data. Each command costs one idle cycle of the
+client's data port between its last beat and the next command's first. A
+write command is accepted once the last data beat of the client's previous
+command has been taken, and its ``wr_done_valid`` follows later. Data of
+one client is written to memory in command order. Because a read may pass a
+write of another client, or an unanswered write of its own, a client that
+reads back what it wrote must wait for ``wr_done_valid``.
+
+``wr_data_ready`` and the DMA's choice of the next receive-buffer read depend
+in the same cycle on ``wr_data_valid`` and ``rd_data_ready``. As on every
+handshake here, a client must not make a valid depend on a ready.
+
 Registers and job queues
 ------------------------
 
@@ -245,11 +289,32 @@ Abort of a running job: ``ogc_jobq`` gives ``dec_abort_valid`` with
 completes that job as ``ABORTED`` if it holds it, and ignores the request
 otherwise.
 
+``ogc_enc`` holds at most two jobs, one whose payload is fetched and whose
+code is constructed while the other is encoded and written, and completes
+them in the order it accepted them. An abort that reaches an encode job
+before its codeword write command is issued completes the job ``ABORTED``
+without any write. Once the write command is issued, the write runs to its
+end and the job then completes ``ABORTED``. A payload read error completes
+the job ``READ_ERR`` without a write, and a codeword write answered with an
+error completes it ``WRITE_ERR``.
+
+An encode job at N = 512 and E = 864 takes about 970 cycles of the encoder
+when jobs come back to back and memory answers after 200 cycles (measured by
+``make test-enc``). Most of it is the placement of the block bits, one leaf a
+cycle, and the wait for the write response.
+
 Code construction
 -----------------
 
 ``ogc_froz`` serves two requesters, port 0 for ``ogc_seq`` and port 1 for
 ``ogc_enc``, one request at a time, round robin.
+
+In ``ogc_froz`` the two requester ports are packed buses, port p at ``[p*W
++: W]`` (``cc_req_valid[p]``, ``cc_req_k[11p +: 11]``, ``cc_req_e[14p +:
+14]``). ``cc_done_valid`` has one bit per port. ``cc_done_log2n``,
+``cc_done_rm_mode`` and ``cc_done_pc_pos`` are shared by both ports and hold
+their values until the next completion. The requesters connect their own
+unpacked ports of the table below to one slice each.
 
 .. list-table:: One requester port of ogc_froz
    :header-rows: 1
@@ -301,6 +366,12 @@ The mask RAMs belong to their readers (two in ``ogc_seq``, one in
 of word w is leaf 32 w + b, 1 for an information or CRC bit and 0 for a frozen
 or parity-check leaf. Only words below N / 32 (at least one) are written.
 
+The parity-check positions are given in ascending order, field 0 first. A
+request takes about 110 cycles from its handshake to ``cc_done_valid`` for
+every N, because the walk always reads the whole reliability sequence, 16
+entries a cycle (measured by ``make test-froz``). ``cc_done_valid`` comes one
+cycle after the last mask write.
+
 Rate recovery
 -------------
 
@@ -347,6 +418,10 @@ lower half in bits 127:0): ``comb_in_valid``, ``comb_in_ready``,
 ``comb_in_data`` (256) from ``ogc_rrec``, and ``comb_out_valid``,
 ``comb_out_ready``, ``comb_out_data`` (256) back. Without combining the row
 goes straight through inside ``ogc_rrec``.
+
+After ``rr_abort``, ``rr_done_err`` is set only when the drained read command
+had an error. An abort during the gather may withdraw ``comb_in_valid``
+before ``comb_in_ready``, and rows already written stay in the slot.
 
 Decoder
 -------
@@ -447,7 +522,9 @@ index):
 A frozen or parity-check leaf updates ``pm`` at the end of its own cycle, so
 such leaves may come every cycle. After an information leaf in cycle c no leaf
 may be given in cycles c + 1 to c + 3. ``pm`` and ``live`` take the new values
-at the end of cycle c + 3.
+at the end of cycle c + 3. ``log2l`` is sampled with ``init`` and holds for the
+codeword. ``init`` also cancels an information leaf still in flight. A dead
+slot reads ``pm`` 0.
 
 Files
 -----

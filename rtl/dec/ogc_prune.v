@@ -1,0 +1,207 @@
+// Path metrics and top-L pruning
+
+`include "ogc_defines.vh"
+
+module ogc_prune #(
+    parameter MAX_L  = 8,
+    parameter SLOT_W = 3
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        init,
+    input  wire [                 1:0] log2l,
+    input  wire                        leaf_valid,
+    input  wire [                 1:0] leaf_kind,
+    input  wire [`OGC_LLR_W*MAX_L-1:0] leaf_llr,
+    input  wire [           MAX_L-1:0] leaf_pcbit,
+    output wire [ `OGC_PM_W*MAX_L-1:0] pm,
+    output wire [           MAX_L-1:0] live,
+    output wire                        info_done,
+    output wire [    SLOT_W*MAX_L-1:0] info_parent,
+    output reg  [           MAX_L-1:0] info_bit,
+    output wire [           MAX_L-1:0] info_live
+);
+
+  localparam PM_W = `OGC_PM_W;
+  localparam LLR_W = `OGC_LLR_W;
+  localparam [PM_W-1:0] PM_MAX = `OGC_PM_MAX;
+  localparam CANDS = 2 * MAX_L;
+  localparam INDEX_W = $clog2(CANDS);
+  localparam RANK_W = 1 + PM_W;
+  localparam KEY_W = RANK_W + INDEX_W;
+  localparam TREE = 2 * MAX_L - 1;
+
+  reg  [   PM_W*MAX_L-1:0] pm_reg;
+  reg  [   PM_W*MAX_L-1:0] pm_next;
+  reg  [        MAX_L-1:0] live_reg;
+  reg  [        MAX_L-1:0] live_next;
+  reg  [         PM_W-1:0] norm_reg;
+  wire [         PM_W-1:0] norm_next;
+  reg  [        MAX_L-1:0] below_l_reg;
+  reg                      info_a_reg;
+  reg                      info_b_reg;
+  reg                      info_c_reg;
+  reg  [ CANDS*RANK_W-1:0] cand_rank_reg;
+  reg  [ CANDS*RANK_W-1:0] cand_rank_next;
+  reg  [        MAX_L-1:0] hd_reg;
+
+  reg  [        MAX_L-1:0] hd;
+  reg  [         PM_W-1:0] agree_pm                                              [0:MAX_L-1];
+  reg  [         PM_W-1:0] disagree_pm                                           [0:MAX_L-1];
+  reg  [           PM_W:0] disagree_sum;
+  reg  [        LLR_W-1:0] magnitude;
+  reg  [   PM_W*MAX_L-1:0] leaf_pm;
+  reg  [         PM_W-1:0] min_tree                                              [ 0:TREE-1];
+  reg  [   PM_W*MAX_L-1:0] info_pm;
+
+  wire                     leaf_info = leaf_valid && leaf_kind == `OGC_LEAF_INFO;
+  wire                     leaf_fast = leaf_valid && leaf_kind != `OGC_LEAF_INFO;
+  wire                     norm_step = leaf_fast || info_c_reg;
+
+  wire [  MAX_L*KEY_W-1:0] surv_key;
+  reg  [        MAX_L-1:0] surv_valid;
+  reg  [MAX_L*INDEX_W-1:0] surv_index;
+  wire [        MAX_L-1:0] slot_split;
+  wire [  MAX_L*MAX_L-1:0] slot_source;
+
+  integer slot, node;
+
+  // Form both candidates of every slot
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      hd[slot] = leaf_llr[slot*LLR_W+LLR_W-1];
+      magnitude = hd[slot] ? -leaf_llr[slot*LLR_W+:LLR_W] : leaf_llr[slot*LLR_W+:LLR_W];
+      agree_pm[slot] = pm_reg[slot*PM_W+:PM_W] - norm_reg;
+      disagree_sum = {1'b0, agree_pm[slot]} + {{(PM_W + 1 - LLR_W) {1'b0}}, magnitude};
+      disagree_pm[slot] = disagree_sum[PM_W] ? PM_MAX : disagree_sum[PM_W-1:0];
+      cand_rank_next[2*slot*RANK_W+:RANK_W] = {
+        !(live_reg[slot] && below_l_reg[slot]), agree_pm[slot]
+      };
+      cand_rank_next[(2*slot+1)*RANK_W+:RANK_W] = {
+        !(live_reg[slot] && below_l_reg[slot]), disagree_pm[slot]
+      };
+    end
+  end
+
+  // Apply the frozen or parity-check bit
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      if ((leaf_kind == `OGC_LEAF_PC && leaf_pcbit[slot]) != hd[slot])
+        leaf_pm[slot*PM_W+:PM_W] = disagree_pm[slot];
+      else leaf_pm[slot*PM_W+:PM_W] = agree_pm[slot];
+    end
+  end
+
+  // Find the smallest live metric
+  always @* begin
+    for (node = 0; node < TREE; node = node + 1) begin
+      if (node >= MAX_L - 1) begin
+        min_tree[node] = live_reg[node-MAX_L+1] ? pm_reg[(node-MAX_L+1)*PM_W+:PM_W] : PM_MAX;
+      end
+    end
+    for (node = MAX_L - 2; node >= 0; node = node - 1) begin
+      min_tree[node] = (min_tree[2*node+1] < min_tree[2*node+2]) ?
+          min_tree[2*node+1] : min_tree[2*node+2];
+    end
+  end
+
+  assign norm_next = min_tree[0] - norm_reg;
+
+  // Split the filter outputs
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      surv_valid[slot] = !surv_key[slot*KEY_W+KEY_W-1];
+      surv_index[slot*INDEX_W+:INDEX_W] = surv_key[slot*KEY_W+:INDEX_W];
+    end
+  end
+
+  ogc_prune_filter #(
+      .MAX_L  (MAX_L),
+      .INDEX_W(INDEX_W),
+      .RANK_W (RANK_W),
+      .KEY_W  (KEY_W)
+  ) u_filter (
+      .clk      (clk),
+      .cand_rank(cand_rank_reg),
+      .surv_key (surv_key)
+  );
+
+  ogc_prune_assign #(
+      .MAX_L  (MAX_L),
+      .SLOT_W (SLOT_W),
+      .INDEX_W(INDEX_W)
+  ) u_assign (
+      .below_l    (below_l_reg),
+      .surv_valid (surv_valid),
+      .surv_index (surv_index),
+      .slot_live  (info_live),
+      .slot_parent(info_parent),
+      .slot_split (slot_split),
+      .slot_source(slot_source)
+  );
+
+  // Copy the parent candidate into each slot
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      info_pm[slot*PM_W+:PM_W] = {PM_W{1'b0}};
+      info_bit[slot] = slot_split[slot];
+      for (node = 0; node < MAX_L; node = node + 1) begin
+        if (slot_source[slot*MAX_L+node]) begin
+          info_pm[slot*PM_W+:PM_W] = info_pm[slot*PM_W+:PM_W] |
+              cand_rank_reg[(2*node+slot_split[slot])*RANK_W+:PM_W];
+          info_bit[slot] = hd_reg[node] ^ slot_split[slot];
+        end
+      end
+    end
+  end
+
+  // Select the next metrics and live mask, dead slots at zero
+  always @* begin
+    pm_next   = pm_reg;
+    live_next = live_reg;
+    if (info_c_reg) begin
+      pm_next   = info_pm;
+      live_next = info_live;
+    end else if (leaf_fast) begin
+      pm_next = leaf_pm;
+    end
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      if (!live_next[slot]) pm_next[slot*PM_W+:PM_W] = {PM_W{1'b0}};
+    end
+  end
+
+  // Restart at init, step the metric state
+  always @(posedge clk) begin
+    if (!rst_n || init) begin
+      pm_reg   <= {(PM_W * MAX_L) {1'b0}};
+      live_reg <= {{(MAX_L - 1) {1'b0}}, 1'b1};
+      norm_reg <= {PM_W{1'b0}};
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        below_l_reg[slot] <= rst_n ? slot < (1 << log2l) : slot == 0;
+      end
+      info_a_reg <= 1'b0;
+      info_b_reg <= 1'b0;
+      info_c_reg <= 1'b0;
+    end else begin
+      pm_reg   <= pm_next;
+      live_reg <= live_next;
+      if (norm_step) norm_reg <= norm_next;
+      info_a_reg <= leaf_info;
+      info_b_reg <= info_a_reg;
+      info_c_reg <= info_b_reg;
+    end
+  end
+
+  // Hold the candidates until slot assignment
+  always @(posedge clk) begin
+    if (leaf_info) begin
+      cand_rank_reg <= cand_rank_next;
+      hd_reg        <= hd;
+    end
+  end
+
+  assign pm        = pm_reg;
+  assign live      = live_reg;
+  assign info_done = info_c_reg;
+
+endmodule
