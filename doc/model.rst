@@ -1,0 +1,141 @@
+Reference model
+===============
+
+The reference model is a Python package (``dv/model/ogcmodel``) that computes
+what the block must produce for every job. It is written from the interface
+specification and the decoder algorithm specification alone, and it is the
+source of every expected value in the top-level tests. Where the model and
+the RTL disagree, the specifications decide which one is fixed.
+
+Contents
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - ``tables``
+     - Reliability sequence, sub-block interleaver pattern and input interleaver pattern of TS 38.212
+   * - ``crc``
+     - CRC6, CRC11 and CRC24C, with the ones prefix and RNTI scrambling of DCI
+   * - ``construct``
+     - UCI parameters (CRC length, n_PC, K, segmentation), mother code length, rate-matching mode, frozen set, parity-check positions
+   * - ``ratematch``
+     - Sub-block interleaver, bit selection, channel interleaver, rate recovery to 6-bit channel LLRs
+   * - ``decoder``
+     - The fixed-point CA-SCL decoder of the decoder algorithm specification, with an optional per-leaf trace, and a floating-point variant for the accuracy run
+   * - ``encoder``
+     - DCI, broadcast and UCI encoders (the UCI encoder only builds test inputs)
+   * - ``job``
+     - Descriptor fields, validation, build options, completion status, CRC flags and output bytes
+
+``job.run_job(words, data, build)`` takes descriptor words 0 to 3 and the
+input bytes and returns the status, the CRC0, CRC1 and SEG flags and the
+output bytes. The decoder returns, for each codeword, the decoded bits, the
+verdict, the chosen slot, the final metrics, the live mask and the value of
+M. With ``trace=True`` it also returns one record per leaf, so that you can
+compare the RTL leaf by leaf. The metrics of a dead slot are not specified,
+so the model reports them as 0, and you should compare metrics under the live
+mask only.
+
+Soft combining and two-codeword segmentation are modelled in full, but the
+current RTL does not build them. The switches ``COMB_BUILT`` and
+``SEG_BUILT`` in ``ogcmodel/job.py`` are False, so the model expects every
+combining or segmented decode to complete ``INVALID``. Setting them to True
+gives the expectations of the full specification.
+
+Job files
+---------
+
+``dv/model/gen_jobs.py OUTDIR`` writes the job files of the top-level
+testbench into ``OUTDIR`` (a build folder). It reads the directed case lists
+in ``dv/tests/cases/`` and draws random jobs from the named seeds
+``seed_decode_mix``, ``seed_encode_mix`` and ``seed_invalid_mix``. Decode
+inputs are BPSK over AWGN at the Es/N0 given in the case, scaled by
+``llr_scale`` per unit of LLR, rounded and clipped to 8 bits. A case with a
+``want`` field is redrawn until the model shows that outcome (several paths
+passing the CRC, none passing, or a passing path that is not the best
+metric). Each job is checked against both shipped builds. Where the two
+expectations differ, the job is written once under ``build default`` and
+once under ``build small``, otherwise once under ``build any``.
+
+Checks
+------
+
+``make test-model`` runs the model tests with pytest. py3gpp covers only part
+of the standard, so the tests use it where it applies and hand-worked cases
+from TS 38.212 elsewhere.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Checked against
+   * - CRC6, CRC11, CRC24C, DCI scrambling
+     - py3gpp ``nrCRCEncode``
+   * - Reliability sequence, input interleaver, sub-block interleaver
+     - py3gpp tables, entry by entry
+   * - Information set with E = N
+     - py3gpp ``generate_5g_ranking``
+   * - Polar transform with N = 2^n_max, DCI and broadcast encoding with repetition
+     - py3gpp ``nrPolarEncode`` and ``nrRateMatchPolar``
+   * - Rate recovery sums with repetition
+     - py3gpp ``nrRateRecoverPolar`` (with repetitions summed)
+   * - Decoding at high SNR with E = N = 1,024
+     - py3gpp ``nrPolarDecode`` (an SC decoder) and the payload
+   * - Mother code length, puncturing and shortening sets, puncturing prefix T, parity-check positions and bits, channel interleaver
+     - Hand-worked cases of TS 38.212 sections 5.3.1, 5.4.1.2 and 5.4.1.3
+   * - Rate recovery rules (sum then saturate, shift rounding, +31 and 0 fills)
+     - Hand-worked cases of the decoder algorithm specification
+   * - Decoder properties
+     - Live-path count min(L, 2^bits), metrics in 0 to 4095, the lag of M, the d = 0 candidate before d = 1, the slot assignment with all keys tied, the verdict rule, decoding at high SNR for every L
+   * - Decoded bits, verdict and slot on 200 random codes (every L, CRC6 and CRC11, all three rate-matching modes)
+     - The iterative decoder loop of the accuracy run, written separately from the recursive model
+   * - Validation and build options
+     - The validation list of the interface specification
+   * - Job files
+     - Read back by a strict parser and recomputed
+
+py3gpp leaves out N selection from E, puncturing, shortening, the channel
+interleaver, parity-check bits and list decoding. Its rate recovery keeps only
+the first copy unless told otherwise, and its decoder is SC with a fixed N.
+The model's handling of these rests on the hand-worked cases above and on
+round trips through its own encoder and decoder.
+
+Accuracy
+--------
+
+``make accuracy`` compares the fixed-point decoder with the floating-point
+model (same L, min-sum f, no saturation, no normalization) on BPSK over AWGN
+at L = 8, for A = 117, E = N = 256 and A = 501, E = N = 1,024. Both decoders
+see the same frames. The fixed-point input is rounded to steps of 0.5 in
+LLR, clipped to 8 bits and recovered with ``SCALE`` = 0. A fixed-seed sweep
+over Eb/N0 in steps of 0.2 dB finds the point of frame error rate 10^-2 for
+each decoder by log interpolation, and the run prints the gap against the
+0.25 dB target. The sweep uses an iterative copy of the decoder loop compiled with numba,
+which is first compared with both Python decoders on 60 frames.
+
+.. list-table:: Accuracy at FER 10^-2, L = 8 (``make accuracy``)
+   :header-rows: 1
+
+   * - Code
+     - Floating point
+     - Fixed point
+     - Gap
+     - Target
+   * - A = 117, E = N = 256
+     - 2.25 dB
+     - 2.26 dB
+     - 0.01 dB
+     - 0.25 dB
+   * - A = 501, E = N = 1,024
+     - 1.74 dB
+     - 1.75 dB
+     - 0.02 dB
+     - 0.25 dB
+
+Eb/N0 counts the A payload bits. Points near the crossing ran 13,000 to
+20,000 frames, and the whole run took about 190 s on 8 cores. The gap
+depends on the LLR scaling of the demapper, which the specifications leave
+open, and it was measured only at the step of 0.5 given above.

@@ -1,0 +1,324 @@
+#!/usr/bin/env python3
+"""Job-file writer for the top-level testbench."""
+
+import argparse
+import os
+import sys
+import zlib
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from ogcmodel import job as jobmodel  # noqa: E402
+from ogcmodel.construct import uci_params  # noqa: E402
+from ogcmodel.crc import attach_crc  # noqa: E402
+from ogcmodel.encoder import encode_block, encode_uci  # noqa: E402
+from ogcmodel.job import (BUILDS, OP_DECODE, OP_ENC_BCH, OP_ENC_DCI, make_descriptor,  # noqa: E402
+                          pack_bits, run_job)
+from ogcmodel.ratematch import channel_interleave, mother_index  # noqa: E402
+
+CASES_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+
+# Named seeds
+seed_directed = 7
+seed_decode_mix = 11
+seed_encode_mix = 12
+seed_invalid_mix = 13
+
+DECODE_MIX_JOBS = 120
+ENCODE_MIX_JOBS = 80
+INVALID_MIX_JOBS = 40
+WANT_ATTEMPTS = 300
+
+DEFAULTS = {
+    "op": "decode", "A": 40, "E": 200, "L": 8, "ibil": 1, "scale": 0, "snr": 3.0, "llr_scale": 2.0,
+    "want": "any", "llr": "awgn", "rnti": 0, "comb_op": 0, "comb_ctx": 0, "opcode": None,
+    "ring": None, "cycles": None,
+}
+OPCODES = {"decode": OP_DECODE, "dci": OP_ENC_DCI, "bch": OP_ENC_BCH}
+REVIEW_COPIES = [100, 100, -100, -60]
+
+
+def parse_value(text):
+    for kind in (int, float):
+        try:
+            return kind(text, 0) if kind is int else kind(text)
+        except ValueError:
+            pass
+    return text
+
+
+def read_cases(path):
+    """Return (name, fields) for every line of a directed case list."""
+    cases = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            name, *items = line.split()
+            fields = dict(DEFAULTS)
+            for item in items:
+                key, sep, value = item.partition("=")
+                if not sep or key not in DEFAULTS:
+                    raise SystemExit(f"{path}:{number}: bad field '{item}'")
+                fields[key] = parse_value(value)
+            cases.append((name, fields))
+    return cases
+
+
+def bpsk_llrs(rng, bits, snr_db, llr_scale):
+    """Return 8-bit LLRs of BPSK bits over AWGN at Es/N0 = snr_db."""
+    sigma = np.sqrt(0.5 / 10 ** (snr_db / 10))
+    received = 1.0 - 2.0 * np.asarray(bits, dtype=float) + sigma * rng.standard_normal(len(bits))
+    return np.clip(np.round(received * 2 / sigma ** 2 * llr_scale), -127, 127).astype(np.int64)
+
+
+def review_llrs(payload, E, ibil):
+    """Give the copies of every mother bit the values +100, +100, -100, -60 toward the bit."""
+    params = uci_params(payload.size, E)
+    _, code, codeword = encode_block(attach_crc(payload, params.crc_len), E, params.n_pc, True, False, False)
+    positions = mother_index(E, code.N, params.K)
+    copy = np.arange(E) // code.N
+    values = np.array(REVIEW_COPIES)[copy % 4] * (1 - 2 * codeword[positions].astype(np.int64))
+    return channel_interleave(values) if ibil else values
+
+
+def decode_input(fields, rng):
+    """Return the E input bytes of a decode case."""
+    A, E = fields["A"], fields["E"]
+    if E < 1 or E > jobmodel.E_MAX:
+        return b""
+    style = fields["llr"]
+    encodable = 12 <= A <= jobmodel.DEC_A_MAX
+    if encodable:
+        params = uci_params(A, E)
+        encodable = params.K_r + params.n_pc <= params.E_r
+    if style == "zero":
+        llrs = np.zeros(E, dtype=np.int64)
+    elif style == "random" or not encodable:
+        llrs = rng.integers(-127, 128, E)
+    else:
+        payload = rng.integers(0, 2, A).astype(np.uint8)
+        if style == "review":
+            llrs = review_llrs(payload, E, fields["ibil"])
+        else:
+            sent = encode_uci(payload, E, bool(fields["ibil"]))
+            if style == "inverted":
+                llrs = 127 * (2 * sent.astype(np.int64) - 1)
+            else:
+                llrs = bpsk_llrs(rng, sent, fields["snr"], fields["llr_scale"])
+    return np.clip(llrs, -127, 127).astype(np.int8).tobytes()
+
+
+def make_job(fields, rng):
+    """Return (descriptor words 0 to 3, input bytes) of one case."""
+    op = fields["op"]
+    opcode = fields["opcode"] if fields["opcode"] is not None else OPCODES.get(op, 0)
+    log2l = {1: 0, 2: 1, 4: 2, 8: 3}[fields["L"]]
+    words = make_descriptor(opcode, A=fields["A"], E=fields["E"], log2l=log2l, ibil=fields["ibil"],
+                            scale=fields["scale"], comb_op=fields["comb_op"], comb_ctx=fields["comb_ctx"],
+                            rnti=fields["rnti"])
+    if opcode == OP_DECODE:
+        data = decode_input(fields, rng)
+    else:
+        data = pack_bits(rng.integers(0, 2, fields["A"]).astype(np.uint8))
+    return words, data
+
+
+def wanted(outcome, want):
+    if want == "any":
+        return True
+    if not outcome.codewords:
+        return False
+    result = outcome.codewords[0]
+    live = np.flatnonzero(result.live)
+    if want == "crc_pass":
+        return result.crc_pass
+    if want == "no_pass":
+        return not result.crc_pass
+    if want == "multi_pass":
+        return int(result.crc_ok.sum()) >= 2
+    if want == "pass_not_best":
+        return result.crc_pass and result.metrics[result.slot] > result.metrics[live].min()
+    raise SystemExit(f"unknown want '{want}'")
+
+
+def build_case(name, fields, seed):
+    """Return (words, data) of a case, drawing noise until its outcome is the wanted one."""
+    for attempt in range(WANT_ATTEMPTS):
+        rng = np.random.default_rng([seed, zlib.crc32(name.encode()), attempt])
+        words, data = make_job(fields, rng)
+        if fields["want"] == "any":
+            return words, data
+        if wanted(run_job(words, data, BUILDS["default"]), fields["want"]):
+            return words, data
+    raise SystemExit(f"{name}: no draw gave '{fields['want']}' in {WANT_ATTEMPTS} attempts")
+
+
+def hex_lines(data):
+    for start in range(0, len(data), 32):
+        yield " ".join(f"{byte:02x}" for byte in data[start:start + 32])
+
+
+class JobWriter:
+    """Write jobs with the build line only where the build changes."""
+
+    def __init__(self, path, header):
+        self.handle = open(path, "w")
+        self.build = None
+        self.count = 0
+        for line in header:
+            self.handle.write(f"# {line}\n")
+
+    def write(self, name, words, data, ring=None, cycles=None):
+        results = {build: run_job(list(words), data, BUILDS[build]) for build in ("default", "small")}
+        same = all(tuple(results["default"][:3]) == tuple(results[b][:3]) for b in results)
+        targets = [("any", results["default"])] if same and cycles is None else list(results.items())
+        for build, result in targets:
+            self.emit(name, words, data, build, result, ring, cycles if build != "small" else None)
+        return results["default"]
+
+    def emit(self, name, words, data, build, result, ring, cycles):
+        out = self.handle
+        if build != self.build:
+            out.write(f"build {build}\n")
+            self.build = build
+        tag = zlib.crc32(name.encode()) & 0xFFFFFFFF
+        words = list(words)
+        words[1] = tag
+        out.write(f"job {name}\n")
+        out.write(f"ring {self.count % 4 if ring is None else ring}\n")
+        out.write("desc " + " ".join(f"{w & 0xFFFFFFFF:08x}" for w in words) + "\n")
+        out.write(f"in {len(data)}\n")
+        for line in hex_lines(data):
+            out.write(line + "\n")
+        out.write(f"expect_status {result.status}\n")
+        out.write(f"expect_crc {result.crc}\n")
+        out.write(f"expect_out {len(result.out)}\n")
+        for line in hex_lines(result.out):
+            out.write(line + "\n")
+        if cycles is not None:
+            out.write(f"expect_cycles_max {cycles}\n")
+        out.write("end\n")
+        self.count += 1
+
+    def close(self):
+        self.handle.close()
+
+
+def write_directed(outdir, list_name):
+    path = os.path.join(CASES_DIR, list_name)
+    stem = os.path.splitext(list_name)[0]
+    target = os.path.join(outdir, f"{stem}.jobs")
+    writer = JobWriter(target, [f"Directed jobs from {list_name}, written by gen_jobs.py",
+                                f"COMB_BUILT={jobmodel.COMB_BUILT} SEG_BUILT={jobmodel.SEG_BUILT}"])
+    for name, fields in read_cases(path):
+        words, data = build_case(name, fields, seed_directed)
+        result = writer.write(name, words, data, fields["ring"], fields["cycles"])
+        print(f"[gen_jobs] {stem}: {name} -> {jobmodel.STATUS_NAMES[result.status]}", flush=True)
+    writer.close()
+    return target
+
+
+def log_uniform(rng, low, high):
+    return int(round(np.exp(rng.uniform(np.log(low), np.log(high)))))
+
+
+def random_decode_fields(rng):
+    fields = dict(DEFAULTS)
+    A = int(rng.integers(12, 20)) if rng.random() < 0.3 else log_uniform(rng, 20, 1012)
+    params = uci_params(A, 1000)
+    low = params.K + params.n_pc
+    E = log_uniform(rng, low, min(8192, max(low, 8 * low)))
+    if uci_params(A, E).segmented:
+        E = min(E, 1087)
+    fields.update(A=A, E=E, L=int(rng.choice([1, 2, 4, 8])), ibil=int(rng.random() < 0.9))
+    scale = int(rng.integers(0, 4))
+    eb_n0 = rng.uniform(-1.0, 5.0)
+    fields.update(scale=scale, llr_scale=2.0 * 2 ** scale, snr=eb_n0 + 10 * np.log10(params.K / E))
+    if rng.random() < 0.1:
+        fields["llr"] = "random"
+    return fields
+
+
+def random_encode_fields(rng):
+    fields = dict(DEFAULTS)
+    if rng.random() < 0.2:
+        fields.update(op="bch", A=32, E=log_uniform(rng, 56, 8192))
+    else:
+        A = int(rng.integers(12, 141))
+        fields.update(op="dci", A=A, E=log_uniform(rng, A + 24, 8192), rnti=int(rng.integers(0, 65536)))
+    return fields
+
+
+def random_invalid_fields(rng):
+    fields = dict(DEFAULTS)
+    kind = int(rng.integers(0, 8))
+    if kind == 0:
+        fields.update(op="raw", opcode=int(rng.choice([0, 4, 5, 6, 8, 9, 12, 15])))
+    elif kind == 1:
+        fields.update(A=int(rng.integers(0, 12)))
+    elif kind == 2:
+        fields.update(A=int(rng.integers(1707, 2048)), E=8000)
+    elif kind == 3:
+        fields.update(E=int(rng.choice([0, 8193, int(rng.integers(8193, 16384))])))
+    elif kind == 4:
+        A = int(rng.integers(12, 1013))
+        params = uci_params(A, 100)
+        fields.update(A=A, E=int(rng.integers(max(1, params.K + params.n_pc - 30), params.K + params.n_pc)))
+    elif kind == 5:
+        fields.update(comb_op=3, comb_ctx=int(rng.integers(0, 32)))
+    elif kind == 6:
+        A = int(rng.integers(12, 141))
+        fields.update(op="dci", A=A, E=int(rng.integers(1, A + 24)))
+    else:
+        fields.update(op="bch", A=int(rng.choice([0, 31, 33, 140])), E=864)
+    return fields
+
+
+def write_random(outdir, stem, seed, count, draw):
+    target = os.path.join(outdir, f"{stem}.jobs")
+    writer = JobWriter(target, [f"Random jobs, seed {stem.replace('random_', 'seed_')}_mix = {seed}",
+                                f"COMB_BUILT={jobmodel.COMB_BUILT} SEG_BUILT={jobmodel.SEG_BUILT}"])
+    rng = np.random.default_rng(seed)
+    for index in range(count):
+        fields = draw(rng)
+        name = f"{stem}_{index:03d}"
+        words, data = make_job(fields, np.random.default_rng([seed, index]))
+        result = writer.write(name, words, data)
+        print(f"[gen_jobs] {stem}: {name} A={fields['A']} E={fields['E']} "
+              f"-> {jobmodel.STATUS_NAMES[result.status]}", flush=True)
+    writer.close()
+    return target
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write job files for the top-level testbench.")
+    parser.add_argument("outdir", help="folder for the job files (the build folder)")
+    parser.add_argument("--only", nargs="*", default=None,
+                        help="file stems to write (default: all)")
+    args = parser.parse_args()
+    os.makedirs(args.outdir, exist_ok=True)
+
+    lists = sorted(name for name in os.listdir(CASES_DIR) if name.endswith(".txt"))
+    written = []
+    for list_name in lists:
+        stem = os.path.splitext(list_name)[0]
+        if args.only is None or stem in args.only:
+            written.append(write_directed(args.outdir, list_name))
+    randoms = [
+        ("random_decode", seed_decode_mix, DECODE_MIX_JOBS, random_decode_fields),
+        ("random_encode", seed_encode_mix, ENCODE_MIX_JOBS, random_encode_fields),
+        ("random_invalid", seed_invalid_mix, INVALID_MIX_JOBS, random_invalid_fields),
+    ]
+    for stem, seed, count, draw in randoms:
+        if args.only is None or stem in args.only:
+            written.append(write_random(args.outdir, stem, seed, count, draw))
+    for path in written:
+        print(f"[gen_jobs] wrote {path}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,1 @@
+"""Transaction-level reference model of the Ogeechee-SCL polar codec."""

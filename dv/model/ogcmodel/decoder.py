@@ -1,0 +1,256 @@
+"""Fixed-point CA-SCL decoder."""
+
+from collections import namedtuple
+
+import numpy as np
+
+from .crc import POLY
+
+LEAF_FROZEN = 0
+LEAF_INFO = 1
+LEAF_PC = 2
+KIND_NAMES = {LEAF_FROZEN: "frozen", LEAF_INFO: "info", LEAF_PC: "pc"}
+
+LLR_MAX = 127
+PM_MAX = 4095
+
+DecodeResult = namedtuple("DecodeResult", "bits crc_pass slot metrics live norm crc_ok trace")
+DecodeResult.__doc__ = """Outcome of one codeword.
+
+``bits`` are the K information and CRC bits of the chosen path in
+information-leaf order, ``crc_pass`` the verdict, ``slot`` the chosen slot,
+``metrics`` the final metrics of the L slots (dead slots read 0), ``live``
+the final live mask, ``norm`` the final value of the normalization register
+M, ``crc_ok`` the CRC pass flag of every slot and ``trace`` the per-leaf
+records (None unless asked for).
+"""
+
+LeafRecord = namedtuple("LeafRecord", "leaf kind llr metrics norm live parents bits")
+LeafRecord.__doc__ = """State after one leaf.
+
+``llr`` holds the leaf LLR of every slot (meaningful for the live slots
+before the leaf), ``metrics`` and ``live`` the state after the leaf, ``norm``
+the value of M after the leaf. ``parents`` and ``bits`` give, at an
+information leaf, the parent slot and the bit of every live slot after the
+leaf (-1 for a dead slot), and are None at other leaves.
+"""
+
+
+def leaf_kinds(N, mask, pc_pos):
+    """Return the kind of every leaf from the mask and parity-check positions."""
+    kinds = np.where(np.asarray(mask)[:N] != 0, LEAF_INFO, LEAF_FROZEN).astype(np.int64)
+    for pos in pc_pos:
+        if 0 <= pos < N:
+            kinds[pos] = LEAF_PC
+    return kinds
+
+
+def f_fixed(a, b):
+    """Return sign-times-minimum of two LLR arrays."""
+    magnitude = np.minimum(np.abs(a), np.abs(b))
+    return np.where((a < 0) ^ (b < 0), -magnitude, magnitude)
+
+
+def g_fixed(a, b, u):
+    """Return sat(b + a) or sat(b - a) by the partial-sum bit u."""
+    return np.clip(np.where(u != 0, b - a, b + a), -LLR_MAX, LLR_MAX)
+
+
+def g_float(a, b, u):
+    """Return b + a or b - a by the partial-sum bit u, without saturation."""
+    return np.where(u != 0, b - a, b + a)
+
+
+class _ListDecoder:
+    """SC list walk shared by the fixed-point and floating-point decoders."""
+
+    def __init__(self, chan, N, K, kinds, crc_len, L, fixed, trace):
+        self.N = N
+        self.n = N.bit_length() - 1
+        self.K = K
+        self.L = L
+        self.kinds = kinds
+        self.fixed = fixed
+        self.crc_len = crc_len
+        self.poly = POLY[crc_len]
+        self.crc_top = crc_len - 1
+        self.crc_full = (1 << crc_len) - 1
+        self.g = g_fixed if fixed else g_float
+        dtype = np.int64 if fixed else np.float64
+
+        # Start with only slot 0 live
+        self.alpha = [None] * (self.n + 1)
+        self.alpha[self.n] = np.broadcast_to(np.asarray(chan, dtype=dtype), (L, N))
+        self.saved = [None] * (self.n + 1)
+        self.metric = np.zeros(L, dtype=dtype)
+        self.norm = 0
+        self.live = np.zeros(L, dtype=bool)
+        self.live[0] = True
+        self.crc = np.zeros(L, dtype=np.int64)
+        self.parity = np.zeros(L, dtype=np.int64)
+        self.rows = []
+        self.trace = [] if trace else None
+
+    # Copy every slot's pending state from its parent
+    def clone(self, parents):
+        if np.array_equal(parents, np.arange(self.L)):
+            return
+        for level in range(self.n):
+            if self.alpha[level] is not None:
+                self.alpha[level] = self.alpha[level][parents]
+        for level in range(1, self.n + 1):
+            if self.saved[level] is not None:
+                self.saved[level] = self.saved[level][parents]
+        self.crc = self.crc[parents]
+        self.parity = self.parity[parents]
+
+    def walk(self, level, first):
+        if level == 0:
+            return self.leaf(first)
+        half = 1 << (level - 1)
+        alpha = self.alpha[level]
+        self.alpha[level - 1] = f_fixed(alpha[:, :half], alpha[:, half:])
+        self.saved[level] = self.walk(level - 1, first)
+        alpha = self.alpha[level]
+        self.alpha[level - 1] = self.g(alpha[:, :half], alpha[:, half:], self.saved[level])
+        right = self.walk(level - 1, first + half)
+        return np.concatenate([self.saved[level] ^ right, right], axis=1)
+
+    def add_metric(self, base, llr, d):
+        value = base + np.where(d, np.abs(llr), 0)
+        return np.minimum(value, PM_MAX) if self.fixed else value
+
+    def leaf(self, index):
+        L = self.L
+        llr = self.alpha[0][:, 0]
+        kind = self.kinds[index]
+        live = self.live
+        hard = (llr < 0).astype(np.int64)
+
+        # Take the lagging minimum and subtract the pending one
+        if self.fixed:
+            norm_next = int(self.metric[live].min()) - self.norm
+            base = self.metric - self.norm
+        else:
+            norm_next = 0
+            base = self.metric
+
+        # Rotate the parity-check register
+        self.parity = (self.parity >> 1) | ((self.parity & 1) << 4)
+
+        parents = None
+        taken = None
+        if kind == LEAF_FROZEN or kind == LEAF_PC:
+            bits = np.zeros(L, dtype=np.int64) if kind == LEAF_FROZEN else self.parity & 1
+            new_metric = self.add_metric(base, llr, bits != hard)
+            self.metric = np.where(live, new_metric, 0)
+        else:
+            bits, parents = self.info_leaf(base, llr, hard)
+            taken = bits.copy()
+        self.norm = norm_next
+
+        if self.trace is not None:
+            self.trace.append(LeafRecord(
+                index, KIND_NAMES[int(kind)], llr.copy(), self.metric.copy(), self.norm,
+                self.live.copy(),
+                None if parents is None else np.where(self.live, parents, -1),
+                None if taken is None else np.where(self.live, taken, -1),
+            ))
+        return bits.reshape(L, 1)
+
+    def info_leaf(self, base, llr, hard):
+        L = self.L
+
+        # Rank the candidates by (metric, p, d)
+        metric0 = self.add_metric(base, llr, np.zeros(L, dtype=bool))
+        metric1 = self.add_metric(base, llr, np.ones(L, dtype=bool))
+        keys = []
+        for p in np.flatnonzero(self.live):
+            keys.append((metric0[p], p, 0))
+            keys.append((metric1[p], p, 1))
+        keys.sort()
+        survivors = keys[: min(L, len(keys))]
+
+        # Assign survivors to slots
+        kept = {}
+        for metric, p, d in survivors:
+            kept.setdefault(p, []).append((d, metric))
+        free = [s for s in range(L) if s not in kept]
+        parents = np.arange(L)
+        chosen_d = np.zeros(L, dtype=np.int64)
+        new_metric = np.zeros_like(self.metric)
+        live = np.zeros(L, dtype=bool)
+        for p in sorted(kept):
+            children = sorted(kept[p])
+            d, metric = children[0]
+            chosen_d[p] = d
+            new_metric[p] = metric
+            live[p] = True
+            if len(children) == 2:
+                slot = free.pop(0)
+                parents[slot] = p
+                chosen_d[slot] = children[1][0]
+                new_metric[slot] = children[1][1]
+                live[slot] = True
+
+        # Move parent state and take the bits
+        hard_of_parent = hard[parents]
+        self.clone(parents)
+        bits = (hard_of_parent ^ chosen_d) * live
+        self.live = live
+        self.metric = new_metric
+
+        # Shift the bits into the CRC and parity-check registers
+        feedback = bits ^ ((self.crc >> self.crc_top) & 1)
+        self.crc = ((self.crc << 1) & self.crc_full) ^ np.where(feedback != 0, self.poly, 0)
+        self.parity = self.parity ^ bits
+        self.rows.append((parents.copy(), bits.copy(), live.copy()))
+        return bits, parents
+
+    def run(self):
+        self.walk(self.n, 0)
+        live = self.live
+        crc_ok = live & (self.crc == 0)
+
+        # Pick the verdict slot
+        pool = crc_ok if crc_ok.any() else live
+        candidates = np.flatnonzero(pool)
+        slot = int(candidates[np.argmin(self.metric[candidates])])
+
+        # Trace back the decoded bits
+        bits = np.zeros(len(self.rows), dtype=np.uint8)
+        current = slot
+        for k in range(len(self.rows) - 1, -1, -1):
+            parents, row_bits, _ = self.rows[k]
+            bits[k] = row_bits[current]
+            current = parents[current]
+        return DecodeResult(bits, bool(crc_ok.any()), slot, self.metric.copy(), live.copy(),
+                            self.norm, crc_ok, self.trace)
+
+
+def decode(chan_llrs, N, K, mask, pc_pos, crc_len, L, trace=False):
+    """Decode one codeword with the fixed-point CA-SCL algorithm.
+
+    ``chan_llrs`` are the N 6-bit channel LLRs in mother-code order, ``mask``
+    has 1 at the K information and CRC leaves, ``pc_pos`` lists the
+    parity-check leaves and ``crc_len`` is 6 or 11 (24 is accepted for
+    cross-checks). Returns a DecodeResult.
+    """
+    chan = np.asarray(chan_llrs, dtype=np.int64)
+    if chan.size != N:
+        raise ValueError("expected N channel LLRs")
+    kinds = leaf_kinds(N, mask, pc_pos)
+    if int((kinds == LEAF_INFO).sum()) != K:
+        raise ValueError("mask does not hold K information leaves")
+    return _ListDecoder(chan, N, K, kinds, crc_len, L, True, trace).run()
+
+
+def decode_float(chan_llrs, N, K, mask, pc_pos, crc_len, L, trace=False):
+    """Decode with the same list rules in floating point.
+
+    f is min-sum, g and the metrics are unsaturated and no normalization is
+    applied. This is the accuracy reference, not a model of the design.
+    """
+    chan = np.asarray(chan_llrs, dtype=np.float64)
+    kinds = leaf_kinds(N, mask, pc_pos)
+    return _ListDecoder(chan, N, K, kinds, crc_len, L, False, trace).run()

@@ -1,0 +1,210 @@
+"""Job-level model of descriptors, completions and output buffers."""
+
+from collections import namedtuple
+
+import numpy as np
+
+from .construct import construct, rate_match_mode, uci_params
+from .decoder import decode
+from .encoder import encode_bch, encode_dci
+from .ratematch import combine, channel_llrs, rate_recover_sums
+
+# Features of the current landing. A later landing sets these True.
+COMB_BUILT = False
+SEG_BUILT = False
+
+OP_DECODE = 1
+OP_ENC_DCI = 2
+OP_ENC_BCH = 3
+
+ST_OK = 0
+ST_CRC_FAIL = 1
+ST_INVALID = 2
+ST_FETCH_ERR = 3
+ST_READ_ERR = 4
+ST_WRITE_ERR = 5
+ST_ABORTED = 6
+ST_COMB_ERR = 7
+STATUS_NAMES = ["OK", "CRC_FAIL", "INVALID", "FETCH_ERR", "READ_ERR", "WRITE_ERR", "ABORTED", "COMB_ERR"]
+
+CRC0 = 1
+CRC1 = 2
+SEG = 4
+
+E_MAX = 8192
+DEC_A_MIN = 12
+DEC_A_MAX = 1706
+DCI_A_MIN = 12
+DCI_A_MAX = 140
+BCH_A = 32
+BCH_E_MIN = 56
+
+Build = namedtuple("Build", "name enable_enc enable_comb max_l")
+DEFAULT_BUILD = Build("default", True, True, 8)
+SMALL_BUILD = Build("small", False, False, 4)
+BUILDS = {"default": DEFAULT_BUILD, "small": SMALL_BUILD}
+
+Descriptor = namedtuple("Descriptor", "opcode log2l ibil scale comb_op comb_ctx tag A E rnti")
+
+JobResult = namedtuple("JobResult", "status crc out codewords")
+JobResult.__doc__ = """Expected completion of one job.
+
+``status`` is the completion status code, ``crc`` the CRC0, CRC1 and SEG
+bits (word 1 bits 24 to 26 shifted down to bits 0 to 2), ``out`` the output
+bytes (empty when nothing is written) and ``codewords`` the DecodeResult of
+each decoded codeword.
+"""
+
+
+def pack_bits(bits):
+    """Return bytes with bit i at bit i mod 8 of byte i / 8."""
+    bits = np.asarray(bits, dtype=np.uint8)
+    padded = np.zeros(-(-bits.size // 8) * 8, dtype=np.uint8)
+    padded[: bits.size] = bits
+    return bytes(np.packbits(padded, bitorder="little"))
+
+
+def unpack_bits(data, count):
+    """Return the first ``count`` bits of little-endian packed bytes."""
+    raw = np.frombuffer(bytes(data), dtype=np.uint8)
+    return np.unpackbits(raw, bitorder="little")[:count].astype(np.uint8)
+
+
+def parse_descriptor(words):
+    """Return the fields of descriptor words 0 to 3."""
+    w0, w1, w2, w3 = (int(w) & 0xFFFFFFFF for w in words[:4])
+    return Descriptor(
+        opcode=w0 & 0xF,
+        log2l=(w0 >> 4) & 0x3,
+        ibil=(w0 >> 6) & 0x1,
+        scale=(w0 >> 8) & 0x7,
+        comb_op=(w0 >> 12) & 0x3,
+        comb_ctx=(w0 >> 16) & 0x1F,
+        tag=w1,
+        A=w2 & 0x7FF,
+        E=(w2 >> 16) & 0x3FFF,
+        rnti=w3 & 0xFFFF,
+    )
+
+
+def make_descriptor(opcode, A=0, E=0, log2l=0, ibil=0, scale=0, comb_op=0, comb_ctx=0, tag=0, rnti=0):
+    """Return descriptor words 0 to 3 from field values."""
+    w0 = ((opcode & 0xF) | ((log2l & 3) << 4) | ((ibil & 1) << 6) | ((scale & 7) << 8)
+          | ((comb_op & 3) << 12) | ((comb_ctx & 0x1F) << 16))
+    w2 = (A & 0x7FF) | ((E & 0x3FFF) << 16)
+    return [w0, tag & 0xFFFFFFFF, w2, rnti & 0xFFFF]
+
+
+class CombStore:
+    """Soft-combining contexts: parameters and stored 8-bit sums."""
+
+    def __init__(self):
+        self.contexts = {}
+
+    def check(self, ctx, key):
+        entry = self.contexts.get(ctx)
+        return entry is not None and entry[0] == key
+
+    def stored(self, ctx, index):
+        return self.contexts[ctx][1][index]
+
+    def write(self, ctx, key, sums):
+        self.contexts[ctx] = (key, sums)
+
+    def free(self, ctx):
+        self.contexts.pop(ctx, None)
+
+
+def decode_invalid(desc, build):
+    """Return True when a decode descriptor fails validation."""
+    L = 1 << desc.log2l
+    if desc.A < DEC_A_MIN or desc.A > DEC_A_MAX or desc.E < 1 or desc.E > E_MAX:
+        return True
+    if L > build.max_l or desc.comb_op == 3:
+        return True
+    if desc.comb_op and not build.enable_comb:
+        return True
+    params = uci_params(desc.A, desc.E)
+    if params.K_r + params.n_pc > params.E_r:
+        return True
+    if desc.comb_op and not COMB_BUILT:
+        return True
+    if params.segmented and not SEG_BUILT:
+        return True
+    return False
+
+
+def run_decode(desc, data, store):
+    """Return the JobResult of a valid decode descriptor."""
+    params = uci_params(desc.A, desc.E)
+    L = 1 << desc.log2l
+    llrs = np.frombuffer(bytes(data[: desc.E]), dtype=np.int8).astype(np.int64)
+    codes = [construct(params.K_r, params.E_r, params.n_pc, True) for _ in range(params.segments)]
+    key = (tuple(code.N for code in codes), desc.E, params.segmented, desc.scale)
+    if desc.comb_op == 2 and (store is None or not store.check(desc.comb_ctx, key)):
+        return JobResult(ST_COMB_ERR, 0, b"", [])
+
+    # Recover and decode each codeword
+    results = []
+    new_sums = []
+    for index, code in enumerate(codes):
+        part = llrs[index * params.E_r:(index + 1) * params.E_r]
+        sums, carried = rate_recover_sums(part, params.E_r, code.N, params.K_r, desc.ibil, desc.scale)
+        if desc.comb_op == 2:
+            sums = combine(sums, store.stored(desc.comb_ctx, index))
+        new_sums.append(sums)
+        chan = channel_llrs(sums, carried, rate_match_mode(params.K_r, params.E_r, code.N))
+        results.append(decode(chan, code.N, params.K_r, code.mask, code.pc_pos, params.crc_len, L))
+
+    # Join the payloads
+    payloads = [result.bits[: params.A_r] for result in results]
+    if params.segmented:
+        payload = np.concatenate([payloads[0][params.filler:], payloads[1]])
+    else:
+        payload = payloads[0]
+    crc = 0
+    for index, result in enumerate(results):
+        if result.crc_pass:
+            crc |= CRC0 << index
+    passed = all(result.crc_pass for result in results)
+    if params.segmented:
+        crc |= SEG
+
+    # Update the combining context
+    if desc.comb_op:
+        if passed:
+            store.free(desc.comb_ctx)
+        else:
+            store.write(desc.comb_ctx, key, new_sums)
+    status = ST_OK if passed else ST_CRC_FAIL
+    return JobResult(status, crc, pack_bits(payload), results)
+
+
+def run_job(words, data, build=DEFAULT_BUILD, store=None):
+    """Return the expected JobResult of descriptor words 0 to 3 and input bytes.
+
+    ``store`` holds the combining contexts across jobs and is only needed
+    for combining descriptors. A descriptor that combines with no store
+    given is treated as an accumulate on an invalid context.
+    """
+    desc = parse_descriptor(words)
+    if desc.opcode == OP_DECODE:
+        if decode_invalid(desc, build):
+            return JobResult(ST_INVALID, 0, b"", [])
+        if desc.comb_op and store is None:
+            store = CombStore()
+        return run_decode(desc, data, store)
+
+    if desc.opcode == OP_ENC_DCI and build.enable_enc:
+        if desc.A < DCI_A_MIN or desc.A > DCI_A_MAX or desc.E < desc.A + 24 or desc.E > E_MAX:
+            return JobResult(ST_INVALID, 0, b"", [])
+        coded = encode_dci(unpack_bits(data, desc.A), desc.E, desc.rnti)
+        return JobResult(ST_OK, 0, pack_bits(coded), [])
+
+    if desc.opcode == OP_ENC_BCH and build.enable_enc:
+        if desc.A != BCH_A or desc.E < BCH_E_MIN or desc.E > E_MAX:
+            return JobResult(ST_INVALID, 0, b"", [])
+        coded = encode_bch(unpack_bits(data, desc.A), desc.E)
+        return JobResult(ST_OK, 0, pack_bits(coded), [])
+
+    return JobResult(ST_INVALID, 0, b"", [])

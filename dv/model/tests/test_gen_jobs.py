@@ -1,0 +1,100 @@
+"""Job files read back against the model."""
+
+import os
+import subprocess
+import sys
+
+import pytest
+
+from ogcmodel.job import BUILDS, run_job
+
+HERE = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+LISTS = ["decode_directed", "encode_directed", "invalid_directed", "landing_switches"]
+
+
+def read_jobs(path):
+    """Parse a job file strictly and return its jobs as dictionaries."""
+    jobs = []
+    build = None
+    current = None
+    pending = None
+    with open(path) as handle:
+        lines = [line.rstrip("\n") for line in handle]
+    for number, line in enumerate(lines, 1):
+        where = f"{path}:{number}"
+        if line.startswith("#") or not line.strip():
+            continue
+        if pending is not None:
+            key, count, data = pending
+            if len(data) < count:
+                values = [int(token, 16) for token in line.split()]
+                assert 0 < len(values) <= 32, where
+                data.extend(values)
+                if len(data) > count:
+                    raise AssertionError(f"{where}: too many bytes")
+                if len(data) == count:
+                    current[key] = bytes(data)
+                    pending = None
+                continue
+        words = line.split()
+        if words[0] == "build":
+            assert words[1] in ("any", "default", "small"), where
+            build = words[1]
+        elif words[0] == "job":
+            assert current is None and build is not None, where
+            current = {"name": words[1], "build": build}
+        elif words[0] == "ring":
+            current["ring"] = int(words[1])
+            assert 0 <= current["ring"] <= 3, where
+        elif words[0] == "desc":
+            current["desc"] = [int(word, 16) for word in words[1:]]
+            assert len(current["desc"]) == 4, where
+        elif words[0] in ("in", "expect_out"):
+            key = "in" if words[0] == "in" else "out"
+            count = int(words[1])
+            current[key] = b""
+            if count:
+                pending = (key, count, [])
+        elif words[0] in ("expect_status", "expect_crc", "expect_cycles_max"):
+            current[words[0]] = int(words[1])
+        elif words[0] == "end":
+            for key in ("ring", "desc", "in", "out", "expect_status", "expect_crc"):
+                assert key in current, f"{where}: {key} missing"
+            jobs.append(current)
+            current = None
+        else:
+            raise AssertionError(f"{where}: unknown line '{line}'")
+    assert current is None and pending is None
+    return jobs
+
+
+@pytest.fixture(scope="module")
+def job_dir(tmp_path_factory):
+    target = tmp_path_factory.mktemp("jobs")
+    subprocess.run([sys.executable, os.path.join(HERE, "gen_jobs.py"), str(target), "--only", *LISTS],
+                   check=True, stdout=subprocess.DEVNULL)
+    return target
+
+
+@pytest.mark.parametrize("stem", LISTS)
+def test_job_file_reads_back(job_dir, stem):
+    jobs = read_jobs(os.path.join(job_dir, f"{stem}.jobs"))
+    assert jobs
+    names = {}
+    for job in jobs:
+        builds = ["default", "small"] if job["build"] == "any" else [job["build"]]
+        for build in builds:
+            key = (job["name"], build)
+            assert key not in names, key
+            names[key] = job
+            result = run_job(job["desc"], job["in"], BUILDS[build])
+            assert result.status == job["expect_status"], job["name"]
+            assert result.crc == job["expect_crc"], job["name"]
+            assert result.out == job["out"], job["name"]
+
+
+def test_latency_case_present(job_dir):
+    jobs = read_jobs(os.path.join(job_dir, "decode_directed.jobs"))
+    latency = [job for job in jobs if job["name"] == "dec_latency_k512" and job["build"] == "default"]
+    assert latency and latency[0]["expect_cycles_max"] == 4600
+    assert latency[0]["desc"][2] == (1024 << 16) | 501

@@ -1,0 +1,113 @@
+"""Job model: validation, completions and output bytes."""
+
+import numpy as np
+import pytest
+
+from ogcmodel import job
+from ogcmodel.encoder import encode_bch, encode_dci, encode_uci
+from ogcmodel.job import (DEFAULT_BUILD, OP_DECODE, OP_ENC_BCH, OP_ENC_DCI, SMALL_BUILD, ST_CRC_FAIL,
+                          ST_INVALID, ST_OK, make_descriptor, pack_bits, run_job, unpack_bits)
+from helpers import bpsk_llrs
+
+
+def _decode_job(rng, A, E, log2l=3, snr=8.0, scale=0):
+    payload = rng.integers(0, 2, A).astype(np.uint8)
+    llrs = bpsk_llrs(rng, encode_uci(payload, E), snr, 1.0) if E else np.zeros(0)
+    data = llrs.astype(np.int8).tobytes()
+    return payload, make_descriptor(OP_DECODE, A=A, E=E, log2l=log2l, ibil=1, scale=scale), data
+
+
+def test_pack_bits():
+    assert pack_bits([1, 0, 0, 0, 0, 0, 0, 0, 1]) == bytes([1, 1])
+    assert pack_bits([0, 1, 1]) == bytes([6])
+    assert unpack_bits(bytes([6]), 3).tolist() == [0, 1, 1]
+
+
+@pytest.mark.parametrize("A,E,log2l", [(12, 40, 0), (19, 300, 1), (20, 100, 2), (501, 1024, 3), (100, 111, 3)])
+def test_decode_ok(A, E, log2l):
+    rng = np.random.default_rng(A + E)
+    payload, words, data = _decode_job(rng, A, E, log2l)
+    result = run_job(words, data)
+    assert result.status == ST_OK and result.crc == 1
+    assert result.out == pack_bits(payload)
+
+
+def test_decode_crc_fail_writes_payload():
+    rng = np.random.default_rng(3)
+    words = make_descriptor(OP_DECODE, A=100, E=300, log2l=3, ibil=1)
+    data = rng.integers(-3, 4, 300).astype(np.int8).tobytes()
+    result = run_job(words, data)
+    assert result.status == ST_CRC_FAIL and result.crc == 0
+    assert len(result.out) == 13
+
+
+INVALID_DECODES = [
+    dict(A=11, E=100), dict(A=1707, E=8000), dict(A=100, E=0), dict(A=100, E=8193),
+    dict(A=100, E=100), dict(A=12, E=20), dict(A=100, E=300, comb_op=3),
+    dict(A=1013, E=1060), dict(A=400, E=2000),  # segmented, not built in this landing
+    dict(A=100, E=300, comb_op=1), dict(A=100, E=300, comb_op=2),  # combining, not built
+]
+
+
+@pytest.mark.parametrize("fields", INVALID_DECODES)
+def test_invalid_decodes(fields):
+    words = make_descriptor(OP_DECODE, log2l=1, ibil=1, **fields)
+    assert run_job(words, bytes(8192)).status == ST_INVALID
+
+
+def test_smallest_valid_e():
+    assert run_job(make_descriptor(OP_DECODE, A=100, E=110), bytes(110)).status == ST_INVALID
+    assert run_job(make_descriptor(OP_DECODE, A=100, E=111), bytes(111)).status != ST_INVALID
+    assert run_job(make_descriptor(OP_DECODE, A=12, E=20), bytes(20)).status == ST_INVALID
+    assert run_job(make_descriptor(OP_DECODE, A=12, E=21), bytes(21)).status != ST_INVALID
+
+
+def test_build_options():
+    rng = np.random.default_rng(8)
+    payload, words, data = _decode_job(rng, 40, 200, 3)
+    assert run_job(words, data, DEFAULT_BUILD).status == ST_OK
+    assert run_job(words, data, SMALL_BUILD).status == ST_INVALID
+    words[0] = (words[0] & ~0x30) | (2 << 4)
+    assert run_job(words, data, SMALL_BUILD).status == ST_OK
+    dci = make_descriptor(OP_ENC_DCI, A=40, E=200, rnti=5)
+    assert run_job(dci, bytes(5), DEFAULT_BUILD).status == ST_OK
+    assert run_job(dci, bytes(5), SMALL_BUILD).status == ST_INVALID
+    for opcode in [0] + list(range(4, 16)):
+        assert run_job(make_descriptor(opcode, A=40, E=200), bytes(200)).status == ST_INVALID
+
+
+def test_encode_jobs():
+    rng = np.random.default_rng(12)
+    payload = rng.integers(0, 2, 57).astype(np.uint8)
+    result = run_job(make_descriptor(OP_ENC_DCI, A=57, E=300, rnti=0xBEEF), pack_bits(payload))
+    assert result.status == ST_OK and result.crc == 0
+    assert result.out == pack_bits(encode_dci(payload, 300, 0xBEEF))
+    assert len(result.out) == 38
+    payload = rng.integers(0, 2, 32).astype(np.uint8)
+    result = run_job(make_descriptor(OP_ENC_BCH, A=32, E=864), pack_bits(payload))
+    assert result.out == pack_bits(encode_bch(payload, 864))
+    invalid = [(OP_ENC_DCI, 11, 100), (OP_ENC_DCI, 141, 400), (OP_ENC_DCI, 40, 63), (OP_ENC_DCI, 40, 8193),
+               (OP_ENC_BCH, 31, 864), (OP_ENC_BCH, 32, 55), (OP_ENC_BCH, 32, 8193)]
+    for opcode, A, E in invalid:
+        assert run_job(make_descriptor(opcode, A=A, E=E), bytes(32)).status == ST_INVALID
+    assert run_job(make_descriptor(OP_ENC_DCI, A=40, E=64), bytes(5)).status == ST_OK
+
+
+def test_segmented_and_combining_when_built(monkeypatch):
+    # The full behaviour is modelled already and switched on by the landing flags
+    monkeypatch.setattr(job, "SEG_BUILT", True)
+    monkeypatch.setattr(job, "COMB_BUILT", True)
+    rng = np.random.default_rng(21)
+    for A, E in [(1013, 1060), (401, 2001), (1706, 8192)]:
+        payload, words, data = _decode_job(rng, A, E, 2)
+        result = run_job(words, data)
+        assert result.status == ST_OK and result.crc == 7
+        assert result.out == pack_bits(payload)
+    store = job.CombStore()
+    # Zero LLRs would decode to the all-zero block, which passes CRC11
+    data = rng.integers(-5, 6, 200).astype(np.int8).tobytes()
+    first = make_descriptor(OP_DECODE, A=60, E=200, log2l=2, ibil=1, comb_op=1, comb_ctx=3)
+    assert run_job(first, data, store=store).status == ST_CRC_FAIL
+    mismatch = make_descriptor(OP_DECODE, A=60, E=210, log2l=2, ibil=1, comb_op=2, comb_ctx=3)
+    assert run_job(mismatch, bytes(210), store=store).status == job.ST_COMB_ERR
+    assert store.check(3, ((256,), 200, False, 0))
