@@ -289,19 +289,21 @@ Abort of a running job: ``ogc_jobq`` gives ``dec_abort_valid`` with
 completes that job as ``ABORTED`` if it holds it, and ignores the request
 otherwise.
 
-``ogc_enc`` holds at most two jobs, one whose payload is fetched and whose
-code is constructed while the other is encoded and written, and completes
-them in the order it accepted them. An abort that reaches an encode job
+``ogc_enc`` holds at most three jobs: one whose payload is fetched and whose
+code is constructed, one that is encoded and written, and one whose write
+waits for its answer or whose completion waits for ``enc_done_ready``. It
+completes them in the order it accepted them, and it has one codeword write
+outstanding at a time. An abort that reaches an encode job
 before its codeword write command is issued completes the job ``ABORTED``
 without any write. Once the write command is issued, the write runs to its
 end and the job then completes ``ABORTED``. A payload read error completes
 the job ``READ_ERR`` without a write, and a codeword write answered with an
 error completes it ``WRITE_ERR``.
 
-An encode job at N = 512 and E = 864 takes about 970 cycles of the encoder
+An encode job at N = 512 and E = 864 takes about 790 cycles of the encoder
 when jobs come back to back and memory answers after 200 cycles (measured by
 ``make test-enc``). Most of it is the placement of the block bits, one leaf a
-cycle, and the wait for the write response.
+cycle.
 
 Code construction
 -----------------
