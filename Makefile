@@ -13,13 +13,14 @@ include tools/tools.mk
 
 UNIT_TESTS :=
 TOP_TESTS  :=
+FORMAL_TARGETS :=
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/tb/top.mk)
 
 ALL_TESTS  := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: all lint test elab tests-all clean $(ALL_TESTS)
+.PHONY: all lint test elab formal tests-all clean $(ALL_TESTS)
 
 all: lint test
 
@@ -51,6 +52,12 @@ elab: $(addprefix elab-,$(LINT_BUILDS))
 elab-%:
 	@echo "[elab] $* build"
 	$(call elab_run,ogc_top,$(PARAMS_$*),$(RTL_F),$(MODELS_V))
+
+# Formal proofs
+formal:
+	@rm -rf $(RESULTS)
+	@$(MAKE) --no-print-directory -k $(FORMAL_TARGETS); true
+	@dv/scripts/summary.sh $(RESULTS) dv/known_failures.txt $(FORMAL_TARGETS)
 
 clean:
 	rm -rf $(BUILD)
