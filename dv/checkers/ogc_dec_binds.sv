@@ -1,0 +1,13 @@
+// Binds for the decoder core checkers
+
+bind ogc_dec ogc_dec_chk #(
+    .MAX_L (MAX_L),
+    .SLOT_W(SLOT_W)
+) u_dec_chk (.*);
+
+bind ogc_llr ogc_llr_chk #(
+    .MAX_L (MAX_L),
+    .SLOT_W(SLOT_W)
+) u_llr_chk (.*);
+
+bind ogc_psum_trace ogc_psum_chk #(.MAX_L(MAX_L)) u_psum_chk (.*);

@@ -1,0 +1,58 @@
+// Survivor memory and traceback checker
+
+`include "ogc_defines.vh"
+
+module ogc_psum_chk #(
+    parameter MAX_L = 8
+) (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  init,
+    input wire                  abort,
+    input wire [  `OGC_K_W-1:0] k,
+    input wire                  info_done,
+    input wire                  tree_done,
+    input wire [           1:0] state_reg,
+    input wire [`OGC_POS_W-1:0] row_count_reg,
+    input wire                  ram_read,
+    input wire [`OGC_POS_W-1:0] read_row_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || abort);
+
+  // One survivor row per information leaf, written in order and never during traceback
+  integer rows_written;
+  integer next_read;
+
+  always @(posedge clk) begin
+    if (!rst_n || init) begin
+      rows_written <= 0;
+    end else if (info_done) begin
+      rows_written <= rows_written + 1;
+    end
+  end
+
+  a_row_order :
+  assert property (info_done |-> row_count_reg == rows_written[`OGC_POS_W-1:0]);
+  a_row_bound :
+  assert property (info_done |-> rows_written < k);
+  a_row_idle :
+  assert property (info_done |-> state_reg == 2'd0);
+  a_rows_all :
+  assert property (tree_done |-> rows_written == k);
+
+  // Traceback reads every row once, from K - 1 down
+  always @(posedge clk) begin
+    if (!rst_n || tree_done) begin
+      next_read <= k - 1;
+    end else if (ram_read) begin
+      next_read <= next_read - 1;
+    end
+  end
+
+  a_read_order :
+  assert property (ram_read |-> read_row_reg == next_read[`OGC_POS_W-1:0] && next_read >= 0);
+
+endmodule

@@ -1,0 +1,8 @@
+-f rtl/dec/prune.f
+rtl/dec/ogc_llr_fg.v
+rtl/dec/ogc_llr.v
+rtl/dec/ogc_psum_level.v
+rtl/dec/ogc_psum_trace.v
+rtl/dec/ogc_psum.v
+rtl/dec/ogc_dec_sched.v
+rtl/dec/ogc_dec.v

@@ -1,0 +1,212 @@
+// List decoder core
+
+`include "ogc_defines.vh"
+
+module ogc_dec #(
+    parameter MAX_L = 8
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        dec_start,
+    input  wire [    `OGC_LOG2N_W-1:0] dec_log2n,
+    input  wire [                 1:0] dec_log2l,
+    input  wire [        `OGC_K_W-1:0] dec_k,
+    input  wire                        dec_crc11,
+    input  wire [                 1:0] dec_npc,
+    input  wire [    3*`OGC_POS_W-1:0] dec_pc_pos,
+    input  wire                        dec_abort,
+    output wire                        chan_rd_en,
+    output wire [`OGC_CHAN_ROW_AW-1:0] chan_rd_row,
+    input  wire [ `OGC_CHAN_ROW_W-1:0] chan_rd_data,
+    output wire                        mask_rd_en,
+    output wire [    `OGC_MASK_AW-1:0] mask_rd_addr,
+    input  wire [                31:0] mask_rd_data,
+    output wire                        dec_busy,
+    output wire                        verdict_valid,
+    output wire                        verdict_pass,
+    output wire                        tb_valid,
+    output wire [      `OGC_POS_W-1:0] tb_index,
+    output wire                        tb_bit,
+    output wire                        tb_done
+);
+
+  localparam SLOT_W = 3;
+  localparam POS_W = `OGC_POS_W;
+  localparam LOG2N_W = `OGC_LOG2N_W;
+
+  reg  [         LOG2N_W-1:0] log2n_reg;
+  reg  [                 1:0] log2l_reg;
+  reg  [        `OGC_K_W-1:0] k_reg;
+  reg                         crc11_reg;
+  reg  [                 1:0] npc_reg;
+  reg  [         3*POS_W-1:0] pc_pos_reg;
+  reg                         go_reg;
+  reg                         busy_reg;
+
+  wire                        iss_valid;
+  wire                        iss_leaf;
+  wire                        iss_g;
+  wire [           MAX_L-1:0] leaf_psum;
+  wire [         LOG2N_W-1:0] iss_level;
+  wire [                 4:0] iss_chunk;
+  wire                        rd_valid;
+  wire [         LOG2N_W-1:0] rd_level;
+  wire [                 4:0] rd_row;
+  wire                        ex_valid;
+  wire                        ex_leaf;
+  wire                        ex_g;
+  wire [         LOG2N_W-1:0] ex_level;
+  wire [                 1:0] ex_leaf_kind;
+  wire [           POS_W-1:0] ex_leaf_index;
+  wire                        tree_done;
+  wire [        16*MAX_L-1:0] psum_g;
+  wire [`OGC_LLR_W*MAX_L-1:0] leaf_llr;
+  wire [           MAX_L-1:0] leaf_pcbit;
+  wire [ `OGC_PM_W*MAX_L-1:0] pm;
+  wire [           MAX_L-1:0] live;
+  wire                        info_done;
+  wire [    SLOT_W*MAX_L-1:0] info_parent;
+  wire [           MAX_L-1:0] info_bit;
+  wire [           MAX_L-1:0] info_live;
+
+  wire                        accept = dec_start && !busy_reg;
+  wire                        leaf_valid = ex_valid && ex_leaf;
+
+  // Latch the codeword configuration
+  always @(posedge clk) begin
+    if (accept) begin
+      log2n_reg  <= dec_log2n;
+      log2l_reg  <= dec_log2l;
+      k_reg      <= dec_k;
+      crc11_reg  <= dec_crc11;
+      npc_reg    <= dec_npc;
+      pc_pos_reg <= dec_pc_pos;
+    end
+  end
+
+  // Start the walk one cycle after the configuration settles
+  always @(posedge clk) begin
+    if (!rst_n || dec_abort) begin
+      go_reg   <= 1'b0;
+      busy_reg <= 1'b0;
+    end else begin
+      go_reg <= accept;
+      if (accept) busy_reg <= 1'b1;
+      else if (tb_done) busy_reg <= 1'b0;
+    end
+  end
+
+  assign dec_busy = busy_reg;
+
+  ogc_dec_sched u_sched (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (go_reg),
+      .abort        (dec_abort),
+      .log2n        (log2n_reg),
+      .npc          (npc_reg),
+      .pc_pos       (pc_pos_reg),
+      .mask_rd_en   (mask_rd_en),
+      .mask_rd_addr (mask_rd_addr),
+      .mask_rd_data (mask_rd_data),
+      .chan_rd_en   (chan_rd_en),
+      .chan_rd_row  (chan_rd_row),
+      .iss_valid    (iss_valid),
+      .iss_leaf     (iss_leaf),
+      .iss_g        (iss_g),
+      .iss_level    (iss_level),
+      .iss_chunk    (iss_chunk),
+      .rd_valid     (rd_valid),
+      .rd_level     (rd_level),
+      .rd_row       (rd_row),
+      .ex_valid     (ex_valid),
+      .ex_leaf      (ex_leaf),
+      .ex_g         (ex_g),
+      .ex_level     (ex_level),
+      .ex_leaf_kind (ex_leaf_kind),
+      .ex_leaf_index(ex_leaf_index),
+      .tree_done    (tree_done)
+  );
+
+  ogc_llr #(
+      .MAX_L (MAX_L),
+      .SLOT_W(SLOT_W)
+  ) u_llr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .log2n       (log2n_reg),
+      .iss_valid   (iss_valid),
+      .iss_leaf    (iss_leaf),
+      .iss_g       (iss_g),
+      .iss_level   (iss_level),
+      .iss_chunk   (iss_chunk),
+      .rd_valid    (rd_valid),
+      .rd_level    (rd_level),
+      .rd_row      (rd_row),
+      .ex_valid    (ex_valid),
+      .ex_leaf     (ex_leaf),
+      .ex_g        (ex_g),
+      .ex_level    (ex_level),
+      .chan_rd_data(chan_rd_data),
+      .psum_g      (psum_g),
+      .leaf_psum   (leaf_psum),
+      .clone       (info_done),
+      .clone_parent(info_parent),
+      .clone_live  (info_live),
+      .leaf_llr    (leaf_llr)
+  );
+
+  ogc_prune #(
+      .MAX_L (MAX_L),
+      .SLOT_W(SLOT_W)
+  ) u_prune (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init       (go_reg),
+      .log2l      (log2l_reg),
+      .leaf_valid (leaf_valid),
+      .leaf_kind  (ex_leaf_kind),
+      .leaf_llr   (leaf_llr),
+      .leaf_pcbit (leaf_pcbit),
+      .pm         (pm),
+      .live       (live),
+      .info_done  (info_done),
+      .info_parent(info_parent),
+      .info_bit   (info_bit),
+      .info_live  (info_live)
+  );
+
+  ogc_psum #(
+      .MAX_L (MAX_L),
+      .SLOT_W(SLOT_W)
+  ) u_psum (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init         (go_reg),
+      .abort        (dec_abort),
+      .crc11        (crc11_reg),
+      .k            (k_reg),
+      .ex_valid     (ex_valid),
+      .ex_leaf      (ex_leaf),
+      .ex_g         (ex_g),
+      .ex_level     (ex_level),
+      .ex_leaf_kind (ex_leaf_kind),
+      .ex_leaf_index(ex_leaf_index),
+      .psum_g       (psum_g),
+      .leaf_psum    (leaf_psum),
+      .leaf_pcbit   (leaf_pcbit),
+      .info_done    (info_done),
+      .info_parent  (info_parent),
+      .info_bit     (info_bit),
+      .tree_done    (tree_done),
+      .pm           (pm),
+      .live         (live),
+      .verdict_valid(verdict_valid),
+      .verdict_pass (verdict_pass),
+      .tb_valid     (tb_valid),
+      .tb_index     (tb_index),
+      .tb_bit       (tb_bit),
+      .tb_done      (tb_done)
+  );
+
+endmodule

@@ -1,0 +1,230 @@
+// Partial sums, CRC and parity-check registers
+
+`include "ogc_defines.vh"
+
+module ogc_psum #(
+    parameter MAX_L  = 8,
+    parameter SLOT_W = 3
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       init,
+    input  wire                       abort,
+    input  wire                       crc11,
+    input  wire [       `OGC_K_W-1:0] k,
+    input  wire                       ex_valid,
+    input  wire                       ex_leaf,
+    input  wire                       ex_g,
+    input  wire [   `OGC_LOG2N_W-1:0] ex_level,
+    input  wire [                1:0] ex_leaf_kind,
+    input  wire [     `OGC_POS_W-1:0] ex_leaf_index,
+    output reg  [       16*MAX_L-1:0] psum_g,
+    output wire [          MAX_L-1:0] leaf_psum,
+    output wire [          MAX_L-1:0] leaf_pcbit,
+    input  wire                       info_done,
+    input  wire [   SLOT_W*MAX_L-1:0] info_parent,
+    input  wire [          MAX_L-1:0] info_bit,
+    input  wire                       tree_done,
+    input  wire [`OGC_PM_W*MAX_L-1:0] pm,
+    input  wire [          MAX_L-1:0] live,
+    output wire                       verdict_valid,
+    output wire                       verdict_pass,
+    output wire                       tb_valid,
+    output wire [     `OGC_POS_W-1:0] tb_index,
+    output wire                       tb_bit,
+    output wire                       tb_done
+);
+
+  localparam POS_W = `OGC_POS_W;
+  localparam LEVELS = `OGC_DEC_NMAX_LOG2;
+  localparam CRC_W = 11;
+  localparam [CRC_W-1:0] POLY11 = 11'h621;
+  localparam [CRC_W-1:0] POLY6 = 11'h021;
+  localparam MASK_W = 1 << (LEVELS - 1);
+
+  reg [POS_W-1:0] info_index_reg;
+  reg [5*MAX_L-1:0] pc_reg;
+  reg [CRC_W*MAX_L-1:0] crc_reg;
+
+  reg [MAX_L*MAX_L-1:0] copy_sel;
+  reg [5*MAX_L-1:0] pc_parent;
+  reg [CRC_W*MAX_L-1:0] crc_parent;
+  reg [MAX_L-1:0] update_bits;
+  reg [MASK_W-1:0] mask;
+  reg [MAX_L-1:0] crc_ok;
+  wire [16*MAX_L-1:0] low_bits[1:LEVELS];
+
+  wire fast_leaf = ex_valid && ex_leaf && (ex_leaf_kind != `OGC_LEAF_INFO);
+  wire info_leaf = ex_valid && ex_leaf && (ex_leaf_kind == `OGC_LEAF_INFO);
+  wire update = fast_leaf || info_done;
+  wire [POS_W-1:0] update_index = info_done ? info_index_reg : ex_leaf_index;
+
+  integer slot, src, col, bit_pos;
+
+  // Hold the leaf index until slot assignment
+  always @(posedge clk) begin
+    if (info_leaf) info_index_reg <= ex_leaf_index;
+  end
+
+  // Steer each slot to itself, or to its parent after an information leaf
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      for (src = 0; src < MAX_L; src = src + 1) begin
+        copy_sel[slot*MAX_L+src] = info_done ? (info_parent[slot*SLOT_W+:SLOT_W] == src[SLOT_W-1:0]) :
+                                               (slot == src);
+      end
+      if (info_done) update_bits[slot] = info_bit[slot];
+      else update_bits[slot] = (ex_leaf_kind == `OGC_LEAF_PC) && pc_reg[slot*5+1];
+    end
+  end
+
+  // Mark the sums that take the bit: column c of row p of the kernel power
+  always @* begin
+    for (col = 0; col < MASK_W; col = col + 1) begin
+      mask[col] = 1'b1;
+      for (bit_pos = 0; bit_pos < LEVELS - 1; bit_pos = bit_pos + 1) begin
+        if (((col >> bit_pos) & 1) == 1 && !update_index[bit_pos]) mask[col] = 1'b0;
+      end
+    end
+  end
+
+  genvar gl;
+  generate
+    for (gl = 1; gl <= LEVELS; gl = gl + 1) begin : g_level
+      localparam WIDTH = 1 << (gl - 1);
+      wire level_en = !update_index[gl-1];
+      wire level_clear;
+      wire rotate = ex_valid && !ex_leaf && ex_g && (ex_level == gl - 1);
+
+      if (gl == 1) begin : g_first
+        assign level_clear = level_en;
+      end else begin : g_upper
+        assign level_clear = level_en && (update_index[gl-2:0] == {(gl - 1) {1'b0}});
+      end
+
+      ogc_psum_level #(
+          .MAX_L(MAX_L),
+          .WIDTH(WIDTH)
+      ) u_level (
+          .clk        (clk),
+          .update     (update),
+          .copy_sel   (copy_sel),
+          .level_en   (level_en),
+          .level_clear(level_clear),
+          .mask       (mask[WIDTH-1:0]),
+          .bits       (update_bits),
+          .rotate     (rotate),
+          .low_bits   (low_bits[gl])
+      );
+    end
+  endgenerate
+
+  // Give the g units the left sums of the level above the one written
+  always @* begin
+    psum_g = low_bits[1];
+    case (ex_level)
+      4'd1: psum_g = low_bits[2];
+      4'd2: psum_g = low_bits[3];
+      4'd3: psum_g = low_bits[4];
+      4'd4: psum_g = low_bits[5];
+      4'd5: psum_g = low_bits[6];
+      4'd6: psum_g = low_bits[7];
+      4'd7: psum_g = low_bits[8];
+      4'd8: psum_g = low_bits[9];
+      4'd9: psum_g = low_bits[10];
+      default: ;
+    endcase
+  end
+
+  // Fetch the parent's registers through the copy select
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      pc_parent[slot*5+:5] = 5'd0;
+      crc_parent[slot*CRC_W+:CRC_W] = {CRC_W{1'b0}};
+      for (src = 0; src < MAX_L; src = src + 1) begin
+        pc_parent[slot*5+:5] = pc_parent[slot*5+:5] | ({5{copy_sel[slot*MAX_L+src]}} & pc_reg[src*5+:5]);
+        crc_parent[slot*CRC_W+:CRC_W] = crc_parent[slot*CRC_W+:CRC_W] |
+            ({CRC_W{copy_sel[slot*MAX_L+src]}} & crc_reg[src*CRC_W+:CRC_W]);
+      end
+    end
+  end
+
+  // Rotate the parity-check registers and shift the CRC at every leaf
+  always @(posedge clk) begin
+    if (!rst_n || init) begin
+      pc_reg  <= {(5 * MAX_L) {1'b0}};
+      crc_reg <= {(CRC_W * MAX_L) {1'b0}};
+    end else if (info_done) begin
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        pc_reg[slot*5+:5] <= pc_step(pc_parent[slot*5+:5], info_bit[slot]);
+        crc_reg[slot*CRC_W+:CRC_W] <= crc_step(
+            crc_parent[slot*CRC_W+:CRC_W], info_bit[slot], crc11
+        );
+      end
+    end else if (fast_leaf) begin
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        pc_reg[slot*5+:5] <= pc_step(pc_reg[slot*5+:5], 1'b0);
+      end
+    end
+  end
+
+  function [4:0] pc_step;
+    input [4:0] value;
+    input bit_in;
+    begin
+      pc_step = {value[0], value[4:2], value[1] ^ bit_in};
+    end
+  endfunction
+
+  function [CRC_W-1:0] crc_step;
+    input [CRC_W-1:0] value;
+    input bit_in;
+    input long;
+    reg feedback;
+    begin
+      feedback = bit_in ^ (long ? value[10] : value[5]);
+      crc_step = {value[CRC_W-2:0], 1'b0} ^ (feedback ? (long ? POLY11 : POLY6) : {CRC_W{1'b0}});
+      if (!long) crc_step[CRC_W-1:6] = 5'd0;
+    end
+  endfunction
+
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      crc_ok[slot] = crc11 ? (crc_reg[slot*CRC_W+:CRC_W] == {CRC_W{1'b0}}) :
+                             (crc_reg[slot*CRC_W+:6] == 6'd0);
+    end
+  end
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < MAX_L; gs = gs + 1) begin : g_pcbit
+      assign leaf_pcbit[gs] = pc_reg[gs*5+1];
+      assign leaf_psum[gs]  = low_bits[1][gs*16];
+    end
+  endgenerate
+
+  ogc_psum_trace #(
+      .MAX_L (MAX_L),
+      .SLOT_W(SLOT_W)
+  ) u_trace (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init         (init),
+      .abort        (abort),
+      .k            (k),
+      .info_done    (info_done),
+      .info_parent  (info_parent),
+      .info_bit     (info_bit),
+      .tree_done    (tree_done),
+      .pm           (pm),
+      .live         (live),
+      .crc_ok       (crc_ok),
+      .verdict_valid(verdict_valid),
+      .verdict_pass (verdict_pass),
+      .tb_valid     (tb_valid),
+      .tb_index     (tb_index),
+      .tb_bit       (tb_bit),
+      .tb_done      (tb_done)
+  );
+
+endmodule
