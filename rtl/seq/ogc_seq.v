@@ -463,16 +463,16 @@ module ogc_seq #(
     end
   end
 
-  assign dec_log2n  = slot_log2n_reg[be_slot_reg];
-  assign dec_log2l  = slot_log2l_reg[be_slot_reg];
-  assign dec_k      = slot_k_reg[be_slot_reg];
-  assign dec_crc11  = slot_crc11_reg[be_slot_reg];
-  assign dec_npc    = slot_npc_reg[be_slot_reg];
-  assign dec_pc_pos = slot_pc_pos_reg[be_slot_reg];
-  assign dec_abort  = be_abort_pulse_reg;
-
-  // Decoder reads the slot it was started on, so select by the start pick too
+  // Present the picked slot in the start cycle, because the decoder latches it then
   wire read_slot = (be_state_reg == BE_IDLE) ? pick_slot : be_slot_reg;
+
+  assign dec_log2n  = slot_log2n_reg[read_slot];
+  assign dec_log2l  = slot_log2l_reg[read_slot];
+  assign dec_k      = slot_k_reg[read_slot];
+  assign dec_crc11  = slot_crc11_reg[read_slot];
+  assign dec_npc    = slot_npc_reg[read_slot];
+  assign dec_pc_pos = slot_pc_pos_reg[read_slot];
+  assign dec_abort  = be_abort_pulse_reg;
 
   assign dec_cycles_valid = (be_state_reg == BE_DEC) && verdict_valid;
   assign dec_cycles       = cycle_count_reg + 32'd1;

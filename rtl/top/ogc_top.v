@@ -64,6 +64,18 @@ module ogc_top #(
     output wire                          irq
 );
 
+  // Handshake outputs before the reset gate
+  wire                           s_axil_awready_int;
+  wire                           s_axil_wready_int;
+  wire                           s_axil_bvalid_int;
+  wire                           s_axil_arready_int;
+  wire                           s_axil_rvalid_int;
+  wire                           m_axi_awvalid_int;
+  wire                           m_axi_wvalid_int;
+  wire                           m_axi_bready_int;
+  wire                           m_axi_arvalid_int;
+  wire                           m_axi_rready_int;
+
   localparam NC  = `OGC_NUM_CLIENTS;
   localparam AW  = ADDR_WIDTH;
   localparam LW  = `OGC_DMA_LEN_W;
@@ -228,6 +240,18 @@ module ogc_top #(
   wire                           tb_bit;
   wire                           tb_done;
 
+  // Hold every handshake output low in reset, also in the first reset cycle
+  assign s_axil_awready = s_axil_awready_int && rst_n;
+  assign s_axil_wready  = s_axil_wready_int && rst_n;
+  assign s_axil_bvalid  = s_axil_bvalid_int && rst_n;
+  assign s_axil_arready = s_axil_arready_int && rst_n;
+  assign s_axil_rvalid  = s_axil_rvalid_int && rst_n;
+  assign m_axi_awvalid  = m_axi_awvalid_int && rst_n;
+  assign m_axi_wvalid   = m_axi_wvalid_int && rst_n;
+  assign m_axi_bready   = m_axi_bready_int && rst_n;
+  assign m_axi_arvalid  = m_axi_arvalid_int && rst_n;
+  assign m_axi_rready   = m_axi_rready_int && rst_n;
+
   ogc_regs #(
       .ADDR_WIDTH (ADDR_WIDTH),
       .ENABLE_ENC (ENABLE_ENC),
@@ -238,20 +262,20 @@ module ogc_top #(
       .rst_n           (rst_n),
       .s_axil_awaddr   (s_axil_awaddr),
       .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
+      .s_axil_awready  (s_axil_awready_int),
       .s_axil_wdata    (s_axil_wdata),
       .s_axil_wstrb    (s_axil_wstrb),
       .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
+      .s_axil_wready   (s_axil_wready_int),
       .s_axil_bresp    (s_axil_bresp),
-      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bvalid   (s_axil_bvalid_int),
       .s_axil_bready   (s_axil_bready),
       .s_axil_araddr   (s_axil_araddr),
       .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
+      .s_axil_arready  (s_axil_arready_int),
       .s_axil_rdata    (s_axil_rdata),
       .s_axil_rresp    (s_axil_rresp),
-      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rvalid   (s_axil_rvalid_int),
       .s_axil_rready   (s_axil_rready),
       .ring_base       (ring_base),
       .ring_log2size   (ring_log2size),
@@ -403,30 +427,30 @@ module ogc_top #(
       .m_axi_awlen  (m_axi_awlen),
       .m_axi_awsize (m_axi_awsize),
       .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awvalid(m_axi_awvalid_int),
       .m_axi_awready(m_axi_awready),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wvalid (m_axi_wvalid_int),
       .m_axi_wready (m_axi_wready),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
+      .m_axi_bready (m_axi_bready_int),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
       .m_axi_arsize (m_axi_arsize),
       .m_axi_arburst(m_axi_arburst),
-      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arvalid(m_axi_arvalid_int),
       .m_axi_arready(m_axi_arready),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
+      .m_axi_rready (m_axi_rready_int)
   );
 
   ogc_seq #(
