@@ -122,6 +122,7 @@ module ogc_seq #(
   localparam [2:0] SL_FILL  = 3'd1;
   localparam [2:0] SL_FULL  = 3'd2;
   localparam [2:0] SL_DEC   = 3'd3;
+  localparam [2:0] SL_ABORT = 3'd4;
 
   // Front-end states
   localparam [2:0] FE_IDLE    = 3'd0;
@@ -214,11 +215,18 @@ module ogc_seq #(
   wire                        push_fe = fe_report && !push_wr && room_for_other;
   wire                        push_be = be_report && !push_wr && !push_fe && room_for_other;
 
-  assign done_in_valid = push_wr || push_fe || push_be;
+  // Aborted full slots report after the other sources
+  wire                        abt0 = (slot_state_reg[0] == SL_ABORT);
+  wire                        abt1 = (slot_state_reg[1] == SL_ABORT);
+  wire                        abt_slot = !abt0;
+  wire                        push_ab = (abt0 || abt1) && !push_wr && !push_fe && !push_be && room_for_other;
+
+  assign done_in_valid = push_wr || push_fe || push_be || push_ab;
   assign done_in_data  = push_wr ? {pend_out_data[DONE_W-1 -: `OGC_JOB_W], wr_status,
                                     pend_out_data[33:0]} :
                          push_fe ? {slot_id_reg[fe_slot_reg], fe_status_reg, 2'b00, 32'd0} :
-                                   {slot_id_reg[be_slot_reg], `OGC_ST_ABORTED, 2'b00, 32'd0};
+                         push_be ? {slot_id_reg[be_slot_reg], `OGC_ST_ABORTED, 2'b00, 32'd0} :
+                                   {slot_id_reg[abt_slot], `OGC_ST_ABORTED, 2'b00, 32'd0};
 
   // Accept a job when the front end is idle and a slot is free
   assign dec_job_ready = (fe_state_reg == FE_IDLE) && (free0 || free1);
@@ -231,6 +239,9 @@ module ogc_seq #(
   wire abort_full0 = dec_abort_valid && full0 && (slot_id_reg[0] == dec_abort_id);
   wire abort_full1 = dec_abort_valid && full1 && (slot_id_reg[1] == dec_abort_id);
   wire abort_be = dec_abort_valid && (be_state_reg == BE_DEC) && (slot_id_reg[be_slot_reg] == dec_abort_id);
+
+  // A verdict in the cycle of an abort is dropped with the job
+  wire verdict_taken = (be_state_reg == BE_DEC) && verdict_valid && !abort_be;
 
   // Decode start when the decoder, the payload buffer and the queues allow it
   wire start_ok = (be_state_reg == BE_IDLE) && !dec_busy && !join_busy && any_full &&
@@ -391,10 +402,13 @@ module ogc_seq #(
       end
 
       if (abort_full0) begin
-        slot_state_reg[0] <= SL_FREE;
+        slot_state_reg[0] <= SL_ABORT;
       end
       if (abort_full1) begin
-        slot_state_reg[1] <= SL_FREE;
+        slot_state_reg[1] <= SL_ABORT;
+      end
+      if (push_ab) begin
+        slot_state_reg[abt_slot] <= SL_FREE;
       end
 
       if (start_ok) begin
@@ -403,7 +417,7 @@ module ogc_seq #(
       end
 
       // Free the channel buffer at the verdict
-      if (be_state_reg == BE_DEC && verdict_valid) begin
+      if (be_state_reg == BE_DEC && verdict_valid && !abort_be) begin
         slot_state_reg[be_slot_reg] <= SL_FREE;
       end
 
@@ -455,7 +469,7 @@ module ogc_seq #(
 
   // Capture the verdict for the completion
   always @(posedge clk) begin
-    if (be_state_reg == BE_DEC && verdict_valid) begin
+    if (verdict_taken) begin
       be_id_reg     <= slot_id_reg[be_slot_reg];
       be_status_reg <= verdict_pass ? `OGC_ST_OK : `OGC_ST_CRC_FAIL;
       be_crc_reg    <= verdict_pass;
@@ -474,7 +488,7 @@ module ogc_seq #(
   assign dec_pc_pos = slot_pc_pos_reg[read_slot];
   assign dec_abort  = be_abort_pulse_reg;
 
-  assign dec_cycles_valid = (be_state_reg == BE_DEC) && verdict_valid;
+  assign dec_cycles_valid = verdict_taken;
   assign dec_cycles       = cycle_count_reg + 32'd1;
 
   // Channel buffer, both slots
@@ -513,7 +527,7 @@ module ogc_seq #(
   ) u_join (
       .clk          (clk),
       .rst_n        (rst_n),
-      .load_valid   (be_state_reg == BE_DEC && verdict_valid),
+      .load_valid   (verdict_taken),
       .load_a       (slot_a_reg[be_slot_reg]),
       .load_addr    (slot_out_addr_reg[be_slot_reg]),
       .busy         (join_busy),
