@@ -83,7 +83,9 @@ module ogc_psum_trace #(
   wire [SLOT_W+SCAN_W-1:0] scan_slot_wide = {{SLOT_W{1'b0}}, scan_slot_reg};
   wire [SLOT_W-1:0] scan_slot = scan_slot_wide[SLOT_W-1:0];
   wire scan_last = (scan_slot_reg == SCAN_LAST[SCAN_W-1:0]);
-  wire [ENTRY_W-1:0] trace_entry = ram_rdata[cur_slot_reg*ENTRY_W+:ENTRY_W];
+  wire [SLOT_W+SCAN_W-1:0] cur_slot_wide = {{SCAN_W{1'b0}}, cur_slot_reg};
+  wire [SCAN_W-1:0] cur_entry = cur_slot_wide[SCAN_W-1:0];
+  wire [ENTRY_W-1:0] trace_entry = ram_rdata[cur_entry*ENTRY_W+:ENTRY_W];
   wire [`OGC_K_W-1:0] last_wide = k - 1'b1;
   wire [POS_W-1:0] last_row = last_wide[POS_W-1:0];
 
