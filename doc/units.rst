@@ -287,7 +287,10 @@ and ``enc_done_``: ``enc_job_id``, ``enc_job_bch`` (1 for broadcast),
 Abort of a running job: ``ogc_jobq`` gives ``dec_abort_valid`` with
 ``dec_abort_id``, and ``enc_abort_valid`` with ``enc_abort_id``. The engine
 completes that job as ``ABORTED`` if it holds it, and ignores the request
-otherwise.
+otherwise. Once ``ABORT_STATUS`` has reported a job as found, ``ogc_jobq``
+writes its record as ``ABORTED`` with both CRC flags 0, whatever status the
+engine returns, because the engine may finish the job before the request
+reaches it.
 
 ``ogc_enc`` holds at most three jobs: one whose payload is fetched and whose
 code is constructed, one that is encoded and written, and one whose write

@@ -1,0 +1,273 @@
+// Job queue checker
+
+module ogc_jobq_chk #(
+    parameter ADDR_WIDTH = 40
+) (
+    input wire                  clk,
+    input wire                  rst_n,
+    // Ports
+    input wire                  rd_cmd_valid,
+    input wire                  rd_cmd_ready,
+    input wire [ADDR_WIDTH-1:0] rd_cmd_addr,
+    input wire [          15:0] rd_cmd_len,
+    input wire                  rd_data_valid,
+    input wire                  rd_data_ready,
+    input wire [         127:0] rd_data,
+    input wire                  rd_data_last,
+    input wire                  rd_data_err,
+    input wire                  wr_cmd_valid,
+    input wire                  wr_cmd_ready,
+    input wire [ADDR_WIDTH-1:0] wr_cmd_addr,
+    input wire [          15:0] wr_cmd_len,
+    input wire                  wr_data_valid,
+    input wire                  wr_data_ready,
+    input wire [         127:0] wr_data,
+    input wire                  wr_data_last,
+    input wire                  wr_done_valid,
+    input wire                  dec_job_valid,
+    input wire                  dec_job_ready,
+    input wire [           3:0] dec_job_id,
+    input wire [          10:0] dec_job_a,
+    input wire [          13:0] dec_job_e,
+    input wire [ADDR_WIDTH-1:0] dec_job_in_addr,
+    input wire                  dec_done_valid,
+    input wire                  dec_done_ready,
+    input wire [           3:0] dec_done_id,
+    input wire [           3:0] dec_done_status,
+    input wire                  enc_job_valid,
+    input wire                  enc_job_ready,
+    input wire [           3:0] enc_job_id,
+    input wire [          10:0] enc_job_a,
+    input wire [          13:0] enc_job_e,
+    input wire [ADDR_WIDTH-1:0] enc_job_in_addr,
+    input wire                  enc_done_valid,
+    input wire                  enc_done_ready,
+    input wire [           3:0] enc_done_id,
+    input wire [           3:0] enc_done_status,
+    input wire                  dec_abort_valid,
+    input wire                  enc_abort_valid,
+    input wire                  abort_req_valid,
+    input wire [          15:0] ring_log2size,
+    input wire                  ring_fatal,
+    // Internal state
+    input wire [           2:0] entry_state_reg  [0:15],
+    input wire [           1:0] entry_ring_reg   [0:15],
+    input wire [           7:0] entry_index_reg  [0:15],
+    input wire [          15:0] entry_enc_reg,
+    input wire [          15:0] entry_invalid_reg,
+    input wire [          15:0] occupancy_flat,
+    input wire [          11:0] waiting_flat,
+    input wire                  commit,
+    input wire [           3:0] free_pick,
+    input wire                  take_valid,
+    input wire [           3:0] take_id,
+    input wire                  free_valid,
+    input wire [           3:0] free_id,
+    input wire                  command_end,
+    input wire [           1:0] desc_reg,
+    input wire [           2:0] head_count,
+    input wire                  head_valid,
+    input wire                  abort_queue_ready
+);
+
+  localparam [2:0] ST_FREE = 3'd0;
+  localparam [2:0] ST_PEND = 3'd1;
+  localparam [2:0] ST_WAIT = 3'd2;
+  localparam [2:0] ST_ISSUE = 3'd3;
+  localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_DONE = 3'd5;
+  localparam [2:0] ST_CPL = 3'd6;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Nothing offered or accepted in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !rd_cmd_valid && !rd_data_ready && !wr_cmd_valid &&
+      !wr_data_valid && !dec_job_valid && !enc_job_valid && !dec_done_ready && !enc_done_ready &&
+      !dec_abort_valid && !enc_abort_valid);
+
+  // Handshake stability, own outputs
+  a_rd_cmd_stable :
+  assert property (rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(
+      rd_cmd_addr
+  ) && $stable(
+      rd_cmd_len
+  ));
+  a_wr_cmd_stable :
+  assert property (wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
+      wr_cmd_addr
+  ) && $stable(
+      wr_cmd_len
+  ));
+  a_wr_data_stable :
+  assert property (wr_data_valid && !wr_data_ready |=> wr_data_valid && $stable(
+      wr_data
+  ) && $stable(
+      wr_data_last
+  ));
+  a_dec_job_stable :
+  assert property (dec_job_valid && !dec_job_ready |=> dec_job_valid && $stable(
+      dec_job_id
+  ) && $stable(
+      dec_job_a
+  ) && $stable(
+      dec_job_e
+  ) && $stable(
+      dec_job_in_addr
+  ));
+  a_enc_job_stable :
+  assert property (enc_job_valid && !enc_job_ready |=> enc_job_valid && $stable(
+      enc_job_id
+  ) && $stable(
+      enc_job_a
+  ) && $stable(
+      enc_job_e
+  ) && $stable(
+      enc_job_in_addr
+  ));
+
+  // Handshake stability, inputs from the DMA and the engines
+  a_rd_data_stable :
+  assert property (rd_data_valid && !rd_data_ready |=> rd_data_valid && $stable(
+      rd_data
+  ) && $stable(
+      rd_data_last
+  ) && $stable(
+      rd_data_err
+  ));
+  a_dec_done_stable :
+  assert property (dec_done_valid && !dec_done_ready |=> dec_done_valid && $stable(
+      dec_done_id
+  ) && $stable(
+      dec_done_status
+  ));
+  a_enc_done_stable :
+  assert property (enc_done_valid && !enc_done_ready |=> enc_done_valid && $stable(
+      enc_done_id
+  ) && $stable(
+      enc_done_status
+  ));
+
+  // Descriptor reads are whole descriptors and end where counted
+  a_rd_len :
+  assert property (rd_cmd_valid |-> rd_cmd_len != 0 && rd_cmd_len <= 256 && rd_cmd_len[5:0] == 0);
+  a_rd_data_owned :
+  assert property (rd_data_valid |-> head_valid);
+  a_command_end :
+  assert property (command_end |-> {1'b0, desc_reg} == head_count - 3'd1);
+
+  // Only validated jobs of the right type are offered, from the offered state
+  a_dec_valid_job :
+  assert property (dec_job_valid |->
+      entry_state_reg[dec_job_id] == ST_ISSUE && !entry_invalid_reg[dec_job_id] && !entry_enc_reg[dec_job_id]);
+  a_enc_valid_job :
+  assert property (enc_job_valid |->
+      entry_state_reg[enc_job_id] == ST_ISSUE && !entry_invalid_reg[enc_job_id] && entry_enc_reg[enc_job_id]);
+
+  // Engines return only jobs they run
+  a_dec_done_running :
+  assert property (dec_done_valid && dec_done_ready |->
+      entry_state_reg[dec_done_id] == ST_RUN && !entry_enc_reg[dec_done_id]);
+  a_enc_done_running :
+  assert property (enc_done_valid && enc_done_ready |->
+      entry_state_reg[enc_done_id] == ST_RUN && entry_enc_reg[enc_done_id]);
+
+  // Exactly one record per job: a record starts only from a finished job and
+  // a place is freed only by its own record's response
+  a_commit_free :
+  assert property (commit |-> entry_state_reg[free_pick] == ST_FREE);
+  a_take_done :
+  assert property (take_valid |-> entry_state_reg[take_id] == ST_DONE);
+  a_free_cpl :
+  assert property (free_valid |-> entry_state_reg[free_id] == ST_CPL);
+  a_no_record_after_fatal :
+  assert property (ring_fatal |-> !take_valid);
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < 16; entry = entry + 1) begin : g_entry
+      wire [2:0] state = entry_state_reg[entry];
+      wire       freed = free_valid && free_id == entry;
+      wire       taken = take_valid && take_id == entry;
+
+      reg  [2:0] last_state_reg;
+      reg        last_freed_reg;
+      reg        last_taken_reg;
+
+      // Previous cycle, kept by hand for the transition checks
+      always @(posedge clk) begin
+        last_state_reg <= state;
+        last_freed_reg <= freed;
+        last_taken_reg <= taken;
+      end
+
+      a_state_legal :
+      assert property (state <= ST_CPL);
+      a_enter_free :
+      assert property (state == ST_FREE && last_state_reg != ST_FREE |-> last_freed_reg);
+      a_enter_cpl :
+      assert property (state == ST_CPL && last_state_reg != ST_CPL |-> last_taken_reg);
+      a_leave_cpl :
+      assert property (last_state_reg == ST_CPL && state != ST_CPL |-> state == ST_FREE);
+    end
+  endgenerate
+
+  // Records per ring in index order
+  reg [7:0] next_record_reg[0:3];
+  integer ring_index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (ring_index = 0; ring_index < 4; ring_index = ring_index + 1)
+      next_record_reg[ring_index] <= 8'd0;
+    end else if (take_valid) begin
+      next_record_reg[entry_ring_reg[take_id]] <= (next_record_reg[entry_ring_reg[take_id]] + 8'd1) &
+          ((ring_log2size[4*entry_ring_reg[take_id]+:4] >= 4'd8) ? 8'hFF :
+           ~(8'hFF << ring_log2size[4*entry_ring_reg[take_id]+:4]));
+    end
+  end
+  a_record_order :
+  assert property (take_valid |-> entry_index_reg[take_id] == next_record_reg[entry_ring_reg[take_id]]);
+
+  // Table occupancy limits
+  function automatic integer shared_used(input [15:0] occupancy);
+    integer ring;
+    begin
+      shared_used = 0;
+      for (ring = 0; ring < 4; ring = ring + 1) begin
+        if (occupancy[4*ring+:4] > 2) shared_used = shared_used + occupancy[4*ring+:4] - 2;
+      end
+    end
+  endfunction
+
+  function automatic integer busy_entries(input integer unused);
+    integer job;
+    begin
+      busy_entries = 0;
+      for (job = 0; job < 16; job = job + 1) begin
+        if (entry_state_reg[job] != ST_FREE) busy_entries = busy_entries + 1;
+      end
+    end
+  endfunction
+
+  a_shared_limit :
+  assert property (shared_used(occupancy_flat) <= 8);
+  a_entries_reserved :
+  assert property (busy_entries(
+      0
+  ) <= occupancy_flat[3:0] + occupancy_flat[7:4] + occupancy_flat[11:8] + occupancy_flat[15:12]);
+  generate
+    for (entry = 0; entry < 4; entry = entry + 1) begin : g_ring
+      a_ring_limit :
+      assert property (occupancy_flat[4*entry+:4] <= 10);
+      a_waiting_limit :
+      assert property (waiting_flat[3*entry+:3] <= 4);
+    end
+  endgenerate
+
+  // Abort requests are never lost
+  a_abort_room :
+  assert property (abort_req_valid |-> abort_queue_ready);
+
+endmodule

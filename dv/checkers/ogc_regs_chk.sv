@@ -1,0 +1,70 @@
+// Register file checker
+
+module ogc_regs_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        s_axil_awvalid,
+    input wire        s_axil_awready,
+    input wire        s_axil_wvalid,
+    input wire        s_axil_wready,
+    input wire        s_axil_bvalid,
+    input wire        s_axil_bready,
+    input wire [ 1:0] s_axil_bresp,
+    input wire        s_axil_arvalid,
+    input wire        s_axil_arready,
+    input wire        s_axil_rvalid,
+    input wire        s_axil_rready,
+    input wire [ 1:0] s_axil_rresp,
+    input wire [31:0] s_axil_rdata,
+    input wire [ 6:0] irq_status_reg,
+    input wire [ 6:0] irq_mask_reg,
+    input wire [ 6:0] irq_set,
+    input wire        irq
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Nothing offered or accepted in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+
+  // Responses hold until taken
+  a_b_stable :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  a_r_stable :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rresp
+  ) && $stable(
+      s_axil_rdata
+  ));
+
+  // One read and one write at a time
+  a_one_write :
+  assert property (s_axil_bvalid |-> !s_axil_awready && !s_axil_wready);
+  a_one_read :
+  assert property (s_axil_rvalid |-> !s_axil_arready);
+  a_slverr_zero :
+  assert property (s_axil_rvalid && s_axil_rresp == 2'b10 |-> s_axil_rdata == 32'd0);
+
+  reg [6:0] last_set_reg;
+  reg       last_pending_reg;
+  reg       last_rst_n_reg;
+
+  always @(posedge clk) begin
+    last_set_reg     <= irq_set;
+    last_pending_reg <= |(irq_status_reg & irq_mask_reg);
+    last_rst_n_reg   <= rst_n;
+  end
+
+  // A set wins over a clear in the same cycle
+  a_set_wins :
+  assert property (last_rst_n_reg |-> (irq_status_reg & last_set_reg) == last_set_reg);
+
+  // The interrupt is the registered masked status
+  a_irq_level :
+  assert property (last_rst_n_reg |-> irq == last_pending_reg);
+
+endmodule

@@ -1,0 +1,127 @@
+// Engine model that finishes jobs out of order
+
+module jobq_engine_model #(
+    parameter AW = 40,
+    parameter ENGINE_NAME = "dec"
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          job_valid,
+    output logic          job_ready,
+    input  logic [   3:0] job_id,
+    input  logic [AW-1:0] job_in_addr,
+    output logic          done_valid,
+    input  logic          done_ready,
+    output logic [   3:0] done_id,
+    output logic [   3:0] done_status,
+    output logic [   1:0] done_crc,
+    output logic          done_seg,
+    output logic [  31:0] done_cycles,
+    input  logic          abort_valid,
+    input  logic [   3:0] abort_id
+);
+
+  // Knobs
+  int unsigned     capacity = 2;
+  int unsigned     run_min = 20;
+  int unsigned     run_max = 200;
+  bit              hold = 1'b0;
+  bit              honour_abort = 1'b1;
+
+  // Log of accepted jobs and of abort requests
+  longint unsigned accepted_addr       [$];
+  int unsigned     accepted_id         [$];
+  longint unsigned accepted_cycle      [$];
+  int unsigned     abort_log           [$];
+
+  typedef struct {
+    int unsigned     id;
+    longint unsigned addr;
+    longint unsigned due;
+    bit              aborted;
+  } run_t;
+
+  run_t running[$];
+  longint unsigned cycle = 0;
+
+  // Status and cycle count that a job returns, a function of its input address
+  function automatic logic [3:0] status_of(longint unsigned addr);
+    if (addr[11:8] == 4'd3) return 4'd1;
+    if (addr[11:8] == 4'd5) return 4'd4;
+    return 4'd0;
+  endfunction
+
+  function automatic logic [31:0] cycles_of(longint unsigned addr);
+    return addr[31:0] ^ 32'h0000_5A5A;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_ready   <= 1'b0;
+      done_valid  <= 1'b0;
+      done_id     <= '0;
+      done_status <= '0;
+      done_crc    <= '0;
+      done_seg    <= 1'b0;
+      done_cycles <= '0;
+      running.delete();
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+
+      if (job_valid && job_ready) begin
+        run_t job;
+        job.id      = job_id;
+        job.addr    = job_in_addr;
+        job.due     = cycle + $urandom_range(run_max, run_min);
+        job.aborted = 1'b0;
+        foreach (running[i]) begin
+          if (running[i].id == job_id)
+            $error("%s model: job id %0d given twice", ENGINE_NAME, job_id);
+        end
+        running.push_back(job);
+        accepted_addr.push_back(job_in_addr);
+        accepted_id.push_back(job_id);
+        accepted_cycle.push_back(cycle);
+      end
+
+      if (abort_valid) begin
+        abort_log.push_back(abort_id);
+        if (honour_abort) begin
+          foreach (running[i]) begin
+            if (running[i].id == abort_id) begin
+              running[i].aborted = 1'b1;
+              running[i].due     = cycle + 3;
+            end
+          end
+        end
+      end
+
+      // Return the first due job, which need not be the oldest
+      if (done_valid && done_ready) begin
+        done_valid <= 1'b0;
+      end
+      if (!done_valid || done_ready) begin
+        int pick;
+        pick = -1;
+        foreach (running[i]) begin
+          if (pick < 0 && running[i].due <= cycle) pick = i;
+        end
+        if (pick >= 0) begin
+          done_valid <= 1'b1;
+          done_id <= running[pick].id;
+          done_status <= running[pick].aborted ? 4'd6 : status_of(running[pick].addr);
+          done_crc <= running[pick].aborted ? 2'd0 : (status_of(
+              running[pick].addr
+          ) == 4'd0 ? 2'd1 : 2'd0);
+          done_seg <= 1'b0;
+          done_cycles <= running[pick].aborted ? 32'd0 : cycles_of(running[pick].addr);
+          running.delete(pick);
+        end
+      end
+
+      job_ready <= !hold && (running.size() < capacity) && ($urandom_range(99) < 80);
+    end
+  end
+
+endmodule

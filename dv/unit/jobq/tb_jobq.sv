@@ -1,0 +1,1680 @@
+// Job queue and register file testbench
+
+module tb_jobq;
+
+  parameter ENABLE_ENC = 1;
+  parameter ENABLE_COMB = 1;
+  parameter MAX_L = 8;
+
+  localparam AW = 40;
+  localparam longint unsigned CQ_BASE = 64'h00_4000_0000;
+  localparam longint unsigned RING_BASE0 = 64'h00_1000_0000;
+  localparam longint unsigned RING_STRIDE = 64'h00_0100_0000;
+
+  // Register addresses
+  localparam logic [15:0] R_ID = 16'h0000;
+  localparam logic [15:0] R_BUILD = 16'h0004;
+  localparam logic [15:0] R_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] R_IRQ_MASK = 16'h0014;
+  localparam logic [15:0] R_FATAL = 16'h0018;
+  localparam logic [15:0] R_CQ_BASE_LO = 16'h0020;
+  localparam logic [15:0] R_CQ_BASE_HI = 16'h0024;
+  localparam logic [15:0] R_CQ_LOG2SIZE = 16'h0028;
+  localparam logic [15:0] R_CQ_PROD = 16'h002C;
+  localparam logic [15:0] R_CQ_CONS = 16'h0030;
+  localparam logic [15:0] R_ABORT_REQ = 16'h0040;
+  localparam logic [15:0] R_ABORT_STATUS = 16'h0044;
+  localparam logic [15:0] R_COMB_BASE_LO = 16'h0050;
+  localparam logic [15:0] R_COMB_BASE_HI = 16'h0054;
+  localparam logic [15:0] R_COMB_TIMEOUT = 16'h0058;
+  localparam logic [15:0] R_SLOT_TICK = 16'h005C;
+  localparam logic [15:0] R_LAST_DEC = 16'h0060;
+  localparam logic [15:0] R_CNT_STATUS = 16'h0200;
+  localparam logic [15:0] R_CNT_FETCH_ERR = 16'h0220;
+  localparam logic [15:0] R_CNT_RD_ERR = 16'h0224;
+  localparam logic [15:0] R_CNT_WR_ERR = 16'h0228;
+
+  function automatic logic [15:0] ring_reg(int ring, int offset);
+    return 16'h0100 + 16'(ring * 32 + offset);
+  endfunction
+
+  localparam int RING_BASE_LO = 'h00;
+  localparam int RING_BASE_HI = 'h04;
+  localparam int RING_LOG2SIZE = 'h08;
+  localparam int RING_PROD = 'h0C;
+  localparam int RING_CONS = 'h10;
+  localparam int RING_CTRL = 'h14;
+  localparam int RING_STATUS = 'h18;
+
+  // Status codes
+  localparam int S_OK = 0;
+  localparam int S_CRC_FAIL = 1;
+  localparam int S_INVALID = 2;
+  localparam int S_FETCH_ERR = 3;
+  localparam int S_READ_ERR = 4;
+  localparam int S_ABORTED = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic alone_rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int errors = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR %0t: %s", $time, message);
+  endtask
+
+  task automatic check_eq(input string what, input longint unsigned got,
+                          input longint unsigned expected);
+    if (got !== expected) fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, expected));
+  endtask
+
+  // System under test: registers and job queues
+  logic [15:0] s_axil_awaddr = '0;
+  logic s_axil_awvalid = 1'b0;
+  logic s_axil_awready;
+  logic [31:0] s_axil_wdata = '0;
+  logic [3:0] s_axil_wstrb = '0;
+  logic s_axil_wvalid = 1'b0;
+  logic s_axil_wready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_bvalid;
+  logic s_axil_bready = 1'b0;
+  logic [15:0] s_axil_araddr = '0;
+  logic s_axil_arvalid = 1'b0;
+  logic s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic s_axil_rvalid;
+  logic s_axil_rready = 1'b0;
+
+  logic [4*AW-1:0] ring_base;
+  logic [15:0] ring_log2size;
+  logic [31:0] ring_prod;
+  logic [3:0] ring_enable;
+  logic [3:0] ring_enable_set;
+  logic [AW-1:0] cq_base;
+  logic [3:0] cq_log2size;
+  logic [9:0] cq_cons;
+  logic abort_req_valid;
+  logic [1:0] abort_req_ring;
+  logic [7:0] abort_req_index;
+  logic [31:0] ring_cons;
+  logic [3:0] ring_halted;
+  logic ring_fatal;
+  logic [9:0] cq_prod;
+  logic cpl_event;
+  logic [3:0] cpl_status;
+  logic [3:0] halt_event;
+  logic fatal_event;
+  logic fetch_err_event;
+  logic [1:0] abort_status;
+  logic abort_done_event;
+  logic [AW-1:0] comb_base;
+  logic [15:0] comb_timeout;
+  logic slot_tick;
+  logic irq;
+
+  logic rd_cmd_valid, rd_cmd_ready, rd_data_valid, rd_data_ready, rd_data_last, rd_data_err;
+  logic [AW-1:0] rd_cmd_addr;
+  logic [  15:0] rd_cmd_len;
+  logic [ 127:0] rd_data;
+  logic
+      wr_cmd_valid,
+      wr_cmd_ready,
+      wr_data_valid,
+      wr_data_ready,
+      wr_data_last,
+      wr_done_valid,
+      wr_done_err;
+  logic [AW-1:0] wr_cmd_addr;
+  logic [  15:0] wr_cmd_len;
+  logic [ 127:0] wr_data;
+
+  logic dec_job_valid, dec_job_ready, dec_job_ibil;
+  logic [ 3:0] dec_job_id;
+  logic [10:0] dec_job_a;
+  logic [13:0] dec_job_e;
+  logic [1:0] dec_job_log2l, dec_job_comb_op;
+  logic [2:0] dec_job_scale;
+  logic [4:0] dec_job_comb_ctx;
+  logic [AW-1:0] dec_job_in_addr, dec_job_out_addr;
+  logic dec_done_valid, dec_done_ready, dec_done_seg;
+  logic [3:0] dec_done_id, dec_done_status;
+  logic [1:0] dec_done_crc;
+  logic [31:0] dec_done_cycles;
+  logic dec_abort_valid;
+  logic [3:0] dec_abort_id;
+
+  logic enc_job_valid, enc_job_ready, enc_job_bch;
+  logic [ 3:0] enc_job_id;
+  logic [10:0] enc_job_a;
+  logic [13:0] enc_job_e;
+  logic [15:0] enc_job_rnti;
+  logic [AW-1:0] enc_job_in_addr, enc_job_out_addr;
+  logic enc_done_valid, enc_done_ready;
+  logic [3:0] enc_done_id, enc_done_status;
+  logic [1:0] enc_done_crc_unused;
+  logic enc_done_seg_unused;
+  logic [31:0] enc_done_cycles_unused;
+  logic enc_abort_valid;
+  logic [3:0] enc_abort_id;
+
+  logic dec_cycles_valid = 1'b0;
+  logic [31:0] dec_cycles = '0;
+
+  ogc_regs #(
+      .ADDR_WIDTH (AW),
+      .ENABLE_ENC (ENABLE_ENC),
+      .ENABLE_COMB(ENABLE_COMB),
+      .MAX_L      (MAX_L)
+  ) u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .ring_base       (ring_base),
+      .ring_log2size   (ring_log2size),
+      .ring_prod       (ring_prod),
+      .ring_enable     (ring_enable),
+      .ring_enable_set (ring_enable_set),
+      .cq_base         (cq_base),
+      .cq_log2size     (cq_log2size),
+      .cq_cons         (cq_cons),
+      .abort_req_valid (abort_req_valid),
+      .abort_req_ring  (abort_req_ring),
+      .abort_req_index (abort_req_index),
+      .ring_cons       (ring_cons),
+      .ring_halted     (ring_halted),
+      .ring_fatal      (ring_fatal),
+      .cq_prod         (cq_prod),
+      .cpl_event       (cpl_event),
+      .cpl_status      (cpl_status),
+      .halt_event      (halt_event),
+      .fatal_event     (fatal_event),
+      .fetch_err_event (fetch_err_event),
+      .abort_status    (abort_status),
+      .abort_done_event(abort_done_event),
+      .dec_cycles_valid(dec_cycles_valid),
+      .dec_cycles      (dec_cycles),
+      .rd_err_event    (1'b0),
+      .wr_err_event    (1'b0),
+      .comb_base       (comb_base),
+      .comb_timeout    (comb_timeout),
+      .slot_tick       (slot_tick),
+      .irq             (irq)
+  );
+
+  ogc_jobq #(
+      .ADDR_WIDTH (AW),
+      .ENABLE_ENC (ENABLE_ENC),
+      .ENABLE_COMB(ENABLE_COMB),
+      .MAX_L      (MAX_L)
+  ) u_jobq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring_base       (ring_base),
+      .ring_log2size   (ring_log2size),
+      .ring_prod       (ring_prod),
+      .ring_enable     (ring_enable),
+      .ring_enable_set (ring_enable_set),
+      .cq_base         (cq_base),
+      .cq_log2size     (cq_log2size),
+      .cq_cons         (cq_cons),
+      .abort_req_valid (abort_req_valid),
+      .abort_req_ring  (abort_req_ring),
+      .abort_req_index (abort_req_index),
+      .ring_cons       (ring_cons),
+      .ring_halted     (ring_halted),
+      .ring_fatal      (ring_fatal),
+      .cq_prod         (cq_prod),
+      .cpl_event       (cpl_event),
+      .cpl_status      (cpl_status),
+      .halt_event      (halt_event),
+      .fatal_event     (fatal_event),
+      .fetch_err_event (fetch_err_event),
+      .abort_status    (abort_status),
+      .abort_done_event(abort_done_event),
+      .rd_cmd_valid    (rd_cmd_valid),
+      .rd_cmd_ready    (rd_cmd_ready),
+      .rd_cmd_addr     (rd_cmd_addr),
+      .rd_cmd_len      (rd_cmd_len),
+      .rd_data_valid   (rd_data_valid),
+      .rd_data_ready   (rd_data_ready),
+      .rd_data         (rd_data),
+      .rd_data_last    (rd_data_last),
+      .rd_data_err     (rd_data_err),
+      .wr_cmd_valid    (wr_cmd_valid),
+      .wr_cmd_ready    (wr_cmd_ready),
+      .wr_cmd_addr     (wr_cmd_addr),
+      .wr_cmd_len      (wr_cmd_len),
+      .wr_data_valid   (wr_data_valid),
+      .wr_data_ready   (wr_data_ready),
+      .wr_data         (wr_data),
+      .wr_data_last    (wr_data_last),
+      .wr_done_valid   (wr_done_valid),
+      .wr_done_err     (wr_done_err),
+      .dec_job_valid   (dec_job_valid),
+      .dec_job_ready   (dec_job_ready),
+      .dec_job_id      (dec_job_id),
+      .dec_job_a       (dec_job_a),
+      .dec_job_e       (dec_job_e),
+      .dec_job_log2l   (dec_job_log2l),
+      .dec_job_ibil    (dec_job_ibil),
+      .dec_job_scale   (dec_job_scale),
+      .dec_job_comb_op (dec_job_comb_op),
+      .dec_job_comb_ctx(dec_job_comb_ctx),
+      .dec_job_in_addr (dec_job_in_addr),
+      .dec_job_out_addr(dec_job_out_addr),
+      .dec_done_valid  (dec_done_valid),
+      .dec_done_ready  (dec_done_ready),
+      .dec_done_id     (dec_done_id),
+      .dec_done_status (dec_done_status),
+      .dec_done_crc    (dec_done_crc),
+      .dec_done_seg    (dec_done_seg),
+      .dec_done_cycles (dec_done_cycles),
+      .dec_abort_valid (dec_abort_valid),
+      .dec_abort_id    (dec_abort_id),
+      .enc_job_valid   (enc_job_valid),
+      .enc_job_ready   (enc_job_ready),
+      .enc_job_id      (enc_job_id),
+      .enc_job_bch     (enc_job_bch),
+      .enc_job_a       (enc_job_a),
+      .enc_job_e       (enc_job_e),
+      .enc_job_rnti    (enc_job_rnti),
+      .enc_job_in_addr (enc_job_in_addr),
+      .enc_job_out_addr(enc_job_out_addr),
+      .enc_done_valid  (enc_done_valid),
+      .enc_done_ready  (enc_done_ready),
+      .enc_done_id     (enc_done_id),
+      .enc_done_status (enc_done_status),
+      .enc_abort_valid (enc_abort_valid),
+      .enc_abort_id    (enc_abort_id)
+  );
+
+  jobq_dma_model #(
+      .AW(AW)
+  ) u_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_cmd_valid (rd_cmd_valid),
+      .rd_cmd_ready (rd_cmd_ready),
+      .rd_cmd_addr  (rd_cmd_addr),
+      .rd_cmd_len   (rd_cmd_len),
+      .rd_data_valid(rd_data_valid),
+      .rd_data_ready(rd_data_ready),
+      .rd_data      (rd_data),
+      .rd_data_last (rd_data_last),
+      .rd_data_err  (rd_data_err),
+      .wr_cmd_valid (wr_cmd_valid),
+      .wr_cmd_ready (wr_cmd_ready),
+      .wr_cmd_addr  (wr_cmd_addr),
+      .wr_cmd_len   (wr_cmd_len),
+      .wr_data_valid(wr_data_valid),
+      .wr_data_ready(wr_data_ready),
+      .wr_data      (wr_data),
+      .wr_data_last (wr_data_last),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_err  (wr_done_err)
+  );
+
+  jobq_engine_model #(
+      .AW         (AW),
+      .ENGINE_NAME("dec")
+  ) u_dec (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_valid  (dec_job_valid),
+      .job_ready  (dec_job_ready),
+      .job_id     (dec_job_id),
+      .job_in_addr(dec_job_in_addr),
+      .done_valid (dec_done_valid),
+      .done_ready (dec_done_ready),
+      .done_id    (dec_done_id),
+      .done_status(dec_done_status),
+      .done_crc   (dec_done_crc),
+      .done_seg   (dec_done_seg),
+      .done_cycles(dec_done_cycles),
+      .abort_valid(dec_abort_valid),
+      .abort_id   (dec_abort_id)
+  );
+
+  jobq_engine_model #(
+      .AW         (AW),
+      .ENGINE_NAME("enc")
+  ) u_enc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_valid  (enc_job_valid),
+      .job_ready  (enc_job_ready),
+      .job_id     (enc_job_id),
+      .job_in_addr(enc_job_in_addr),
+      .done_valid (enc_done_valid),
+      .done_ready (enc_done_ready),
+      .done_id    (enc_done_id),
+      .done_status(enc_done_status),
+      .done_crc   (enc_done_crc_unused),
+      .done_seg   (enc_done_seg_unused),
+      .done_cycles(enc_done_cycles_unused),
+      .abort_valid(enc_abort_valid),
+      .abort_id   (enc_abort_id)
+  );
+
+  // Register file alone, with its status inputs driven here
+  logic [15:0] a_awaddr = '0;
+  logic a_awvalid = 1'b0;
+  logic a_awready;
+  logic [31:0] a_wdata = '0;
+  logic [3:0] a_wstrb = '0;
+  logic a_wvalid = 1'b0;
+  logic a_wready;
+  logic [1:0] a_bresp;
+  logic a_bvalid;
+  logic a_bready = 1'b0;
+  logic [15:0] a_araddr = '0;
+  logic a_arvalid = 1'b0;
+  logic a_arready;
+  logic [31:0] a_rdata;
+  logic [1:0] a_rresp;
+  logic a_rvalid;
+  logic a_rready = 1'b0;
+  logic [31:0] a_ring_cons = 32'h4433_2211;
+  logic [3:0] a_ring_halted = 4'b0000;
+  logic a_ring_fatal = 1'b0;
+  logic [9:0] a_cq_prod = 10'h155;
+  logic a_cpl_event = 1'b0;
+  logic [3:0] a_cpl_status = '0;
+  logic [3:0] a_halt_event = '0;
+  logic a_fatal_event = 1'b0;
+  logic a_fetch_err_event = 1'b0;
+  logic [1:0] a_abort_status = 2'd0;
+  logic a_abort_done_event = 1'b0;
+  logic a_dec_cycles_valid = 1'b0;
+  logic [31:0] a_dec_cycles = '0;
+  logic a_rd_err_event = 1'b0;
+  logic a_wr_err_event = 1'b0;
+  logic [4*AW-1:0] a_ring_base;
+  logic [15:0] a_ring_log2size;
+  logic [31:0] a_ring_prod;
+  logic [3:0] a_ring_enable;
+  logic [3:0] a_ring_enable_set;
+  logic [AW-1:0] a_cq_base;
+  logic [3:0] a_cq_log2size;
+  logic [9:0] a_cq_cons;
+  logic a_abort_req_valid;
+  logic [1:0] a_abort_req_ring;
+  logic [7:0] a_abort_req_index;
+  logic [AW-1:0] a_comb_base;
+  logic [15:0] a_comb_timeout;
+  logic a_slot_tick;
+  logic a_irq;
+
+  ogc_regs #(
+      .ADDR_WIDTH (AW),
+      .ENABLE_ENC (ENABLE_ENC),
+      .ENABLE_COMB(ENABLE_COMB),
+      .MAX_L      (MAX_L)
+  ) u_regs_alone (
+      .clk             (clk),
+      .rst_n           (alone_rst_n),
+      .s_axil_awaddr   (a_awaddr),
+      .s_axil_awvalid  (a_awvalid),
+      .s_axil_awready  (a_awready),
+      .s_axil_wdata    (a_wdata),
+      .s_axil_wstrb    (a_wstrb),
+      .s_axil_wvalid   (a_wvalid),
+      .s_axil_wready   (a_wready),
+      .s_axil_bresp    (a_bresp),
+      .s_axil_bvalid   (a_bvalid),
+      .s_axil_bready   (a_bready),
+      .s_axil_araddr   (a_araddr),
+      .s_axil_arvalid  (a_arvalid),
+      .s_axil_arready  (a_arready),
+      .s_axil_rdata    (a_rdata),
+      .s_axil_rresp    (a_rresp),
+      .s_axil_rvalid   (a_rvalid),
+      .s_axil_rready   (a_rready),
+      .ring_base       (a_ring_base),
+      .ring_log2size   (a_ring_log2size),
+      .ring_prod       (a_ring_prod),
+      .ring_enable     (a_ring_enable),
+      .ring_enable_set (a_ring_enable_set),
+      .cq_base         (a_cq_base),
+      .cq_log2size     (a_cq_log2size),
+      .cq_cons         (a_cq_cons),
+      .abort_req_valid (a_abort_req_valid),
+      .abort_req_ring  (a_abort_req_ring),
+      .abort_req_index (a_abort_req_index),
+      .ring_cons       (a_ring_cons),
+      .ring_halted     (a_ring_halted),
+      .ring_fatal      (a_ring_fatal),
+      .cq_prod         (a_cq_prod),
+      .cpl_event       (a_cpl_event),
+      .cpl_status      (a_cpl_status),
+      .halt_event      (a_halt_event),
+      .fatal_event     (a_fatal_event),
+      .fetch_err_event (a_fetch_err_event),
+      .abort_status    (a_abort_status),
+      .abort_done_event(a_abort_done_event),
+      .dec_cycles_valid(a_dec_cycles_valid),
+      .dec_cycles      (a_dec_cycles),
+      .rd_err_event    (a_rd_err_event),
+      .wr_err_event    (a_wr_err_event),
+      .comb_base       (a_comb_base),
+      .comb_timeout    (a_comb_timeout),
+      .slot_tick       (a_slot_tick),
+      .irq             (a_irq)
+  );
+
+  // Bus tasks. Stimulus changes and sampling happen at the falling edge, so
+  // a handshake seen there is the one taken at the next rising edge.
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF, input logic [1:0] expect_resp = 2'b00);
+    bit aw_take;
+    bit w_take;
+    @(negedge clk);
+    s_axil_awaddr  = addr;
+    s_axil_awvalid = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = strb;
+    s_axil_wvalid  = 1'b1;
+    s_axil_bready  = 1'b1;
+    while (s_axil_awvalid || s_axil_wvalid) begin
+      aw_take = s_axil_awvalid && s_axil_awready;
+      w_take  = s_axil_wvalid && s_axil_wready;
+      @(negedge clk);
+      if (aw_take) s_axil_awvalid = 1'b0;
+      if (w_take) s_axil_wvalid = 1'b0;
+    end
+    while (!s_axil_bvalid) @(negedge clk);
+    if (s_axil_bresp !== expect_resp)
+      fail($sformatf("write 0x%04h: bresp %0d, expected %0d", addr, s_axil_bresp, expect_resp));
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data,
+                          input logic [1:0] expect_resp = 2'b00);
+    @(negedge clk);
+    s_axil_araddr  = addr;
+    s_axil_arvalid = 1'b1;
+    s_axil_rready  = 1'b1;
+    while (!s_axil_arready) @(negedge clk);
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    while (!s_axil_rvalid) @(negedge clk);
+    data = s_axil_rdata;
+    if (s_axil_rresp !== expect_resp)
+      fail($sformatf("read 0x%04h: rresp %0d, expected %0d", addr, s_axil_rresp, expect_resp));
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic reg_expect(input logic [15:0] addr, input logic [31:0] expected,
+                            input string what = "");
+    logic [31:0] value;
+    reg_read(addr, value);
+    if (value !== expected)
+      fail($sformatf("register 0x%04h %s: read 0x%08h, expected 0x%08h", addr, what, value, expected
+           ));
+  endtask
+
+  // Bus tasks for the register file alone
+  task automatic alone_write(input logic [15:0] addr, input logic [31:0] data,
+                             input logic [3:0] strb = 4'hF, input logic [1:0] expect_resp = 2'b00);
+    bit aw_take;
+    bit w_take;
+    @(negedge clk);
+    a_awaddr  = addr;
+    a_awvalid = 1'b1;
+    a_wdata   = data;
+    a_wstrb   = strb;
+    a_wvalid  = 1'b1;
+    a_bready  = 1'b1;
+    while (a_awvalid || a_wvalid) begin
+      aw_take = a_awvalid && a_awready;
+      w_take  = a_wvalid && a_wready;
+      @(negedge clk);
+      if (aw_take) a_awvalid = 1'b0;
+      if (w_take) a_wvalid = 1'b0;
+    end
+    while (!a_bvalid) @(negedge clk);
+    if (a_bresp !== expect_resp)
+      fail($sformatf("alone write 0x%04h: bresp %0d, expected %0d", addr, a_bresp, expect_resp));
+    @(negedge clk);
+    a_bready = 1'b0;
+  endtask
+
+  task automatic alone_read(input logic [15:0] addr, output logic [31:0] data,
+                            input logic [1:0] expect_resp = 2'b00);
+    @(negedge clk);
+    a_araddr  = addr;
+    a_arvalid = 1'b1;
+    a_rready  = 1'b1;
+    while (!a_arready) @(negedge clk);
+    @(negedge clk);
+    a_arvalid = 1'b0;
+    while (!a_rvalid) @(negedge clk);
+    data = a_rdata;
+    if (a_rresp !== expect_resp)
+      fail($sformatf("alone read 0x%04h: rresp %0d, expected %0d", addr, a_rresp, expect_resp));
+    @(negedge clk);
+    a_rready = 1'b0;
+  endtask
+
+  task automatic alone_expect(input logic [15:0] addr, input logic [31:0] expected,
+                              input string what = "");
+    logic [31:0] value;
+    alone_read(addr, value);
+    if (value !== expected)
+      fail($sformatf("alone 0x%04h %s: read 0x%08h, expected 0x%08h", addr, what, value, expected));
+  endtask
+
+  // Write in the same cycle as a status event, with both channels idle
+  task automatic alone_write_with_event(input logic [15:0] addr, input logic [31:0] data,
+                                        input int which);
+    @(negedge clk);
+    a_awaddr  = addr;
+    a_awvalid = 1'b1;
+    a_wdata   = data;
+    a_wstrb   = 4'hF;
+    a_wvalid  = 1'b1;
+    a_bready  = 1'b1;
+    case (which)
+      0: a_cpl_event = 1'b1;
+      1: a_halt_event = 4'b0001;
+      default: a_fetch_err_event = 1'b1;
+    endcase
+    #1;
+    if (!(a_awready && a_wready)) fail("alone write with event: channels were not ready");
+    @(negedge clk);
+    a_awvalid = 1'b0;
+    a_wvalid = 1'b0;
+    a_cpl_event = 1'b0;
+    a_halt_event = 4'b0000;
+    a_fetch_err_event = 1'b0;
+    while (!a_bvalid) @(negedge clk);
+    @(negedge clk);
+    a_bready = 1'b0;
+  endtask
+
+  // Software view of jobs
+  typedef struct {
+    int              ring;
+    int              index;
+    logic [31:0]     tag;
+    int              opcode;
+    int              a;
+    int              e;
+    int              log2l;
+    int              ibil;
+    int              scale;
+    int              comb_op;
+    int              comb_ctx;
+    int              rnti;
+    longint unsigned in_addr;
+    longint unsigned out_addr;
+    int              expect_status;
+    bit              expect_run;
+    bit              dispatched;
+    longint unsigned dispatch_cycle;
+    bit              completed;
+  } job_t;
+
+  job_t jobs[$];
+  int ring_order[4][$];
+  int ring_prod_sw[4];
+  int ring_size[4];
+  int cq_size;
+  int cq_cons_sw;
+  int completed_count;
+  int status_count[8];
+  longint unsigned dec_dispatch_order[$];
+  longint unsigned enc_dispatch_order[$];
+
+  // Descriptor validation from the interface specification. Soft combining
+  // and segmentation are not in this landing, so such decodes are INVALID.
+  function automatic bit spec_valid(input job_t job);
+    int crc_len;
+    int npc;
+    bit segmented;
+    case (job.opcode)
+      1: begin
+        if (job.a < 12 || job.a > 1706 || job.e < 1 || job.e > 8192) return 0;
+        if ((1 << job.log2l) > MAX_L) return 0;
+        if (job.comb_op == 3) return 0;
+        if (job.comb_op != 0) return 0;
+        segmented = (job.a >= 1013) || (job.a >= 360 && job.e >= 1088);
+        if (segmented) return 0;
+        crc_len = (job.a <= 19) ? 6 : 11;
+        npc = (job.a <= 19) ? 3 : 0;
+        if (job.a + crc_len + npc > job.e) return 0;
+        return 1;
+      end
+      2: begin
+        if (!ENABLE_ENC) return 0;
+        return job.a >= 12 && job.a <= 140 && job.e >= job.a + 24 && job.e <= 8192;
+      end
+      3: begin
+        if (!ENABLE_ENC) return 0;
+        return job.a == 32 && job.e >= 56 && job.e <= 8192;
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int engine_status(longint unsigned in_addr);
+    if (in_addr[11:8] == 4'd3) return S_CRC_FAIL;
+    if (in_addr[11:8] == 4'd5) return S_READ_ERR;
+    return S_OK;
+  endfunction
+
+  // Place one descriptor in a ring without ringing the doorbell
+  task automatic post_job(input int ring, input int opcode, input int a, input int e,
+                          input int log2l = 2, input int comb_op = 0, input int outcome = 0,
+                          output int number);
+    job_t job;
+    longint unsigned desc;
+    number = jobs.size();
+    job.ring = ring;
+    job.index = ring_prod_sw[ring];
+    job.tag = 32'hA500_0000 | number;
+    job.opcode = opcode;
+    job.a = a;
+    job.e = e;
+    job.log2l = log2l;
+    job.ibil = number & 1;
+    job.scale = number % 8;
+    job.comb_op = comb_op;
+    job.comb_ctx = number % 32;
+    job.rnti = (number * 2654435761) & 16'hFFFF;
+    job.in_addr = 64'h00_8000_0000 | (longint'(number) << 12) | (longint'(outcome) << 8) | 64'h3;
+    job.out_addr = 64'h00_C000_0000 | (longint'(number) << 12) | 64'h5;
+    job.expect_run = spec_valid(job);
+    job.expect_status = job.expect_run ? engine_status(job.in_addr) : S_INVALID;
+    job.dispatched = 0;
+    job.completed = 0;
+    jobs.push_back(job);
+    ring_order[ring].push_back(number);
+    desc = RING_BASE0 + RING_STRIDE * ring + 64 * job.index;
+    u_mem.write_word(desc + 0,
+                     32'(opcode) | (32'(log2l) << 4) | (32'(job.ibil) << 6) | (32'(job.scale) << 8) |
+                     (32'(comb_op) << 12) | (32'(job.comb_ctx) << 16) | 32'hE000_0080);
+    u_mem.write_word(desc + 4, job.tag);
+    u_mem.write_word(desc + 8, 32'(a) | (32'(e) << 16) | 32'hC000_F800);
+    u_mem.write_word(desc + 12, 32'(job.rnti) | 32'h5A5A_0000);
+    u_mem.write_word(desc + 16, job.in_addr[31:0]);
+    u_mem.write_word(desc + 20, job.in_addr[63:32]);
+    u_mem.write_word(desc + 24, job.out_addr[31:0]);
+    u_mem.write_word(desc + 28, job.out_addr[63:32]);
+    for (int w = 8; w < 16; w++) u_mem.write_word(desc + 4 * w, 32'hDEAD_0000 | w);
+    ring_prod_sw[ring] = (ring_prod_sw[ring] + 1) % ring_size[ring];
+  endtask
+
+  task automatic doorbell(input int ring);
+    reg_write(ring_reg(ring, RING_PROD), ring_prod_sw[ring]);
+  endtask
+
+  // Reset everything and program the rings and the completion ring
+  task automatic system_reset(input int cq_log2 = 6, input int ring_log2 = 8);
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid || rd_cmd_valid ||
+        rd_data_ready || wr_cmd_valid || wr_data_valid || dec_job_valid || enc_job_valid || dec_done_ready ||
+        enc_done_ready || dec_abort_valid || enc_abort_valid)
+      fail("a ready or valid output is high in reset");
+    jobs.delete();
+    for (int r = 0; r < 4; r++) begin
+      ring_order[r].delete();
+      ring_prod_sw[r] = 0;
+      ring_size[r]    = 1 << ring_log2;
+    end
+    for (int s = 0; s < 8; s++) status_count[s] = 0;
+    dec_dispatch_order.delete();
+    enc_dispatch_order.delete();
+    u_mem.clear_errors();
+    u_mem.rd_log_addr.delete();
+    u_mem.rd_log_len.delete();
+    u_mem.rd_log_err.delete();
+    u_dec.hold = 0;
+    u_enc.hold = 0;
+    u_dec.run_min = 20;
+    u_dec.run_max = 200;
+    u_enc.run_min = 10;
+    u_enc.run_max = 120;
+    u_dec.capacity = 2;
+    u_enc.capacity = 2;
+    cq_size = 1 << cq_log2;
+    cq_cons_sw = 0;
+    completed_count = 0;
+    for (int slot = 0; slot < cq_size; slot++) begin
+      for (int w = 0; w < 4; w++) u_mem.write_word(CQ_BASE + 16 * slot + 4 * w, 32'hCCCC_CCCC);
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    reg_write(R_CQ_BASE_LO, CQ_BASE[31:0]);
+    reg_write(R_CQ_BASE_HI, CQ_BASE[63:32]);
+    reg_write(R_CQ_LOG2SIZE, cq_log2);
+    for (int r = 0; r < 4; r++) begin
+      longint unsigned base;
+      base = RING_BASE0 + RING_STRIDE * r;
+      reg_write(ring_reg(r, RING_BASE_LO), base[31:0]);
+      reg_write(ring_reg(r, RING_BASE_HI), base[63:32]);
+      reg_write(ring_reg(r, RING_LOG2SIZE), ring_log2);
+      reg_write(ring_reg(r, RING_CTRL), 1);
+    end
+  endtask
+
+  // Check one completion record against the job it must belong to
+  task automatic check_record(input int slot);
+    logic [31:0] w0, w1, w2, w3;
+    int ring, index, number, status;
+    job_t job;
+    longint unsigned addr;
+    addr = CQ_BASE + 16 * slot;
+    w0 = u_mem.read_word(addr);
+    w1 = u_mem.read_word(addr + 4);
+    w2 = u_mem.read_word(addr + 8);
+    w3 = u_mem.read_word(addr + 12);
+    ring = w1[9:8];
+    index = w1[7:0];
+    status = w1[19:16];
+    if (ring_order[ring].size() == 0) begin
+      fail($sformatf("record slot %0d: ring %0d index %0d has no outstanding job", slot, ring, index
+           ));
+      return;
+    end
+    number = ring_order[ring].pop_front();
+    job = jobs[number];
+    if (index != job.index)
+      fail($sformatf(
+           "ring %0d: record for index %0d, expected index %0d (out of order)",
+           ring,
+           index,
+           job.index
+           ));
+    check_eq($sformatf("ring %0d index %0d status", ring, index), status, job.expect_status);
+    check_eq($sformatf("ring %0d index %0d tag", ring, index), w0,
+             (job.expect_status == S_FETCH_ERR) ? 0 : job.tag);
+    if (job.expect_status == S_ABORTED) begin
+      // An aborted decode may have finished its decode before the abort took effect
+      if (w2 != 0 && !(job.opcode == 1 && w2 == (job.in_addr[31:0] ^ 32'h5A5A)))
+        fail($sformatf("ring %0d index %0d aborted with cycles 0x%0h", ring, index, w2));
+      check_eq($sformatf("ring %0d index %0d crc0", ring, index), w1[24], 0);
+    end else if (job.opcode == 1 && job.expect_run) begin
+      check_eq($sformatf("ring %0d index %0d cycles", ring, index), w2,
+               job.in_addr[31:0] ^ 32'h5A5A);
+      check_eq($sformatf("ring %0d index %0d crc0", ring, index), w1[24],
+               job.expect_status == S_OK);
+    end else begin
+      check_eq($sformatf("ring %0d index %0d cycles", ring, index), w2, 0);
+      check_eq($sformatf("ring %0d index %0d crc0", ring, index), w1[24], 0);
+    end
+    check_eq("record word 1 reserved bits", w1 & 32'hF8F0_FC00, 0);
+    check_eq("record word 3", w3, 0);
+    if ((job.expect_status == S_INVALID || job.expect_status == S_FETCH_ERR) && job.dispatched)
+      fail($sformatf(
+           "ring %0d index %0d completed %0d but was dispatched", ring, index, job.expect_status));
+    if (job.expect_run && job.expect_status != S_ABORTED && !job.dispatched)
+      fail($sformatf("ring %0d index %0d completed without being dispatched", ring, index));
+    jobs[number].completed = 1;
+    status_count[status]++;
+    completed_count++;
+  endtask
+
+  // Read new completion records and free them
+  task automatic drain_cq(input bit free_records = 1);
+    logic [31:0] prod;
+    reg_read(R_CQ_PROD, prod);
+    while (cq_cons_sw != prod) begin
+      check_record(cq_cons_sw);
+      cq_cons_sw = (cq_cons_sw + 1) % cq_size;
+    end
+    if (free_records) reg_write(R_CQ_CONS, cq_cons_sw);
+  endtask
+
+  task automatic run_until_complete(input int expected, input int max_cycles, input string what);
+    longint unsigned start;
+    start = cycle;
+    while (completed_count < expected && cycle - start < max_cycles) begin
+      drain_cq();
+      repeat (20) @(posedge clk);
+    end
+    if (completed_count != expected)
+      fail($sformatf("%s: %0d of %0d jobs completed", what, completed_count, expected));
+    else $display("[tb] %s: %0d jobs completed in %0d cycles", what, expected, cycle - start);
+  endtask
+
+  task automatic check_counters(input string what);
+    for (int s = 0; s < 8; s++)
+      reg_expect(R_CNT_STATUS + 16'(4 * s), status_count[s], $sformatf("%s CNT_STATUS[%0d]", what, s
+                 ));
+  endtask
+
+  // Dispatch monitor
+  always @(posedge clk) begin
+    if (rst_n && dec_job_valid && dec_job_ready) begin
+      int number;
+      number = (dec_job_in_addr >> 12) & 16'hFFFF;
+      if (number >= jobs.size()) fail("decode dispatch of an unknown job");
+      else begin
+        if (jobs[number].dispatched) fail($sformatf("job %0d dispatched twice", number));
+        if (jobs[number].opcode != 1 || !jobs[number].expect_run)
+          fail($sformatf("job %0d is not a valid decode", number));
+        if (dec_job_a != jobs[number].a || dec_job_e != jobs[number].e || dec_job_log2l != jobs[number].log2l ||
+            dec_job_ibil != jobs[number].ibil || dec_job_scale != jobs[number].scale ||
+            dec_job_comb_op != jobs[number].comb_op || dec_job_comb_ctx != jobs[number].comb_ctx ||
+            dec_job_out_addr != jobs[number].out_addr[AW-1:0] || dec_job_in_addr != jobs[number].in_addr[AW-1:0])
+          fail($sformatf("decode job %0d fields differ from its descriptor", number));
+        jobs[number].dispatched = 1;
+        jobs[number].dispatch_cycle = cycle;
+        dec_dispatch_order.push_back(number);
+      end
+    end
+    if (rst_n && enc_job_valid && enc_job_ready) begin
+      int number;
+      number = (enc_job_in_addr >> 12) & 16'hFFFF;
+      if (number >= jobs.size()) fail("encode dispatch of an unknown job");
+      else begin
+        if (jobs[number].dispatched) fail($sformatf("job %0d dispatched twice", number));
+        if (jobs[number].opcode < 2 || !jobs[number].expect_run)
+          fail($sformatf("job %0d is not a valid encode", number));
+        if (enc_job_a != jobs[number].a || enc_job_e != jobs[number].e || enc_job_bch != (jobs[number].opcode == 3) ||
+            enc_job_rnti != jobs[number].rnti || enc_job_out_addr != jobs[number].out_addr[AW-1:0])
+          fail($sformatf("encode job %0d fields differ from its descriptor", number));
+        jobs[number].dispatched = 1;
+        jobs[number].dispatch_cycle = cycle;
+        enc_dispatch_order.push_back(number);
+      end
+    end
+  end
+
+  // Record commands after a failed completion write
+  bit fatal_seen = 0;
+  int writes_after_fatal = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fatal_seen <= 0;
+    end else begin
+      if (wr_done_valid && wr_done_err) fatal_seen <= 1;
+      if (fatal_seen && wr_cmd_valid && wr_cmd_ready) writes_after_fatal <= writes_after_fatal + 1;
+    end
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(10 * 3_000_000);
+    $display("FAIL: watchdog expired");
+    $finish;
+  end
+
+  // Tests
+  task automatic test_regs_alone();
+    logic [31:0] value;
+    $display("[tb] register file: reset values, access in the first cycle after reset");
+    alone_rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    if (a_awready || a_wready || a_arready || a_bvalid || a_rvalid)
+      fail("register slave handshake high in reset");
+    a_araddr = R_ID;
+    a_arvalid = 1'b1;
+    a_rready = 1'b1;
+    alone_rst_n = 1'b1;
+    #1;
+    if (!a_arready) fail("read not accepted in the first cycle after reset");
+    @(negedge clk);
+    a_arvalid = 1'b0;
+    while (!a_rvalid) @(negedge clk);
+    check_eq("ID in the first cycle after reset", a_rdata, 32'h4F47_4353);
+    @(negedge clk);
+    a_rready = 1'b0;
+
+    alone_expect(R_BUILD, {16'd1, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)},
+                 "BUILD");
+    alone_expect(R_IRQ_STATUS, 0, "IRQ_STATUS");
+    alone_expect(R_IRQ_MASK, 0, "IRQ_MASK");
+    alone_expect(R_FATAL, 0, "FATAL");
+    alone_expect(R_CQ_BASE_LO, 0, "CQ_BASE_LO");
+    alone_expect(R_CQ_BASE_HI, 0, "CQ_BASE_HI");
+    alone_expect(R_CQ_LOG2SIZE, 0, "CQ_LOG2SIZE");
+    alone_expect(R_CQ_PROD, 10'h155, "CQ_PROD from the queue");
+    alone_expect(R_CQ_CONS, 0, "CQ_CONS");
+    alone_expect(R_ABORT_STATUS, 0, "ABORT_STATUS");
+    alone_expect(R_COMB_BASE_LO, 0, "COMB_BASE_LO");
+    alone_expect(R_COMB_TIMEOUT, 0, "COMB_TIMEOUT");
+    alone_expect(R_LAST_DEC, 0, "LAST_DEC_CYCLES");
+    for (int r = 0; r < 4; r++) begin
+      alone_expect(ring_reg(r, RING_BASE_LO), 0, "RING_BASE_LO");
+      alone_expect(ring_reg(r, RING_LOG2SIZE), 0, "RING_LOG2SIZE");
+      alone_expect(ring_reg(r, RING_PROD), 0, "RING_PROD");
+      alone_expect(ring_reg(r, RING_CONS), (32'h4433_2211 >> (8 * r)) & 32'hFF, "RING_CONS");
+      alone_expect(ring_reg(r, RING_CTRL), 0, "RING_CTRL");
+    end
+    for (int c = 0; c < 11; c++) alone_expect(R_CNT_STATUS + 16'(4 * c), 0, "counter");
+
+    $display("[tb] register file: read/write fields, reserved bits, WSTRB");
+    alone_write(R_CQ_BASE_LO, 32'hFFFF_FFFF);
+    alone_expect(R_CQ_BASE_LO, 32'hFFFF_FFF0, "CQ_BASE_LO low bits read 0");
+    alone_write(R_COMB_BASE_LO, 32'hFFFF_FFFF);
+    alone_expect(R_COMB_BASE_LO, 32'hFFFF_F800, "COMB_BASE_LO low bits read 0");
+    alone_write(ring_reg(2, RING_BASE_LO), 32'h1234_5678);
+    alone_expect(ring_reg(2, RING_BASE_LO), 32'h1234_5640, "RING_BASE_LO low bits read 0");
+    alone_write(ring_reg(2, RING_BASE_HI), 32'h0000_00AB);
+    check_eq("ring 2 base output", a_ring_base[2*AW+:AW], 40'hAB_1234_5640);
+    alone_write(ring_reg(1, RING_PROD), 32'hFFFF_FF37);
+    alone_expect(ring_reg(1, RING_PROD), 32'h37, "RING_PROD");
+    alone_write(ring_reg(1, RING_PROD), 32'hFFFF_FF99, 4'b0010);
+    alone_expect(ring_reg(1, RING_PROD), 32'h37, "RING_PROD after a write of byte 1 only");
+    alone_write(R_CQ_BASE_HI, 32'h1122_3344, 4'b0101);
+    alone_expect(R_CQ_BASE_HI, 32'h0022_0044, "CQ_BASE_HI under WSTRB 0101");
+    alone_write(R_CQ_BASE_HI, 32'hAABB_CCDD, 4'b1000);
+    alone_expect(R_CQ_BASE_HI, 32'hAA22_0044, "CQ_BASE_HI under WSTRB 1000");
+    alone_write(R_COMB_TIMEOUT, 32'hFFFF_FFFF);
+    alone_expect(R_COMB_TIMEOUT, 32'h0000_FFFF, "COMB_TIMEOUT");
+    alone_write(R_CQ_CONS, 32'hFFFF_FFFF);
+    alone_expect(R_CQ_CONS, 32'h3FF, "CQ_CONS");
+    alone_write(R_CQ_LOG2SIZE, 32'hFFFF_FFF7);
+    alone_expect(R_CQ_LOG2SIZE, 32'h7, "CQ_LOG2SIZE");
+    alone_write(R_ID, 32'h0);
+    alone_expect(R_ID, 32'h4F47_4353, "ID ignores writes");
+    alone_write(ring_reg(3, RING_CONS), 32'h0);
+    alone_expect(ring_reg(3, RING_CONS), 32'h44, "RING_CONS ignores writes");
+
+    $display("[tb] register file: SLVERR for unmapped addresses");
+    alone_write(16'h0008, 32'h1, 4'hF, 2'b10);
+    alone_read(16'h0008, value, 2'b10);
+    check_eq("SLVERR read data", value, 0);
+    alone_read(16'h0180, value, 2'b10);
+    alone_read(16'h011C, value, 2'b10);
+    alone_read(16'h022C, value, 2'b10);
+    alone_read(16'h1000, value, 2'b10);
+    alone_read(16'hFFFC, value, 2'b10);
+    alone_write(16'h1014, 32'h7F, 4'hF, 2'b10);
+    alone_expect(R_IRQ_MASK, 0, "IRQ_MASK unchanged by a write above 0x0FFF");
+    alone_read(16'h0016, value);
+    check_eq("address bits 1:0 ignored", value, 0);
+
+    $display("[tb] register file: ring enable pulses, abort request, slot tick");
+    fork
+      begin
+        alone_write(ring_reg(2, RING_CTRL), 32'h1);
+      end
+      begin
+        bit seen = 0;
+        repeat (8) begin
+          @(negedge clk);
+          if (a_ring_enable_set == 4'b0100) seen = 1;
+        end
+        if (!seen) fail("ring_enable_set pulse missing");
+      end
+    join
+    check_eq("ring_enable", a_ring_enable, 4'b0100);
+    fork
+      alone_write(R_ABORT_REQ, 32'h0000_0325);
+      begin
+        bit seen = 0;
+        repeat (8) begin
+          @(negedge clk);
+          if (a_abort_req_valid) begin
+            seen = 1;
+            check_eq("abort ring", a_abort_req_ring, 3);
+            check_eq("abort index", a_abort_req_index, 8'h25);
+          end
+        end
+        if (!seen) fail("abort_req_valid pulse missing");
+      end
+    join
+    fork
+      alone_write(R_SLOT_TICK, 32'h0);
+      begin
+        int pulses = 0;
+        repeat (8) begin
+          @(negedge clk);
+          if (a_slot_tick) pulses++;
+        end
+        check_eq("slot tick pulses", pulses, 1);
+      end
+    join
+
+    $display("[tb] register file: IRQ_STATUS write-1-to-clear, set wins, mask and irq");
+    a_halt_event  = 4'b1010;
+    a_fatal_event = 1'b1;
+    @(negedge clk);
+    a_halt_event  = 4'b0000;
+    a_fatal_event = 1'b0;
+    alone_expect(R_IRQ_STATUS, 32'h34, "IRQ_STATUS after halt and fatal events");
+    repeat (3) @(negedge clk);
+    if (a_irq) fail("irq high with a zero mask");
+    alone_write(R_IRQ_MASK, 32'hFFFF_FF20);
+    alone_expect(R_IRQ_MASK, 32'h20, "IRQ_MASK");
+    repeat (2) @(negedge clk);
+    if (!a_irq) fail("irq low with an unmasked source");
+    alone_write(R_IRQ_STATUS, 32'h20);
+    alone_expect(R_IRQ_STATUS, 32'h14, "IRQ_STATUS after clearing bit 5");
+    repeat (2) @(negedge clk);
+    if (a_irq) fail("irq high after its source was cleared");
+    alone_write_with_event(R_IRQ_STATUS, 32'h1, 0);
+    alone_expect(R_IRQ_STATUS, 32'h15, "set wins over clear in the same cycle");
+    alone_write(R_IRQ_STATUS, 32'hFFFF_FFFF);
+    alone_expect(R_IRQ_STATUS, 32'h0, "IRQ_STATUS cleared");
+
+    $display("[tb] register file: counters, clear with increment, saturation, LAST_DEC_CYCLES");
+    for (int s = 0; s < 8; s++) begin
+      repeat (s + 1) begin
+        a_cpl_event  = 1'b1;
+        a_cpl_status = 4'(s);
+        @(negedge clk);
+      end
+      a_cpl_event = 1'b0;
+    end
+    repeat (2) begin
+      a_fetch_err_event = 1'b1;
+      a_rd_err_event = 1'b1;
+      @(negedge clk);
+    end
+    a_fetch_err_event = 1'b0;
+    a_rd_err_event = 1'b0;
+    a_wr_err_event = 1'b1;
+    @(negedge clk);
+    a_wr_err_event = 1'b0;
+    // Status 0 also counts the event sent with the IRQ_STATUS write above
+    for (int s = 0; s < 8; s++)
+      alone_expect(R_CNT_STATUS + 16'(4 * s), s + 1 + (s == 0), "CNT_STATUS");
+    alone_expect(R_CNT_FETCH_ERR, 2, "CNT_FETCH_ERR");
+    alone_expect(R_CNT_RD_ERR, 2, "CNT_RD_ERR");
+    alone_expect(R_CNT_WR_ERR, 1, "CNT_WR_ERR");
+    alone_expect(R_IRQ_STATUS, 32'h1, "completion interrupt bit");
+    alone_write(R_CNT_STATUS + 16'd12, 32'h1234);
+    alone_expect(R_CNT_STATUS + 16'd12, 0, "a write clears the counter");
+    alone_write_with_event(R_CNT_FETCH_ERR, 32'h0, 2);
+    alone_expect(R_CNT_FETCH_ERR, 1, "clear with increment in the same cycle reads 1");
+    // Preset the counter near its limit rather than run 2^32 events
+    @(negedge clk);
+    u_regs_alone.counter_reg[5] = 32'hFFFF_FFFD;
+    @(negedge clk);
+    repeat (4) begin
+      a_cpl_event  = 1'b1;
+      a_cpl_status = 4'd5;
+      @(negedge clk);
+    end
+    a_cpl_event = 1'b0;
+    alone_expect(R_CNT_STATUS + 16'd20, 32'hFFFF_FFFF, "counter saturates");
+    alone_write(R_CNT_STATUS + 16'd20, 32'h0);
+    alone_expect(R_CNT_STATUS + 16'd20, 0, "saturated counter clears");
+    a_dec_cycles = 32'hCAFE_F00D;
+    a_dec_cycles_valid = 1'b1;
+    @(negedge clk);
+    a_dec_cycles_valid = 1'b0;
+    a_dec_cycles = 32'h0;
+    alone_expect(R_LAST_DEC, 32'hCAFE_F00D, "LAST_DEC_CYCLES");
+    a_abort_status = 2'd3;
+    a_ring_halted  = 4'b0100;
+    a_ring_fatal   = 1'b1;
+    alone_expect(R_ABORT_STATUS, 3, "ABORT_STATUS from the queue");
+    alone_expect(ring_reg(2, RING_STATUS), 3, "RING_STATUS halted and fatal");
+    alone_expect(ring_reg(1, RING_STATUS), 2, "RING_STATUS fatal only");
+    alone_expect(R_FATAL, 1, "FATAL");
+
+    $display("[tb] register file: read and write in progress together");
+    fork
+      alone_write(R_COMB_TIMEOUT, 32'h0000_1234);
+      alone_expect(R_BUILD, {16'd1, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)},
+                   "BUILD during a write");
+    join
+    alone_expect(R_COMB_TIMEOUT, 32'h1234, "COMB_TIMEOUT after the overlapped write");
+  endtask
+
+  // Random jobs on all four rings with out-of-order engines
+  task automatic test_four_rings();
+    int number;
+    $display("[tb] four rings: mixed decodes and encodes, engines finish out of order");
+    system_reset();
+    reg_expect(R_CQ_PROD, 0, "CQ_PROD after reset");
+    for (int r = 0; r < 4; r++) begin
+      for (int n = 0; n < 14; n++) begin
+        int kind;
+        kind = $urandom_range(9);
+        if (kind < 5)
+          post_job(r, 1, $urandom_range(200, 20), $urandom_range(900, 300), $urandom_range(3), 0,
+                   ($urandom_range(9) == 0) ? 3 : (($urandom_range(19) == 0) ? 5 : 0), number);
+        else if (kind < 8)
+          post_job(r, 2, $urandom_range(140, 12), $urandom_range(800, 200), 0, 0, 0, number);
+        else if (kind < 9) post_job(r, 3, 32, $urandom_range(800, 56), 0, 0, 0, number);
+        else post_job(r, 1, 100, 100, 2, 0, 0, number);
+      end
+      doorbell(r);
+    end
+    run_until_complete(56, 60000, "four rings");
+    check_counters("four rings");
+    for (int r = 0; r < 4; r++)
+      reg_expect(ring_reg(r, RING_CONS), 14, "RING_CONS after all complete");
+    reg_expect(R_IRQ_STATUS, 32'h1, "completion interrupt");
+    reg_write(R_IRQ_MASK, 32'h1);
+    repeat (3) @(posedge clk);
+    if (!irq) fail("irq low with a pending completion");
+    reg_write(R_IRQ_STATUS, 32'h1);
+    repeat (3) @(posedge clk);
+    if (irq) fail("irq high after the completion bit was cleared");
+  endtask
+
+  // Ring 0 is served first when several rings wait
+  task automatic test_priority();
+    int number;
+    int first_ring0;
+    int ring3_before;
+    $display("[tb] priority: ring 0 decodes overtake waiting ring 3 decodes");
+    system_reset();
+    u_dec.hold = 1;
+    for (int n = 0; n < 4; n++) post_job(3, 1, 40, 400, 1, 0, 0, number);
+    doorbell(3);
+    repeat (400) @(posedge clk);
+    for (int n = 0; n < 4; n++) post_job(0, 1, 40, 400, 1, 0, 0, number);
+    doorbell(0);
+    repeat (400) @(posedge clk);
+    u_dec.capacity = 1;
+    u_dec.hold = 0;
+    run_until_complete(8, 40000, "priority");
+    // Count ring 3 jobs dispatched ahead of the last ring 0 job
+    ring3_before = 0;
+    foreach (dec_dispatch_order[i]) begin
+      if (jobs[dec_dispatch_order[i]].ring == 0) break;
+      ring3_before++;
+    end
+    for (int i = ring3_before; i < ring3_before + 4; i++) begin
+      if (i >= dec_dispatch_order.size() || jobs[dec_dispatch_order[i]].ring != 0)
+        fail("ring 0 decodes were not dispatched ahead of the waiting ring 3 decodes");
+    end
+    if (ring3_before > 1)
+      fail($sformatf(
+           "%0d ring 3 decodes dispatched before ring 0 (one may already be offered)", ring3_before
+           ));
+    check_counters("priority");
+  endtask
+
+  // A waiting decode on ring 3 must not hold back encodes, and a ring with
+  // reserved places gets its encode in promptly
+  task automatic test_reserve();
+    int number;
+    int ring1_job;
+    longint unsigned posted;
+    $display(
+        "[tb] reservation: ring 0 has 23 decodes, ring 3 one decode and 20 encodes, then a ring 1 encode");
+    system_reset();
+    u_dec.run_min = 2500;
+    u_dec.run_max = 3000;
+    u_enc.run_min = 40;
+    u_enc.run_max = 80;
+    for (int n = 0; n < 23; n++) post_job(0, 1, 60, 500, 2, 0, 0, number);
+    doorbell(0);
+    post_job(3, 1, 60, 500, 2, 0, 0, number);
+    for (int n = 0; n < 20; n++) post_job(3, 2, 40, 300, 0, 0, 0, number);
+    doorbell(3);
+    repeat (3000) @(posedge clk);
+    post_job(1, 2, 50, 300, 0, 0, 0, ring1_job);
+    doorbell(1);
+    posted = cycle;
+    // Without the encoder the job completes INVALID, which must be as prompt
+    while (!jobs[ring1_job].dispatched && !jobs[ring1_job].completed && cycle - posted < 1500) begin
+      if (!jobs[ring1_job].expect_run) drain_cq();
+      @(posedge clk);
+    end
+    if (!jobs[ring1_job].dispatched && !jobs[ring1_job].completed)
+      fail("ring 1 encode was not served within 1,500 cycles");
+    else
+      $display(
+          "[tb] reservation: ring 1 encode served %0d cycles after its doorbell", cycle - posted
+      );
+    run_until_complete(45, 400000, "reservation");
+    // The waiting ring 3 decode must not hold back the encodes behind it
+    if (ENABLE_ENC) begin
+      bit decode_seen = 0;
+      int encodes_first = 0;
+      foreach (dec_dispatch_order[i]) if (jobs[dec_dispatch_order[i]].ring == 3) decode_seen = 1;
+      if (!decode_seen) fail("ring 3 decode was never dispatched");
+      foreach (enc_dispatch_order[i]) begin
+        if (jobs[enc_dispatch_order[i]].ring == 3 && jobs[enc_dispatch_order[i]].dispatch_cycle < jobs[23].dispatch_cycle)
+          encodes_first++;
+      end
+      if (encodes_first < 3)
+        fail($sformatf(
+             "only %0d ring 3 encodes went ahead of the waiting ring 3 decode", encodes_first));
+      else
+        $display(
+            "[tb] reservation: %0d ring 3 encodes went ahead of the waiting ring 3 decode",
+            encodes_first
+        );
+    end
+    check_counters("reservation");
+  endtask
+
+  // A 4-entry ring kept full by reposting
+  task automatic test_small_ring();
+    int number;
+    int posted = 0;
+    int done_before;
+    logic [31:0] cons;
+    $display("[tb] small ring: 4 entries kept full, consumer index follows completions");
+    system_reset(6, 8);
+    reg_write(ring_reg(2, RING_CTRL), 0);
+    reg_write(ring_reg(2, RING_LOG2SIZE), 2);
+    ring_size[2] = 4;
+    reg_write(ring_reg(2, RING_CTRL), 1);
+    while (posted < 24) begin
+      int outstanding;
+      done_before = completed_count;
+      reg_read(ring_reg(2, RING_CONS), cons);
+      drain_cq();
+      if (((cons - done_before) & 3) > completed_count - done_before)
+        fail($sformatf(
+             "RING_CONS %0d ran ahead of the completion records (%0d seen)", cons, completed_count
+             ));
+      outstanding = (ring_prod_sw[2] - cons) & 3;
+      while (outstanding < 3 && posted < 24) begin
+        if (posted % 3 == 2) post_job(2, 2, 30, 200, 0, 0, 0, number);
+        else post_job(2, 1, 30, 200, 1, 0, 0, number);
+        posted++;
+        outstanding++;
+      end
+      doorbell(2);
+      repeat (30) @(posedge clk);
+    end
+    run_until_complete(24, 40000, "small ring");
+    reg_expect(ring_reg(2, RING_CONS), 24 % 4, "RING_CONS at the end");
+  endtask
+
+  // Validation corners
+  task automatic test_validation();
+    int number;
+    int count = 0;
+    $display("[tb] validation: ranges, K + n_PC against E, build options");
+    system_reset();
+    post_job(0, 1, 100, 100, 2, 0, 0, number);
+    post_job(0, 1, 100, 110, 2, 0, 0, number);
+    post_job(0, 1, 100, 111, 2, 0, 0, number);
+    post_job(0, 1, 100, 114, 2, 0, 0, number);
+    post_job(0, 1, 11, 500, 2, 0, 0, number);
+    post_job(0, 1, 12, 20, 2, 0, 0, number);
+    post_job(0, 1, 12, 21, 2, 0, 0, number);
+    post_job(0, 1, 19, 28, 2, 0, 0, number);
+    post_job(0, 1, 20, 30, 2, 0, 0, number);
+    post_job(0, 1, 20, 31, 2, 0, 0, number);
+    post_job(0, 1, 1706, 8192, 2, 0, 0, number);
+    post_job(0, 1, 1707, 8192, 2, 0, 0, number);
+    post_job(0, 1, 359, 2000, 2, 0, 0, number);
+    post_job(0, 1, 360, 1087, 2, 0, 0, number);
+    post_job(0, 1, 360, 1088, 2, 0, 0, number);
+    post_job(0, 1, 1013, 1060, 2, 0, 0, number);
+    post_job(0, 1, 200, 0, 2, 0, 0, number);
+    post_job(0, 1, 200, 8193, 2, 0, 0, number);
+    post_job(0, 1, 200, 8192, 3, 0, 0, number);
+    post_job(0, 1, 200, 800, 0, 1, 0, number);
+    post_job(0, 1, 200, 800, 0, 2, 0, number);
+    post_job(0, 1, 200, 800, 0, 3, 0, number);
+    post_job(0, 0, 200, 800, 0, 0, 0, number);
+    post_job(0, 4, 200, 800, 0, 0, 0, number);
+    post_job(0, 15, 200, 800, 0, 0, 0, number);
+    post_job(1, 2, 12, 36, 0, 0, 0, number);
+    post_job(1, 2, 12, 35, 0, 0, 0, number);
+    post_job(1, 2, 11, 200, 0, 0, 0, number);
+    post_job(1, 2, 140, 8192, 0, 0, 0, number);
+    post_job(1, 2, 141, 8192, 0, 0, 0, number);
+    post_job(1, 2, 100, 8193, 0, 0, 0, number);
+    post_job(1, 3, 32, 56, 0, 0, 0, number);
+    post_job(1, 3, 32, 55, 0, 0, 0, number);
+    post_job(1, 3, 31, 200, 0, 0, 0, number);
+    post_job(1, 3, 32, 8193, 0, 0, 0, number);
+    doorbell(0);
+    doorbell(1);
+    // Expected statuses written out from the specification for the default build
+    if (ENABLE_ENC && MAX_L == 8) begin
+      int expected_invalid[$] = '{
+          0,
+          1,
+          4,
+          5,
+          8,
+          10,
+          11,
+          14,
+          15,
+          16,
+          17,
+          19,
+          20,
+          21,
+          22,
+          23,
+          24,
+          26,
+          27,
+          29,
+          30,
+          32,
+          33,
+          34
+      };
+      for (int j = 0; j < jobs.size(); j++) begin
+        bit invalid = 0;
+        foreach (expected_invalid[i]) if (expected_invalid[i] == j) invalid = 1;
+        if (invalid != (jobs[j].expect_status == S_INVALID))
+          fail($sformatf("validation table and spec function disagree on case %0d", j));
+      end
+    end
+    run_until_complete(jobs.size(), 40000, "validation");
+    check_counters("validation");
+  endtask
+
+  // Completion ring full, then drained
+  task automatic test_cq_full();
+    int number;
+    logic [31:0] prod;
+    int writes_before;
+    $display("[tb] completion ring full: completions wait, none dropped");
+    system_reset(2, 8);
+    writes_before = u_mem.wr_count;
+    for (int n = 0; n < 9; n++) post_job(n % 2, (n % 3 == 0) ? 2 : 1, 50, 400, 1, 0, 0, number);
+    doorbell(0);
+    doorbell(1);
+    repeat (4000) @(posedge clk);
+    reg_read(R_CQ_PROD, prod);
+    check_eq("CQ_PROD stops when the ring is full", prod, 3);
+    check_eq("record writes while full", u_mem.wr_count - writes_before, 3);
+    check_eq("slot 3 untouched", u_mem.read_word(CQ_BASE + 48), 32'hCCCC_CCCC);
+    run_until_complete(9, 40000, "completion ring drain");
+    check_eq("record writes in all", u_mem.wr_count - writes_before, 9);
+    check_counters("completion ring full");
+  endtask
+
+  // Descriptor fetch error halts the ring, re-enable resumes after it
+  task automatic test_fetch_error();
+    int number;
+    int failed = 0;
+    int expect_before;
+    longint unsigned ring1_base;
+    $display("[tb] fetch error: the read completes FETCH_ERR, the ring halts, re-enable resumes");
+    system_reset(6, 4);
+    ring1_base = RING_BASE0 + RING_STRIDE;
+    u_mem.rd_err_lo.push_back(ring1_base + 64 * 1 + 8);
+    u_mem.rd_err_hi.push_back(ring1_base + 64 * 1 + 12);
+    for (int n = 0; n < 4; n++) post_job(1, 1, 50, 400, 1, 0, 0, number);
+    for (int n = 0; n < 3; n++) post_job(0, 2, 50, 400, 0, 0, 0, number);
+    doorbell(1);
+    doorbell(0);
+    repeat (600) @(posedge clk);
+    // Work out from the memory's log which descriptors the failed read covered
+    foreach (u_mem.rd_log_addr[i]) begin
+      if (u_mem.rd_log_err[i]) begin
+        failed++;
+        for (int j = 0; j < jobs.size(); j++) begin
+          longint unsigned desc;
+          desc = RING_BASE0 + RING_STRIDE * jobs[j].ring + 64 * jobs[j].index;
+          if (desc >= u_mem.rd_log_addr[i] && desc < u_mem.rd_log_addr[i] + u_mem.rd_log_len[i]) begin
+            jobs[j].expect_status = S_FETCH_ERR;
+            jobs[j].expect_run = 0;
+          end
+        end
+      end
+    end
+    check_eq("failed descriptor reads", failed, 1);
+    if (jobs[1].expect_status != S_FETCH_ERR) fail("descriptor 1 was not in the failed read");
+    // Ring 1 descriptors that no read covered wait for the re-enable
+    expect_before = 3;
+    for (int j = 0; j < 4; j++) begin
+      longint unsigned desc;
+      bit covered = 0;
+      desc = ring1_base + 64 * j;
+      foreach (u_mem.rd_log_addr[i]) begin
+        if (desc >= u_mem.rd_log_addr[i] && desc < u_mem.rd_log_addr[i] + u_mem.rd_log_len[i])
+          covered = 1;
+      end
+      if (covered) expect_before++;
+    end
+    run_until_complete(expect_before, 20000, "fetch error, before re-enable");
+    reg_expect(ring_reg(1, RING_STATUS), 1, "ring 1 halted");
+    reg_expect(ring_reg(0, RING_STATUS), 0, "ring 0 not halted");
+    reg_expect(R_IRQ_STATUS, 32'h5, "halt interrupt of ring 1");
+    reg_expect(R_CNT_FETCH_ERR, 1, "CNT_FETCH_ERR");
+    post_job(1, 1, 60, 300, 1, 0, 0, number);
+    doorbell(1);
+    repeat (1500) @(posedge clk);
+    drain_cq();
+    if (jobs[number].completed) fail("a halted ring fetched a new descriptor");
+    u_mem.clear_errors();
+    reg_write(R_IRQ_STATUS, 32'h4);
+    reg_write(ring_reg(1, RING_CTRL), 1);
+    run_until_complete(jobs.size(), 20000, "fetch error, after re-enable");
+    reg_expect(ring_reg(1, RING_STATUS), 0, "ring 1 running again");
+    check_counters("fetch error");
+  endtask
+
+  // Completion write error is fatal
+  task automatic test_fatal();
+    int number;
+    logic [31:0] value;
+    int writes;
+    int reads;
+    $display("[tb] completion write error: fatal, every ring halts, no further record");
+    system_reset();
+    u_mem.wr_err_lo.push_back(CQ_BASE + 32);
+    u_mem.wr_err_hi.push_back(CQ_BASE + 48);
+    u_dec.run_min = 100;
+    u_dec.run_max = 100;
+    u_enc.run_min = 5;
+    u_enc.run_max = 8;
+    // Encodes finish fast, so several records are in flight when one fails
+    for (int n = 0; n < 8; n++) post_job(0, (n % 4 == 0) ? 1 : 2, 50, 400, 1, 0, 0, number);
+    doorbell(0);
+    repeat (3000) @(posedge clk);
+    reg_expect(R_FATAL, 1, "FATAL");
+    reg_expect(R_CQ_PROD, 2, "CQ_PROD stops before the failed record");
+    for (int r = 0; r < 4; r++) reg_expect(ring_reg(r, RING_STATUS), 2, "fatal halt on every ring");
+    reg_read(R_IRQ_STATUS, value);
+    if (!value[5]) fail("fatal interrupt bit not set");
+    writes = u_mem.wr_count;
+    reads  = u_mem.rd_log_addr.size();
+    for (int n = 0; n < 3; n++) post_job(2, 1, 50, 400, 1, 0, 0, number);
+    doorbell(2);
+    repeat (1500) @(posedge clk);
+    check_eq("record writes after the fatal error", u_mem.wr_count, writes);
+    check_eq("descriptor reads after the fatal error", u_mem.rd_log_addr.size(), reads);
+    drain_cq();
+    check_eq("records before the failure", completed_count, 2);
+    check_eq("record commands after the failed write response", writes_after_fatal, 0);
+  endtask
+
+  task automatic abort_and_wait(input int ring, input int index, input int expected);
+    logic [31:0] value;
+    int polls = 0;
+    reg_write(R_ABORT_REQ, (ring << 8) | index);
+    do begin
+      reg_read(R_ABORT_STATUS, value);
+      polls++;
+    end while (value == 1 && polls < 100);
+    check_eq($sformatf("abort ring %0d index %0d status", ring, index), value, expected);
+  endtask
+
+  // Abort in the ring, in the table, and while running
+  task automatic test_abort();
+    int number;
+    int running_job;
+    logic [31:0] value;
+    $display("[tb] abort: jobs in the ring, waiting in the table, offered, running, and not found");
+    system_reset();
+
+    // Aborts of jobs still in a disabled ring, several outstanding
+    reg_write(ring_reg(3, RING_CTRL), 0);
+    for (int n = 0; n < 4; n++) post_job(3, 1, 40, 300, 1, 0, 0, number);
+    doorbell(3);
+    reg_write(R_ABORT_REQ, (3 << 8) | 1);
+    reg_write(R_ABORT_REQ, (3 << 8) | 2);
+    abort_and_wait(3, 3, 2);
+    jobs[1].expect_status = S_ABORTED;
+    jobs[2].expect_status = S_ABORTED;
+    jobs[3].expect_status = S_ABORTED;
+    reg_write(ring_reg(3, RING_CTRL), 1);
+    run_until_complete(4, 20000, "abort in ring");
+    for (int j = 1; j < 4; j++)
+      if (jobs[j].dispatched) fail($sformatf("aborted ring job %0d was dispatched", j));
+
+    // Aborts of a waiting job and of a job already offered to the engine
+    u_dec.hold = 1;
+    for (int n = 0; n < 3; n++) post_job(0, 1, 40, 300, 1, 0, 0, number);
+    doorbell(0);
+    repeat (300) @(posedge clk);
+    abort_and_wait(0, 2, 2);
+    abort_and_wait(0, 0, 2);
+    jobs[6].expect_status = S_ABORTED;
+    jobs[4].expect_status = S_ABORTED;
+    u_dec.hold = 0;
+    run_until_complete(7, 20000, "abort in table");
+    if (jobs[6].dispatched) fail("aborted waiting job was dispatched");
+    if (u_dec.abort_log.size() == 0) fail("offered job did not get an engine abort");
+
+    // Abort of a running job
+    u_dec.run_min = 4000;
+    u_dec.run_max = 4000;
+    post_job(0, 1, 40, 300, 1, 0, 0, running_job);
+    doorbell(0);
+    while (!jobs[running_job].dispatched) @(posedge clk);
+    repeat (20) @(posedge clk);
+    abort_and_wait(0, jobs[running_job].index, 2);
+    jobs[running_job].expect_status = S_ABORTED;
+    run_until_complete(8, 20000, "abort running");
+    check_eq("engine aborts", u_dec.abort_log.size(), 2);
+
+    // Not found
+    abort_and_wait(2, 77, 3);
+    abort_and_wait(0, 1, 3);
+    reg_read(R_IRQ_STATUS, value);
+    if (!value[6]) fail("abort interrupt bit not set");
+    check_counters("abort");
+  endtask
+
+  // Aborts at random times of random jobs, one at a time
+  task automatic test_abort_random();
+    int number;
+    int found = 0;
+    int not_found = 0;
+    longint unsigned start;
+    logic [31:0] value;
+    $display("[tb] random aborts: FOUND must complete ABORTED, NOT FOUND must complete normally");
+    system_reset();
+    for (int r = 0; r < 4; r++) begin
+      for (int n = 0; n < 12; n++) begin
+        if ($urandom_range(2) == 0) post_job(r, 2, 40, 300, 0, 0, 0, number);
+        else post_job(r, 1, $urandom_range(100, 20), 400, 1, 0, 0, number);
+      end
+    end
+    for (int r = 0; r < 4; r++) doorbell(r);
+    start = cycle;
+    while (completed_count < jobs.size() && cycle - start < 100000) begin
+      int pick;
+      int polls = 0;
+      pick = $urandom_range(jobs.size() - 1);
+      reg_write(R_ABORT_REQ, (jobs[pick].ring << 8) | jobs[pick].index);
+      do begin
+        reg_read(R_ABORT_STATUS, value);
+        polls++;
+      end while (value == 1 && polls < 100);
+      if (value == 2) begin
+        found++;
+        if (jobs[pick].completed)
+          fail($sformatf("abort of completed job %0d reported found", pick));
+        jobs[pick].expect_status = S_ABORTED;
+      end else if (value == 3) begin
+        not_found++;
+      end else begin
+        fail($sformatf("ABORT_STATUS %0d after an abort request", value));
+      end
+      drain_cq();
+      repeat ($urandom_range(60, 5)) @(posedge clk);
+    end
+    run_until_complete(jobs.size(), 20000, "random aborts");
+    $display("[tb] random aborts: %0d found, %0d not found", found, not_found);
+    if (found == 0 || not_found == 0) fail("random aborts did not reach both outcomes");
+    check_counters("random aborts");
+  endtask
+
+  // Reset in the middle of traffic
+  task automatic test_reset_mid_traffic();
+    int number;
+    logic [31:0] value;
+    $display("[tb] reset in mid-traffic, then a clean run");
+    system_reset();
+    for (int r = 0; r < 4; r++) begin
+      for (int n = 0; n < 8; n++) post_job(r, (n % 2) ? 2 : 1, 40, 300, 1, 0, 0, number);
+      doorbell(r);
+    end
+    repeat (700) @(posedge clk);
+    // Reset, with a register read offered in the first cycle after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    s_axil_araddr = R_CQ_PROD;
+    s_axil_arvalid = 1'b1;
+    s_axil_rready = 1'b1;
+    rst_n = 1'b1;
+    #1;
+    if (!s_axil_arready) fail("system read not accepted in the first cycle after reset");
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    while (!s_axil_rvalid) @(negedge clk);
+    check_eq("CQ_PROD after reset", s_axil_rdata, 0);
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+    for (int r = 0; r < 4; r++) begin
+      reg_expect(ring_reg(r, RING_CONS), 0, "RING_CONS after reset");
+      reg_expect(ring_reg(r, RING_CTRL), 0, "RING_CTRL after reset");
+    end
+    reg_expect(R_IRQ_STATUS, 0, "IRQ_STATUS after reset");
+    test_four_rings();
+  endtask
+
+  initial begin
+    string which;
+    $display("[tb] jobq testbench: ENABLE_ENC=%0d ENABLE_COMB=%0d MAX_L=%0d", ENABLE_ENC,
+             ENABLE_COMB, MAX_L);
+    test_regs_alone();
+    test_four_rings();
+    test_priority();
+    test_reserve();
+    test_small_ring();
+    test_validation();
+    test_cq_full();
+    test_fetch_error();
+    test_fatal();
+    test_abort();
+    test_abort_random();
+    test_reset_mid_traffic();
+    if (errors == 0) $display("PASS: tb_jobq, every check passed");
+    else $display("FAIL: tb_jobq, %0d errors", errors);
+    $finish;
+  end
+
+endmodule

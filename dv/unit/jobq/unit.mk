@@ -1,0 +1,16 @@
+# Job queue and register file unit tests
+
+JOBQ_SRCS := -Irtl -f rtl/common/common.f -f rtl/jobq/jobq.f rtl/top/ogc_regs.v $(MODELS_V) \
+	dv/checkers/ogc_fifo_chk.sv dv/checkers/ogc_skid_chk.sv dv/checkers/ogc_common_binds.sv \
+	dv/checkers/ogc_jobq_chk.sv dv/checkers/ogc_regs_chk.sv dv/checkers/ogc_jobq_binds.sv \
+	dv/unit/jobq/jobq_dma_model.sv dv/unit/jobq/jobq_engine_model.sv dv/unit/jobq/tb_jobq.sv
+
+UNIT_TESTS += test-jobq test-jobq-small
+test-jobq:
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(JOBQ_SRCS),tb_jobq,1)
+test-jobq-small:
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(JOBQ_SRCS) -G ENABLE_ENC=0 -G ENABLE_COMB=0 -G MAX_L=4,tb_jobq,2)
+
+UNIT_TESTS += test-jobq-random-state
+test-jobq-random-state:
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(JOBQ_SRCS) $(call sim_rand_state,7,ogc_jobq),tb_jobq,7)

@@ -1,0 +1,753 @@
+// Job queues
+
+`include "ogc_defines.vh"
+
+module ogc_jobq #(
+    parameter ADDR_WIDTH  = 40,
+    parameter ENABLE_ENC  = 1,
+    parameter ENABLE_COMB = 1,
+    parameter MAX_L       = 8
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    // Registers
+    input  wire [`OGC_NUM_RINGS*ADDR_WIDTH-1:0] ring_base,
+    input  wire [                         15:0] ring_log2size,
+    input  wire [                         31:0] ring_prod,
+    input  wire [           `OGC_NUM_RINGS-1:0] ring_enable,
+    input  wire [           `OGC_NUM_RINGS-1:0] ring_enable_set,
+    input  wire [               ADDR_WIDTH-1:0] cq_base,
+    input  wire [                          3:0] cq_log2size,
+    input  wire [            `OGC_CQ_IDX_W-1:0] cq_cons,
+    input  wire                                 abort_req_valid,
+    input  wire [              `OGC_RING_W-1:0] abort_req_ring,
+    input  wire [          `OGC_RING_IDX_W-1:0] abort_req_index,
+    output wire [                         31:0] ring_cons,
+    output wire [           `OGC_NUM_RINGS-1:0] ring_halted,
+    output wire                                 ring_fatal,
+    output wire [            `OGC_CQ_IDX_W-1:0] cq_prod,
+    output wire                                 cpl_event,
+    output wire [            `OGC_STATUS_W-1:0] cpl_status,
+    output wire [           `OGC_NUM_RINGS-1:0] halt_event,
+    output wire                                 fatal_event,
+    output wire                                 fetch_err_event,
+    output wire [                          1:0] abort_status,
+    output wire                                 abort_done_event,
+    // DMA client read port
+    output wire                                 rd_cmd_valid,
+    input  wire                                 rd_cmd_ready,
+    output wire [               ADDR_WIDTH-1:0] rd_cmd_addr,
+    output wire [           `OGC_DMA_LEN_W-1:0] rd_cmd_len,
+    input  wire                                 rd_data_valid,
+    output wire                                 rd_data_ready,
+    // Bits above word 3's RNTI are reserved in every descriptor beat kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [          `OGC_AXI_DATA_W-1:0] rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                                 rd_data_last,
+    input  wire                                 rd_data_err,
+    // DMA client write port
+    output wire                                 wr_cmd_valid,
+    input  wire                                 wr_cmd_ready,
+    output wire [               ADDR_WIDTH-1:0] wr_cmd_addr,
+    output wire [           `OGC_DMA_LEN_W-1:0] wr_cmd_len,
+    output wire                                 wr_data_valid,
+    input  wire                                 wr_data_ready,
+    output wire [          `OGC_AXI_DATA_W-1:0] wr_data,
+    output wire                                 wr_data_last,
+    input  wire                                 wr_done_valid,
+    input  wire                                 wr_done_err,
+    // Decode jobs
+    output wire                                 dec_job_valid,
+    input  wire                                 dec_job_ready,
+    output wire [               `OGC_JOB_W-1:0] dec_job_id,
+    output wire [                 `OGC_A_W-1:0] dec_job_a,
+    output wire [                 `OGC_E_W-1:0] dec_job_e,
+    output wire [                          1:0] dec_job_log2l,
+    output wire                                 dec_job_ibil,
+    output wire [                          2:0] dec_job_scale,
+    output wire [                          1:0] dec_job_comb_op,
+    output wire [                          4:0] dec_job_comb_ctx,
+    output wire [               ADDR_WIDTH-1:0] dec_job_in_addr,
+    output wire [               ADDR_WIDTH-1:0] dec_job_out_addr,
+    input  wire                                 dec_done_valid,
+    output wire                                 dec_done_ready,
+    input  wire [               `OGC_JOB_W-1:0] dec_done_id,
+    input  wire [            `OGC_STATUS_W-1:0] dec_done_status,
+    input  wire [                          1:0] dec_done_crc,
+    input  wire                                 dec_done_seg,
+    input  wire [                         31:0] dec_done_cycles,
+    output wire                                 dec_abort_valid,
+    output wire [               `OGC_JOB_W-1:0] dec_abort_id,
+    // Encode jobs
+    output wire                                 enc_job_valid,
+    input  wire                                 enc_job_ready,
+    output wire [               `OGC_JOB_W-1:0] enc_job_id,
+    output wire                                 enc_job_bch,
+    output wire [                 `OGC_A_W-1:0] enc_job_a,
+    output wire [                 `OGC_E_W-1:0] enc_job_e,
+    output wire [                         15:0] enc_job_rnti,
+    output wire [               ADDR_WIDTH-1:0] enc_job_in_addr,
+    output wire [               ADDR_WIDTH-1:0] enc_job_out_addr,
+    input  wire                                 enc_done_valid,
+    output wire                                 enc_done_ready,
+    input  wire [               `OGC_JOB_W-1:0] enc_done_id,
+    input  wire [            `OGC_STATUS_W-1:0] enc_done_status,
+    output wire                                 enc_abort_valid,
+    output wire [               `OGC_JOB_W-1:0] enc_abort_id
+);
+
+  localparam JOBS = `OGC_JOBS;
+  localparam JOB_W = `OGC_JOB_W;
+  localparam RINGS = `OGC_NUM_RINGS;
+  localparam RING_W = `OGC_RING_W;
+  localparam IDX_W = `OGC_RING_IDX_W;
+  localparam ST_W = `OGC_STATUS_W;
+  localparam AW = ADDR_WIDTH;
+
+  // Descriptor store layout
+  localparam DESC_W = 1 + 2 + 1 + 3 + 2 + 5 + `OGC_A_W + `OGC_E_W + 16 + 2 * AW;
+
+  // Entry states
+  localparam [2:0] ST_FREE = 3'd0;
+  localparam [2:0] ST_PEND = 3'd1;
+  localparam [2:0] ST_WAIT = 3'd2;
+  localparam [2:0] ST_ISSUE = 3'd3;
+  localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_DONE = 3'd5;
+  localparam [2:0] ST_CPL = 3'd6;
+
+  integer job_index;
+  integer ring_index;
+  genvar ring;
+  genvar entry;
+
+  // Job table state
+  reg [       2:0] entry_state_reg     [ 0:JOBS-1];
+  reg [RING_W-1:0] entry_ring_reg      [ 0:JOBS-1];
+  reg [ IDX_W-1:0] entry_index_reg     [ 0:JOBS-1];
+  reg [  ST_W-1:0] entry_status_reg    [ 0:JOBS-1];
+  reg [       1:0] entry_crc_reg       [ 0:JOBS-1];
+  reg [  JOBS-1:0] entry_enc_reg;
+  reg [  JOBS-1:0] entry_invalid_reg;
+  reg [  JOBS-1:0] entry_abort_reg;
+  reg [  JOBS-1:0] entry_seg_reg;
+  reg [  JOBS-1:0] entry_decoded_reg;
+
+  // Ring state
+  reg [ IDX_W-1:0] commit_index_reg    [0:RINGS-1];
+  reg [       3:0] occupancy_reg       [0:RINGS-1];
+  reg [       2:0] waiting_reg         [0:RINGS-1];
+  reg [ RINGS-1:0] halted_reg;
+  reg [ RINGS-1:0] halt_event_reg;
+  reg              fetch_err_event_reg;
+
+  function [IDX_W-1:0] ring_mask;
+    input [3:0] log2size;
+    begin
+      ring_mask = (log2size >= IDX_W) ? {IDX_W{1'b1}} : ~({IDX_W{1'b1}} << log2size);
+    end
+  endfunction
+
+  // Fetch issue
+  wire              fatal;
+  wire              issue_valid;
+  wire [RING_W-1:0] issue_ring;
+  wire [       2:0] issue_count;
+  wire [RING_W-1:0] head_ring;
+
+  // Read heads are checked by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              head_valid;
+  wire [       2:0] head_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire              head_pop;
+  wire [      15:0] occupancy_flat;
+  wire [      11:0] waiting_flat;
+  wire [      31:0] commit_index_flat;
+
+  generate
+    for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_flat
+      assign occupancy_flat[4*ring+:4] = occupancy_reg[ring];
+      assign waiting_flat[3*ring+:3] = waiting_reg[ring];
+      assign commit_index_flat[IDX_W*ring+:IDX_W] = commit_index_reg[ring];
+    end
+  endgenerate
+
+  ogc_jobq_fetch #(
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_fetch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ring_base     (ring_base),
+      .ring_log2size (ring_log2size),
+      .ring_prod     (ring_prod),
+      .ring_enable   (ring_enable),
+      .ring_halted   (halted_reg),
+      .fatal         (fatal),
+      .ring_occupancy(occupancy_flat),
+      .ring_waiting  (waiting_flat),
+      .rd_cmd_valid  (rd_cmd_valid),
+      .rd_cmd_ready  (rd_cmd_ready),
+      .rd_cmd_addr   (rd_cmd_addr),
+      .rd_cmd_len    (rd_cmd_len),
+      .issue_valid   (issue_valid),
+      .issue_ring    (issue_ring),
+      .issue_count   (issue_count),
+      .head_valid    (head_valid),
+      .head_ring     (head_ring),
+      .head_count    (head_count),
+      .head_pop      (head_pop)
+  );
+
+  // Descriptor beats
+  reg             release_reg;
+  reg             release_err_reg;
+  reg [      1:0] release_ptr_reg;
+  reg [      1:0] release_last_reg;
+  reg [      1:0] beat_reg;
+  reg [      1:0] desc_reg;
+  // Reserved descriptor bits are kept here and pruned by synthesis
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [    111:0] beat0_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [   AW-1:0] in_addr_reg;
+  reg [   AW-1:0] out_addr_reg;
+  reg             check_valid_reg;
+  reg             check_enc_reg;
+  reg [JOB_W-1:0] pend_id_reg      [0:3];
+
+  assign rd_data_ready = rst_n && !release_reg;
+
+  wire rd_fire = rd_data_valid && rd_data_ready;
+  wire commit = rd_fire && (beat_reg == 2'd2);
+  wire command_end = rd_fire && (beat_reg == 2'd3) && rd_data_last;
+  assign head_pop = command_end;
+
+  wire check_valid;
+  wire check_enc;
+
+  ogc_jobq_check #(
+      .ENABLE_ENC (ENABLE_ENC),
+      .ENABLE_COMB(ENABLE_COMB),
+      .MAX_L      (MAX_L)
+  ) u_check (
+      .opcode    (beat0_reg[`OGC_D0_OPCODE]),
+      .log2l     (beat0_reg[`OGC_D0_LOG2L]),
+      .comb_op   (beat0_reg[`OGC_D0_COMB_OP]),
+      .a         (beat0_reg[64+:`OGC_A_W]),
+      .e         (beat0_reg[64+16+:`OGC_E_W]),
+      .desc_valid(check_valid),
+      .desc_enc  (check_enc)
+  );
+
+  // Lowest free table entry
+  reg [JOB_W-1:0] free_pick;
+  always @(*) begin
+    free_pick = {JOB_W{1'b0}};
+    for (job_index = JOBS - 1; job_index >= 0; job_index = job_index - 1) begin
+      if (entry_state_reg[job_index] == ST_FREE) begin
+        free_pick = job_index[JOB_W-1:0];
+      end
+    end
+  end
+
+  wire [IDX_W-1:0] commit_index = commit_index_reg[head_ring] & ring_mask(
+      ring_log2size[4*head_ring+:4]
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_reg         <= 2'd0;
+      desc_reg         <= 2'd0;
+      release_reg      <= 1'b0;
+      release_err_reg  <= 1'b0;
+      release_ptr_reg  <= 2'd0;
+      release_last_reg <= 2'd0;
+    end else begin
+      if (rd_fire) begin
+        beat_reg <= beat_reg + 1'b1;
+        if (beat_reg == 2'd3) begin
+          desc_reg <= rd_data_last ? 2'd0 : desc_reg + 1'b1;
+        end
+      end
+      if (command_end) begin
+        release_reg      <= 1'b1;
+        release_err_reg  <= rd_data_err;
+        release_ptr_reg  <= 2'd0;
+        release_last_reg <= desc_reg;
+      end else if (release_reg) begin
+        release_ptr_reg <= release_ptr_reg + 1'b1;
+        if (release_ptr_reg == release_last_reg) begin
+          release_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_fire && beat_reg == 2'd0) begin
+      beat0_reg <= rd_data[111:0];
+    end
+    if (rd_fire && beat_reg == 2'd1) begin
+      in_addr_reg     <= rd_data[AW-1:0];
+      out_addr_reg    <= rd_data[64+:AW];
+      check_valid_reg <= check_valid;
+      check_enc_reg   <= check_enc;
+    end
+    if (commit) begin
+      pend_id_reg[desc_reg] <= free_pick;
+    end
+  end
+
+  // Store the committed descriptor
+  wire [DESC_W-1:0] desc_wr_data = {
+    out_addr_reg,
+    in_addr_reg,
+    beat0_reg[96+:16],
+    beat0_reg[64+16+:`OGC_E_W],
+    beat0_reg[64+:`OGC_A_W],
+    beat0_reg[20:16],
+    beat0_reg[13:12],
+    beat0_reg[10:8],
+    beat0_reg[6],
+    beat0_reg[5:4],
+    beat0_reg[3:0] == `OGC_OP_ENC_BCH
+  };
+
+  reg desc_rd_en;
+  reg [JOB_W-1:0] desc_rd_id;
+  wire [DESC_W-1:0] desc_rd_data;
+
+  ogc_ram_1r1w #(
+      .DEPTH(JOBS),
+      .WIDTH(DESC_W)
+  ) u_desc_ram (
+      .clk    (clk),
+      .wr_en  (commit),
+      .wr_addr(free_pick),
+      .wr_data(desc_wr_data),
+      .rd_en  (desc_rd_en),
+      .rd_addr(desc_rd_id),
+      .rd_data(desc_rd_data)
+  );
+
+  // Release of one committed descriptor per cycle
+  wire [JOB_W-1:0] release_id = pend_id_reg[release_ptr_reg];
+  wire [RING_W-1:0] release_ring = entry_ring_reg[release_id];
+  wire release_run = release_reg && !release_err_reg && !entry_abort_reg[release_id] &&
+      !entry_invalid_reg[release_id];
+  wire release_drop = release_reg && !release_run;
+  wire release_dec = release_run && !entry_enc_reg[release_id];
+  wire release_enc = release_run && entry_enc_reg[release_id];
+  wire [ST_W-1:0] release_status = release_err_reg ? `OGC_ST_FETCH_ERR :
+      entry_abort_reg[release_id] ? `OGC_ST_ABORTED : `OGC_ST_INVALID;
+
+  // Waiting queues per ring and engine
+  wire [RINGS-1:0] dec_queue_valid;
+  wire [RINGS-1:0] enc_queue_valid;
+  wire [RINGS-1:0] dec_queue_pop;
+  wire [RINGS-1:0] enc_queue_pop;
+  wire [JOB_W-1:0] dec_queue_head[0:RINGS-1];
+  wire [JOB_W-1:0] enc_queue_head[0:RINGS-1];
+
+  generate
+    for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_queue
+      // At most four jobs of a ring wait, so a queue is never full on a push
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire       dec_ready;
+      wire       enc_ready;
+      wire [2:0] dec_count;
+      wire [2:0] enc_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      ogc_fifo #(
+          .WIDTH(JOB_W),
+          .DEPTH(`OGC_RING_MAX_WAITING)
+      ) u_dec_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (release_dec && release_ring == ring),
+          .in_ready (dec_ready),
+          .in_data  (release_id),
+          .out_valid(dec_queue_valid[ring]),
+          .out_ready(dec_queue_pop[ring]),
+          .out_data (dec_queue_head[ring]),
+          .count    (dec_count)
+      );
+
+      ogc_fifo #(
+          .WIDTH(JOB_W),
+          .DEPTH(`OGC_RING_MAX_WAITING)
+      ) u_enc_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (release_enc && release_ring == ring),
+          .in_ready (enc_ready),
+          .in_data  (release_id),
+          .out_valid(enc_queue_valid[ring]),
+          .out_ready(enc_queue_pop[ring]),
+          .out_data (enc_queue_head[ring]),
+          .count    (enc_count)
+      );
+    end
+  endgenerate
+
+  // Highest ring with a waiting job, per engine
+  reg [RING_W-1:0] dec_ring;
+  reg [RING_W-1:0] enc_ring;
+  always @(*) begin
+    dec_ring = {RING_W{1'b0}};
+    enc_ring = {RING_W{1'b0}};
+    for (ring_index = RINGS - 1; ring_index >= 0; ring_index = ring_index - 1) begin
+      if (dec_queue_valid[ring_index]) begin
+        dec_ring = ring_index[RING_W-1:0];
+      end
+      if (enc_queue_valid[ring_index]) begin
+        enc_ring = ring_index[RING_W-1:0];
+      end
+    end
+  end
+
+  // Dispatch stages
+  reg dec_read_reg;
+  reg dec_valid_reg;
+  reg [JOB_W-1:0] dec_id_reg;
+  // Each engine takes its own fields of the shared descriptor layout
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [DESC_W-1:0] dec_desc_reg;
+  reg enc_read_reg;
+  reg enc_valid_reg;
+  reg [JOB_W-1:0] enc_id_reg;
+  reg [DESC_W-1:0] enc_desc_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire dec_any = |dec_queue_valid;
+  wire enc_any = |enc_queue_valid;
+  wire [JOB_W-1:0] dec_head = dec_queue_head[dec_ring];
+  wire [JOB_W-1:0] enc_head = enc_queue_head[enc_ring];
+  wire dec_skip = dec_any && entry_abort_reg[dec_head];
+  wire enc_skip = enc_any && entry_abort_reg[enc_head];
+  wire dec_take = dec_any && !entry_abort_reg[dec_head] && !dec_read_reg && !dec_valid_reg;
+  wire             enc_take = enc_any && !entry_abort_reg[enc_head] && !enc_read_reg && !enc_valid_reg &&
+      !dec_take;
+  wire dec_accept = dec_valid_reg && dec_job_ready;
+  wire enc_accept = enc_valid_reg && enc_job_ready;
+
+  generate
+    for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_pop
+      assign dec_queue_pop[ring] = (dec_skip || dec_take) && dec_ring == ring;
+      assign enc_queue_pop[ring] = (enc_skip || enc_take) && enc_ring == ring;
+    end
+  endgenerate
+
+  always @(*) begin
+    desc_rd_en = dec_take || enc_take;
+    desc_rd_id = dec_take ? dec_head : enc_head;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_read_reg  <= 1'b0;
+      dec_valid_reg <= 1'b0;
+      enc_read_reg  <= 1'b0;
+      enc_valid_reg <= 1'b0;
+    end else begin
+      dec_read_reg <= dec_take;
+      enc_read_reg <= enc_take;
+      if (dec_read_reg) begin
+        dec_valid_reg <= 1'b1;
+      end else if (dec_accept) begin
+        dec_valid_reg <= 1'b0;
+      end
+      if (enc_read_reg) begin
+        enc_valid_reg <= 1'b1;
+      end else if (enc_accept) begin
+        enc_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_take) begin
+      dec_id_reg <= dec_head;
+    end
+    if (enc_take) begin
+      enc_id_reg <= enc_head;
+    end
+    if (dec_read_reg) begin
+      dec_desc_reg <= desc_rd_data;
+    end
+    if (enc_read_reg) begin
+      enc_desc_reg <= desc_rd_data;
+    end
+  end
+
+  assign dec_job_valid    = rst_n && dec_valid_reg;
+  assign dec_job_id       = dec_id_reg;
+  assign dec_job_log2l    = dec_desc_reg[2:1];
+  assign dec_job_ibil     = dec_desc_reg[3];
+  assign dec_job_scale    = dec_desc_reg[6:4];
+  assign dec_job_comb_op  = dec_desc_reg[8:7];
+  assign dec_job_comb_ctx = dec_desc_reg[13:9];
+  assign dec_job_a        = dec_desc_reg[14+:`OGC_A_W];
+  assign dec_job_e        = dec_desc_reg[14+`OGC_A_W+:`OGC_E_W];
+  assign dec_job_in_addr  = dec_desc_reg[DESC_W-2*AW+:AW];
+  assign dec_job_out_addr = dec_desc_reg[DESC_W-AW+:AW];
+
+  assign enc_job_valid    = rst_n && enc_valid_reg;
+  assign enc_job_id       = enc_id_reg;
+  assign enc_job_bch      = enc_desc_reg[0];
+  assign enc_job_a        = enc_desc_reg[14+:`OGC_A_W];
+  assign enc_job_e        = enc_desc_reg[14+`OGC_A_W+:`OGC_E_W];
+  assign enc_job_rnti     = enc_desc_reg[14+`OGC_A_W+`OGC_E_W+:16];
+  assign enc_job_in_addr  = enc_desc_reg[DESC_W-2*AW+:AW];
+  assign enc_job_out_addr = enc_desc_reg[DESC_W-AW+:AW];
+
+  assign dec_done_ready   = rst_n;
+  assign enc_done_ready   = rst_n;
+
+  wire                   dec_done_fire = dec_done_valid && dec_done_ready;
+  wire                   enc_done_fire = enc_done_valid && enc_done_ready;
+
+  // Completion writer
+  wire [     3*JOBS-1:0] entry_state_flat;
+  wire [       JOBS-1:0] entry_done_flat;
+  wire [JOBS*RING_W-1:0] entry_ring_flat;
+  wire [ JOBS*IDX_W-1:0] entry_index_flat;
+  wire [  JOBS*ST_W-1:0] entry_status_flat;
+  wire [     2*JOBS-1:0] entry_crc_flat;
+  wire                   take_valid;
+  wire [      JOB_W-1:0] take_id;
+  wire                   free_valid;
+  wire [      JOB_W-1:0] free_id;
+  wire [     RING_W-1:0] free_ring;
+
+  generate
+    for (entry = 0; entry < JOBS; entry = entry + 1) begin : g_entry_flat
+      assign entry_state_flat[3*entry+:3]          = entry_state_reg[entry];
+      assign entry_done_flat[entry]                = (entry_state_reg[entry] == ST_DONE);
+      assign entry_ring_flat[entry*RING_W+:RING_W] = entry_ring_reg[entry];
+      assign entry_index_flat[entry*IDX_W+:IDX_W]  = entry_index_reg[entry];
+      assign entry_status_flat[entry*ST_W+:ST_W]   = entry_status_reg[entry];
+      assign entry_crc_flat[entry*2+:2]            = entry_crc_reg[entry];
+    end
+  endgenerate
+
+  ogc_jobq_cpl #(
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_cpl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .entry_done    (entry_done_flat),
+      .entry_ring    (entry_ring_flat),
+      .entry_index   (entry_index_flat),
+      .entry_status  (entry_status_flat),
+      .entry_crc     (entry_crc_flat),
+      .entry_seg     (entry_seg_reg),
+      .entry_decoded (entry_decoded_reg),
+      .ring_log2size (ring_log2size),
+      .tag_wr_en     (commit),
+      .tag_wr_id     (free_pick),
+      .tag_wr_data   (beat0_reg[63:32]),
+      .cycles_wr_en  (dec_done_fire),
+      .cycles_wr_id  (dec_done_id),
+      .cycles_wr_data(dec_done_cycles),
+      .cq_base       (cq_base),
+      .cq_log2size   (cq_log2size),
+      .cq_cons       (cq_cons),
+      .cq_prod       (cq_prod),
+      .ring_cons     (ring_cons),
+      .take_valid    (take_valid),
+      .take_id       (take_id),
+      .free_valid    (free_valid),
+      .free_id       (free_id),
+      .free_ring     (free_ring),
+      .wr_cmd_valid  (wr_cmd_valid),
+      .wr_cmd_ready  (wr_cmd_ready),
+      .wr_cmd_addr   (wr_cmd_addr),
+      .wr_cmd_len    (wr_cmd_len),
+      .wr_data_valid (wr_data_valid),
+      .wr_data_ready (wr_data_ready),
+      .wr_data       (wr_data),
+      .wr_data_last  (wr_data_last),
+      .wr_done_valid (wr_done_valid),
+      .wr_done_err   (wr_done_err),
+      .fatal         (fatal),
+      .fatal_event   (fatal_event),
+      .cpl_event     (cpl_event),
+      .cpl_status    (cpl_status)
+  );
+
+  // Abort requests
+  wire abort_flag;
+  wire [JOB_W-1:0] abort_flag_id;
+  wire commit_abort;
+
+  // Room for a request is asserted by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire abort_queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Act only in a cycle in which nothing else moves a job between states
+  wire abort_stall = rd_fire || release_reg || (|dec_queue_pop) || (|enc_queue_pop) || dec_accept ||
+      enc_accept || dec_done_fire || enc_done_fire || take_valid;
+
+  ogc_jobq_abort u_abort (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .abort_req_valid  (abort_req_valid),
+      .abort_req_ring   (abort_req_ring),
+      .abort_req_index  (abort_req_index),
+      .abort_queue_ready(abort_queue_ready),
+      .abort_status     (abort_status),
+      .abort_done_event (abort_done_event),
+      .ring_prod        (ring_prod),
+      .ring_log2size    (ring_log2size),
+      .commit_index_flat(commit_index_flat),
+      .entry_state_flat (entry_state_flat),
+      .entry_ring_flat  (entry_ring_flat),
+      .entry_index_flat (entry_index_flat),
+      .entry_enc        (entry_enc_reg),
+      .entry_abort      (entry_abort_reg),
+      .stall            (abort_stall),
+      .flag_valid       (abort_flag),
+      .flag_id          (abort_flag_id),
+      .commit           (commit),
+      .commit_ring      (head_ring),
+      .commit_index     (commit_index),
+      .commit_abort     (commit_abort),
+      .dec_accept       (dec_accept),
+      .dec_id           (dec_id_reg),
+      .enc_accept       (enc_accept),
+      .enc_id           (enc_id_reg),
+      .dec_abort_valid  (dec_abort_valid),
+      .dec_abort_id     (dec_abort_id),
+      .enc_abort_valid  (enc_abort_valid),
+      .enc_abort_id     (enc_abort_id)
+  );
+
+  // Job table updates
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
+        entry_state_reg[job_index]  <= ST_FREE;
+        entry_ring_reg[job_index]   <= {RING_W{1'b0}};
+        entry_index_reg[job_index]  <= {IDX_W{1'b0}};
+        entry_status_reg[job_index] <= `OGC_ST_OK;
+        entry_crc_reg[job_index]    <= 2'd0;
+      end
+      entry_enc_reg     <= {JOBS{1'b0}};
+      entry_invalid_reg <= {JOBS{1'b0}};
+      entry_abort_reg   <= {JOBS{1'b0}};
+      entry_seg_reg     <= {JOBS{1'b0}};
+      entry_decoded_reg <= {JOBS{1'b0}};
+    end else begin
+      if (commit) begin
+        entry_state_reg[free_pick]   <= ST_PEND;
+        entry_ring_reg[free_pick]    <= head_ring;
+        entry_index_reg[free_pick]   <= commit_index;
+        entry_status_reg[free_pick]  <= `OGC_ST_OK;
+        entry_crc_reg[free_pick]     <= 2'd0;
+        entry_enc_reg[free_pick]     <= check_enc_reg;
+        entry_invalid_reg[free_pick] <= !check_valid_reg;
+        entry_abort_reg[free_pick]   <= commit_abort;
+        entry_seg_reg[free_pick]     <= 1'b0;
+        entry_decoded_reg[free_pick] <= 1'b0;
+      end
+      if (release_reg) begin
+        entry_state_reg[release_id] <= release_run ? ST_WAIT : ST_DONE;
+        if (release_drop) begin
+          entry_status_reg[release_id] <= release_status;
+        end
+      end
+      if (dec_skip) begin
+        entry_state_reg[dec_head]  <= ST_DONE;
+        entry_status_reg[dec_head] <= `OGC_ST_ABORTED;
+      end
+      if (enc_skip) begin
+        entry_state_reg[enc_head]  <= ST_DONE;
+        entry_status_reg[enc_head] <= `OGC_ST_ABORTED;
+      end
+      if (dec_take) begin
+        entry_state_reg[dec_head] <= ST_ISSUE;
+      end
+      if (enc_take) begin
+        entry_state_reg[enc_head] <= ST_ISSUE;
+      end
+      if (dec_accept) begin
+        entry_state_reg[dec_id_reg] <= ST_RUN;
+      end
+      if (enc_accept) begin
+        entry_state_reg[enc_id_reg] <= ST_RUN;
+      end
+      if (dec_done_fire) begin
+        entry_state_reg[dec_done_id] <= ST_DONE;
+        entry_status_reg[dec_done_id]  <= entry_abort_reg[dec_done_id] ? `OGC_ST_ABORTED : dec_done_status;
+        entry_crc_reg[dec_done_id] <= entry_abort_reg[dec_done_id] ? 2'd0 : dec_done_crc;
+        entry_seg_reg[dec_done_id] <= dec_done_seg;
+        entry_decoded_reg[dec_done_id] <= 1'b1;
+      end
+      if (enc_done_fire) begin
+        entry_state_reg[enc_done_id] <= ST_DONE;
+        entry_status_reg[enc_done_id] <= entry_abort_reg[enc_done_id] ? `OGC_ST_ABORTED : enc_done_status;
+      end
+      if (abort_flag) begin
+        entry_abort_reg[abort_flag_id] <= 1'b1;
+      end
+      if (take_valid) begin
+        entry_state_reg[take_id] <= ST_CPL;
+      end
+      if (free_valid) begin
+        entry_state_reg[free_id] <= ST_FREE;
+      end
+    end
+  end
+
+  // Ring counters
+  generate
+    for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_ring
+      wire issued = issue_valid && issue_ring == ring;
+      wire [2:0] popped = {2'd0, dec_queue_pop[ring]} + {2'd0, enc_queue_pop[ring]} +
+          {2'd0, release_drop && release_ring == ring};
+      wire halt_now = command_end && rd_data_err && head_ring == ring;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          commit_index_reg[ring] <= {IDX_W{1'b0}};
+          occupancy_reg[ring]    <= 4'd0;
+          waiting_reg[ring]      <= 3'd0;
+          halted_reg[ring]       <= 1'b0;
+          halt_event_reg[ring]   <= 1'b0;
+        end else begin
+          if (commit && head_ring == ring) begin
+            commit_index_reg[ring] <= (commit_index + 1'b1) & ring_mask(ring_log2size[4*ring+:4]);
+          end
+          occupancy_reg[ring] <= occupancy_reg[ring] + (issued ? {1'b0, issue_count} : 4'd0) -
+              ((free_valid && free_ring == ring) ? 4'd1 : 4'd0);
+          waiting_reg[ring] <= waiting_reg[ring] + (issued ? issue_count : 3'd0) - popped;
+          halt_event_reg[ring] <= halt_now;
+          if (halt_now) begin
+            halted_reg[ring] <= 1'b1;
+          end else if (ring_enable_set[ring]) begin
+            halted_reg[ring] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_err_event_reg <= 1'b0;
+    end else begin
+      fetch_err_event_reg <= command_end && rd_data_err;
+    end
+  end
+
+  assign ring_halted     = halted_reg;
+  assign ring_fatal      = fatal;
+  assign halt_event      = halt_event_reg;
+  assign fetch_err_event = fetch_err_event_reg;
+
+endmodule

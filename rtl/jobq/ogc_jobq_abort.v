@@ -1,0 +1,229 @@
+// Abort requests
+
+`include "ogc_defines.vh"
+
+module ogc_jobq_abort (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    // Requests from the registers
+    input  wire                                 abort_req_valid,
+    input  wire [              `OGC_RING_W-1:0] abort_req_ring,
+    input  wire [          `OGC_RING_IDX_W-1:0] abort_req_index,
+    output wire                                 abort_queue_ready,
+    output wire [                          1:0] abort_status,
+    output wire                                 abort_done_event,
+    // Rings
+    input  wire [                         31:0] ring_prod,
+    input  wire [                         15:0] ring_log2size,
+    input  wire [                         31:0] commit_index_flat,
+    // Job table
+    input  wire [              3*`OGC_JOBS-1:0] entry_state_flat,
+    input  wire [    `OGC_JOBS*`OGC_RING_W-1:0] entry_ring_flat,
+    input  wire [`OGC_JOBS*`OGC_RING_IDX_W-1:0] entry_index_flat,
+    input  wire [                `OGC_JOBS-1:0] entry_enc,
+    input  wire [                `OGC_JOBS-1:0] entry_abort,
+    input  wire                                 stall,
+    output wire                                 flag_valid,
+    output wire [               `OGC_JOB_W-1:0] flag_id,
+    // Descriptor commit
+    input  wire                                 commit,
+    input  wire [              `OGC_RING_W-1:0] commit_ring,
+    input  wire [          `OGC_RING_IDX_W-1:0] commit_index,
+    output wire                                 commit_abort,
+    // Dispatch handshakes
+    input  wire                                 dec_accept,
+    input  wire [               `OGC_JOB_W-1:0] dec_id,
+    input  wire                                 enc_accept,
+    input  wire [               `OGC_JOB_W-1:0] enc_id,
+    // Engine aborts
+    output wire                                 dec_abort_valid,
+    output wire [               `OGC_JOB_W-1:0] dec_abort_id,
+    output wire                                 enc_abort_valid,
+    output wire [               `OGC_JOB_W-1:0] enc_abort_id
+);
+
+  localparam JOBS = `OGC_JOBS;
+  localparam JOB_W = `OGC_JOB_W;
+  localparam RING_W = `OGC_RING_W;
+  localparam IDX_W = `OGC_RING_IDX_W;
+
+  // Entry states, as in the job table
+  localparam [2:0] ST_FREE = 3'd0;
+  localparam [2:0] ST_PEND = 3'd1;
+  localparam [2:0] ST_WAIT = 3'd2;
+  localparam [2:0] ST_ISSUE = 3'd3;
+  localparam [2:0] ST_RUN = 3'd4;
+
+  // Abort results
+  localparam [1:0] ABORT_IDLE = 2'd0;
+  localparam [1:0] ABORT_BUSY = 2'd1;
+  localparam [1:0] ABORT_FOUND = 2'd2;
+  localparam [1:0] ABORT_NOT_FOUND = 2'd3;
+
+  integer job_index;
+
+  function [IDX_W-1:0] ring_mask;
+    input [3:0] log2size;
+    begin
+      ring_mask = (log2size >= IDX_W) ? {IDX_W{1'b1}} : ~({IDX_W{1'b1}} << log2size);
+    end
+  endfunction
+
+  // Unpack the table
+  wire [       2:0] entry_state[0:JOBS-1];
+  wire [RING_W-1:0] entry_ring [0:JOBS-1];
+  wire [ IDX_W-1:0] entry_index[0:JOBS-1];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < JOBS; entry = entry + 1) begin : g_entry
+      assign entry_state[entry] = entry_state_flat[3*entry+:3];
+      assign entry_ring[entry]  = entry_ring_flat[RING_W*entry+:RING_W];
+      assign entry_index[entry] = entry_index_flat[IDX_W*entry+:IDX_W];
+    end
+  endgenerate
+
+  // Request queue
+  reg  [             1:0] abort_status_reg;
+  reg                     abort_done_reg;
+  reg                     abort_busy_reg;
+  reg  [      RING_W-1:0] abort_ring_reg;
+  reg  [       IDX_W-1:0] abort_index_reg;
+  wire                    abort_queue_valid;
+  wire [RING_W+IDX_W-1:0] abort_queue_data;
+
+  // The count is not needed, because room is checked by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             2:0] abort_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ogc_fifo #(
+      .WIDTH(RING_W + IDX_W),
+      .DEPTH(4)
+  ) u_abort_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (abort_req_valid),
+      .in_ready (abort_queue_ready),
+      .in_data  ({abort_req_ring, abort_req_index}),
+      .out_valid(abort_queue_valid),
+      .out_ready(!abort_busy_reg),
+      .out_data (abort_queue_data),
+      .count    (abort_queue_count)
+  );
+
+  // Find the aborted job in the table
+  reg             abort_hit;
+  reg [JOB_W-1:0] abort_hit_id;
+  always @(*) begin
+    abort_hit    = 1'b0;
+    abort_hit_id = {JOB_W{1'b0}};
+    for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
+      if (entry_state[job_index] != ST_FREE && entry_ring[job_index] == abort_ring_reg &&
+          entry_index[job_index] == abort_index_reg) begin
+        abort_hit    = 1'b1;
+        abort_hit_id = job_index[JOB_W-1:0];
+      end
+    end
+  end
+
+  wire [2:0] abort_hit_state = entry_state[abort_hit_id];
+  wire [IDX_W-1:0] abort_mask = ring_mask(ring_log2size[4*abort_ring_reg+:4]);
+  wire [IDX_W-1:0] abort_prod = ring_prod[IDX_W*abort_ring_reg+:IDX_W];
+  wire [IDX_W-1:0] abort_commit = commit_index_flat[IDX_W*abort_ring_reg+:IDX_W] & abort_mask;
+  wire              abort_in_ring = (((abort_index_reg - abort_commit) & abort_mask) <
+      ((abort_prod - abort_commit) & abort_mask)) && (abort_index_reg == (abort_index_reg & abort_mask));
+
+  // Act only while the table is quiet
+  wire abort_act = abort_busy_reg && !stall;
+  // A running job is flagged too, so that it completes ABORTED even when
+  // its engine finishes before the engine abort arrives
+  wire abort_flag = abort_act && abort_hit &&
+      (abort_hit_state == ST_PEND || abort_hit_state == ST_WAIT || abort_hit_state == ST_ISSUE ||
+       abort_hit_state == ST_RUN);
+  wire abort_running = abort_act && abort_hit && abort_hit_state == ST_RUN;
+  wire abort_ring_set = abort_act && !abort_hit && abort_in_ring;
+  wire abort_found = abort_flag || abort_ring_set;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_busy_reg   <= 1'b0;
+      abort_status_reg <= ABORT_IDLE;
+      abort_done_reg   <= 1'b0;
+      abort_ring_reg   <= {RING_W{1'b0}};
+      abort_index_reg  <= {IDX_W{1'b0}};
+    end else begin
+      abort_done_reg <= abort_act;
+      if (!abort_busy_reg && abort_queue_valid) begin
+        abort_busy_reg  <= 1'b1;
+        abort_ring_reg  <= abort_queue_data[RING_W+IDX_W-1:IDX_W];
+        abort_index_reg <= abort_queue_data[IDX_W-1:0];
+      end else if (abort_act) begin
+        abort_busy_reg <= 1'b0;
+      end
+
+      // Show the latest result, or in progress while any request is queued
+      if (abort_req_valid || (abort_act && abort_queue_valid)) begin
+        abort_status_reg <= ABORT_BUSY;
+      end else if (abort_act) begin
+        abort_status_reg <= abort_found ? ABORT_FOUND : ABORT_NOT_FOUND;
+      end
+    end
+  end
+
+  ogc_jobq_abort_bits u_abort_bits (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .set_en     (abort_ring_set),
+      .set_ring   (abort_ring_reg),
+      .set_index  (abort_index_reg),
+      .clear_en   (commit),
+      .clear_ring (commit_ring),
+      .clear_index(commit_index),
+      .read_ring  (commit_ring),
+      .read_index (commit_index),
+      .read_bit   (commit_abort)
+  );
+
+  // Engine aborts of running jobs
+  reg             dec_abort_reg;
+  reg [JOB_W-1:0] dec_abort_id_reg;
+  reg             enc_abort_reg;
+  reg [JOB_W-1:0] enc_abort_id_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_abort_reg <= 1'b0;
+      enc_abort_reg <= 1'b0;
+    end else begin
+      dec_abort_reg <= (abort_running && !entry_enc[abort_hit_id]) ||
+          (dec_accept && entry_abort[dec_id]);
+      enc_abort_reg <= (abort_running && entry_enc[abort_hit_id]) ||
+          (enc_accept && entry_abort[enc_id]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (abort_running) begin
+      dec_abort_id_reg <= abort_hit_id;
+      enc_abort_id_reg <= abort_hit_id;
+    end else begin
+      if (dec_accept) begin
+        dec_abort_id_reg <= dec_id;
+      end
+      if (enc_accept) begin
+        enc_abort_id_reg <= enc_id;
+      end
+    end
+  end
+
+  assign dec_abort_valid  = rst_n && dec_abort_reg;
+  assign dec_abort_id     = dec_abort_id_reg;
+  assign enc_abort_valid  = rst_n && enc_abort_reg;
+  assign enc_abort_id     = enc_abort_id_reg;
+  assign flag_valid       = abort_flag;
+  assign flag_id          = abort_hit_id;
+  assign abort_status     = abort_status_reg;
+  assign abort_done_event = abort_done_reg;
+
+endmodule

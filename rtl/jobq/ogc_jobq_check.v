@@ -1,0 +1,57 @@
+// Descriptor validation
+
+`include "ogc_defines.vh"
+
+module ogc_jobq_check #(
+    parameter ENABLE_ENC  = 1,
+    parameter ENABLE_COMB = 1,
+    parameter MAX_L       = 8
+) (
+    input  wire [`OGC_OP_W-1:0] opcode,
+    input  wire [          1:0] log2l,
+    input  wire [          1:0] comb_op,
+    input  wire [ `OGC_A_W-1:0] a,
+    input  wire [ `OGC_E_W-1:0] e,
+    output wire                 desc_valid,
+    output wire                 desc_enc
+);
+
+  // Soft combining and two-codeword segmentation are not built yet, so a
+  // decode that needs either completes INVALID in every build.
+  localparam COMB_BUILT = 0;
+  localparam SEG_BUILT = 0;
+
+  localparam DEC_SEG_A = 1013;
+  localparam DEC_SEG_A_LONG = 360;
+  localparam DEC_SEG_E_LONG = 1088;
+  localparam CRC_SHORT_A_MAX = 19;
+
+  wire is_decode = (opcode == `OGC_OP_DECODE);
+  wire is_dci = (opcode == `OGC_OP_ENC_DCI);
+  wire is_bch = (opcode == `OGC_OP_ENC_BCH);
+
+  // Ranges common to every opcode
+  wire e_over = (e > `OGC_E_MAX);
+  wire e_zero = (e == {`OGC_E_W{1'b0}});
+
+  // Decode checks
+  wire segmented = (a >= DEC_SEG_A) || (a >= DEC_SEG_A_LONG && e >= DEC_SEG_E_LONG);
+  wire [`OGC_E_W:0] k_npc_whole = {4'd0, a} + ((a <= CRC_SHORT_A_MAX) ? 15'd9 : 15'd11);
+  wire [`OGC_E_W:0] k_npc_half = {5'd0, a[`OGC_A_W-1:1]} + {14'd0, a[0]} + 15'd11;
+  wire [`OGC_E_W:0] e_half = {2'd0, e[`OGC_E_W-1:1]};
+  wire k_over_e = segmented ? (k_npc_half > e_half) : (k_npc_whole > {1'b0, e});
+  wire comb_bad = (comb_op == 2'd3) ||
+      (comb_op != `OGC_COMB_NONE && (ENABLE_COMB == 0 || COMB_BUILT == 0));
+  wire decode_ok = (a >= `OGC_DEC_A_MIN) && (a <= `OGC_DEC_A_MAX) && !e_zero && !e_over &&
+      (MAX_L >= 8 || log2l != 2'd3) && !comb_bad && !k_over_e && (SEG_BUILT != 0 || !segmented);
+
+  // Encode checks
+  wire [`OGC_E_W:0] dci_e_min = {4'd0, a} + 15'd24;
+  wire dci_ok = (a >= `OGC_DCI_A_MIN) && (a <= `OGC_DCI_A_MAX) && ({1'b0, e} >= dci_e_min) && !e_over;
+  wire bch_ok = (a == `OGC_BCH_A) && (e >= 56) && !e_over;
+  wire enc_ok = (ENABLE_ENC != 0) && ((is_dci && dci_ok) || (is_bch && bch_ok));
+
+  assign desc_valid = (is_decode && decode_ok) || enc_ok;
+  assign desc_enc   = is_dci || is_bch;
+
+endmodule

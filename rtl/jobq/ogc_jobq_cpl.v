@@ -1,0 +1,346 @@
+// Completion record writer
+
+`include "ogc_defines.vh"
+
+module ogc_jobq_cpl #(
+    parameter ADDR_WIDTH = 40
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    // Finished jobs in the table
+    input  wire [                `OGC_JOBS-1:0] entry_done,
+    input  wire [    `OGC_JOBS*`OGC_RING_W-1:0] entry_ring,
+    input  wire [`OGC_JOBS*`OGC_RING_IDX_W-1:0] entry_index,
+    input  wire [  `OGC_JOBS*`OGC_STATUS_W-1:0] entry_status,
+    input  wire [              2*`OGC_JOBS-1:0] entry_crc,
+    input  wire [                `OGC_JOBS-1:0] entry_seg,
+    input  wire [                `OGC_JOBS-1:0] entry_decoded,
+    input  wire [                         15:0] ring_log2size,
+    // Tag and cycle stores
+    input  wire                                 tag_wr_en,
+    input  wire [               `OGC_JOB_W-1:0] tag_wr_id,
+    input  wire [                         31:0] tag_wr_data,
+    input  wire                                 cycles_wr_en,
+    input  wire [               `OGC_JOB_W-1:0] cycles_wr_id,
+    input  wire [                         31:0] cycles_wr_data,
+    // Completion ring
+    input  wire [               ADDR_WIDTH-1:0] cq_base,
+    input  wire [                          3:0] cq_log2size,
+    input  wire [            `OGC_CQ_IDX_W-1:0] cq_cons,
+    output wire [            `OGC_CQ_IDX_W-1:0] cq_prod,
+    output wire [                         31:0] ring_cons,
+    // Table updates
+    output wire                                 take_valid,
+    output wire [               `OGC_JOB_W-1:0] take_id,
+    output wire                                 free_valid,
+    output wire [               `OGC_JOB_W-1:0] free_id,
+    output wire [              `OGC_RING_W-1:0] free_ring,
+    // Write port
+    output wire                                 wr_cmd_valid,
+    input  wire                                 wr_cmd_ready,
+    output wire [               ADDR_WIDTH-1:0] wr_cmd_addr,
+    output wire [           `OGC_DMA_LEN_W-1:0] wr_cmd_len,
+    output wire                                 wr_data_valid,
+    input  wire                                 wr_data_ready,
+    output wire [          `OGC_AXI_DATA_W-1:0] wr_data,
+    output wire                                 wr_data_last,
+    input  wire                                 wr_done_valid,
+    input  wire                                 wr_done_err,
+    // Events
+    output wire                                 fatal,
+    output wire                                 fatal_event,
+    output wire                                 cpl_event,
+    output wire [            `OGC_STATUS_W-1:0] cpl_status
+);
+
+  localparam JOBS = `OGC_JOBS;
+  localparam JOB_W = `OGC_JOB_W;
+  localparam RINGS = `OGC_NUM_RINGS;
+  localparam IDX_W = `OGC_RING_IDX_W;
+  localparam CQ_W = `OGC_CQ_IDX_W;
+  localparam MAX_INFLIGHT = 4;
+  localparam FLIGHT_W = JOB_W + `OGC_RING_W + `OGC_STATUS_W;
+
+  reg     [        IDX_W-1:0] next_index_reg    [0:RINGS-1];
+  reg     [        IDX_W-1:0] cons_index_reg    [0:RINGS-1];
+  reg     [         JOBS-1:0] match_reg;
+  reg     [         CQ_W-1:0] cq_write_reg;
+  reg     [         CQ_W-1:0] cq_prod_reg;
+  reg                         fatal_reg;
+  reg                         fatal_event_reg;
+  reg                         cpl_event_reg;
+  reg     [`OGC_STATUS_W-1:0] cpl_status_reg;
+
+  // Record being built
+  reg                         read_reg;
+  reg                         stage_valid_reg;
+  reg                         cmd_sent_reg;
+  reg                         data_sent_reg;
+  reg     [        JOB_W-1:0] stage_id_reg;
+  reg     [  `OGC_RING_W-1:0] stage_ring_reg;
+  reg     [        IDX_W-1:0] stage_index_reg;
+  reg     [`OGC_STATUS_W-1:0] stage_status_reg;
+  reg     [              1:0] stage_crc_reg;
+  reg                         stage_seg_reg;
+  reg                         stage_decoded_reg;
+  reg     [   ADDR_WIDTH-1:0] stage_addr_reg;
+  reg     [             31:0] record_word0_reg;
+  reg     [             31:0] record_word2_reg;
+
+  integer                     ring_index;
+  integer                     job_index;
+
+  // Ring index masks
+  function [IDX_W-1:0] ring_mask;
+    input [3:0] log2size;
+    begin
+      ring_mask = (log2size >= IDX_W) ? {IDX_W{1'b1}} : ~({IDX_W{1'b1}} << log2size);
+    end
+  endfunction
+
+  wire [CQ_W-1:0] cq_mask = (cq_log2size >= CQ_W) ? {CQ_W{1'b1}} : ~({CQ_W{1'b1}} << cq_log2size);
+
+  // Indices left over from a larger ring size are read modulo the new size
+  wire [CQ_W-1:0] cq_write = cq_write_reg & cq_mask;
+  wire [CQ_W-1:0] cq_prod_masked = cq_prod_reg & cq_mask;
+  wire [IDX_W-1:0] next_index[0:RINGS-1];
+  wire [IDX_W-1:0] cons_index[0:RINGS-1];
+
+  genvar ring;
+  generate
+    for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_index
+      assign next_index[ring] = next_index_reg[ring] & ring_mask(ring_log2size[4*ring+:4]);
+      assign cons_index[ring] = cons_index_reg[ring] & ring_mask(ring_log2size[4*ring+:4]);
+      assign ring_cons[ring*IDX_W+:IDX_W] = cons_index[ring];
+    end
+  endgenerate
+
+  // Entries that are next in their ring, registered for timing
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      match_reg <= {JOBS{1'b0}};
+    end else begin
+      for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
+        match_reg[job_index] <= entry_done[job_index] &&
+            (entry_index[job_index*IDX_W+:IDX_W] == next_index[entry_ring[job_index*`OGC_RING_W+:`OGC_RING_W]]);
+      end
+    end
+  end
+
+  reg [RINGS-1:0] ring_request;
+  always @(*) begin
+    ring_request = {RINGS{1'b0}};
+    for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
+      if (match_reg[job_index]) begin
+        ring_request[entry_ring[job_index*`OGC_RING_W+:`OGC_RING_W]] = 1'b1;
+      end
+    end
+  end
+
+  wire [RINGS-1:0] ring_grant;
+  wire [2:0] flight_count;
+
+  // The in-flight count limits issue, so the queue never refuses a push
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire flight_ready;
+  wire flight_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire cq_room = (((cq_write + 1'b1) & cq_mask) != cq_cons);
+  wire             issue = !read_reg && !stage_valid_reg && !fatal_reg && cq_room &&
+      (flight_count < MAX_INFLIGHT) && (|ring_request);
+
+  ogc_arb_rr #(
+      .N(RINGS)
+  ) u_ring_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (ring_request),
+      .accept(issue),
+      .grant (ring_grant)
+  );
+
+  // Pick the granted ring's entry
+  reg [      JOB_W-1:0] pick_id;
+  reg [`OGC_RING_W-1:0] pick_ring;
+  always @(*) begin
+    pick_id   = {JOB_W{1'b0}};
+    pick_ring = {`OGC_RING_W{1'b0}};
+    for (ring_index = 0; ring_index < RINGS; ring_index = ring_index + 1) begin
+      if (ring_grant[ring_index]) begin
+        pick_ring = ring_index[`OGC_RING_W-1:0];
+      end
+    end
+    for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
+      if (match_reg[job_index] && entry_ring[job_index*`OGC_RING_W+:`OGC_RING_W] == pick_ring) begin
+        pick_id = job_index[JOB_W-1:0];
+      end
+    end
+  end
+
+  assign take_valid = issue;
+  assign take_id    = pick_id;
+
+  // Tag and cycle stores
+  wire [31:0] tag_rd_data;
+  wire [31:0] cycles_rd_data;
+
+  ogc_ram_1r1w #(
+      .DEPTH(JOBS),
+      .WIDTH(32)
+  ) u_tag_ram (
+      .clk    (clk),
+      .wr_en  (tag_wr_en),
+      .wr_addr(tag_wr_id),
+      .wr_data(tag_wr_data),
+      .rd_en  (issue),
+      .rd_addr(pick_id),
+      .rd_data(tag_rd_data)
+  );
+
+  ogc_ram_1r1w #(
+      .DEPTH(JOBS),
+      .WIDTH(32)
+  ) u_cycles_ram (
+      .clk    (clk),
+      .wr_en  (cycles_wr_en),
+      .wr_addr(cycles_wr_id),
+      .wr_data(cycles_wr_data),
+      .rd_en  (issue),
+      .rd_addr(pick_id),
+      .rd_data(cycles_rd_data)
+  );
+
+  // Record stage
+  wire cmd_fire = wr_cmd_valid && wr_cmd_ready;
+  wire data_fire = wr_data_valid && wr_data_ready;
+  wire cmd_done = cmd_sent_reg || cmd_fire;
+  wire data_done = data_sent_reg || data_fire;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_reg        <= 1'b0;
+      stage_valid_reg <= 1'b0;
+      cmd_sent_reg    <= 1'b0;
+      data_sent_reg   <= 1'b0;
+      cq_write_reg    <= {CQ_W{1'b0}};
+      for (ring_index = 0; ring_index < RINGS; ring_index = ring_index + 1) begin
+        next_index_reg[ring_index] <= {IDX_W{1'b0}};
+      end
+    end else begin
+      read_reg <= issue;
+      if (issue) begin
+        cq_write_reg <= (cq_write + 1'b1) & cq_mask;
+        next_index_reg[pick_ring] <= (next_index[pick_ring] + 1'b1) & ring_mask(
+            ring_log2size[4*pick_ring+:4]
+        );
+      end
+      // Drop a record read out as a completion write fails, so none starts after it
+      if (read_reg) begin
+        stage_valid_reg <= !fatal_reg && !(wr_done_valid && wr_done_err);
+        cmd_sent_reg    <= 1'b0;
+        data_sent_reg   <= 1'b0;
+      end else if (stage_valid_reg) begin
+        if (cmd_done && data_done) begin
+          stage_valid_reg <= 1'b0;
+        end
+        cmd_sent_reg  <= cmd_done;
+        data_sent_reg <= data_done;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      stage_id_reg      <= pick_id;
+      stage_ring_reg    <= pick_ring;
+      stage_index_reg   <= entry_index[pick_id*IDX_W+:IDX_W];
+      stage_status_reg  <= entry_status[pick_id*`OGC_STATUS_W+:`OGC_STATUS_W];
+      stage_crc_reg     <= entry_crc[pick_id*2+:2];
+      stage_seg_reg     <= entry_seg[pick_id];
+      stage_decoded_reg <= entry_decoded[pick_id];
+      stage_addr_reg    <= cq_base + {{(ADDR_WIDTH - CQ_W - 4) {1'b0}}, cq_write, 4'd0};
+    end
+    if (read_reg) begin
+      record_word0_reg <= (stage_status_reg == `OGC_ST_FETCH_ERR) ? 32'd0 : tag_rd_data;
+      record_word2_reg <= stage_decoded_reg ? cycles_rd_data : 32'd0;
+    end
+  end
+
+  wire [31:0] record_word1 = {
+    5'd0,
+    stage_seg_reg,
+    stage_crc_reg,
+    4'd0,
+    stage_status_reg,
+    6'd0,
+    stage_ring_reg,
+    stage_index_reg
+  };
+
+  assign wr_cmd_valid  = rst_n && stage_valid_reg && !cmd_sent_reg;
+  assign wr_cmd_addr   = stage_addr_reg;
+  assign wr_cmd_len    = `OGC_CPL_BYTES;
+  assign wr_data_valid = rst_n && stage_valid_reg && !data_sent_reg;
+  assign wr_data       = {32'd0, record_word2_reg, record_word1, record_word0_reg};
+  assign wr_data_last  = 1'b1;
+
+  // Records whose write response is due
+  wire [FLIGHT_W-1:0] flight_data;
+
+  ogc_fifo #(
+      .WIDTH(FLIGHT_W),
+      .DEPTH(MAX_INFLIGHT)
+  ) u_flight_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmd_fire),
+      .in_ready (flight_ready),
+      .in_data  ({stage_id_reg, stage_ring_reg, stage_status_reg}),
+      .out_valid(flight_valid),
+      .out_ready(wr_done_valid),
+      .out_data (flight_data),
+      .count    (flight_count)
+  );
+
+  wire [        JOB_W-1:0] done_id = flight_data[FLIGHT_W-1-:JOB_W];
+  wire [  `OGC_RING_W-1:0] done_ring = flight_data[`OGC_STATUS_W+:`OGC_RING_W];
+  wire [`OGC_STATUS_W-1:0] done_status = flight_data[`OGC_STATUS_W-1:0];
+  wire                     done_ok = wr_done_valid && !wr_done_err && !fatal_reg;
+
+  // Advance the indices on the record's own response
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cq_prod_reg     <= {CQ_W{1'b0}};
+      fatal_reg       <= 1'b0;
+      fatal_event_reg <= 1'b0;
+      cpl_event_reg   <= 1'b0;
+      cpl_status_reg  <= `OGC_ST_OK;
+      for (ring_index = 0; ring_index < RINGS; ring_index = ring_index + 1) begin
+        cons_index_reg[ring_index] <= {IDX_W{1'b0}};
+      end
+    end else begin
+      fatal_event_reg <= wr_done_valid && wr_done_err && !fatal_reg;
+      cpl_event_reg   <= done_ok;
+      if (wr_done_valid && wr_done_err) begin
+        fatal_reg <= 1'b1;
+      end
+      if (done_ok) begin
+        cq_prod_reg <= (cq_prod_masked + 1'b1) & cq_mask;
+        cpl_status_reg <= done_status;
+        cons_index_reg[done_ring] <= (cons_index[done_ring] + 1'b1) & ring_mask(
+            ring_log2size[4*done_ring+:4]
+        );
+      end
+    end
+  end
+
+  assign free_valid  = done_ok;
+  assign free_id     = done_id;
+  assign free_ring   = done_ring;
+  assign cq_prod     = cq_prod_masked;
+  assign fatal       = fatal_reg;
+  assign fatal_event = fatal_event_reg;
+  assign cpl_event   = cpl_event_reg;
+  assign cpl_status  = cpl_status_reg;
+
+endmodule

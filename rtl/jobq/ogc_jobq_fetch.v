@@ -1,0 +1,187 @@
+// Descriptor fetch issue
+
+`include "ogc_defines.vh"
+
+module ogc_jobq_fetch #(
+    parameter ADDR_WIDTH = 40
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    // Ring settings
+    input  wire [`OGC_NUM_RINGS*ADDR_WIDTH-1:0] ring_base,
+    input  wire [                         15:0] ring_log2size,
+    input  wire [                         31:0] ring_prod,
+    input  wire [           `OGC_NUM_RINGS-1:0] ring_enable,
+    input  wire [           `OGC_NUM_RINGS-1:0] ring_halted,
+    input  wire                                 fatal,
+    // Table places held and jobs waiting, per ring
+    input  wire [                         15:0] ring_occupancy,
+    input  wire [                         11:0] ring_waiting,
+    // Read command port
+    output wire                                 rd_cmd_valid,
+    input  wire                                 rd_cmd_ready,
+    output wire [               ADDR_WIDTH-1:0] rd_cmd_addr,
+    output wire [           `OGC_DMA_LEN_W-1:0] rd_cmd_len,
+    // Issued read
+    output wire                                 issue_valid,
+    output wire [              `OGC_RING_W-1:0] issue_ring,
+    output wire [                          2:0] issue_count,
+    // Oldest read whose data is still due
+    output wire                                 head_valid,
+    output wire [              `OGC_RING_W-1:0] head_ring,
+    output wire [                          2:0] head_count,
+    input  wire                                 head_pop
+);
+
+  localparam RINGS = `OGC_NUM_RINGS;
+  localparam IDX_W = `OGC_RING_IDX_W;
+  localparam [3:0] SHARED_PLACES = 4'(`OGC_JOBS - RINGS * `OGC_RING_RESERVED);
+  localparam [3:0] RESERVED = `OGC_RING_RESERVED;
+  localparam [2:0] MAX_WAITING = `OGC_RING_MAX_WAITING;
+  localparam [3:0] MAX_PER_READ = 4'd4;
+  localparam CMD_W = `OGC_RING_W + 3;
+
+  reg     [     IDX_W-1:0] fetch_index_reg[0:RINGS-1];
+  wire    [     IDX_W-1:0] fetch_index    [0:RINGS-1];
+  reg     [           2:0] count_reg      [0:RINGS-1];
+  reg                      cmd_valid_reg;
+  reg     [ADDR_WIDTH-1:0] cmd_addr_reg;
+  reg     [           2:0] cmd_count_reg;
+
+  // Shared places in use
+  reg     [           3:0] shared_used;
+  integer                  ring_index;
+  always @(*) begin
+    shared_used = 4'd0;
+    for (ring_index = 0; ring_index < RINGS; ring_index = ring_index + 1) begin
+      if (ring_occupancy[4*ring_index+:4] > RESERVED) begin
+        shared_used = shared_used + ring_occupancy[4*ring_index+:4] - RESERVED;
+      end
+    end
+  end
+
+  wire [      3:0] shared_free = SHARED_PLACES - shared_used;
+
+  wire             cmd_fifo_ready;
+  wire [RINGS-1:0] eligible;
+  wire [RINGS-1:0] grant;
+
+  genvar ring;
+  generate
+    for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_ring
+      wire [      3:0] log2size = ring_log2size[4*ring+:4];
+      wire [IDX_W-1:0] mask = (log2size >= IDX_W) ? {IDX_W{1'b1}} : ~({IDX_W{1'b1}} << log2size);
+
+      // An index left over from a larger ring size is read modulo the new size
+      assign fetch_index[ring] = fetch_index_reg[ring] & mask;
+
+      wire [IDX_W-1:0] prod = ring_prod[IDX_W*ring+:IDX_W];
+      wire [IDX_W-1:0] unfetched = (prod - fetch_index[ring]) & mask;
+      wire [IDX_W:0] to_wrap = {1'b0, ~fetch_index[ring] & mask} + 1'b1;
+      wire [3:0] occupancy = ring_occupancy[4*ring+:4];
+      wire [2:0] waiting = ring_waiting[3*ring+:3];
+      wire [      4:0] room = ((occupancy < RESERVED) ? {1'b0, RESERVED - occupancy} : 5'd0) + {1'b0, shared_free};
+      wire [2:0] wait_room = (waiting < MAX_WAITING) ? MAX_WAITING - waiting : 3'd0;
+
+      // Smallest of the five limits
+      reg [3:0] count;
+      always @(*) begin
+        count = MAX_PER_READ;
+        if (unfetched < {4'd0, count}) count = unfetched[3:0];
+        if (to_wrap < {5'd0, count}) count = to_wrap[3:0];
+        if (room < {1'b0, count}) count = room[3:0];
+        if ({1'b0, wait_room} < count) count = {1'b0, wait_room};
+      end
+
+      // Limits are registered, so a read may issue only every other cycle
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          count_reg[ring] <= 3'd0;
+        end else begin
+          count_reg[ring] <= count[2:0];
+        end
+      end
+
+      assign eligible[ring] = ring_enable[ring] && !ring_halted[ring] && !fatal && (count_reg[ring] != 3'd0);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          fetch_index_reg[ring] <= {IDX_W{1'b0}};
+        end else if (issue_valid && grant[ring]) begin
+          fetch_index_reg[ring] <= (fetch_index[ring] + {5'd0, count_reg[ring]}) & mask;
+        end
+      end
+    end
+  endgenerate
+
+  ogc_arb_fixed #(
+      .N(RINGS)
+  ) u_priority (
+      .req  (eligible),
+      .grant(grant)
+  );
+
+  // Encode the granted ring
+  reg [`OGC_RING_W-1:0] grant_ring;
+  always @(*) begin
+    grant_ring = {`OGC_RING_W{1'b0}};
+    for (ring_index = RINGS - 1; ring_index >= 0; ring_index = ring_index - 1) begin
+      if (grant[ring_index]) begin
+        grant_ring = ring_index[`OGC_RING_W-1:0];
+      end
+    end
+  end
+
+  assign issue_valid = !cmd_valid_reg && cmd_fifo_ready && (|eligible);
+  assign issue_ring  = grant_ring;
+  assign issue_count = count_reg[grant_ring];
+
+  // Command register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid_reg <= 1'b0;
+    end else if (issue_valid) begin
+      cmd_valid_reg <= 1'b1;
+    end else if (rd_cmd_ready) begin
+      cmd_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_valid) begin
+      cmd_addr_reg  <= ring_base[grant_ring*ADDR_WIDTH+:ADDR_WIDTH] +
+          {{(ADDR_WIDTH - IDX_W - 6) {1'b0}}, fetch_index[grant_ring], 6'd0};
+      cmd_count_reg <= count_reg[grant_ring];
+    end
+  end
+
+  assign rd_cmd_valid = rst_n && cmd_valid_reg;
+  assign rd_cmd_addr  = cmd_addr_reg;
+  assign rd_cmd_len   = {9'd0, cmd_count_reg, 4'd0} << 2;
+
+  // Reads whose data is due
+  wire [CMD_W-1:0] head_data;
+  // Room is checked through in_ready, so the count is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      2:0] cmd_fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ogc_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(4)
+  ) u_cmd_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue_valid),
+      .in_ready (cmd_fifo_ready),
+      .in_data  ({grant_ring, count_reg[grant_ring]}),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head_data),
+      .count    (cmd_fifo_count)
+  );
+
+  assign head_ring  = head_data[CMD_W-1:3];
+  assign head_count = head_data[2:0];
+
+endmodule

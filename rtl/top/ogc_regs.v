@@ -1,0 +1,523 @@
+// Register file
+
+`include "ogc_defines.vh"
+
+module ogc_regs #(
+    parameter ADDR_WIDTH  = 40,
+    parameter ENABLE_ENC  = 1,
+    parameter ENABLE_COMB = 1,
+    parameter MAX_L       = 8
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    // Register slave
+    input  wire [         `OGC_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire                                 s_axil_awvalid,
+    output wire                                 s_axil_awready,
+    input  wire [         `OGC_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [                          3:0] s_axil_wstrb,
+    input  wire                                 s_axil_wvalid,
+    output wire                                 s_axil_wready,
+    output wire [                          1:0] s_axil_bresp,
+    output wire                                 s_axil_bvalid,
+    input  wire                                 s_axil_bready,
+    input  wire [         `OGC_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire                                 s_axil_arvalid,
+    output wire                                 s_axil_arready,
+    output wire [         `OGC_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                          1:0] s_axil_rresp,
+    output wire                                 s_axil_rvalid,
+    input  wire                                 s_axil_rready,
+    // Ring and completion-ring settings
+    output wire [`OGC_NUM_RINGS*ADDR_WIDTH-1:0] ring_base,
+    output wire [                         15:0] ring_log2size,
+    output wire [                         31:0] ring_prod,
+    output wire [           `OGC_NUM_RINGS-1:0] ring_enable,
+    output wire [           `OGC_NUM_RINGS-1:0] ring_enable_set,
+    output wire [               ADDR_WIDTH-1:0] cq_base,
+    output wire [                          3:0] cq_log2size,
+    output wire [            `OGC_CQ_IDX_W-1:0] cq_cons,
+    output wire                                 abort_req_valid,
+    output wire [              `OGC_RING_W-1:0] abort_req_ring,
+    output wire [          `OGC_RING_IDX_W-1:0] abort_req_index,
+    // Job queue status
+    input  wire [                         31:0] ring_cons,
+    input  wire [           `OGC_NUM_RINGS-1:0] ring_halted,
+    input  wire                                 ring_fatal,
+    input  wire [            `OGC_CQ_IDX_W-1:0] cq_prod,
+    input  wire                                 cpl_event,
+    input  wire [            `OGC_STATUS_W-1:0] cpl_status,
+    input  wire [           `OGC_NUM_RINGS-1:0] halt_event,
+    input  wire                                 fatal_event,
+    input  wire                                 fetch_err_event,
+    input  wire [                          1:0] abort_status,
+    input  wire                                 abort_done_event,
+    // Decode cycles and bus errors
+    input  wire                                 dec_cycles_valid,
+    input  wire [                         31:0] dec_cycles,
+    input  wire                                 rd_err_event,
+    input  wire                                 wr_err_event,
+    // Combining store settings
+    output wire [               ADDR_WIDTH-1:0] comb_base,
+    output wire [                         15:0] comb_timeout,
+    output wire                                 slot_tick,
+    output wire                                 irq
+);
+
+  localparam NUM_COUNTERS = `OGC_NUM_STATUS + 3;
+  localparam CNT_FETCH = `OGC_NUM_STATUS;
+  localparam CNT_RD = `OGC_NUM_STATUS + 1;
+  localparam CNT_WR = `OGC_NUM_STATUS + 2;
+  localparam [15:0] MAP_VERSION = 16'd1;
+  localparam [31:0] BUILD_VALUE = {
+    MAP_VERSION, 8'd0, MAX_L[3:0], 2'b00, ENABLE_COMB[0], ENABLE_ENC[0]
+  };
+
+  genvar ring;
+  genvar counter;
+  integer                        index;
+
+  // Write channel state
+  reg                            aw_held_reg;
+  reg     [`OGC_AXIL_ADDR_W-1:0] aw_addr_reg;
+  reg                            w_held_reg;
+  reg     [`OGC_AXIL_DATA_W-1:0] w_data_reg;
+  reg     [                 3:0] w_strb_reg;
+  reg                            b_valid_reg;
+  reg     [                 1:0] b_resp_reg;
+
+  // Read channel state
+  reg                            r_valid_reg;
+  reg     [                 1:0] r_resp_reg;
+  reg     [`OGC_AXIL_DATA_W-1:0] r_data_reg;
+
+  // Register contents
+  reg     [      `OGC_IRQ_W-1:0] irq_status_reg;
+  reg     [      `OGC_IRQ_W-1:0] irq_mask_reg;
+  reg                            irq_reg;
+  reg     [                31:4] cq_base_lo_reg;
+  reg     [                31:0] cq_base_hi_reg;
+  reg     [                 3:0] cq_log2size_reg;
+  reg     [   `OGC_CQ_IDX_W-1:0] cq_cons_reg;
+  reg     [               31:11] comb_base_lo_reg;
+  reg     [                31:0] comb_base_hi_reg;
+  reg     [                15:0] comb_timeout_reg;
+  reg                            slot_tick_reg;
+  reg                            abort_valid_reg;
+  reg     [     `OGC_RING_W-1:0] abort_ring_reg;
+  reg     [ `OGC_RING_IDX_W-1:0] abort_index_reg;
+  reg     [                31:0] last_dec_cycles_reg;
+  reg     [                31:6] ring_base_lo_reg    [0:`OGC_NUM_RINGS-1];
+  reg     [                31:0] ring_base_hi_reg    [0:`OGC_NUM_RINGS-1];
+  reg     [                 3:0] ring_log2size_reg   [0:`OGC_NUM_RINGS-1];
+  reg     [ `OGC_RING_IDX_W-1:0] ring_prod_reg       [0:`OGC_NUM_RINGS-1];
+  reg     [  `OGC_NUM_RINGS-1:0] ring_enable_reg;
+  reg     [  `OGC_NUM_RINGS-1:0] ring_enable_set_reg;
+  reg     [                31:0] counter_reg         [  0:NUM_COUNTERS-1];
+
+  // Handshakes, all low in reset
+  assign s_axil_awready = rst_n && !aw_held_reg && !b_valid_reg;
+  assign s_axil_wready  = rst_n && !w_held_reg && !b_valid_reg;
+  assign s_axil_bvalid  = rst_n && b_valid_reg;
+  assign s_axil_bresp   = b_resp_reg;
+  assign s_axil_arready = rst_n && !r_valid_reg;
+  assign s_axil_rvalid  = rst_n && r_valid_reg;
+  assign s_axil_rresp   = r_resp_reg;
+  assign s_axil_rdata   = r_data_reg;
+
+  wire aw_fire = s_axil_awvalid && s_axil_awready;
+  wire w_fire = s_axil_wvalid && s_axil_wready;
+  wire ar_fire = s_axil_arvalid && s_axil_arready;
+
+  // Write takes effect once address and data are both in
+  wire write_go = (aw_held_reg || aw_fire) && (w_held_reg || w_fire);
+  wire [`OGC_AXIL_ADDR_W-1:0] write_addr = aw_held_reg ? aw_addr_reg : s_axil_awaddr;
+  wire [`OGC_AXIL_DATA_W-1:0] write_data = w_held_reg ? w_data_reg : s_axil_wdata;
+  wire [3:0] write_strb = w_held_reg ? w_strb_reg : s_axil_wstrb;
+  wire [31:0] strb_mask = {
+    {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
+  };
+
+  // Merge write data into the old value under WSTRB
+  function [31:0] merge;
+    input [31:0] old_value;
+    input [31:0] new_value;
+    input [31:0] mask;
+    begin
+      merge = (old_value & ~mask) | (new_value & mask);
+    end
+  endfunction
+
+  // Decode an address into a register select
+  localparam SEL_NONE = 6'd0;
+  localparam SEL_ID = 6'd1;
+  localparam SEL_BUILD = 6'd2;
+  localparam SEL_IRQ_STATUS = 6'd3;
+  localparam SEL_IRQ_MASK = 6'd4;
+  localparam SEL_FATAL = 6'd5;
+  localparam SEL_CQ_BASE_LO = 6'd6;
+  localparam SEL_CQ_BASE_HI = 6'd7;
+  localparam SEL_CQ_LOG2SIZE = 6'd8;
+  localparam SEL_CQ_PROD = 6'd9;
+  localparam SEL_CQ_CONS = 6'd10;
+  localparam SEL_ABORT_REQ = 6'd11;
+  localparam SEL_ABORT_STATUS = 6'd12;
+  localparam SEL_COMB_BASE_LO = 6'd13;
+  localparam SEL_COMB_BASE_HI = 6'd14;
+  localparam SEL_COMB_TIMEOUT = 6'd15;
+  localparam SEL_SLOT_TICK = 6'd16;
+  localparam SEL_LAST_DEC = 6'd17;
+  localparam SEL_RING = 6'd18;
+  localparam SEL_COUNTER = 6'd19;
+
+  // Address bits 1:0 are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [5:0] decode_select;
+    input [`OGC_AXIL_ADDR_W-1:0] addr;
+    reg [`OGC_AXIL_ADDR_W-1:0] word;
+    begin
+      word = {addr[`OGC_AXIL_ADDR_W-1:2], 2'b00};
+      case (word)
+        `OGC_REG_ID:           decode_select = SEL_ID;
+        `OGC_REG_BUILD:        decode_select = SEL_BUILD;
+        `OGC_REG_IRQ_STATUS:   decode_select = SEL_IRQ_STATUS;
+        `OGC_REG_IRQ_MASK:     decode_select = SEL_IRQ_MASK;
+        `OGC_REG_FATAL:        decode_select = SEL_FATAL;
+        `OGC_REG_CQ_BASE_LO:   decode_select = SEL_CQ_BASE_LO;
+        `OGC_REG_CQ_BASE_HI:   decode_select = SEL_CQ_BASE_HI;
+        `OGC_REG_CQ_LOG2SIZE:  decode_select = SEL_CQ_LOG2SIZE;
+        `OGC_REG_CQ_PROD:      decode_select = SEL_CQ_PROD;
+        `OGC_REG_CQ_CONS:      decode_select = SEL_CQ_CONS;
+        `OGC_REG_ABORT_REQ:    decode_select = SEL_ABORT_REQ;
+        `OGC_REG_ABORT_STATUS: decode_select = SEL_ABORT_STATUS;
+        `OGC_REG_COMB_BASE_LO: decode_select = SEL_COMB_BASE_LO;
+        `OGC_REG_COMB_BASE_HI: decode_select = SEL_COMB_BASE_HI;
+        `OGC_REG_COMB_TIMEOUT: decode_select = SEL_COMB_TIMEOUT;
+        `OGC_REG_SLOT_TICK:    decode_select = SEL_SLOT_TICK;
+        `OGC_REG_LAST_DEC_CYC: decode_select = SEL_LAST_DEC;
+        default: begin
+          if (word[15:7] == 9'h002 && word[4:0] <= `OGC_RING_STATUS) begin
+            decode_select = SEL_RING;
+          end else if (word >= `OGC_REG_CNT_BASE && word <= `OGC_REG_CNT_WR_ERR) begin
+            decode_select = SEL_COUNTER;
+          end else begin
+            decode_select = SEL_NONE;
+          end
+        end
+      endcase
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [            5:0] write_select = decode_select(write_addr);
+  wire [`OGC_RING_W-1:0] write_ring = write_addr[6:5];
+  wire [            4:0] write_field = write_addr[4:0];
+  wire [            3:0] write_counter = write_addr[5:2];
+  wire                   write_ok = (write_select != SEL_NONE);
+
+  wire [            5:0] read_select = decode_select(s_axil_araddr);
+  wire [`OGC_RING_W-1:0] read_ring = s_axil_araddr[6:5];
+  wire [            4:0] read_field = s_axil_araddr[4:0];
+  wire [            3:0] read_counter = s_axil_araddr[5:2];
+
+  // Write channel handshakes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held_reg <= 1'b0;
+      w_held_reg  <= 1'b0;
+      b_valid_reg <= 1'b0;
+      b_resp_reg  <= `OGC_RESP_OKAY;
+    end else begin
+      if (write_go) begin
+        aw_held_reg <= 1'b0;
+        w_held_reg  <= 1'b0;
+        b_valid_reg <= 1'b1;
+        b_resp_reg  <= write_ok ? `OGC_RESP_OKAY : `OGC_RESP_SLVERR;
+      end else begin
+        if (aw_fire) begin
+          aw_held_reg <= 1'b1;
+        end
+        if (w_fire) begin
+          w_held_reg <= 1'b1;
+        end
+        if (b_valid_reg && s_axil_bready) begin
+          b_valid_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_fire) begin
+      aw_addr_reg <= s_axil_awaddr;
+    end
+    if (w_fire) begin
+      w_data_reg <= s_axil_wdata;
+      w_strb_reg <= s_axil_wstrb;
+    end
+  end
+
+  // Counter select, without reading past the last counter
+  reg [31:0] counter_value;
+  always @(*) begin
+    counter_value = 32'd0;
+    for (index = 0; index < NUM_COUNTERS; index = index + 1) begin
+      if (read_counter == index[3:0]) begin
+        counter_value = counter_reg[index];
+      end
+    end
+  end
+
+  // Read mux
+  reg [31:0] read_value;
+  reg [31:0] ring_value;
+  always @(*) begin
+    case (read_field)
+      `OGC_RING_BASE_LO: ring_value = {ring_base_lo_reg[read_ring], 6'd0};
+      `OGC_RING_BASE_HI: ring_value = ring_base_hi_reg[read_ring];
+      `OGC_RING_LOG2SIZE: ring_value = {28'd0, ring_log2size_reg[read_ring]};
+      `OGC_RING_PROD: ring_value = {24'd0, ring_prod_reg[read_ring]};
+      `OGC_RING_CONS: ring_value = {24'd0, ring_cons[read_ring*`OGC_RING_IDX_W+:`OGC_RING_IDX_W]};
+      `OGC_RING_CTRL: ring_value = {31'd0, ring_enable_reg[read_ring]};
+      `OGC_RING_STATUS: ring_value = {30'd0, ring_fatal, ring_halted[read_ring]};
+      default: ring_value = 32'd0;
+    endcase
+    case (read_select)
+      SEL_ID:           read_value = `OGC_ID_VALUE;
+      SEL_BUILD:        read_value = BUILD_VALUE;
+      SEL_IRQ_STATUS:   read_value = {{(32 - `OGC_IRQ_W) {1'b0}}, irq_status_reg};
+      SEL_IRQ_MASK:     read_value = {{(32 - `OGC_IRQ_W) {1'b0}}, irq_mask_reg};
+      SEL_FATAL:        read_value = {31'd0, ring_fatal};
+      SEL_CQ_BASE_LO:   read_value = {cq_base_lo_reg, 4'd0};
+      SEL_CQ_BASE_HI:   read_value = cq_base_hi_reg;
+      SEL_CQ_LOG2SIZE:  read_value = {28'd0, cq_log2size_reg};
+      SEL_CQ_PROD:      read_value = {{(32 - `OGC_CQ_IDX_W) {1'b0}}, cq_prod};
+      SEL_CQ_CONS:      read_value = {{(32 - `OGC_CQ_IDX_W) {1'b0}}, cq_cons_reg};
+      SEL_ABORT_STATUS: read_value = {30'd0, abort_status};
+      SEL_COMB_BASE_LO: read_value = {comb_base_lo_reg, 11'd0};
+      SEL_COMB_BASE_HI: read_value = comb_base_hi_reg;
+      SEL_COMB_TIMEOUT: read_value = {16'd0, comb_timeout_reg};
+      SEL_LAST_DEC:     read_value = last_dec_cycles_reg;
+      SEL_RING:         read_value = ring_value;
+      SEL_COUNTER:      read_value = counter_value;
+      default:          read_value = 32'd0;
+    endcase
+  end
+
+  // Read channel
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_reg <= 1'b0;
+      r_resp_reg  <= `OGC_RESP_OKAY;
+      r_data_reg  <= 32'd0;
+    end else if (ar_fire) begin
+      r_valid_reg <= 1'b1;
+      r_resp_reg  <= (read_select == SEL_NONE) ? `OGC_RESP_SLVERR : `OGC_RESP_OKAY;
+      r_data_reg  <= read_value;
+    end else if (r_valid_reg && s_axil_rready) begin
+      r_valid_reg <= 1'b0;
+    end
+  end
+
+  // Write strobes per register
+  wire wr_irq_status = write_go && write_select == SEL_IRQ_STATUS;
+  wire wr_irq_mask = write_go && write_select == SEL_IRQ_MASK;
+  wire wr_cq_base_lo = write_go && write_select == SEL_CQ_BASE_LO;
+  wire wr_cq_base_hi = write_go && write_select == SEL_CQ_BASE_HI;
+  wire wr_cq_log2size = write_go && write_select == SEL_CQ_LOG2SIZE;
+  wire wr_cq_cons = write_go && write_select == SEL_CQ_CONS;
+  wire wr_abort_req = write_go && write_select == SEL_ABORT_REQ;
+  wire wr_comb_base_lo = write_go && write_select == SEL_COMB_BASE_LO;
+  wire wr_comb_base_hi = write_go && write_select == SEL_COMB_BASE_HI;
+  wire wr_comb_timeout = write_go && write_select == SEL_COMB_TIMEOUT;
+  wire wr_slot_tick = write_go && write_select == SEL_SLOT_TICK;
+  wire wr_ring = write_go && write_select == SEL_RING;
+  wire wr_counter = write_go && write_select == SEL_COUNTER;
+
+  wire [9:0] abort_word = write_data[9:0] & strb_mask[9:0];
+
+  // Merged values under WSTRB, of which each register keeps its own field
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] irq_mask_new = merge(
+      {{(32 - `OGC_IRQ_W) {1'b0}}, irq_mask_reg}, write_data, strb_mask
+  );
+  wire [31:0] cq_base_lo_new = merge({cq_base_lo_reg, 4'd0}, write_data, strb_mask);
+  wire [31:0] cq_log2size_new = merge({28'd0, cq_log2size_reg}, write_data, strb_mask);
+  wire [31:0] cq_cons_new = merge(
+      {{(32 - `OGC_CQ_IDX_W) {1'b0}}, cq_cons_reg}, write_data, strb_mask
+  );
+  wire [31:0] comb_base_lo_new = merge({comb_base_lo_reg, 11'd0}, write_data, strb_mask);
+  wire [31:0] comb_timeout_new = merge({16'd0, comb_timeout_reg}, write_data, strb_mask);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Interrupt status, set wins over clear
+  wire [`OGC_IRQ_W-1:0] irq_set = {abort_done_event, fatal_event, halt_event, cpl_event};
+  wire [`OGC_IRQ_W-1:0] irq_clear = wr_irq_status ? (write_data[`OGC_IRQ_W-1:0] & strb_mask[`OGC_IRQ_W-1:0]) :
+      {`OGC_IRQ_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_reg <= {`OGC_IRQ_W{1'b0}};
+      irq_mask_reg   <= {`OGC_IRQ_W{1'b0}};
+      irq_reg        <= 1'b0;
+    end else begin
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
+      if (wr_irq_mask) begin
+        irq_mask_reg <= irq_mask_new[`OGC_IRQ_W-1:0];
+      end
+      irq_reg <= |(irq_status_reg & irq_mask_reg);
+    end
+  end
+
+  // Global settings
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cq_base_lo_reg      <= 28'd0;
+      cq_base_hi_reg      <= 32'd0;
+      cq_log2size_reg     <= 4'd0;
+      cq_cons_reg         <= {`OGC_CQ_IDX_W{1'b0}};
+      comb_base_lo_reg    <= 21'd0;
+      comb_base_hi_reg    <= 32'd0;
+      comb_timeout_reg    <= 16'd0;
+      slot_tick_reg       <= 1'b0;
+      abort_valid_reg     <= 1'b0;
+      abort_ring_reg      <= {`OGC_RING_W{1'b0}};
+      abort_index_reg     <= {`OGC_RING_IDX_W{1'b0}};
+      last_dec_cycles_reg <= 32'd0;
+    end else begin
+      if (wr_cq_base_lo) begin
+        cq_base_lo_reg <= cq_base_lo_new[31:4];
+      end
+      if (wr_cq_base_hi) begin
+        cq_base_hi_reg <= merge(cq_base_hi_reg, write_data, strb_mask);
+      end
+      if (wr_cq_log2size) begin
+        cq_log2size_reg <= cq_log2size_new[3:0];
+      end
+      if (wr_cq_cons) begin
+        cq_cons_reg <= cq_cons_new[`OGC_CQ_IDX_W-1:0];
+      end
+      if (wr_comb_base_lo) begin
+        comb_base_lo_reg <= comb_base_lo_new[31:11];
+      end
+      if (wr_comb_base_hi) begin
+        comb_base_hi_reg <= merge(comb_base_hi_reg, write_data, strb_mask);
+      end
+      if (wr_comb_timeout) begin
+        comb_timeout_reg <= comb_timeout_new[15:0];
+      end
+      slot_tick_reg   <= wr_slot_tick;
+      abort_valid_reg <= wr_abort_req;
+      if (wr_abort_req) begin
+        abort_index_reg <= abort_word[7:0];
+        abort_ring_reg  <= abort_word[9:8];
+      end
+      if (dec_cycles_valid) begin
+        last_dec_cycles_reg <= dec_cycles;
+      end
+    end
+  end
+
+  // Per-ring settings
+  generate
+    for (ring = 0; ring < `OGC_NUM_RINGS; ring = ring + 1) begin : g_ring
+      wire ring_hit = wr_ring && (write_ring == ring);
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] base_lo_new = merge({ring_base_lo_reg[ring], 6'd0}, write_data, strb_mask);
+      wire [31:0] log2size_new = merge({28'd0, ring_log2size_reg[ring]}, write_data, strb_mask);
+      wire [31:0] prod_new = merge({24'd0, ring_prod_reg[ring]}, write_data, strb_mask);
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ring_base_lo_reg[ring]    <= 26'd0;
+          ring_base_hi_reg[ring]    <= 32'd0;
+          ring_log2size_reg[ring]   <= 4'd0;
+          ring_prod_reg[ring]       <= {`OGC_RING_IDX_W{1'b0}};
+          ring_enable_reg[ring]     <= 1'b0;
+          ring_enable_set_reg[ring] <= 1'b0;
+        end else begin
+          ring_enable_set_reg[ring] <= 1'b0;
+          if (ring_hit && write_field == `OGC_RING_BASE_LO) begin
+            ring_base_lo_reg[ring] <= base_lo_new[31:6];
+          end
+          if (ring_hit && write_field == `OGC_RING_BASE_HI) begin
+            ring_base_hi_reg[ring] <= merge(ring_base_hi_reg[ring], write_data, strb_mask);
+          end
+          if (ring_hit && write_field == `OGC_RING_LOG2SIZE) begin
+            ring_log2size_reg[ring] <= log2size_new[3:0];
+          end
+          if (ring_hit && write_field == `OGC_RING_PROD) begin
+            ring_prod_reg[ring] <= prod_new[`OGC_RING_IDX_W-1:0];
+          end
+          if (ring_hit && write_field == `OGC_RING_CTRL && strb_mask[0]) begin
+            ring_enable_reg[ring]     <= write_data[0];
+            ring_enable_set_reg[ring] <= write_data[0];
+          end
+        end
+      end
+
+      // Pack ring outputs
+      if (ADDR_WIDTH > 32) begin : g_wide
+        assign ring_base[ring*ADDR_WIDTH+:ADDR_WIDTH] = {
+          ring_base_hi_reg[ring][ADDR_WIDTH-33:0], ring_base_lo_reg[ring], 6'd0
+        };
+      end else begin : g_narrow
+        assign ring_base[ring*ADDR_WIDTH+:ADDR_WIDTH] = {ring_base_lo_reg[ring], 6'd0};
+      end
+      assign ring_log2size[ring*4+:4] = ring_log2size_reg[ring];
+      assign ring_prod[ring*`OGC_RING_IDX_W+:`OGC_RING_IDX_W] = ring_prod_reg[ring];
+    end
+  endgenerate
+
+  // Saturating counters, a write clears before the increment
+  reg [NUM_COUNTERS-1:0] counter_inc;
+  always @(*) begin
+    for (index = 0; index < `OGC_NUM_STATUS; index = index + 1) begin
+      counter_inc[index] = cpl_event && (cpl_status == index[`OGC_STATUS_W-1:0]);
+    end
+    counter_inc[CNT_FETCH] = fetch_err_event;
+    counter_inc[CNT_RD]    = rd_err_event;
+    counter_inc[CNT_WR]    = wr_err_event;
+  end
+
+  generate
+    for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin : g_counter
+      wire        counter_clear = wr_counter && (write_counter == counter);
+      wire [31:0] counter_base = counter_clear ? 32'd0 : counter_reg[counter];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          counter_reg[counter] <= 32'd0;
+        end else if (counter_inc[counter] && counter_base != 32'hFFFF_FFFF) begin
+          counter_reg[counter] <= counter_base + 32'd1;
+        end else begin
+          counter_reg[counter] <= counter_base;
+        end
+      end
+    end
+  endgenerate
+
+  // Outputs
+  generate
+    if (ADDR_WIDTH > 32) begin : g_wide_global
+      assign cq_base   = {cq_base_hi_reg[ADDR_WIDTH-33:0], cq_base_lo_reg, 4'd0};
+      assign comb_base = {comb_base_hi_reg[ADDR_WIDTH-33:0], comb_base_lo_reg, 11'd0};
+    end else begin : g_narrow_global
+      assign cq_base   = {cq_base_lo_reg, 4'd0};
+      assign comb_base = {comb_base_lo_reg, 11'd0};
+    end
+  endgenerate
+
+  assign ring_enable     = ring_enable_reg;
+  assign ring_enable_set = ring_enable_set_reg;
+  assign cq_log2size     = cq_log2size_reg;
+  assign cq_cons         = cq_cons_reg;
+  assign abort_req_valid = abort_valid_reg;
+  assign abort_req_ring  = abort_ring_reg;
+  assign abort_req_index = abort_index_reg;
+  assign comb_timeout    = comb_timeout_reg;
+  assign slot_tick       = slot_tick_reg;
+  assign irq             = irq_reg;
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/top/ogc_regs.v
+rtl/top/ogc_top.v
