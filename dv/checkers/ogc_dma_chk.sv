@@ -1,0 +1,150 @@
+// DMA client port checker
+
+`include "ogc_defines.vh"
+
+module ogc_dma_chk #(
+    parameter ADDR_WIDTH  = 40,
+    parameter NUM_CLIENTS = 5
+) (
+    input wire                          clk,
+    input wire                          rst_n,
+    input wire [       NUM_CLIENTS-1:0] rd_cmd_valid,
+    input wire [       NUM_CLIENTS-1:0] rd_cmd_ready,
+    input wire [NUM_CLIENTS*ADDR_WIDTH-1:0] rd_cmd_addr,
+    input wire [    NUM_CLIENTS*16-1:0] rd_cmd_len,
+    input wire [       NUM_CLIENTS-1:0] rd_data_valid,
+    input wire [       NUM_CLIENTS-1:0] rd_data_ready,
+    input wire [   NUM_CLIENTS*128-1:0] rd_data,
+    input wire [       NUM_CLIENTS-1:0] rd_data_last,
+    input wire [       NUM_CLIENTS-1:0] rd_data_err,
+    input wire [       NUM_CLIENTS-1:0] wr_cmd_valid,
+    input wire [       NUM_CLIENTS-1:0] wr_cmd_ready,
+    input wire [NUM_CLIENTS*ADDR_WIDTH-1:0] wr_cmd_addr,
+    input wire [    NUM_CLIENTS*16-1:0] wr_cmd_len,
+    input wire [       NUM_CLIENTS-1:0] wr_data_valid,
+    input wire [       NUM_CLIENTS-1:0] wr_data_ready,
+    input wire [   NUM_CLIENTS*128-1:0] wr_data,
+    input wire [       NUM_CLIENTS-1:0] wr_data_last,
+    input wire [       NUM_CLIENTS-1:0] wr_done_valid,
+    input wire [       NUM_CLIENTS-1:0] wr_done_err,
+    input wire                          m_axi_rvalid,
+    input wire                          m_axi_rready,
+    input wire                          m_axi_bvalid,
+    input wire                          m_axi_bready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CLIENTS; c = c + 1) begin : g_client
+      wire                  rd_cmd_hs = rd_cmd_valid[c] && rd_cmd_ready[c];
+      wire                  rd_data_hs = rd_data_valid[c] && rd_data_ready[c];
+      wire                  wr_cmd_hs = wr_cmd_valid[c] && wr_cmd_ready[c];
+      wire                  wr_data_hs = wr_data_valid[c] && wr_data_ready[c];
+      wire [ADDR_WIDTH-1:0] rd_addr = rd_cmd_addr[c*ADDR_WIDTH+:ADDR_WIDTH];
+      wire [15:0]           rd_len = rd_cmd_len[c*16+:16];
+      wire [ADDR_WIDTH-1:0] wr_addr = wr_cmd_addr[c*ADDR_WIDTH+:ADDR_WIDTH];
+      wire [15:0]           wr_len = wr_cmd_len[c*16+:16];
+
+      // Handshake payloads hold
+      a_rd_cmd_stable: assert property (rd_cmd_valid[c] && !rd_cmd_ready[c] |=> rd_cmd_valid[c] &&
+          $stable({rd_cmd_addr[c*ADDR_WIDTH+:ADDR_WIDTH], rd_cmd_len[c*16+:16]}));
+      a_wr_cmd_stable: assert property (wr_cmd_valid[c] && !wr_cmd_ready[c] |=> wr_cmd_valid[c] &&
+          $stable({wr_cmd_addr[c*ADDR_WIDTH+:ADDR_WIDTH], wr_cmd_len[c*16+:16]}));
+      a_rd_data_stable: assert property (rd_data_valid[c] && !rd_data_ready[c] |=> rd_data_valid[c] &&
+          $stable({rd_data[c*128+:128], rd_data_last[c], rd_data_err[c]}));
+      a_wr_data_stable: assert property (wr_data_valid[c] && !wr_data_ready[c] |=> wr_data_valid[c] &&
+          $stable({wr_data[c*128+:128], wr_data_last[c]}));
+
+      // Lengths are 1 to 65,535
+      a_rd_len: assert property (rd_cmd_valid[c] |-> rd_len != 16'd0);
+      a_wr_len: assert property (wr_cmd_valid[c] |-> wr_len != 16'd0);
+
+      // Error flag only on a last beat
+      a_rd_err_last: assert property (rd_data_valid[c] && rd_data_err[c] |-> rd_data_last[c]);
+      a_done_err: assert property (wr_done_err[c] |-> wr_done_valid[c]);
+
+      // Beat counts follow the commands, in order
+      int rd_beats[$];
+      int rd_count;
+      int wr_beats[$];
+      int wr_count;
+      int wr_pending;
+      bit rd_bad;
+      bit wr_bad;
+
+      always @(posedge clk) begin
+        rd_bad = 1'b0;
+        wr_bad = 1'b0;
+        if (!rst_n) begin
+          rd_beats.delete();
+          wr_beats.delete();
+          rd_count   = 0;
+          wr_count   = 0;
+          wr_pending = 0;
+        end else begin
+          if (rd_cmd_hs) rd_beats.push_back((int'(rd_len) + 15) / 16);
+          if (rd_data_hs) begin
+            if (rd_beats.size() == 0) begin
+              rd_bad = 1'b1;
+            end else begin
+              rd_count++;
+              if (rd_data_last[c] != (rd_count == rd_beats[0])) rd_bad = 1'b1;
+              if (rd_data_last[c]) begin
+                void'(rd_beats.pop_front());
+                rd_count = 0;
+              end
+            end
+          end
+          if (wr_cmd_hs) begin
+            wr_beats.push_back((int'(wr_len) + 15) / 16);
+            wr_pending++;
+          end
+          if (wr_data_hs) begin
+            if (wr_beats.size() == 0) begin
+              wr_bad = 1'b1;
+            end else begin
+              wr_count++;
+              if (wr_data_last[c] != (wr_count == wr_beats[0])) wr_bad = 1'b1;
+              if (wr_count == wr_beats[0]) begin
+                void'(wr_beats.pop_front());
+                wr_count = 0;
+              end
+            end
+          end
+          if (wr_done_valid[c]) begin
+            if (wr_pending == 0) wr_bad = 1'b1;
+            wr_pending--;
+          end
+        end
+      end
+
+      a_rd_beats: assert property (!rd_bad);
+      a_wr_beats: assert property (!wr_bad);
+
+      // Coverage points
+      c_rd_err: cover property (rd_data_hs && rd_data_err[c]);
+      c_rd_stall: cover property (rd_data_valid[c] && !rd_data_ready[c]);
+      c_wr_err: cover property (wr_done_err[c]);
+    end
+  endgenerate
+
+  // Engine invariants, by name from the bound scope
+  wire [3:0] wr_queued = u_wr.tail_ptr_reg - u_wr.w_ptr_reg;
+  wire [3:0] wr_aw_ahead = u_wr.aw_ptr_reg - u_wr.w_ptr_reg;
+
+  a_rd_outstanding_count: assert property (u_rd.outstanding_reg <= `OGC_MAX_RD_OUTSTANDING);
+  a_wr_queue_bound: assert property (wr_queued <= 8);
+  a_wr_aw_before_w: assert property (wr_aw_ahead <= wr_queued);
+  a_wr_queued_slots_busy: assert property (wr_queued <= 8 - $countones(u_wr.free_reg));
+  a_wr_one_grant: assert property ($onehot0(u_wr.gather_grant) && $onehot0(u_wr.alloc_grant));
+  a_rd_one_grant: assert property ($onehot0(u_rd.sched_grant) && $onehot0(u_rd.ar_grant));
+
+  // R and B are never held off
+  a_rready: assert property (rst_n |-> m_axi_rready);
+  a_bready: assert property (rst_n |-> m_axi_bready);
+
+endmodule

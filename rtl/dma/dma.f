@@ -1,0 +1,3 @@
+rtl/dma/ogc_dma_rd.v
+rtl/dma/ogc_dma_wr.v
+rtl/dma/ogc_dma.v
