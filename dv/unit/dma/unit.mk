@@ -10,5 +10,3 @@ test-dma-$(subst _,-,$(1)):
 endef
 
 $(foreach test,$(DMA_TESTS),$(eval $(call dma_test,$(test))))
-
-# Deliberate test bugs, each run against every DMA test
