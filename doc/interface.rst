@@ -116,7 +116,9 @@ Ports
      - Level interrupt, high while ``IRQ_STATUS & IRQ_MASK`` is nonzero
 
 The register slave accepts one read and one write at a time. A read and a
-write may be in progress together, and their order is free.
+write may be in progress together, and their order is free. A write takes
+effect in the cycle before its write response is given. A read returns the
+register as it stands in the cycle its address is accepted.
 
 Master port rules
 ~~~~~~~~~~~~~~~~~

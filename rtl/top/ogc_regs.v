@@ -129,11 +129,11 @@ module ogc_regs #(
   wire w_fire = s_axil_wvalid && s_axil_wready;
   wire ar_fire = s_axil_arvalid && s_axil_arready;
 
-  // Write takes effect once address and data are both in
-  wire write_go = (aw_held_reg || aw_fire) && (w_held_reg || w_fire);
-  wire [`OGC_AXIL_ADDR_W-1:0] write_addr = aw_held_reg ? aw_addr_reg : s_axil_awaddr;
-  wire [`OGC_AXIL_DATA_W-1:0] write_data = w_held_reg ? w_data_reg : s_axil_wdata;
-  wire [3:0] write_strb = w_held_reg ? w_strb_reg : s_axil_wstrb;
+  // Write takes effect from the held address and data, so no port reaches a register in one cycle
+  wire write_go = aw_held_reg && w_held_reg;
+  wire [`OGC_AXIL_ADDR_W-1:0] write_addr = aw_addr_reg;
+  wire [`OGC_AXIL_DATA_W-1:0] write_data = w_data_reg;
+  wire [3:0] write_strb = w_strb_reg;
   wire [31:0] strb_mask = {
     {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
   };

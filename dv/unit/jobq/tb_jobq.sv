@@ -600,16 +600,20 @@ module tb_jobq;
     a_wstrb   = 4'hF;
     a_wvalid  = 1'b1;
     a_bready  = 1'b1;
+    #1;
+    if (!(a_awready && a_wready)) fail("alone write with event: channels were not ready");
+
+    // Raise the event in the cycle the write takes effect, the one before BVALID
+    @(negedge clk);
+    a_awvalid = 1'b0;
+    a_wvalid = 1'b0;
     case (which)
       0: a_cpl_event = 1'b1;
       1: a_halt_event = 4'b0001;
       default: a_fetch_err_event = 1'b1;
     endcase
-    #1;
-    if (!(a_awready && a_wready)) fail("alone write with event: channels were not ready");
     @(negedge clk);
-    a_awvalid = 1'b0;
-    a_wvalid = 1'b0;
+    if (!a_bvalid) fail("alone write with event: no write response after the write cycle");
     a_cpl_event = 1'b0;
     a_halt_event = 4'b0000;
     a_fetch_err_event = 1'b0;
