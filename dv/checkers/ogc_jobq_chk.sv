@@ -197,8 +197,9 @@ module ogc_jobq_chk #(
       reg        last_taken_reg;
 
       // Previous cycle, kept by hand for the transition checks
+      // Forget the state from before a reset, which left the entry free
       always @(posedge clk) begin
-        last_state_reg <= state;
+        last_state_reg <= rst_n ? state : ST_FREE;
         last_freed_reg <= freed;
         last_taken_reg <= taken;
       end
