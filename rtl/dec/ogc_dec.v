@@ -156,13 +156,16 @@ module ogc_dec #(
       .leaf_llr    (leaf_llr)
   );
 
+  // Cancel an information leaf in flight on abort too, so no row lands after it
+  wire prune_init = go_reg || dec_abort;
+
   ogc_prune #(
       .MAX_L (MAX_L),
       .SLOT_W(SLOT_W)
   ) u_prune (
       .clk        (clk),
       .rst_n      (rst_n),
-      .init       (go_reg),
+      .init       (prune_init),
       .log2l      (log2l_reg),
       .leaf_valid (leaf_valid),
       .leaf_kind  (ex_leaf_kind),

@@ -61,7 +61,7 @@ module ogc_dec_sched (
   // Hold the read while the bank it needs is being written
   wire ex_writes_ram = ex_valid && !ex_leaf && (ex_level >= 4'd5);
   wire bank_busy = reads_ram && ex_writes_ram && (ex_level[0] == src_level[0]);
-  wire issue = (state_reg == ST_WALK) && (wait_reg == 2'd0) && !bank_busy;
+  wire issue = (state_reg == ST_WALK) && (wait_reg == 2'd0) && !bank_busy && !abort;
 
   // Classify the leaf at the head
   wire mask_bit = mask_word_reg[index_reg[4:0]];
