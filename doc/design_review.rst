@@ -34,13 +34,13 @@ names the test that the later work must add.
      - Serious
      - A burst is issued only when its client has room for every beat, and
        combining gets a 1 KiB prefetch RAM.
-     - ``test-dma-stalled-client``; prefetch RAM not built
+     - ``test-dma-rd-stalled-client``. The prefetch RAM is not built.
    * - The two-cycle filter held four compare layers of about 1 ns in one
        stage at L = 8.
      - Serious
      - The first layer is wiring and six layers are split three and three,
        each compare doing the metric and index comparison in parallel.
-     - ``make synth-prune`` at the slow corner
+     - ``make synth-prune`` at the slow corner, and ``make synth``
    * - Partial sums at about 7 cells a bit were undercounted and pushed both
        builds to their area limits.
      - Serious
@@ -52,13 +52,15 @@ names the test that the later work must add.
      - Serious
      - A survivor memory row per information leaf and a traceback after the
        verdict. The feature and the area target stand.
-     - ``test-dec``, top-level decodes with several CRC passes and none
+     - ``test-dec-l8``, ``test-dec-l4`` (several CRC passes and none),
+       ``test-top-dec-mix``
    * - A = 1,013 and E = 1,060 is two codewords in TS 38.212 but was decoded
        as one.
      - Minor
      - Segment when A >= 1,013, or A >= 360 with E >= 1,088.
-     - Segmentation not built. Validation completes such jobs ``INVALID``
-       (``test-jobq``).
+     - Segmentation is not built, so such jobs complete ``INVALID``
+       (``test-jobq``). ``test-top-seg`` holds the two-codeword cases and is a
+       listed known failure.
    * - Context 3 holds N = 512 and E = 600, and an accumulate names it with E
        = 700. One rule kept the context and another freed it.
      - Minor
@@ -68,7 +70,8 @@ names the test that the later work must add.
    * - A = 100 and E = 100 give K = 111 with 100 usable positions.
      - Minor
      - K + n_PC > E completes ``INVALID``.
-     - ``test-jobq`` (E = 100 invalid, E = 111 valid)
+     - ``test-jobq`` (E = 100 and 110 invalid, E = 111 valid),
+       ``test-top-review``
    * - Copies +100, +100, -100, -60 of one position at E = 4N. An 8-bit
        running sum gives -33 where the sum is +40.
      - Minor
@@ -83,16 +86,19 @@ names the test that the later work must add.
        saturated over the frozen prefix and the first split tied.
      - Minor
      - Metrics are normalized at every leaf from a registered minimum.
-     - ``test-prune``, ``test-dec``
+     - ``test-prune-l4``, ``test-prune-l8`` (1,000 leaves with one path),
+       ``test-dec-l8`` (N = 1,024, K = 100 at low SNR)
    * - A 4-entry ring whose fetched slots were reposted while their jobs were
        still in the block held two jobs with one (ring, index).
      - Minor
      - The consumer index advances when the completion record is written.
-     - ``test-jobq`` (4-entry ring kept full)
+     - ``test-jobq``, ``test-top-review`` (4-entry ring kept full)
    * - The staging banks needed 566 entries at E = 8,192 with the plain
        diagonal skew, against 512.
      - Minor
-     - The bank depth follows the chosen mapping, checked for every E.
+     - The staging mapping is linear (bank k mod 16, address k / 16), so each
+       bank holds exactly 512 entries. A column write that meets one bank
+       twice is absorbed by a held write, checked for every E.
      - ``test-rrec-staging-map``, ``test-rrec`` at E = 8,192
    * - Counting and wording slips (30 LLRs per path at levels 1 to 4, the
        encoder staging array below the macro threshold).
@@ -104,7 +110,8 @@ names the test that the later work must add.
      - Serious
      - The specification requires ``rst_n`` to be asserted together with the
        interconnect and memory reset, as AXI has one reset for both ends.
-     - ``test-top-reset`` (mid-traffic reset with the memory model reset too)
+     - ``test-top-reset``, ``test-top-reset-small`` (mid-traffic reset with
+       the memory model reset too, then an access in the first cycle)
    * - A segmented job's second codeword finds both channel-buffer slots
        taken by later jobs, one of which waits for the first job's context.
      - Serious
@@ -116,7 +123,8 @@ names the test that the later work must add.
      - Serious
      - Rings have at most 256 entries, and one abort bit per entry remembers
        every outstanding request until the descriptor is fetched.
-     - ``test-jobq`` abort cases
+     - ``test-jobq`` (several aborts in the ring), ``test-top-abort``,
+       ``test-top-review``
    * - Finished encodes of ring 3 hold ten table places while they wait
        behind a decode, and a later encode on ring 1 waits some 70,000
        cycles.
@@ -129,11 +137,11 @@ names the test that the later work must add.
      - Serious
      - The unsaturated sum is shifted by the scale first and saturated
        after.
-     - ``test-rrec`` (scale with heavy repetition), ``make accuracy``
+     - ``test-rrec`` (E = 8,192 at N = 256 with every scale)
    * - At L = 4 with path 0 at 4,095 and a negative LLR, both candidates
        saturate and the disagreeing bit 0 had the smaller key (metric, p,
        bit), so the wired first layer was wrong.
      - Serious
      - The key is (metric, p, d) with d = bit XOR hard decision, so the
        agreeing candidate always sorts first.
-     - ``test-prune`` saturation case, ``make formal-prune``
+     - ``test-prune-l4`` (this case), ``make formal-prune``
