@@ -99,6 +99,7 @@ module ogc_dma_rd #(
   wire    [        NUM_CLIENTS-1:0] burst_err_flat;
 
   // AR issue state
+  reg                               arvalid_reg;
   reg     [          OUT_CNT_W-1:0] outstanding_reg;
   reg     [               AR_W-1:0] ar_next;
   reg     [                BAW-1:0] ar_sel_addr;
@@ -106,7 +107,8 @@ module ogc_dma_rd #(
   reg     [            BEATS_W-1:0] ar_sel_left;
   wire    [                BAW-1:0] ar_step_addr;
   wire    [            BEATS_W-1:0] ar_step_left;
-  wire                              ar_free = !m_axi_arvalid || m_axi_arready;
+  wire                              ar_skid_ready;
+  wire                              ar_free = !arvalid_reg || ar_skid_ready;
   wire                              ar_room = ar_free && (outstanding_reg < MAX_OUT);
   wire                              ar_issue = |ar_grant;
 
@@ -479,8 +481,7 @@ module ogc_dma_rd #(
   assign ar_step_addr = ar_sel_addr + {{(BAW - BURST_W) {1'b0}}, ar_sel_beats};
   assign ar_step_left = ar_sel_left - {{(BEATS_W - BURST_W) {1'b0}}, ar_sel_beats};
 
-  // AR register, reloaded in the cycle it is taken
-  reg            arvalid_reg;
+  // AR register, reloaded in the cycle the skid buffer takes it
   reg [AR_W-1:0] ar_reg;
 
   always @(posedge clk) begin
@@ -497,10 +498,25 @@ module ogc_dma_rd #(
     end
   end
 
-  assign m_axi_arvalid = arvalid_reg;
-  assign m_axi_arid    = ar_reg[AR_W-1-:ID_W];
-  assign m_axi_araddr  = {ar_reg[BURST_W+:BAW], 4'd0};
-  assign m_axi_arlen   = {3'd0, ar_reg[BURST_W-1:0]};
+  // Skid buffer at the port, so ARREADY reaches no issue logic
+  wire [AR_W-1:0] ar_port;
+
+  ogc_skid #(
+      .WIDTH(AR_W)
+  ) u_ar_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (arvalid_reg),
+      .in_ready (ar_skid_ready),
+      .in_data  (ar_reg),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data (ar_port)
+  );
+
+  assign m_axi_arid    = ar_port[AR_W-1-:ID_W];
+  assign m_axi_araddr  = {ar_port[BURST_W+:BAW], 4'd0};
+  assign m_axi_arlen   = {3'd0, ar_port[BURST_W-1:0]};
   assign m_axi_arsize  = 3'd4;
   assign m_axi_arburst = 2'b01;
 
