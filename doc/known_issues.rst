@@ -1,0 +1,70 @@
+Known issues
+============
+
+Each line is a missed target, a feature not yet built, a failing test or a
+known weakness, with its reason. Failing tests listed here are named in
+``dv/known_failures.txt``, so ``make test`` reports them without failing.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Soft-combining store (``ogc_comb``)
+     - Not built. A decode with ``COMB_OP`` 1 or 2 completes ``INVALID`` in
+       both builds, although ``BUILD`` reports ``ENABLE_COMB`` = 1 in the
+       default build. The combining registers exist and have no effect. Rate
+       recovery passes its sums straight through the combining path.
+   * - Two-codeword segmentation
+     - Not built. A decode with A >= 1,013, or A >= 360 with E >= 1,088,
+       completes ``INVALID``. ``test-top-seg`` holds the hand-worked
+       two-codeword cases and fails until segmentation exists.
+   * - Line and branch coverage, mutants in CI, place and route
+     - See ``doc/coverage.rst`` and ``doc/mutants.rst`` for what was run.
+       Place and route, equivalence of the netlist with the RTL and a
+       gate-level test have not been run.
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - State
+   * - Rate recovery of at least 8 LLRs per cycle
+     - Missed. Staging and gather run one after the other, so a whole job
+       averages 6.9 LLRs per cycle at E = 8,192 and N = 1,024, and 4.8 at N =
+       256 (``make test-rrec``). E = 8,192 still finishes in 1,191 cycles,
+       well inside one decode.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Abort of a job that finishes at the same time
+     - Once ``ABORT_STATUS`` reports a job as found, its record is written
+       as ``ABORTED`` even when its engine completed it normally a few cycles
+       later, so its output may have been written. The encoder lets a
+       codeword write that has started run to its end before it completes
+       ``ABORTED``.
+   * - Metric saturation in the decoder core
+     - No decoder-core test drives a live metric to 4,095. The saturation and
+       tie rules are tested in ``test-prune-l4`` and ``test-prune-l8`` and
+       proved for the filter by ``make formal-prune``.
+   * - Register header
+     - ``sw/ogc_regs.h`` is not checked automatically against
+       ``rtl/ogc_defines.vh``.
+   * - Accuracy conditions
+     - ``make accuracy`` measures one code rate (about 1/2) and one LLR step
+       (0.5, ``SCALE`` = 0) for each length.
