@@ -130,6 +130,7 @@ def test_speed_1024_l8():
     rng = np.random.default_rng(5)
     params, code, block, codeword = uci_codeword(rng, 501, 1024)
     chan = np.clip(bpsk_llrs(rng, codeword, 2.0, 1.0), -31, 31)
-    start = time.time()
+    # Count processor time, so a loaded machine running other tests does not fail it
+    start = time.process_time()
     decode(chan, code.N, params.K, code.mask, code.pc_pos, 11, 8)
-    assert time.time() - start < 1.0
+    assert time.process_time() - start < 1.0
