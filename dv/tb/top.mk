@@ -15,6 +15,7 @@ tb_sim = $(call sim_run,$(TB_FILES) $(call sim_rand_state,$(1),ogc_top) +seed=$(
 TB_MODEL_STAMP := $(TB_JOBS)/.written
 $(TB_MODEL_STAMP): dv/model/gen_jobs.py $(wildcard dv/model/ogcmodel/*.py) $(wildcard $(TB_CASES)/*.txt)
 	@echo "[tb] writing job files with the reference model"
+	@mkdir -p $(TB_DIR)
 	@$(PYTHON) dv/model/gen_jobs.py $(TB_JOBS) >$(TB_DIR)/gen_jobs.log 2>&1 || (tail -5 $(TB_DIR)/gen_jobs.log; false)
 	@touch $@
 
