@@ -14,13 +14,11 @@ module ogc_prune_assign #(
     output reg  [  MAX_L*MAX_L-1:0] slot_source
 );
 
-  localparam COUNT_W = SLOT_W + 1;
-
   reg [MAX_L-1:0] keep;
   reg [MAX_L-1:0] split;
   reg [MAX_L-1:0] free;
-  reg [COUNT_W-1:0] free_rank[0:MAX_L-1];
-  reg [COUNT_W-1:0] split_rank[0:MAX_L-1];
+  reg [MAX_L-1:0] free_rank[0:MAX_L-1];
+  reg [MAX_L-1:0] split_rank[0:MAX_L-1];
   reg [MAX_L-1:0] take;
   reg [SLOT_W-1:0] child_parent;
   reg [INDEX_W-1:0] out_index;
@@ -43,13 +41,13 @@ module ogc_prune_assign #(
     free = below_l & ~keep;
 
     // Rank free slots and second children in ascending order
-    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      free_rank[slot]  = {COUNT_W{1'b0}};
-      split_rank[slot] = {COUNT_W{1'b0}};
-      for (parent = 0; parent < slot; parent = parent + 1) begin
-        free_rank[slot]  = free_rank[slot] + free[parent];
-        split_rank[slot] = split_rank[slot] + split[parent];
-      end
+    // Keep the ranks one-hot, so that matching them on the copy-select path
+    // is an AND-OR rather than an adder chain and a compare.
+    free_rank[0] = {{(MAX_L - 1) {1'b0}}, 1'b1};
+    split_rank[0] = {{(MAX_L - 1) {1'b0}}, 1'b1};
+    for (slot = 1; slot < MAX_L; slot = slot + 1) begin
+      free_rank[slot]  = free[slot-1] ? free_rank[slot-1] << 1 : free_rank[slot-1];
+      split_rank[slot] = split[slot-1] ? split_rank[slot-1] << 1 : split_rank[slot-1];
     end
 
     // Give the n-th second child the n-th free slot
@@ -57,7 +55,7 @@ module ogc_prune_assign #(
       take = {MAX_L{1'b0}};
       child_parent = {SLOT_W{1'b0}};
       for (parent = 0; parent < MAX_L; parent = parent + 1) begin
-        take[parent] = free[slot] && split[parent] && free_rank[slot] == split_rank[parent];
+        take[parent] = free[slot] && split[parent] && |(free_rank[slot] & split_rank[parent]);
         if (take[parent]) child_parent = child_parent | parent[SLOT_W-1:0];
       end
       slot_live[slot] = keep[slot] || (|take);
