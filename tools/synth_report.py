@@ -1,0 +1,205 @@
+#!/usr/bin/env python3
+"""Synthesis summary"""
+
+import re
+import sys
+from pathlib import Path
+
+# Area budget per part, before synthesis (Ogeechee-SCL architecture, section "Budgets")
+PARTS = [
+    ("ogc_psum", ["ogc_psum"], 57000, 29000),
+    ("ogc_llr", ["ogc_llr"], 32000, 15000),
+    ("ogc_prune, ogc_dec_sched", ["ogc_prune", "ogc_dec_sched"], 8000, 4000),
+    ("ogc_enc", ["ogc_enc"], 9000, 0),
+    ("ogc_comb", ["ogc_comb"], 3000, 0),
+    ("ogc_rrec, ogc_froz, ogc_seq", ["ogc_rrec", "ogc_froz", "ogc_seq", "ogc_rrec_join"], 15000, 15000),
+    ("ogc_dma, ogc_jobq, ogc_regs", ["ogc_dma", "ogc_jobq", "ogc_regs"], 16000, 16000),
+    ("glue (ogc_dec, ogc_top)", ["ogc_dec", "ogc_top"], 0, 0),
+]
+ESTIMATE_TOTAL = {"default": 140000, "small": 79000}
+TARGET = {"default": 150000, "small": 80000}
+MACRO = re.compile(r"^fake(ram|regfile)")
+PATH_COUNT = 10
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def parse_cells(text):
+    """Return {module: standard cells without macros}."""
+    modules = {}
+    name = None
+    for line in text.splitlines():
+        header = re.match(r"^=== (.+?) ===$", line)
+        if header:
+            name = header.group(1)
+            continue
+        if name is None or name == "design hierarchy":
+            continue
+        total = re.match(r"^\s+(\d+)\s+[\d.]+ cells$", line)
+        if total:
+            modules[name] = int(total.group(1))
+            continue
+        cell = re.match(r"^\s+(\d+)\s+[\d.]+\s+(\S+)$", line)
+        if cell and MACRO.match(cell.group(2)):
+            if name not in modules:
+                raise ReportError(f"macro line before the cell count of {name}")
+            modules[name] -= int(cell.group(1))
+    if not modules:
+        raise ReportError("no module found in the cell report")
+    return modules
+
+
+def parse_instances(text, top):
+    """Map each kept instance path to its module, from the netlist."""
+    children = {}
+    module = None
+    for line in text.splitlines():
+        start = re.match(r"^module (\S+?)\(", line)
+        if start:
+            module = start.group(1)
+            children[module] = []
+            continue
+        inst = re.match(r"^\s+(ogc_\w+)\s+(\\\S+ |\w+)\s*\($", line)
+        if inst and module:
+            children[module].append((inst.group(2).strip().lstrip("\\"), inst.group(1)))
+    if top not in children:
+        raise ReportError(f"no module {top} in the netlist")
+    paths = {}
+
+    def walk(module, prefix):
+        for inst, child in children.get(module, []):
+            path = prefix + inst
+            paths[path] = child
+            walk(child, path + "/")
+
+    walk(top, "")
+    return paths
+
+
+def unit_of(point, paths):
+    parts = point.split("/")
+    if len(parts) == 1:
+        return "port"
+    for depth in range(len(parts) - 1, 0, -1):
+        prefix = "/".join(parts[:depth])
+        if prefix in paths:
+            return paths[prefix]
+    return "ogc_top"
+
+
+def parse_estimate(text):
+    """Return the slack of the tool's own layout estimate."""
+    found = re.search(r"the clock of \d+ ps is (met with|missed by) (-?[\d.]+) ps", text)
+    if not found:
+        raise ReportError("no layout estimate (FLOW-040) in the synthesis log")
+    slack = float(found.group(2))
+    return slack if found.group(1) == "met with" else -abs(slack)
+
+
+def parse_timing(text):
+    lines = text.splitlines()
+    worst = None
+    for line in lines:
+        found = re.match(r"^worst slack (-?[\d.]+)$", line)
+        if found:
+            worst = float(found.group(1))
+    if worst is None:
+        raise ReportError("no worst slack in the timing report")
+    ends = []
+    for line in lines:
+        found = re.match(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$", line)
+        if found:
+            ends.append((float(found.group(2)), found.group(3), found.group(1)))
+        elif line.startswith("Endpoint"):
+            raise ReportError(f"unparsed line in the timing report: {line}")
+    if not ends:
+        raise ReportError("no endpoint in the timing report")
+    return worst, ends
+
+
+def bus_name(point):
+    """Name a point without bit and tile indices, so buses group."""
+    return re.sub(r"\[\d+\]", "[*]", point)
+
+
+def main():
+    if len(sys.argv) != 3 or sys.argv[2] not in TARGET:
+        print("usage: synth_report.py BUILD_DIR default|small", file=sys.stderr)
+        return 2
+    folder = Path(sys.argv[1])
+    build = sys.argv[2]
+    column = 2 if build == "default" else 3
+    try:
+        cells = parse_cells(read(folder / "cells.rpt"))
+        paths = parse_instances(read(folder / "ogc_top.v"), "ogc_top")
+        worst, ends = parse_timing(read(folder / "timing.rpt"))
+        layout_slack = parse_estimate(read(folder / "synth.log"))
+        missing = sorted(set(paths.values()) - set(cells))
+        if missing:
+            raise ReportError(f"no cell count for kept modules {' '.join(missing)}")
+    except ReportError as error:
+        print(f"FAIL {build} build: {error}")
+        return 1
+
+    # Print cells per part beside the estimate
+    print(f"[report] {build} build (make synth-{build}), standard cells without RAM macros")
+    print(f"  {'Part':<30} {'Estimate':>9} {'Cells':>9}  Note")
+    counted = set()
+    total = 0
+    for label, modules, *estimates in PARTS:
+        estimate = estimates[column - 2]
+        found = [name for name in modules if name in cells]
+        count = sum(cells[name] for name in found)
+        counted.update(found)
+        total += count
+        if not found:
+            note = "not in the netlist"
+        elif estimate == 0 and label.startswith("glue"):
+            note = "not budgeted"
+        elif count > estimate:
+            note = f"over by {count - estimate:,}"
+        else:
+            note = ""
+        print(f"  {label:<30} {estimate:>9,} {count:>9,}  {note}")
+    others = sorted(set(cells) - counted)
+    if others:
+        print(f"FAIL {build} build: modules outside the budget table: {' '.join(others)}")
+        return 1
+    print(f"  {'Total':<30} {ESTIMATE_TOTAL[build]:>9,} {total:>9,}")
+    print("[report] cells per module: " + ", ".join(f"{name} {cells[name]:,}" for name in sorted(cells)))
+
+    # Compare with the area target
+    target = TARGET[build]
+    if total < target:
+        print(f"AREA met: {total:,} cells, target under {target:,}")
+    else:
+        print(f"AREA MISSED: {total:,} cells, target under {target:,}, over by {total - target:,}")
+
+    # Report the slack
+    verdict = "met" if worst >= 0 else "MISSED"
+    print(f"TIMING {verdict}: worst setup slack {worst:.1f} ps at 3,125 ps, ideal clock and wires by fan-out")
+    print(f"[report] slack by the layout estimate of synthesis: {layout_slack:.1f} ps")
+
+    # Group the worst endpoints by start and end unit
+    groups = {}
+    for slack, start, end in sorted(ends):
+        key = (unit_of(start, paths), unit_of(end, paths), bus_name(start), bus_name(end))
+        if key not in groups:
+            groups[key] = [slack, 0]
+        groups[key][1] += 1
+    print(f"[report] {PATH_COUNT} worst path groups (slack ps, endpoints, start unit -> end unit)")
+    for (start_unit, end_unit, start, end), (slack, count) in list(groups.items())[:PATH_COUNT]:
+        print(f"  {slack:9.1f} {count:4d}  {start_unit} -> {end_unit}: {start} -> {end}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
