@@ -34,6 +34,13 @@ module enc_dma_model #(
   int         latency_min = 20;
   int         latency_max = 200;
   int         stall_percent = 30;
+  int         write_hold = 0;
+  int         write_hold_count = 0;
+
+  // Hold write data off in long stretches when asked, to fill the encoder's pack buffer
+  initial begin
+    void'($value$plusargs("write_hold=%d", write_hold));
+  end
   int         protocol_errors = 0;
 
   function automatic logic [7:0] read_byte(longint addr);
@@ -138,7 +145,8 @@ module enc_dma_model #(
       write_beat = 0;
     end else begin
       wr_cmd_ready  <= !stall();
-      wr_data_ready <= !stall();
+      write_hold_count <= (write_hold_count + 1) % (2 * (write_hold + 1));
+      wr_data_ready <= !stall() && !(write_hold != 0 && write_hold_count < write_hold);
       if (wr_cmd_valid && wr_cmd_ready) begin
         command_t c;
         c.addr = wr_cmd_addr;
