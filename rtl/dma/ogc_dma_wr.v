@@ -157,6 +157,7 @@ module ogc_dma_wr #(
       reg  [       BAW-1:0] next_addr_reg;
       reg  [   BEATS_W-1:0] mem_left_reg;
       reg  [   BEATS_W-1:0] client_left_reg;
+      reg                   flush_reg;
       reg  [    DATA_W-1:0] carry_reg;
 
       // Burst being gathered
@@ -182,10 +183,11 @@ module ogc_dma_wr #(
 
       // One beat into the slot. When the buffer ends in a later memory beat than
       // the client's last beat, a final step writes the carried bytes alone.
-      wire flush = (client_left_reg == {BEATS_W{1'b0}});
+      wire flush = flush_reg;
       wire step = gather_grant[c];
       wire burst_end = step && (beat_reg == final_beat_reg);
-      wire need_slot = cmd_active_reg && (mem_left_reg != {BEATS_W{1'b0}}) && (!slot_valid_reg || burst_end);
+      // Take the next slot a cycle after the burst ends, keeping the gather grant off this path
+      wire need_slot = cmd_active_reg && (mem_left_reg != {BEATS_W{1'b0}}) && !slot_valid_reg;
       wire start = need_slot && alloc_grant[c];
 
       assign gather_req[c] = slot_valid_reg && (flush || wr_data_valid[c]);
@@ -215,6 +217,7 @@ module ogc_dma_wr #(
           next_addr_reg   <= {BAW{1'b0}};
           mem_left_reg    <= {BEATS_W{1'b0}};
           client_left_reg <= {BEATS_W{1'b0}};
+          flush_reg       <= 1'b1;
           slot_valid_reg  <= 1'b0;
           slot_reg        <= {SLOT_W{1'b0}};
           beat_reg        <= 4'd0;
@@ -228,6 +231,7 @@ module ogc_dma_wr #(
             next_addr_reg   <= cmd_addr[ADDR_WIDTH-1:4];
             mem_left_reg    <= mem_bytes[LEN_W:4];
             client_left_reg <= client_bytes[LEN_W:4];
+            flush_reg       <= (client_bytes[LEN_W:4] == {BEATS_W{1'b0}});
           end
 
           // Take a slot for the next burst
@@ -247,6 +251,7 @@ module ogc_dma_wr #(
 
           if (step && !flush) begin
             client_left_reg <= client_left_reg - 1'b1;
+            flush_reg       <= (client_left_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
           end
 
           // Command ends with the last beat of its last burst
