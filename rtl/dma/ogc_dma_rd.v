@@ -84,7 +84,6 @@ module ogc_dma_rd #(
   wire    [        NUM_CLIENTS-1:0] ar_grant;
   wire    [    NUM_CLIENTS*BAW-1:0] ar_addr_flat;
   wire    [NUM_CLIENTS*BURST_W-1:0] ar_beats_flat;
-  wire    [NUM_CLIENTS*BEATS_W-1:0] ar_left_flat;
   wire    [        NUM_CLIENTS-1:0] sched_req;
   wire    [        NUM_CLIENTS-1:0] sched_grant;
   wire    [        NUM_CLIENTS-1:0] sched_read_flat;
@@ -104,9 +103,6 @@ module ogc_dma_rd #(
   reg     [               AR_W-1:0] ar_next;
   reg     [                BAW-1:0] ar_sel_addr;
   reg     [            BURST_W-1:0] ar_sel_beats;
-  reg     [            BEATS_W-1:0] ar_sel_left;
-  wire    [                BAW-1:0] ar_step_addr;
-  wire    [            BEATS_W-1:0] ar_step_left;
   wire                              ar_skid_ready;
   wire                              ar_free = !arvalid_reg || ar_skid_ready;
   wire                              ar_room = ar_free && (outstanding_reg < MAX_OUT);
@@ -168,7 +164,6 @@ module ogc_dma_rd #(
         assign ar_req[c]                         = 1'b0;
         assign ar_addr_flat[c*BAW+:BAW]          = {BAW{1'b0}};
         assign ar_beats_flat[c*BURST_W+:BURST_W] = {BURST_W{1'b0}};
-        assign ar_left_flat[c*BEATS_W+:BEATS_W]  = {BEATS_W{1'b0}};
         assign sched_req[c]                      = 1'b0;
         assign sched_read_flat[c]                = 1'b0;
         assign sched_emit_flat[c]                = 1'b0;
@@ -251,10 +246,13 @@ module ogc_dma_rd #(
         wire [CREDIT_W-1:0] burst_credit = burst_credit_wide[CREDIT_W-1:0];
         wire ar_take = ar_grant[c];
 
+        // Step each client's own split, so the grant only enables the load
+        wire [BAW-1:0] own_step_addr = split_addr_reg + {{(BAW - BURST_W) {1'b0}}, burst_beats};
+        wire [BEATS_W-1:0] own_step_left = split_left_reg - {{(BEATS_W - BURST_W) {1'b0}}, burst_beats};
+
         assign ar_req[c] = split_active_reg && (credit_reg >= burst_credit);
         assign ar_addr_flat[c*BAW+:BAW] = split_addr_reg;
         assign ar_beats_flat[c*BURST_W+:BURST_W] = burst_beats;
-        assign ar_left_flat[c*BEATS_W+:BEATS_W] = split_left_reg;
 
         // Raw beats of a command
         wire [LEN_W:0] cmd_raw_bytes = {1'b0, cmd_len} + {{(LEN_W - 3) {1'b0}}, cmd_addr[3:0]} + 17'd15;
@@ -269,9 +267,9 @@ module ogc_dma_rd #(
             split_addr_reg   <= cmd_addr[ADDR_WIDTH-1:4];
             split_left_reg   <= cmd_raw_bytes[LEN_W:4];
           end else if (ar_take) begin
-            split_active_reg <= (ar_step_left != {BEATS_W{1'b0}});
-            split_addr_reg   <= ar_step_addr;
-            split_left_reg   <= ar_step_left;
+            split_active_reg <= (own_step_left != {BEATS_W{1'b0}});
+            split_addr_reg   <= own_step_addr;
+            split_left_reg   <= own_step_left;
           end
         end
 
@@ -447,14 +445,12 @@ module ogc_dma_rd #(
   always @* begin
     ar_sel_addr  = {BAW{1'b0}};
     ar_sel_beats = {BURST_W{1'b0}};
-    ar_sel_left  = {BEATS_W{1'b0}};
     buf_wr_addr  = {BUF_AW{1'b0}};
     buf_rd_addr  = {BUF_AW{1'b0}};
     for (client = 0; client < NUM_CLIENTS; client = client + 1) begin
       if (ar_grant[client]) begin
         ar_sel_addr  = ar_sel_addr | ar_addr_flat[client*BAW+:BAW];
         ar_sel_beats = ar_sel_beats | ar_beats_flat[client*BURST_W+:BURST_W];
-        ar_sel_left  = ar_sel_left | ar_left_flat[client*BEATS_W+:BEATS_W];
       end
       if (m_axi_rid == client[ID_W-1:0]) begin
         buf_wr_addr = fill_addr_flat[client*BUF_AW+:BUF_AW];
@@ -478,8 +474,6 @@ module ogc_dma_rd #(
     ar_next = {ar_sel_id, ar_sel_addr, ar_sel_beats - 1'b1};
   end
 
-  assign ar_step_addr = ar_sel_addr + {{(BAW - BURST_W) {1'b0}}, ar_sel_beats};
-  assign ar_step_left = ar_sel_left - {{(BEATS_W - BURST_W) {1'b0}}, ar_sel_beats};
 
   // AR register, reloaded in the cycle the skid buffer takes it
   reg [AR_W-1:0] ar_reg;
