@@ -185,8 +185,11 @@ Segmented jobs
 A segmented job decodes two codewords, each with A' = ceil(A / 2), K = A' +
 11 and E_r = floor(E / 2). The first codeword takes received LLRs 0 to E_r - 1
 and the second E_r to 2 E_r - 1. When A is odd, the first codeword's payload
-begins with one filler bit of value 0, which the decoder treats as a frozen
-information bit only in the sense that the CRC includes it, and which is
-dropped when the two payloads are joined. The joined payload is the first
-codeword's payload without its filler bit, then the second codeword's payload.
-The job passes only when both CRCs pass.
+begins with one filler bit of value 0. It is decoded and covered by the CRC
+like any payload bit, and it is dropped when the two payloads are joined. The
+joined payload is the first codeword's payload without its filler bit, then
+the second codeword's payload. The job passes only when both CRCs pass.
+
+The second codeword takes the next channel-buffer slot that becomes free,
+ahead of any job not yet taken, so the two codewords always decode back to
+back. A job that waits for a busy combining context holds no slot.

@@ -135,9 +135,17 @@ Tests
      - Every ring 4 entries deep and kept full, reposting a slot as soon as
        ``RING_CONS`` frees it, with aborts by index in that state. K + n_PC > E
        next to the smallest valid E (A = 100, E = 110 and 111, A = 12, E = 20
-       and 21), segmentation at A = 1,013 and short jobs queued behind long
-       decodes on one ring.
+       and 21), A = 1,012 next to the segmented A = 1,013, and short jobs
+       queued behind long decodes on one ring.
      - full ring, abort while full, mixed finishing order
+   * - ``test-top-seg``
+     - Two-codeword decodes (A = 1,013 with E = 1,036 and 1,060, A = 400 with
+       E = 2,000) with zero payloads, expected as the specification gives
+       them. Segmentation is not built, so this test is a listed known
+       failure. When it is built, the cases must add a segmented job queued
+       behind jobs that fill both channel-buffer slots, whose second codeword
+       must still decode right after its first.
+     - segmentation, second-codeword slot claim
    * - ``test-top-latency``
      - The N = 1,024, L = 8, K = 512 decode: ``CYCLES`` of the record and
        ``LAST_DEC_CYCLES`` against the target of 4,600
