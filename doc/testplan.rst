@@ -135,7 +135,7 @@ Tests
      - Every ring 4 entries deep and kept full, reposting a slot as soon as
        ``RING_CONS`` frees it, with aborts by index in that state. K + n_PC > E
        next to the smallest valid E (A = 100, E = 110 and 111, A = 12, E = 20
-       and 21), A = 1,012 next to the segmented A = 1,013, and short jobs
+       and 21), A = 1,012 at E = 1,060 (one codeword), and short jobs
        queued behind long decodes on one ring.
      - full ring, abort while full, mixed finishing order
    * - ``test-top-seg``
