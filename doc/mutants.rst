@@ -1,0 +1,165 @@
+Mutants
+=======
+
+The mutants are deliberate test bugs. Each is a one-line fault in the RTL,
+planted in a copy of the RTL under ``build/mutants/<id>/`` and never in
+``rtl/`` itself, and the test named for it must fail. The table
+``dv/mutants/mutants.tsv`` holds 30 of them, 15 in control logic and 15 in
+the datapath.
+
+Drawing the table
+-----------------
+
+``dv/mutants/draw.py`` lists every line of the unit RTL that assigns a signal
+or tests a condition, leaving out declarations, port connections, loops and
+reset values. It shuffles the list with ``shuf`` and a fixed random source
+(``yes mutant_draw_2026``), so the draw repeats. It walks the shuffled lines
+and takes the first 15 of each class. A line is control when it is an ``if``
+condition, when it assigns a state, valid, ready, enable, counter or pointer
+signal, or when it combines such signals in a comparison or a logical term.
+Every other line is datapath. The fault of each line is picked from this list
+by a hash of the seed, the file and the line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Fault
+   * - ``invert_condition``
+     - ``if (c)`` becomes ``if (!(c))``
+   * - ``eq_to_ne``
+     - ``==`` and ``!=`` swap
+   * - ``lt_to_le``
+     - ``<`` becomes ``<=``, ``>=`` becomes ``>``, and so on
+   * - ``and_to_or``
+     - ``&&`` and ``||`` swap
+   * - ``plus_to_minus``
+     - ``+ 1`` and ``- 1`` swap
+   * - ``constant_off_by_one``
+     - a sized decimal constant is one more (or one less at its maximum)
+   * - ``bit_index_off_by_one``
+     - a fixed bit index or part-select is one lower
+   * - ``swap_operands``
+     - the two arms of a ``?:`` or the operands of a subtraction swap
+   * - ``stuck_at_0``, ``stuck_at_1``
+     - the assigned value is ``1'b0`` or ``1'b1``
+
+A stuck-at fault is only used on a line that no other operator fits. The
+common blocks (``rtl/common``) and ``ogc_top`` are not drawn, because they
+belong to no single unit.
+
+The table is committed before any run. A row leaves it only when its mutant
+does not build or its line is gone. Run ``python3 dv/mutants/draw.py --drop
+<id> ...`` from the repository root to take such rows out, and the same
+command draws new rows in their place from the current RTL. Earlier rows are
+kept, so a later draw only adds rows.
+
+Running the mutants
+-------------------
+
+``dv/mutants/run.py`` copies ``rtl/`` into ``build/mutants/<id>/rtl`` and
+links every other top-level folder of the repository beside it. It finds the
+row's line in the copy by its text (comment stripped), so that unrelated
+edits do not move it, and replaces it with the fault. It then runs the row's
+test targets with ``make`` inside that folder, so that every file list that
+names ``rtl/`` reads the copy.
+
+A row's result is one of:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+     - Counted as
+   * - ``killed``
+     - a test printed a ``FAIL`` or ``ERROR`` line (the testbench's cycle
+       watchdog included) or failed
+     - passed
+   * - ``equivalent``
+     - every test passed and eqy proved the mutated module equal to the RTL
+     - passed
+   * - ``survived``
+     - every test passed and no proof was found
+     - failed, unless the row is waived
+   * - ``no-build``
+     - Verilator's lint of the copy reports an error
+     - failed
+   * - ``line-gone``
+     - the line is not found exactly once
+     - failed
+   * - ``timeout``
+     - a test passed the wall-clock limit without a failing check
+     - failed
+   * - ``baseline-fail``
+     - the test fails on the unmutated RTL as well
+     - failed
+
+The runner first runs every needed test on an unmutated copy. A test that
+fails there makes its rows ``baseline-fail``, and its run time times 10 (at
+least 60 s) is the wall-clock limit for the mutants. A test is stopped as soon
+as its log shows a failing check. For a survivor the runner tries an eqy proof
+of the mutated module, with its neighbours in the unit and the common blocks
+as black boxes, by SAT induction to depth 5. A proof that cannot run or does
+not close leaves the row a survivor.
+
+A row is waived when its note begins with ``waived`` and gives the reason. At
+most two rows can be waived, or the run fails.
+
+The make targets are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+   * - ``make mutants``
+     - the rows whose tests are all listed in ``MUTANT_TARGETS``, which CI runs
+   * - ``make mutants-all``
+     - every row, including units whose tests do not pass yet
+
+``MUTANT_JOBS`` sets the parallel runs (8 by default, from ``nproc``). Both
+targets print one line per row and end with ``N passed, N failed``, and they
+exit non-zero when a row failed. The results are also written to
+``build/mutants/results.tsv``. Add ``--update-table`` to the runner's command
+to write them into the table's status column.
+
+A unit's rows join ``MUTANT_TARGETS`` when its own tests first pass. Every
+unit's rows are in the list now: the decoder core rows name the decoder unit
+tests (``test-dec-l8``, ``test-dec-l4``), and the sequencer rows name the
+top-level job tests.
+
+Results
+-------
+
+The table's status column holds the result of each row from ``make mutants``
+with ``MUTANT_FLAGS=--update-table``. That run ends with ``29 passed, 0
+failed`` and one waived row, in about 1.5 minutes on 6 parallel jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed
+     - 27
+   * - equivalent (eqy)
+     - 2 (m03, m14)
+   * - survived, waived
+     - 1 (m30)
+
+Row m23 left the table because its line in ``ogc_jobq.v`` was rewritten, and
+m31 was drawn in its place.
+
+Row m22 (``ogc_enc_core``: the pack buffer's projected level leaves out the
+chunk in flight) survived ``test-enc`` and ``test-enc-rand`` at first.
+``test-enc-backpressure``, which holds the encoder's write data off for 40
+cycles at a time, was added for it and kills it through the pack checker and
+the cycle watchdog.
+
+Row m30 (``ogc_dma_rd``: every read client's output queue limit grows by
+four) is waived. The fault gives every client the two-entry output queue that
+rate recovery has, which is a setting the ``RD_OUT_DEPTHS`` parameter allows.
+Beats can only arrive sooner, so no behaviour at the ports that the
+specification fixes changes, and no functional test can kill it. eqy could
+not prove it equal because the cycle timing differs.

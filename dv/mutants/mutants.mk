@@ -1,0 +1,18 @@
+# Mutant runs
+
+# Test targets whose mutants run in CI, added as each unit's own tests pass
+MUTANT_TARGETS ?= test-prune-l8 test-prune-l4 test-froz test-froz-tables test-enc \
+	test-dma-random test-dma-errors test-dma-rd-stalled-client test-dma-outstanding \
+	test-dma-throughput test-dma-reset test-jobq test-jobq-small test-rrec \
+	test-enc-backpressure test-dec-l8 test-dec-l4 test-top-dec-mix test-top-enc-mix
+MUTANT_JOBS ?= $(NPROC)
+MUTANT_FLAGS ?=
+MUTANT_RUN  := $(PYTHON) dv/mutants/run.py --work $(BUILD)/mutants --jobs $(MUTANT_JOBS) $(MUTANT_FLAGS)
+
+.PHONY: mutants mutants-all
+
+mutants:
+	@$(MUTANT_RUN) --targets "$(MUTANT_TARGETS)"
+
+mutants-all:
+	@$(MUTANT_RUN) --all
