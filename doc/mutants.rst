@@ -161,5 +161,5 @@ Row m30 (``ogc_dma_rd``: every read client's output queue limit grows by
 four) is waived. The fault gives every client the two-entry output queue that
 rate recovery has, which is a setting the ``RD_OUT_DEPTHS`` parameter allows.
 Beats can only arrive sooner, so no behaviour at the ports that the
-specification fixes changes, and no functional test can kill it. eqy could
-not prove it equal because the cycle timing differs.
+specification fixes changes, and no functional test can kill it. The eqy
+proof that the runner tries did not close.
