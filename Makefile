@@ -18,6 +18,7 @@ FORMAL_TARGETS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/tb/top.mk)
 include syn/synth.mk
+include dv/mutants/mutants.mk
 
 ALL_TESTS  := $(UNIT_TESTS) $(TOP_TESTS)
 
