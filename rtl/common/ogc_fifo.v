@@ -13,19 +13,19 @@ module ogc_fifo #(
     output wire             out_valid,
     input  wire             out_ready,
     output wire [WIDTH-1:0] out_data,
-    output wire [AW:0]      count
+    output wire [     AW:0] count
 );
 
-  reg [WIDTH-1:0] mem_reg [0:DEPTH-1];
-  reg [AW-1:0]    wr_ptr_reg;
-  reg [AW-1:0]    rd_ptr_reg;
-  reg [AW:0]      count_reg;
+  reg  [WIDTH-1:0] mem_reg                      [0:DEPTH-1];
+  reg  [   AW-1:0] wr_ptr_reg;
+  reg  [   AW-1:0] rd_ptr_reg;
+  reg  [     AW:0] count_reg;
 
-  wire push = in_valid && in_ready;
-  wire pop  = out_valid && out_ready;
+  wire             push = in_valid && in_ready;
+  wire             pop = out_valid && out_ready;
 
   assign in_ready  = (count_reg != DEPTH[AW:0]);
-  assign out_valid = (count_reg != {(AW + 1){1'b0}});
+  assign out_valid = (count_reg != {(AW + 1) {1'b0}});
   assign out_data  = mem_reg[rd_ptr_reg];
   assign count     = count_reg;
 
@@ -45,7 +45,7 @@ module ogc_fifo #(
     if (!rst_n) begin
       wr_ptr_reg <= {AW{1'b0}};
       rd_ptr_reg <= {AW{1'b0}};
-      count_reg  <= {(AW + 1){1'b0}};
+      count_reg  <= {(AW + 1) {1'b0}};
     end else begin
       if (push) begin
         wr_ptr_reg <= next_ptr(wr_ptr_reg);

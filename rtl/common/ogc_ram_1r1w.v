@@ -7,10 +7,10 @@ module ogc_ram_1r1w #(
 ) (
     input  wire             clk,
     input  wire             wr_en,
-    input  wire [AW-1:0]    wr_addr,
+    input  wire [   AW-1:0] wr_addr,
     input  wire [WIDTH-1:0] wr_data,
     input  wire             rd_en,
-    input  wire [AW-1:0]    rd_addr,
+    input  wire [   AW-1:0] rd_addr,
     output wire [WIDTH-1:0] rd_data
 );
 
@@ -49,18 +49,18 @@ module ogc_ram_1r1w #(
     end
   endfunction
 
-`include "common/ogc_ram_tiling.vh"
+  `include "common/ogc_ram_tiling.vh"
 
-  localparam M_DEPTH   = macro_depth(MACRO);
-  localparam M_WIDTH   = macro_width(MACRO);
-  localparam M_AW      = $clog2(M_DEPTH);
-  localparam ROWS      = (DEPTH + M_DEPTH - 1) / M_DEPTH;
-  localparam COLS      = (WIDTH + M_WIDTH - 1) / M_WIDTH;
-  localparam ROW_W     = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam M_DEPTH = macro_depth(MACRO);
+  localparam M_WIDTH = macro_width(MACRO);
+  localparam M_AW = $clog2(M_DEPTH);
+  localparam ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
+  localparam COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
+  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   generate
     if (USE_FLOPS) begin : g_flops
-      reg [WIDTH-1:0] mem_reg [0:DEPTH-1];
+      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_reg;
 
       assign rd_data = rd_data_reg;
@@ -76,15 +76,15 @@ module ogc_ram_1r1w #(
     end else begin : g_macro
       // Padding bits above the array width are unused by design
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [COLS*M_WIDTH+WIDTH-1:0] wr_data_wide = {{(COLS * M_WIDTH){1'b0}}, wr_data};
-      wire [COLS*M_WIDTH-1:0]       wr_data_pad = wr_data_wide[COLS*M_WIDTH-1:0];
-      wire [M_AW+AW-1:0]            wr_addr_wide = {{M_AW{1'b0}}, wr_addr};
-      wire [M_AW+AW-1:0]            rd_addr_wide = {{M_AW{1'b0}}, rd_addr};
+      wire [COLS*M_WIDTH+WIDTH-1:0] wr_data_wide = {{(COLS * M_WIDTH) {1'b0}}, wr_data};
+      wire [COLS*M_WIDTH-1:0] wr_data_pad = wr_data_wide[COLS*M_WIDTH-1:0];
+      wire [M_AW+AW-1:0] wr_addr_wide = {{M_AW{1'b0}}, wr_addr};
+      wire [M_AW+AW-1:0] rd_addr_wide = {{M_AW{1'b0}}, rd_addr};
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [COLS*M_WIDTH-1:0]       row_rdata [0:(1<<ROW_W)-1];
-      wire [ROW_W-1:0]              wr_row;
-      wire [ROW_W-1:0]              rd_row;
-      reg  [ROW_W-1:0]              rd_row_reg;
+      wire [COLS*M_WIDTH-1:0] row_rdata[0:(1<<ROW_W)-1];
+      wire [ROW_W-1:0] wr_row;
+      wire [ROW_W-1:0] rd_row;
+      reg [ROW_W-1:0] rd_row_reg;
 
       if (ROWS > 1) begin : g_rows
         assign wr_row = wr_addr[AW-1:M_AW];
@@ -108,7 +108,7 @@ module ogc_ram_1r1w #(
 
       // Tie off row selects past the last row
       for (row = ROWS; row < (1 << ROW_W); row = row + 1) begin : g_pad
-        assign row_rdata[row] = {(COLS * M_WIDTH){1'b0}};
+        assign row_rdata[row] = {(COLS * M_WIDTH) {1'b0}};
       end
 
       for (row = 0; row < ROWS; row = row + 1) begin : g_row

@@ -8,7 +8,7 @@ module ogc_ram_sp #(
     input  wire             clk,
     input  wire             en,
     input  wire             we,
-    input  wire [AW-1:0]    addr,
+    input  wire [   AW-1:0] addr,
     input  wire [WIDTH-1:0] wdata,
     output wire [WIDTH-1:0] rdata
 );
@@ -73,18 +73,18 @@ module ogc_ram_sp #(
     end
   endfunction
 
-`include "common/ogc_ram_tiling.vh"
+  `include "common/ogc_ram_tiling.vh"
 
-  localparam M_DEPTH   = macro_depth(MACRO);
-  localparam M_WIDTH   = macro_width(MACRO);
-  localparam M_AW      = $clog2(M_DEPTH);
-  localparam ROWS      = (DEPTH + M_DEPTH - 1) / M_DEPTH;
-  localparam COLS      = (WIDTH + M_WIDTH - 1) / M_WIDTH;
-  localparam ROW_W     = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam M_DEPTH = macro_depth(MACRO);
+  localparam M_WIDTH = macro_width(MACRO);
+  localparam M_AW = $clog2(M_DEPTH);
+  localparam ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
+  localparam COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
+  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   generate
     if (USE_FLOPS) begin : g_flops
-      reg [WIDTH-1:0] mem_reg [0:DEPTH-1];
+      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 
       assign rdata = rdata_reg;
@@ -100,14 +100,14 @@ module ogc_ram_sp #(
     end else begin : g_macro
       // Padding bits above the array width are unused by design
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [COLS*M_WIDTH+WIDTH-1:0] wdata_wide = {{(COLS * M_WIDTH){1'b0}}, wdata};
-      wire [COLS*M_WIDTH-1:0]       wdata_pad = wdata_wide[COLS*M_WIDTH-1:0];
-      wire [M_AW+AW-1:0]            addr_wide = {{M_AW{1'b0}}, addr};
+      wire [COLS*M_WIDTH+WIDTH-1:0] wdata_wide = {{(COLS * M_WIDTH) {1'b0}}, wdata};
+      wire [COLS*M_WIDTH-1:0] wdata_pad = wdata_wide[COLS*M_WIDTH-1:0];
+      wire [M_AW+AW-1:0] addr_wide = {{M_AW{1'b0}}, addr};
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [COLS*M_WIDTH-1:0] row_rdata [0:(1<<ROW_W)-1];
-      wire [ROW_W-1:0]        row_sel;
-      wire [M_AW-1:0]         macro_addr;
-      reg  [ROW_W-1:0]        row_sel_reg;
+      wire [COLS*M_WIDTH-1:0] row_rdata[0:(1<<ROW_W)-1];
+      wire [ROW_W-1:0] row_sel;
+      wire [M_AW-1:0] macro_addr;
+      reg [ROW_W-1:0] row_sel_reg;
 
       if (ROWS > 1) begin : g_rows
         assign row_sel    = addr[AW-1:M_AW];
@@ -131,7 +131,7 @@ module ogc_ram_sp #(
 
       // Tie off row selects past the last row
       for (row = ROWS; row < (1 << ROW_W); row = row + 1) begin : g_pad
-        assign row_rdata[row] = {(COLS * M_WIDTH){1'b0}};
+        assign row_rdata[row] = {(COLS * M_WIDTH) {1'b0}};
       end
 
       for (row = 0; row < ROWS; row = row + 1) begin : g_row

@@ -5,178 +5,178 @@
 module ogc_seq #(
     parameter ADDR_WIDTH = 40
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Decode jobs from the job queues
-    input  wire                         dec_job_valid,
-    output wire                         dec_job_ready,
-    input  wire [`OGC_JOB_W-1:0]        dec_job_id,
-    input  wire [`OGC_A_W-1:0]          dec_job_a,
-    input  wire [`OGC_E_W-1:0]          dec_job_e,
-    input  wire [1:0]                   dec_job_log2l,
-    input  wire                         dec_job_ibil,
-    input  wire [2:0]                   dec_job_scale,
-    input  wire [1:0]                   dec_job_comb_op,
-    input  wire [4:0]                   dec_job_comb_ctx,
-    input  wire [ADDR_WIDTH-1:0]        dec_job_in_addr,
-    input  wire [ADDR_WIDTH-1:0]        dec_job_out_addr,
-    input  wire                         dec_abort_valid,
-    input  wire [`OGC_JOB_W-1:0]        dec_abort_id,
+    input  wire                  dec_job_valid,
+    output wire                  dec_job_ready,
+    input  wire [`OGC_JOB_W-1:0] dec_job_id,
+    input  wire [  `OGC_A_W-1:0] dec_job_a,
+    input  wire [  `OGC_E_W-1:0] dec_job_e,
+    input  wire [           1:0] dec_job_log2l,
+    input  wire                  dec_job_ibil,
+    input  wire [           2:0] dec_job_scale,
+    input  wire [           1:0] dec_job_comb_op,
+    input  wire [           4:0] dec_job_comb_ctx,
+    input  wire [ADDR_WIDTH-1:0] dec_job_in_addr,
+    input  wire [ADDR_WIDTH-1:0] dec_job_out_addr,
+    input  wire                  dec_abort_valid,
+    input  wire [`OGC_JOB_W-1:0] dec_abort_id,
 
     // Completions to the job queues
-    output wire                         dec_done_valid,
-    input  wire                         dec_done_ready,
-    output wire [`OGC_JOB_W-1:0]        dec_done_id,
-    output wire [`OGC_STATUS_W-1:0]     dec_done_status,
-    output wire [1:0]                   dec_done_crc,
-    output wire                         dec_done_seg,
-    output wire [31:0]                  dec_done_cycles,
+    output wire                     dec_done_valid,
+    input  wire                     dec_done_ready,
+    output wire [   `OGC_JOB_W-1:0] dec_done_id,
+    output wire [`OGC_STATUS_W-1:0] dec_done_status,
+    output wire [              1:0] dec_done_crc,
+    output wire                     dec_done_seg,
+    output wire [             31:0] dec_done_cycles,
 
     // Code construction, requester port 0
-    output wire                         cc_req_valid,
-    input  wire                         cc_req_ready,
-    output wire [1:0]                   cc_req_target,
-    output wire                         cc_req_dec,
-    output wire [`OGC_K_W-1:0]          cc_req_k,
-    output wire [`OGC_E_W-1:0]          cc_req_e,
-    output wire [1:0]                   cc_req_npc,
-    input  wire                         cc_done_valid,
-    input  wire [`OGC_LOG2N_W-1:0]      cc_done_log2n,
-    input  wire [1:0]                   cc_done_rm_mode,
-    input  wire [3*`OGC_POS_W-1:0]      cc_done_pc_pos,
+    output wire                    cc_req_valid,
+    input  wire                    cc_req_ready,
+    output wire [             1:0] cc_req_target,
+    output wire                    cc_req_dec,
+    output wire [    `OGC_K_W-1:0] cc_req_k,
+    output wire [    `OGC_E_W-1:0] cc_req_e,
+    output wire [             1:0] cc_req_npc,
+    input  wire                    cc_done_valid,
+    input  wire [`OGC_LOG2N_W-1:0] cc_done_log2n,
+    input  wire [             1:0] cc_done_rm_mode,
+    input  wire [3*`OGC_POS_W-1:0] cc_done_pc_pos,
 
     // Mask RAM writes from code construction
-    input  wire                         mask_wr_en,
-    input  wire [1:0]                   mask_wr_target,
-    input  wire [`OGC_MASK_AW-1:0]      mask_wr_addr,
-    input  wire [31:0]                  mask_wr_data,
+    input wire                    mask_wr_en,
+    input wire [             1:0] mask_wr_target,
+    input wire [`OGC_MASK_AW-1:0] mask_wr_addr,
+    input wire [            31:0] mask_wr_data,
 
     // Rate recovery
-    output wire                         rr_start_valid,
-    input  wire                         rr_start_ready,
-    output wire                         rr_slot,
-    output wire [ADDR_WIDTH-1:0]        rr_addr,
-    output wire [`OGC_E_W-1:0]          rr_e,
-    output wire [`OGC_LOG2N_W-1:0]      rr_log2n,
-    output wire [1:0]                   rr_rm_mode,
-    output wire                         rr_ibil,
-    output wire [2:0]                   rr_scale,
-    output wire [1:0]                   rr_comb_op,
-    output wire [4:0]                   rr_comb_ctx,
-    output wire                         rr_cw,
-    input  wire                         rr_done_valid,
-    input  wire                         rr_done_err,
-    output wire                         rr_abort,
+    output wire                    rr_start_valid,
+    input  wire                    rr_start_ready,
+    output wire                    rr_slot,
+    output wire [  ADDR_WIDTH-1:0] rr_addr,
+    output wire [    `OGC_E_W-1:0] rr_e,
+    output wire [`OGC_LOG2N_W-1:0] rr_log2n,
+    output wire [             1:0] rr_rm_mode,
+    output wire                    rr_ibil,
+    output wire [             2:0] rr_scale,
+    output wire [             1:0] rr_comb_op,
+    output wire [             4:0] rr_comb_ctx,
+    output wire                    rr_cw,
+    input  wire                    rr_done_valid,
+    input  wire                    rr_done_err,
+    output wire                    rr_abort,
 
     // Channel-buffer writes from rate recovery
-    input  wire                         chan_wr_en,
-    input  wire                         chan_wr_slot,
-    input  wire [`OGC_CHAN_ROW_AW-1:0]  chan_wr_row,
-    input  wire [`OGC_CHAN_ROW_W-1:0]   chan_wr_data,
+    input wire                        chan_wr_en,
+    input wire                        chan_wr_slot,
+    input wire [`OGC_CHAN_ROW_AW-1:0] chan_wr_row,
+    input wire [ `OGC_CHAN_ROW_W-1:0] chan_wr_data,
 
     // Decoder
-    output wire                         dec_start,
-    output wire [`OGC_LOG2N_W-1:0]      dec_log2n,
-    output wire [1:0]                   dec_log2l,
-    output wire [`OGC_K_W-1:0]          dec_k,
-    output wire                         dec_crc11,
-    output wire [1:0]                   dec_npc,
-    output wire [3*`OGC_POS_W-1:0]      dec_pc_pos,
-    output wire                         dec_abort,
-    input  wire                         chan_rd_en,
-    input  wire [`OGC_CHAN_ROW_AW-1:0]  chan_rd_row,
-    output wire [`OGC_CHAN_ROW_W-1:0]   chan_rd_data,
-    input  wire                         mask_rd_en,
-    input  wire [`OGC_MASK_AW-1:0]      mask_rd_addr,
-    output wire [31:0]                  mask_rd_data,
-    input  wire                         dec_busy,
-    input  wire                         verdict_valid,
-    input  wire                         verdict_pass,
-    input  wire                         tb_valid,
-    input  wire [`OGC_POS_W-1:0]        tb_index,
-    input  wire                         tb_bit,
-    input  wire                         tb_done,
+    output wire                        dec_start,
+    output wire [    `OGC_LOG2N_W-1:0] dec_log2n,
+    output wire [                 1:0] dec_log2l,
+    output wire [        `OGC_K_W-1:0] dec_k,
+    output wire                        dec_crc11,
+    output wire [                 1:0] dec_npc,
+    output wire [    3*`OGC_POS_W-1:0] dec_pc_pos,
+    output wire                        dec_abort,
+    input  wire                        chan_rd_en,
+    input  wire [`OGC_CHAN_ROW_AW-1:0] chan_rd_row,
+    output wire [ `OGC_CHAN_ROW_W-1:0] chan_rd_data,
+    input  wire                        mask_rd_en,
+    input  wire [    `OGC_MASK_AW-1:0] mask_rd_addr,
+    output wire [                31:0] mask_rd_data,
+    input  wire                        dec_busy,
+    input  wire                        verdict_valid,
+    input  wire                        verdict_pass,
+    input  wire                        tb_valid,
+    input  wire [      `OGC_POS_W-1:0] tb_index,
+    input  wire                        tb_bit,
+    input  wire                        tb_done,
 
     // Result writes, DMA client port
-    output wire                         wr_cmd_valid,
-    input  wire                         wr_cmd_ready,
-    output wire [ADDR_WIDTH-1:0]        wr_cmd_addr,
-    output wire [`OGC_DMA_LEN_W-1:0]    wr_cmd_len,
-    output wire                         wr_data_valid,
-    input  wire                         wr_data_ready,
-    output wire [`OGC_AXI_DATA_W-1:0]   wr_data,
-    output wire                         wr_data_last,
-    input  wire                         wr_done_valid,
-    input  wire                         wr_done_err,
+    output wire                       wr_cmd_valid,
+    input  wire                       wr_cmd_ready,
+    output wire [     ADDR_WIDTH-1:0] wr_cmd_addr,
+    output wire [ `OGC_DMA_LEN_W-1:0] wr_cmd_len,
+    output wire                       wr_data_valid,
+    input  wire                       wr_data_ready,
+    output wire [`OGC_AXI_DATA_W-1:0] wr_data,
+    output wire                       wr_data_last,
+    input  wire                       wr_done_valid,
+    input  wire                       wr_done_err,
 
     // Decode cycle count to the registers
-    output wire                         dec_cycles_valid,
-    output wire [31:0]                  dec_cycles
+    output wire        dec_cycles_valid,
+    output wire [31:0] dec_cycles
 );
 
   localparam SLOTS = 2;
 
   // Slot states
-  localparam [2:0] SL_FREE  = 3'd0;
-  localparam [2:0] SL_FILL  = 3'd1;
-  localparam [2:0] SL_FULL  = 3'd2;
-  localparam [2:0] SL_DEC   = 3'd3;
+  localparam [2:0] SL_FREE = 3'd0;
+  localparam [2:0] SL_FILL = 3'd1;
+  localparam [2:0] SL_FULL = 3'd2;
+  localparam [2:0] SL_DEC = 3'd3;
   localparam [2:0] SL_ABORT = 3'd4;
 
   // Front-end states
-  localparam [2:0] FE_IDLE    = 3'd0;
-  localparam [2:0] FE_CC_REQ  = 3'd1;
+  localparam [2:0] FE_IDLE = 3'd0;
+  localparam [2:0] FE_CC_REQ = 3'd1;
   localparam [2:0] FE_CC_WAIT = 3'd2;
-  localparam [2:0] FE_RR_REQ  = 3'd3;
+  localparam [2:0] FE_RR_REQ = 3'd3;
   localparam [2:0] FE_RR_WAIT = 3'd4;
-  localparam [2:0] FE_REPORT  = 3'd5;
+  localparam [2:0] FE_REPORT = 3'd5;
 
   // Back-end states
-  localparam [1:0] BE_IDLE  = 2'd0;
-  localparam [1:0] BE_DEC   = 2'd1;
-  localparam [1:0] BE_TB    = 2'd2;
+  localparam [1:0] BE_IDLE = 2'd0;
+  localparam [1:0] BE_DEC = 2'd1;
+  localparam [1:0] BE_TB = 2'd2;
   localparam [1:0] BE_ABORT = 2'd3;
 
-  localparam DONE_W    = `OGC_JOB_W + `OGC_STATUS_W + 2 + 32;
+  localparam DONE_W = `OGC_JOB_W + `OGC_STATUS_W + 2 + 32;
   localparam PENDING_D = 4;
 
   // Slot records
-  reg  [2:0]                  slot_state_reg [0:SLOTS-1];
-  reg                         slot_younger_reg [0:SLOTS-1];
-  reg  [`OGC_JOB_W-1:0]       slot_id_reg [0:SLOTS-1];
-  reg  [`OGC_A_W-1:0]         slot_a_reg [0:SLOTS-1];
-  reg  [`OGC_K_W-1:0]         slot_k_reg [0:SLOTS-1];
-  reg                         slot_crc11_reg [0:SLOTS-1];
-  reg  [1:0]                  slot_npc_reg [0:SLOTS-1];
-  reg  [3*`OGC_POS_W-1:0]     slot_pc_pos_reg [0:SLOTS-1];
-  reg  [`OGC_LOG2N_W-1:0]     slot_log2n_reg [0:SLOTS-1];
-  reg  [1:0]                  slot_log2l_reg [0:SLOTS-1];
-  reg  [ADDR_WIDTH-1:0]       slot_out_addr_reg [0:SLOTS-1];
+  reg [2:0] slot_state_reg[0:SLOTS-1];
+  reg slot_younger_reg[0:SLOTS-1];
+  reg [`OGC_JOB_W-1:0] slot_id_reg[0:SLOTS-1];
+  reg [`OGC_A_W-1:0] slot_a_reg[0:SLOTS-1];
+  reg [`OGC_K_W-1:0] slot_k_reg[0:SLOTS-1];
+  reg slot_crc11_reg[0:SLOTS-1];
+  reg [1:0] slot_npc_reg[0:SLOTS-1];
+  reg [3*`OGC_POS_W-1:0] slot_pc_pos_reg[0:SLOTS-1];
+  reg [`OGC_LOG2N_W-1:0] slot_log2n_reg[0:SLOTS-1];
+  reg [1:0] slot_log2l_reg[0:SLOTS-1];
+  reg [ADDR_WIDTH-1:0] slot_out_addr_reg[0:SLOTS-1];
 
   // Front-end job
-  reg  [2:0]                  fe_state_reg;
-  reg                         fe_slot_reg;
-  reg                         fe_abort_reg;
-  reg                         fe_rr_abort_sent_reg;
-  reg  [`OGC_STATUS_W-1:0]    fe_status_reg;
-  reg  [`OGC_E_W-1:0]         fe_e_reg;
-  reg                         fe_ibil_reg;
-  reg  [2:0]                  fe_scale_reg;
-  reg  [1:0]                  fe_comb_op_reg;
-  reg  [4:0]                  fe_comb_ctx_reg;
-  reg  [ADDR_WIDTH-1:0]       fe_in_addr_reg;
-  reg  [1:0]                  fe_rm_mode_reg;
+  reg [2:0] fe_state_reg;
+  reg fe_slot_reg;
+  reg fe_abort_reg;
+  reg fe_rr_abort_sent_reg;
+  reg [`OGC_STATUS_W-1:0] fe_status_reg;
+  reg [`OGC_E_W-1:0] fe_e_reg;
+  reg fe_ibil_reg;
+  reg [2:0] fe_scale_reg;
+  reg [1:0] fe_comb_op_reg;
+  reg [4:0] fe_comb_ctx_reg;
+  reg [ADDR_WIDTH-1:0] fe_in_addr_reg;
+  reg [1:0] fe_rm_mode_reg;
 
   // Back-end job
-  reg  [1:0]                  be_state_reg;
-  reg                         be_slot_reg;
-  reg                         be_abort_pulse_reg;
-  reg  [31:0]                 cycle_count_reg;
-  reg  [`OGC_JOB_W-1:0]       be_id_reg;
-  reg  [`OGC_STATUS_W-1:0]    be_status_reg;
-  reg                         be_crc_reg;
-  reg  [31:0]                 be_cycles_reg;
+  reg [1:0] be_state_reg;
+  reg be_slot_reg;
+  reg be_abort_pulse_reg;
+  reg [31:0] cycle_count_reg;
+  reg [`OGC_JOB_W-1:0] be_id_reg;
+  reg [`OGC_STATUS_W-1:0] be_status_reg;
+  reg be_crc_reg;
+  reg [31:0] be_cycles_reg;
 
   // Full slot to decode next, oldest first
   wire full0 = (slot_state_reg[0] == SL_FULL);
@@ -190,36 +190,36 @@ module ogc_seq #(
   wire free_slot = free0 ? 1'b0 : 1'b1;
 
   // Done and pending-write queues
-  wire                        pend_in_valid;
-  wire                        pend_in_ready;
-  wire [DONE_W-1:0]           pend_in_data;
-  wire                        pend_out_valid;
-  wire [DONE_W-1:0]           pend_out_data;
-  wire [2:0]                  pend_count;
-  wire                        done_in_valid;
-  wire                        done_in_ready;
-  wire [DONE_W-1:0]           done_in_data;
-  wire [DONE_W-1:0]           done_out_data;
-  wire [3:0]                  done_count;
+  wire pend_in_valid;
+  wire pend_in_ready;
+  wire [DONE_W-1:0] pend_in_data;
+  wire pend_out_valid;
+  wire [DONE_W-1:0] pend_out_data;
+  wire [2:0] pend_count;
+  wire done_in_valid;
+  wire done_in_ready;
+  wire [DONE_W-1:0] done_in_data;
+  wire [DONE_W-1:0] done_out_data;
+  wire [3:0] done_count;
 
-  wire                        join_busy;
-  wire                        join_sent;
+  wire join_busy;
+  wire join_sent;
 
   // Requests to push a completion that did not go through the result write
-  wire                        fe_report = (fe_state_reg == FE_REPORT);
-  wire                        be_report = (be_state_reg == BE_ABORT) && !dec_busy && !be_abort_pulse_reg;
+  wire fe_report = (fe_state_reg == FE_REPORT);
+  wire be_report = (be_state_reg == BE_ABORT) && !dec_busy && !be_abort_pulse_reg;
   wire [`OGC_STATUS_W-1:0]    wr_status = wr_done_err ? `OGC_ST_WRITE_ERR :
                                           pend_out_data[DONE_W-`OGC_JOB_W-1 -: `OGC_STATUS_W];
-  wire                        room_for_other = (done_count + {1'b0, pend_count} + 4'd1) < 4'd8;
-  wire                        push_wr = wr_done_valid;
-  wire                        push_fe = fe_report && !push_wr && room_for_other;
-  wire                        push_be = be_report && !push_wr && !push_fe && room_for_other;
+  wire room_for_other = (done_count + {1'b0, pend_count} + 4'd1) < 4'd8;
+  wire push_wr = wr_done_valid;
+  wire push_fe = fe_report && !push_wr && room_for_other;
+  wire push_be = be_report && !push_wr && !push_fe && room_for_other;
 
   // Aborted full slots report after the other sources
-  wire                        abt0 = (slot_state_reg[0] == SL_ABORT);
-  wire                        abt1 = (slot_state_reg[1] == SL_ABORT);
-  wire                        abt_slot = !abt0;
-  wire                        push_ab = (abt0 || abt1) && !push_wr && !push_fe && !push_be && room_for_other;
+  wire abt0 = (slot_state_reg[0] == SL_ABORT);
+  wire abt1 = (slot_state_reg[1] == SL_ABORT);
+  wire abt_slot = !abt0;
+  wire push_ab = (abt0 || abt1) && !push_wr && !push_fe && !push_be && room_for_other;
 
   assign done_in_valid = push_wr || push_fe || push_be || push_ab;
   assign done_in_data  = push_wr ? {pend_out_data[DONE_W-1 -: `OGC_JOB_W], wr_status,
@@ -358,24 +358,24 @@ module ogc_seq #(
     end
   end
 
-  assign cc_req_valid  = (fe_state_reg == FE_CC_REQ);
+  assign cc_req_valid = (fe_state_reg == FE_CC_REQ);
   assign cc_req_target = fe_slot_reg ? `OGC_CC_SLOT1 : `OGC_CC_SLOT0;
-  assign cc_req_dec    = 1'b1;
-  assign cc_req_k      = slot_k_reg[fe_slot_reg];
-  assign cc_req_e      = fe_e_reg;
-  assign cc_req_npc    = slot_npc_reg[fe_slot_reg];
+  assign cc_req_dec = 1'b1;
+  assign cc_req_k = slot_k_reg[fe_slot_reg];
+  assign cc_req_e = fe_e_reg;
+  assign cc_req_npc = slot_npc_reg[fe_slot_reg];
 
   assign rr_start_valid = (fe_state_reg == FE_RR_REQ) && !fe_abort_reg && !abort_fe;
-  assign rr_slot        = fe_slot_reg;
-  assign rr_addr        = fe_in_addr_reg;
-  assign rr_e           = fe_e_reg;
-  assign rr_log2n       = slot_log2n_reg[fe_slot_reg];
-  assign rr_rm_mode     = fe_rm_mode_reg;
-  assign rr_ibil        = fe_ibil_reg;
-  assign rr_scale       = fe_scale_reg;
-  assign rr_comb_op     = fe_comb_op_reg;
-  assign rr_comb_ctx    = fe_comb_ctx_reg;
-  assign rr_cw          = 1'b0;
+  assign rr_slot = fe_slot_reg;
+  assign rr_addr = fe_in_addr_reg;
+  assign rr_e = fe_e_reg;
+  assign rr_log2n = slot_log2n_reg[fe_slot_reg];
+  assign rr_rm_mode = fe_rm_mode_reg;
+  assign rr_ibil = fe_ibil_reg;
+  assign rr_scale = fe_scale_reg;
+  assign rr_comb_op = fe_comb_op_reg;
+  assign rr_comb_ctx = fe_comb_ctx_reg;
+  assign rr_cw = 1'b0;
   assign rr_abort       = (fe_state_reg == FE_RR_WAIT) && (abort_fe || fe_abort_reg) && !fe_rr_abort_sent_reg;
 
   // Slot life cycle
@@ -480,13 +480,13 @@ module ogc_seq #(
   // Present the picked slot in the start cycle, because the decoder latches it then
   wire read_slot = (be_state_reg == BE_IDLE) ? pick_slot : be_slot_reg;
 
-  assign dec_log2n  = slot_log2n_reg[read_slot];
-  assign dec_log2l  = slot_log2l_reg[read_slot];
-  assign dec_k      = slot_k_reg[read_slot];
-  assign dec_crc11  = slot_crc11_reg[read_slot];
-  assign dec_npc    = slot_npc_reg[read_slot];
-  assign dec_pc_pos = slot_pc_pos_reg[read_slot];
-  assign dec_abort  = be_abort_pulse_reg;
+  assign dec_log2n        = slot_log2n_reg[read_slot];
+  assign dec_log2l        = slot_log2l_reg[read_slot];
+  assign dec_k            = slot_k_reg[read_slot];
+  assign dec_crc11        = slot_crc11_reg[read_slot];
+  assign dec_npc          = slot_npc_reg[read_slot];
+  assign dec_pc_pos       = slot_pc_pos_reg[read_slot];
+  assign dec_abort        = be_abort_pulse_reg;
 
   assign dec_cycles_valid = verdict_taken;
   assign dec_cycles       = cycle_count_reg + 32'd1;
@@ -581,8 +581,8 @@ module ogc_seq #(
       .count    (done_count)
   );
 
-  assign dec_done_id     = done_out_data[DONE_W-1 -: `OGC_JOB_W];
-  assign dec_done_status = done_out_data[DONE_W-`OGC_JOB_W-1 -: `OGC_STATUS_W];
+  assign dec_done_id     = done_out_data[DONE_W-1-:`OGC_JOB_W];
+  assign dec_done_status = done_out_data[DONE_W-`OGC_JOB_W-1-:`OGC_STATUS_W];
   assign dec_done_crc    = done_out_data[33:32];
   assign dec_done_seg    = 1'b0;
   assign dec_done_cycles = done_out_data[31:0];

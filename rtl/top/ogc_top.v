@@ -8,237 +8,237 @@ module ogc_top #(
     parameter ENABLE_COMB = 1,
     parameter MAX_L       = 8
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Register slave
-    input  wire [`OGC_AXIL_ADDR_W-1:0]   s_axil_awaddr,
-    input  wire                          s_axil_awvalid,
-    output wire                          s_axil_awready,
-    input  wire [`OGC_AXIL_DATA_W-1:0]   s_axil_wdata,
-    input  wire [3:0]                    s_axil_wstrb,
-    input  wire                          s_axil_wvalid,
-    output wire                          s_axil_wready,
-    output wire [1:0]                    s_axil_bresp,
-    output wire                          s_axil_bvalid,
-    input  wire                          s_axil_bready,
-    input  wire [`OGC_AXIL_ADDR_W-1:0]   s_axil_araddr,
-    input  wire                          s_axil_arvalid,
-    output wire                          s_axil_arready,
-    output wire [`OGC_AXIL_DATA_W-1:0]   s_axil_rdata,
-    output wire [1:0]                    s_axil_rresp,
-    output wire                          s_axil_rvalid,
-    input  wire                          s_axil_rready,
+    input  wire [`OGC_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire                        s_axil_awvalid,
+    output wire                        s_axil_awready,
+    input  wire [`OGC_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [                 3:0] s_axil_wstrb,
+    input  wire                        s_axil_wvalid,
+    output wire                        s_axil_wready,
+    output wire [                 1:0] s_axil_bresp,
+    output wire                        s_axil_bvalid,
+    input  wire                        s_axil_bready,
+    input  wire [`OGC_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire                        s_axil_arvalid,
+    output wire                        s_axil_arready,
+    output wire [`OGC_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                 1:0] s_axil_rresp,
+    output wire                        s_axil_rvalid,
+    input  wire                        s_axil_rready,
 
     // Memory master
-    output wire [`OGC_AXI_ID_W-1:0]      m_axi_awid,
-    output wire [ADDR_WIDTH-1:0]         m_axi_awaddr,
-    output wire [7:0]                    m_axi_awlen,
-    output wire [2:0]                    m_axi_awsize,
-    output wire [1:0]                    m_axi_awburst,
-    output wire                          m_axi_awvalid,
-    input  wire                          m_axi_awready,
-    output wire [`OGC_AXI_DATA_W-1:0]    m_axi_wdata,
-    output wire [`OGC_AXI_STRB_W-1:0]    m_axi_wstrb,
-    output wire                          m_axi_wlast,
-    output wire                          m_axi_wvalid,
-    input  wire                          m_axi_wready,
-    input  wire [`OGC_AXI_ID_W-1:0]      m_axi_bid,
-    input  wire [1:0]                    m_axi_bresp,
-    input  wire                          m_axi_bvalid,
-    output wire                          m_axi_bready,
-    output wire [`OGC_AXI_ID_W-1:0]      m_axi_arid,
-    output wire [ADDR_WIDTH-1:0]         m_axi_araddr,
-    output wire [7:0]                    m_axi_arlen,
-    output wire [2:0]                    m_axi_arsize,
-    output wire [1:0]                    m_axi_arburst,
-    output wire                          m_axi_arvalid,
-    input  wire                          m_axi_arready,
-    input  wire [`OGC_AXI_ID_W-1:0]      m_axi_rid,
-    input  wire [`OGC_AXI_DATA_W-1:0]    m_axi_rdata,
-    input  wire [1:0]                    m_axi_rresp,
-    input  wire                          m_axi_rlast,
-    input  wire                          m_axi_rvalid,
-    output wire                          m_axi_rready,
+    output wire [  `OGC_AXI_ID_W-1:0] m_axi_awid,
+    output wire [     ADDR_WIDTH-1:0] m_axi_awaddr,
+    output wire [                7:0] m_axi_awlen,
+    output wire [                2:0] m_axi_awsize,
+    output wire [                1:0] m_axi_awburst,
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [`OGC_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`OGC_AXI_STRB_W-1:0] m_axi_wstrb,
+    output wire                       m_axi_wlast,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    input  wire [  `OGC_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                1:0] m_axi_bresp,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
+    output wire [  `OGC_AXI_ID_W-1:0] m_axi_arid,
+    output wire [     ADDR_WIDTH-1:0] m_axi_araddr,
+    output wire [                7:0] m_axi_arlen,
+    output wire [                2:0] m_axi_arsize,
+    output wire [                1:0] m_axi_arburst,
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    input  wire [  `OGC_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [`OGC_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    input  wire                       m_axi_rlast,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
 
-    output wire                          irq
+    output wire irq
 );
 
   // Handshake outputs before the reset gate
-  wire                           s_axil_awready_int;
-  wire                           s_axil_wready_int;
-  wire                           s_axil_bvalid_int;
-  wire                           s_axil_arready_int;
-  wire                           s_axil_rvalid_int;
-  wire                           m_axi_awvalid_int;
-  wire                           m_axi_wvalid_int;
-  wire                           m_axi_bready_int;
-  wire                           m_axi_arvalid_int;
-  wire                           m_axi_rready_int;
+  wire s_axil_awready_int;
+  wire s_axil_wready_int;
+  wire s_axil_bvalid_int;
+  wire s_axil_arready_int;
+  wire s_axil_rvalid_int;
+  wire m_axi_awvalid_int;
+  wire m_axi_wvalid_int;
+  wire m_axi_bready_int;
+  wire m_axi_arvalid_int;
+  wire m_axi_rready_int;
 
-  localparam NC  = `OGC_NUM_CLIENTS;
-  localparam AW  = ADDR_WIDTH;
-  localparam LW  = `OGC_DMA_LEN_W;
-  localparam DW  = `OGC_AXI_DATA_W;
+  localparam NC = `OGC_NUM_CLIENTS;
+  localparam AW = ADDR_WIDTH;
+  localparam LW = `OGC_DMA_LEN_W;
+  localparam DW = `OGC_AXI_DATA_W;
 
   // Registers to job queues
-  wire [`OGC_NUM_RINGS*AW-1:0]   ring_base;
-  wire [15:0]                    ring_log2size;
-  wire [31:0]                    ring_prod;
-  wire [`OGC_NUM_RINGS-1:0]      ring_enable;
-  wire [`OGC_NUM_RINGS-1:0]      ring_enable_set;
-  wire [AW-1:0]                  cq_base;
-  wire [3:0]                     cq_log2size;
-  wire [`OGC_CQ_IDX_W-1:0]       cq_cons;
-  wire                           abort_req_valid;
-  wire [`OGC_RING_W-1:0]         abort_req_ring;
-  wire [`OGC_RING_IDX_W-1:0]     abort_req_index;
-  wire [31:0]                    ring_cons;
-  wire [`OGC_NUM_RINGS-1:0]      ring_halted;
-  wire                           ring_fatal;
-  wire [`OGC_CQ_IDX_W-1:0]       cq_prod;
-  wire                           cpl_event;
-  wire [`OGC_STATUS_W-1:0]       cpl_status;
-  wire [`OGC_NUM_RINGS-1:0]      halt_event;
-  wire                           fatal_event;
-  wire                           fetch_err_event;
-  wire [1:0]                     abort_status;
-  wire                           abort_done_event;
-  wire                           dec_cycles_valid;
-  wire [31:0]                    dec_cycles;
-  wire                           rd_err_event;
-  wire                           wr_err_event;
-  wire [AW-1:0]                  comb_base;
-  wire [15:0]                    comb_timeout;
-  wire                           slot_tick;
+  wire [`OGC_NUM_RINGS*AW-1:0] ring_base;
+  wire [                 15:0] ring_log2size;
+  wire [                 31:0] ring_prod;
+  wire [   `OGC_NUM_RINGS-1:0] ring_enable;
+  wire [   `OGC_NUM_RINGS-1:0] ring_enable_set;
+  wire [               AW-1:0] cq_base;
+  wire [                  3:0] cq_log2size;
+  wire [    `OGC_CQ_IDX_W-1:0] cq_cons;
+  wire                         abort_req_valid;
+  wire [      `OGC_RING_W-1:0] abort_req_ring;
+  wire [  `OGC_RING_IDX_W-1:0] abort_req_index;
+  wire [                 31:0] ring_cons;
+  wire [   `OGC_NUM_RINGS-1:0] ring_halted;
+  wire                         ring_fatal;
+  wire [    `OGC_CQ_IDX_W-1:0] cq_prod;
+  wire                         cpl_event;
+  wire [    `OGC_STATUS_W-1:0] cpl_status;
+  wire [   `OGC_NUM_RINGS-1:0] halt_event;
+  wire                         fatal_event;
+  wire                         fetch_err_event;
+  wire [                  1:0] abort_status;
+  wire                         abort_done_event;
+  wire                         dec_cycles_valid;
+  wire [                 31:0] dec_cycles;
+  wire                         rd_err_event;
+  wire                         wr_err_event;
+  wire [               AW-1:0] comb_base;
+  wire [                 15:0] comb_timeout;
+  wire                         slot_tick;
 
   // DMA client buses
-  wire [NC-1:0]                  rd_cmd_valid;
-  wire [NC-1:0]                  rd_cmd_ready;
-  wire [NC*AW-1:0]               rd_cmd_addr;
-  wire [NC*LW-1:0]               rd_cmd_len;
-  wire [NC-1:0]                  rd_data_valid;
-  wire [NC-1:0]                  rd_data_ready;
-  wire [NC*DW-1:0]               rd_data;
-  wire [NC-1:0]                  rd_data_last;
-  wire [NC-1:0]                  rd_data_err;
-  wire [NC-1:0]                  wr_cmd_valid;
-  wire [NC-1:0]                  wr_cmd_ready;
-  wire [NC*AW-1:0]               wr_cmd_addr;
-  wire [NC*LW-1:0]               wr_cmd_len;
-  wire [NC-1:0]                  wr_data_valid;
-  wire [NC-1:0]                  wr_data_ready;
-  wire [NC*DW-1:0]               wr_data;
-  wire [NC-1:0]                  wr_data_last;
-  wire [NC-1:0]                  wr_done_valid;
-  wire [NC-1:0]                  wr_done_err;
+  wire [               NC-1:0] rd_cmd_valid;
+  wire [               NC-1:0] rd_cmd_ready;
+  wire [            NC*AW-1:0] rd_cmd_addr;
+  wire [            NC*LW-1:0] rd_cmd_len;
+  wire [               NC-1:0] rd_data_valid;
+  wire [               NC-1:0] rd_data_ready;
+  wire [            NC*DW-1:0] rd_data;
+  wire [               NC-1:0] rd_data_last;
+  wire [               NC-1:0] rd_data_err;
+  wire [               NC-1:0] wr_cmd_valid;
+  wire [               NC-1:0] wr_cmd_ready;
+  wire [            NC*AW-1:0] wr_cmd_addr;
+  wire [            NC*LW-1:0] wr_cmd_len;
+  wire [               NC-1:0] wr_data_valid;
+  wire [               NC-1:0] wr_data_ready;
+  wire [            NC*DW-1:0] wr_data;
+  wire [               NC-1:0] wr_data_last;
+  wire [               NC-1:0] wr_done_valid;
+  wire [               NC-1:0] wr_done_err;
 
   // Decode dispatch and completion
-  wire                           dec_job_valid;
-  wire                           dec_job_ready;
-  wire [`OGC_JOB_W-1:0]          dec_job_id;
-  wire [`OGC_A_W-1:0]            dec_job_a;
-  wire [`OGC_E_W-1:0]            dec_job_e;
-  wire [1:0]                     dec_job_log2l;
-  wire                           dec_job_ibil;
-  wire [2:0]                     dec_job_scale;
-  wire [1:0]                     dec_job_comb_op;
-  wire [4:0]                     dec_job_comb_ctx;
-  wire [AW-1:0]                  dec_job_in_addr;
-  wire [AW-1:0]                  dec_job_out_addr;
-  wire                           dec_done_valid;
-  wire                           dec_done_ready;
-  wire [`OGC_JOB_W-1:0]          dec_done_id;
-  wire [`OGC_STATUS_W-1:0]       dec_done_status;
-  wire [1:0]                     dec_done_crc;
-  wire                           dec_done_seg;
-  wire [31:0]                    dec_done_cycles;
-  wire                           dec_abort_valid;
-  wire [`OGC_JOB_W-1:0]          dec_abort_id;
+  wire                         dec_job_valid;
+  wire                         dec_job_ready;
+  wire [       `OGC_JOB_W-1:0] dec_job_id;
+  wire [         `OGC_A_W-1:0] dec_job_a;
+  wire [         `OGC_E_W-1:0] dec_job_e;
+  wire [                  1:0] dec_job_log2l;
+  wire                         dec_job_ibil;
+  wire [                  2:0] dec_job_scale;
+  wire [                  1:0] dec_job_comb_op;
+  wire [                  4:0] dec_job_comb_ctx;
+  wire [               AW-1:0] dec_job_in_addr;
+  wire [               AW-1:0] dec_job_out_addr;
+  wire                         dec_done_valid;
+  wire                         dec_done_ready;
+  wire [       `OGC_JOB_W-1:0] dec_done_id;
+  wire [    `OGC_STATUS_W-1:0] dec_done_status;
+  wire [                  1:0] dec_done_crc;
+  wire                         dec_done_seg;
+  wire [                 31:0] dec_done_cycles;
+  wire                         dec_abort_valid;
+  wire [       `OGC_JOB_W-1:0] dec_abort_id;
 
   // Encode dispatch and completion
-  wire                           enc_job_valid;
-  wire                           enc_job_ready;
-  wire [`OGC_JOB_W-1:0]          enc_job_id;
-  wire                           enc_job_bch;
-  wire [`OGC_A_W-1:0]            enc_job_a;
-  wire [`OGC_E_W-1:0]            enc_job_e;
-  wire [15:0]                    enc_job_rnti;
-  wire [AW-1:0]                  enc_job_in_addr;
-  wire [AW-1:0]                  enc_job_out_addr;
-  wire                           enc_done_valid;
-  wire                           enc_done_ready;
-  wire [`OGC_JOB_W-1:0]          enc_done_id;
-  wire [`OGC_STATUS_W-1:0]       enc_done_status;
-  wire                           enc_abort_valid;
-  wire [`OGC_JOB_W-1:0]          enc_abort_id;
+  wire                         enc_job_valid;
+  wire                         enc_job_ready;
+  wire [       `OGC_JOB_W-1:0] enc_job_id;
+  wire                         enc_job_bch;
+  wire [         `OGC_A_W-1:0] enc_job_a;
+  wire [         `OGC_E_W-1:0] enc_job_e;
+  wire [                 15:0] enc_job_rnti;
+  wire [               AW-1:0] enc_job_in_addr;
+  wire [               AW-1:0] enc_job_out_addr;
+  wire                         enc_done_valid;
+  wire                         enc_done_ready;
+  wire [       `OGC_JOB_W-1:0] enc_done_id;
+  wire [    `OGC_STATUS_W-1:0] enc_done_status;
+  wire                         enc_abort_valid;
+  wire [       `OGC_JOB_W-1:0] enc_abort_id;
 
   // Code construction, two requesters
-  wire [1:0]                     cc_req_valid;
-  wire [1:0]                     cc_req_ready;
-  wire [3:0]                     cc_req_target;
-  wire [1:0]                     cc_req_dec;
-  wire [2*`OGC_K_W-1:0]          cc_req_k;
-  wire [2*`OGC_E_W-1:0]          cc_req_e;
-  wire [3:0]                     cc_req_npc;
-  wire [1:0]                     cc_done_valid;
-  wire [`OGC_LOG2N_W-1:0]        cc_done_log2n;
-  wire [1:0]                     cc_done_rm_mode;
-  wire [3*`OGC_POS_W-1:0]        cc_done_pc_pos;
-  wire                           mask_wr_en;
-  wire [1:0]                     mask_wr_target;
-  wire [`OGC_MASK_AW-1:0]        mask_wr_addr;
-  wire [31:0]                    mask_wr_data;
+  wire [                  1:0] cc_req_valid;
+  wire [                  1:0] cc_req_ready;
+  wire [                  3:0] cc_req_target;
+  wire [                  1:0] cc_req_dec;
+  wire [       2*`OGC_K_W-1:0] cc_req_k;
+  wire [       2*`OGC_E_W-1:0] cc_req_e;
+  wire [                  3:0] cc_req_npc;
+  wire [                  1:0] cc_done_valid;
+  wire [     `OGC_LOG2N_W-1:0] cc_done_log2n;
+  wire [                  1:0] cc_done_rm_mode;
+  wire [     3*`OGC_POS_W-1:0] cc_done_pc_pos;
+  wire                         mask_wr_en;
+  wire [                  1:0] mask_wr_target;
+  wire [     `OGC_MASK_AW-1:0] mask_wr_addr;
+  wire [                 31:0] mask_wr_data;
 
   // Rate recovery
-  wire                           rr_start_valid;
-  wire                           rr_start_ready;
-  wire                           rr_slot;
-  wire [AW-1:0]                  rr_addr;
-  wire [`OGC_E_W-1:0]            rr_e;
-  wire [`OGC_LOG2N_W-1:0]        rr_log2n;
-  wire [1:0]                     rr_rm_mode;
-  wire                           rr_ibil;
-  wire [2:0]                     rr_scale;
-  wire [1:0]                     rr_comb_op;
-  wire [4:0]                     rr_comb_ctx;
-  wire                           rr_cw;
-  wire                           rr_done_valid;
-  wire                           rr_done_err;
-  wire                           rr_abort;
-  wire                           chan_wr_en;
-  wire                           chan_wr_slot;
-  wire [`OGC_CHAN_ROW_AW-1:0]    chan_wr_row;
-  wire [`OGC_CHAN_ROW_W-1:0]     chan_wr_data;
-  wire                           comb_in_valid;
-  wire                           comb_in_ready;
-  wire [255:0]                   comb_in_data;
-  wire                           comb_out_valid;
-  wire                           comb_out_ready;
-  wire [255:0]                   comb_out_data;
+  wire                         rr_start_valid;
+  wire                         rr_start_ready;
+  wire                         rr_slot;
+  wire [               AW-1:0] rr_addr;
+  wire [         `OGC_E_W-1:0] rr_e;
+  wire [     `OGC_LOG2N_W-1:0] rr_log2n;
+  wire [                  1:0] rr_rm_mode;
+  wire                         rr_ibil;
+  wire [                  2:0] rr_scale;
+  wire [                  1:0] rr_comb_op;
+  wire [                  4:0] rr_comb_ctx;
+  wire                         rr_cw;
+  wire                         rr_done_valid;
+  wire                         rr_done_err;
+  wire                         rr_abort;
+  wire                         chan_wr_en;
+  wire                         chan_wr_slot;
+  wire [ `OGC_CHAN_ROW_AW-1:0] chan_wr_row;
+  wire [  `OGC_CHAN_ROW_W-1:0] chan_wr_data;
+  wire                         comb_in_valid;
+  wire                         comb_in_ready;
+  wire [                255:0] comb_in_data;
+  wire                         comb_out_valid;
+  wire                         comb_out_ready;
+  wire [                255:0] comb_out_data;
 
   // Decoder core
-  wire                           dec_start;
-  wire [`OGC_LOG2N_W-1:0]        dec_log2n;
-  wire [1:0]                     dec_log2l;
-  wire [`OGC_K_W-1:0]            dec_k;
-  wire                           dec_crc11;
-  wire [1:0]                     dec_npc;
-  wire [3*`OGC_POS_W-1:0]        dec_pc_pos;
-  wire                           dec_abort;
-  wire                           chan_rd_en;
-  wire [`OGC_CHAN_ROW_AW-1:0]    chan_rd_row;
-  wire [`OGC_CHAN_ROW_W-1:0]     chan_rd_data;
-  wire                           mask_rd_en;
-  wire [`OGC_MASK_AW-1:0]        mask_rd_addr;
-  wire [31:0]                    mask_rd_data;
-  wire                           dec_busy;
-  wire                           verdict_valid;
-  wire                           verdict_pass;
-  wire                           tb_valid;
-  wire [`OGC_POS_W-1:0]          tb_index;
-  wire                           tb_bit;
-  wire                           tb_done;
+  wire                         dec_start;
+  wire [     `OGC_LOG2N_W-1:0] dec_log2n;
+  wire [                  1:0] dec_log2l;
+  wire [         `OGC_K_W-1:0] dec_k;
+  wire                         dec_crc11;
+  wire [                  1:0] dec_npc;
+  wire [     3*`OGC_POS_W-1:0] dec_pc_pos;
+  wire                         dec_abort;
+  wire                         chan_rd_en;
+  wire [ `OGC_CHAN_ROW_AW-1:0] chan_rd_row;
+  wire [  `OGC_CHAN_ROW_W-1:0] chan_rd_data;
+  wire                         mask_rd_en;
+  wire [     `OGC_MASK_AW-1:0] mask_rd_addr;
+  wire [                 31:0] mask_rd_data;
+  wire                         dec_busy;
+  wire                         verdict_valid;
+  wire                         verdict_pass;
+  wire                         tb_valid;
+  wire [       `OGC_POS_W-1:0] tb_index;
+  wire                         tb_bit;
+  wire                         tb_done;
 
   // Hold every handshake output low in reset, also in the first reset cycle
   assign s_axil_awready = s_axil_awready_int && rst_n;
@@ -549,30 +549,30 @@ module ogc_top #(
   );
 
   // Result writer reads nothing
-  assign rd_cmd_valid[`OGC_CLIENT_RES]         = 1'b0;
-  assign rd_cmd_addr[`OGC_CLIENT_RES*AW+:AW]   = {AW{1'b0}};
-  assign rd_cmd_len[`OGC_CLIENT_RES*LW+:LW]    = {LW{1'b0}};
-  assign rd_data_ready[`OGC_CLIENT_RES]        = 1'b1;
+  assign rd_cmd_valid[`OGC_CLIENT_RES]        = 1'b0;
+  assign rd_cmd_addr[`OGC_CLIENT_RES*AW+:AW]  = {AW{1'b0}};
+  assign rd_cmd_len[`OGC_CLIENT_RES*LW+:LW]   = {LW{1'b0}};
+  assign rd_data_ready[`OGC_CLIENT_RES]       = 1'b1;
 
   // Combining store is not built, so its client is idle
-  assign rd_cmd_valid[`OGC_CLIENT_COMB]        = 1'b0;
-  assign rd_cmd_addr[`OGC_CLIENT_COMB*AW+:AW]  = {AW{1'b0}};
-  assign rd_cmd_len[`OGC_CLIENT_COMB*LW+:LW]   = {LW{1'b0}};
-  assign rd_data_ready[`OGC_CLIENT_COMB]       = 1'b1;
-  assign wr_cmd_valid[`OGC_CLIENT_COMB]        = 1'b0;
-  assign wr_cmd_addr[`OGC_CLIENT_COMB*AW+:AW]  = {AW{1'b0}};
-  assign wr_cmd_len[`OGC_CLIENT_COMB*LW+:LW]   = {LW{1'b0}};
-  assign wr_data_valid[`OGC_CLIENT_COMB]       = 1'b0;
-  assign wr_data[`OGC_CLIENT_COMB*DW+:DW]      = {DW{1'b0}};
-  assign wr_data_last[`OGC_CLIENT_COMB]        = 1'b0;
+  assign rd_cmd_valid[`OGC_CLIENT_COMB]       = 1'b0;
+  assign rd_cmd_addr[`OGC_CLIENT_COMB*AW+:AW] = {AW{1'b0}};
+  assign rd_cmd_len[`OGC_CLIENT_COMB*LW+:LW]  = {LW{1'b0}};
+  assign rd_data_ready[`OGC_CLIENT_COMB]      = 1'b1;
+  assign wr_cmd_valid[`OGC_CLIENT_COMB]       = 1'b0;
+  assign wr_cmd_addr[`OGC_CLIENT_COMB*AW+:AW] = {AW{1'b0}};
+  assign wr_cmd_len[`OGC_CLIENT_COMB*LW+:LW]  = {LW{1'b0}};
+  assign wr_data_valid[`OGC_CLIENT_COMB]      = 1'b0;
+  assign wr_data[`OGC_CLIENT_COMB*DW+:DW]     = {DW{1'b0}};
+  assign wr_data_last[`OGC_CLIENT_COMB]       = 1'b0;
 
   // Rate recovery has no write traffic
-  assign wr_cmd_valid[`OGC_CLIENT_RREC]        = 1'b0;
-  assign wr_cmd_addr[`OGC_CLIENT_RREC*AW+:AW]  = {AW{1'b0}};
-  assign wr_cmd_len[`OGC_CLIENT_RREC*LW+:LW]   = {LW{1'b0}};
-  assign wr_data_valid[`OGC_CLIENT_RREC]       = 1'b0;
-  assign wr_data[`OGC_CLIENT_RREC*DW+:DW]      = {DW{1'b0}};
-  assign wr_data_last[`OGC_CLIENT_RREC]        = 1'b0;
+  assign wr_cmd_valid[`OGC_CLIENT_RREC]       = 1'b0;
+  assign wr_cmd_addr[`OGC_CLIENT_RREC*AW+:AW] = {AW{1'b0}};
+  assign wr_cmd_len[`OGC_CLIENT_RREC*LW+:LW]  = {LW{1'b0}};
+  assign wr_data_valid[`OGC_CLIENT_RREC]      = 1'b0;
+  assign wr_data[`OGC_CLIENT_RREC*DW+:DW]     = {DW{1'b0}};
+  assign wr_data_last[`OGC_CLIENT_RREC]       = 1'b0;
 
   // Neither does the result writer read
   wire unused_clients = &{1'b0, rd_cmd_ready[`OGC_CLIENT_RES], rd_cmd_ready[`OGC_CLIENT_COMB],
@@ -738,26 +738,26 @@ module ogc_top #(
           .wr_done_err     (wr_done_err[`OGC_CLIENT_ENC])
       );
     end else begin : g_no_enc
-      assign enc_job_ready                        = 1'b0;
-      assign enc_done_valid                       = 1'b0;
-      assign enc_done_id                          = {`OGC_JOB_W{1'b0}};
-      assign enc_done_status                      = `OGC_ST_OK;
-      assign cc_req_valid[1]                      = 1'b0;
-      assign cc_req_target[3:2]                   = `OGC_CC_ENC;
-      assign cc_req_dec[1]                        = 1'b0;
-      assign cc_req_k[`OGC_K_W+:`OGC_K_W]         = {`OGC_K_W{1'b0}};
-      assign cc_req_e[`OGC_E_W+:`OGC_E_W]         = {`OGC_E_W{1'b0}};
-      assign cc_req_npc[3:2]                      = 2'd0;
-      assign rd_cmd_valid[`OGC_CLIENT_ENC]        = 1'b0;
-      assign rd_cmd_addr[`OGC_CLIENT_ENC*AW+:AW]  = {AW{1'b0}};
-      assign rd_cmd_len[`OGC_CLIENT_ENC*LW+:LW]   = {LW{1'b0}};
-      assign rd_data_ready[`OGC_CLIENT_ENC]       = 1'b1;
-      assign wr_cmd_valid[`OGC_CLIENT_ENC]        = 1'b0;
-      assign wr_cmd_addr[`OGC_CLIENT_ENC*AW+:AW]  = {AW{1'b0}};
-      assign wr_cmd_len[`OGC_CLIENT_ENC*LW+:LW]   = {LW{1'b0}};
-      assign wr_data_valid[`OGC_CLIENT_ENC]       = 1'b0;
-      assign wr_data[`OGC_CLIENT_ENC*DW+:DW]      = {DW{1'b0}};
-      assign wr_data_last[`OGC_CLIENT_ENC]        = 1'b0;
+      assign enc_job_ready                       = 1'b0;
+      assign enc_done_valid                      = 1'b0;
+      assign enc_done_id                         = {`OGC_JOB_W{1'b0}};
+      assign enc_done_status                     = `OGC_ST_OK;
+      assign cc_req_valid[1]                     = 1'b0;
+      assign cc_req_target[3:2]                  = `OGC_CC_ENC;
+      assign cc_req_dec[1]                       = 1'b0;
+      assign cc_req_k[`OGC_K_W+:`OGC_K_W]        = {`OGC_K_W{1'b0}};
+      assign cc_req_e[`OGC_E_W+:`OGC_E_W]        = {`OGC_E_W{1'b0}};
+      assign cc_req_npc[3:2]                     = 2'd0;
+      assign rd_cmd_valid[`OGC_CLIENT_ENC]       = 1'b0;
+      assign rd_cmd_addr[`OGC_CLIENT_ENC*AW+:AW] = {AW{1'b0}};
+      assign rd_cmd_len[`OGC_CLIENT_ENC*LW+:LW]  = {LW{1'b0}};
+      assign rd_data_ready[`OGC_CLIENT_ENC]      = 1'b1;
+      assign wr_cmd_valid[`OGC_CLIENT_ENC]       = 1'b0;
+      assign wr_cmd_addr[`OGC_CLIENT_ENC*AW+:AW] = {AW{1'b0}};
+      assign wr_cmd_len[`OGC_CLIENT_ENC*LW+:LW]  = {LW{1'b0}};
+      assign wr_data_valid[`OGC_CLIENT_ENC]      = 1'b0;
+      assign wr_data[`OGC_CLIENT_ENC*DW+:DW]     = {DW{1'b0}};
+      assign wr_data_last[`OGC_CLIENT_ENC]       = 1'b0;
 
       wire unused_enc = &{1'b0, enc_job_valid, enc_job_id, enc_job_bch, enc_job_a, enc_job_e,
                           enc_job_rnti, enc_job_in_addr, enc_job_out_addr, enc_done_ready,
