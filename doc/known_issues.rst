@@ -37,6 +37,18 @@ Missed targets
 
    * - Target
      - State
+   * - Under 150,000 standard cells in the default build
+     - Missed: 187,255 cells (``make synth-default``). The first synthesis
+       gave 208,010. Placing small arrays in macros where they take less than
+       half the flop area was the attempt that brought it down. Rate
+       recovery, code construction, the sequencer with its payload buffer,
+       the DMA, the job queues and the registers together take about 74,000
+       cells against 31,000 estimated, and the partial sums and LLR memory
+       are 9,500 over.
+   * - Under 80,000 standard cells in the small build
+     - Missed: 114,319 cells (``make synth-small``), from 133,916 at the first
+       synthesis. The same units are over their estimates. The decoder units
+       are within theirs.
    * - Rate recovery of at least 8 LLRs per cycle
      - Missed. Staging and gather run one after the other, so a whole job
        averages 6.9 LLRs per cycle at E = 8,192 and N = 1,024, and 4.8 at N =
