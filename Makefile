@@ -19,6 +19,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/tb/top.mk)
 include syn/synth.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 ALL_TESTS  := $(UNIT_TESTS) $(TOP_TESTS)
 
