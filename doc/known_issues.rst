@@ -23,10 +23,14 @@ Features not built
      - Not built. A decode with A >= 1,013, or A >= 360 with E >= 1,088,
        completes ``INVALID``. ``test-top-seg`` holds the hand-worked
        two-codeword cases and fails until segmentation exists.
-   * - Line and branch coverage, mutants in CI, place and route
-     - See ``doc/coverage.rst`` and ``doc/mutants.rst`` for what was run.
-       Place and route, equivalence of the netlist with the RTL and a
-       gate-level test have not been run.
+   * - Place and route, netlist equivalence, gate-level test
+     - Not run. Synthesis of both builds meets the clock before placement
+       (``make synth``), but the router, the equivalence check of a routed
+       netlist with the RTL and a top-level test of the synthesized netlist
+       from unknown values have not been run.
+   * - Verilator runs of the tests
+     - The testbenches compile and run under Verilator for ``make coverage``,
+       but ``make test`` runs them in one simulator only.
 
 Missed targets
 --------------
