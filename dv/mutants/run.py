@@ -50,8 +50,10 @@ def plant(tree, row):
         return "line-gone", "file is gone"
     with open(path) as handle:
         lines = handle.readlines()
+    # Compare with runs of spaces folded, so that reformatting keeps the row
+    wanted = " ".join(row["before"].split())
     hits = [index for index, line in enumerate(lines)
-            if line.split("//", 1)[0].strip() == row["before"]]
+            if " ".join(line.split("//", 1)[0].split()) == wanted]
     if len(hits) != 1:
         return "line-gone", f"line found {len(hits)} times"
     line = lines[hits[0]]
