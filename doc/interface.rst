@@ -366,7 +366,9 @@ Registers
 Registers are 32 bits wide. Unlisted addresses inside 0x0000 to 0x0FFF and
 every address above answer ``SLVERR``; writes to them have no effect.
 Reserved bits read as 0. Read-only registers ignore writes and answer
-``OKAY``.
+``OKAY``, and write-only registers read as 0 with ``OKAY``. The high halves
+of the base registers keep all 32 bits, and address bits above
+``ADDR_WIDTH`` are ignored.
 
 .. list-table::
    :header-rows: 1
