@@ -325,7 +325,9 @@ A completion record is 16 bytes (four words) at ``CQ_BASE + 16 * CQ_PROD``.
      - reserved
      - 0
 
-Other bits of word 1 are 0.
+Other bits of word 1 are 0. A decode that completes ``WRITE_ERR`` keeps its
+CRC flags and ``CYCLES``. Records with status ``INVALID``, ``FETCH_ERR``,
+``READ_ERR`` or ``ABORTED`` carry CRC flags 0.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -589,7 +591,8 @@ Errors
    * - Event
      - Result
    * - Descriptor read answered with an error
-     - Every descriptor of that read completes ``FETCH_ERR`` with tag 0. The
+     - Every descriptor of that read (one fetch of up to four consecutive
+       descriptors) completes ``FETCH_ERR`` with tag 0. The
        ring halts (``RING_STATUS`` bit 0, interrupt bit 1 + r) until software
        writes 1 to its enable. Fetch then resumes after the failed descriptors.
    * - Invalid descriptor
