@@ -417,7 +417,7 @@ module ogc_seq #(
       end
 
       // Free the channel buffer at the verdict
-      if (be_state_reg == BE_DEC && verdict_valid && !abort_be) begin
+      if (verdict_taken) begin
         slot_state_reg[be_slot_reg] <= SL_FREE;
       end
 
@@ -473,7 +473,7 @@ module ogc_seq #(
       be_id_reg     <= slot_id_reg[be_slot_reg];
       be_status_reg <= verdict_pass ? `OGC_ST_OK : `OGC_ST_CRC_FAIL;
       be_crc_reg    <= verdict_pass;
-      be_cycles_reg <= cycle_count_reg + 32'd1;
+      be_cycles_reg <= dec_cycles;
     end
   end
 
