@@ -465,6 +465,16 @@ of the base registers keep all 32 bits, and address bits above
      - RO
      - 0
      - ``CYCLES`` of the latest decode verdict
+   * - 0x0400 + 8 c
+     - ``COMB_CTX_STATE``
+     - RO
+     - 0
+     - Context c (0 to 31): bit 0 valid, bit 1 busy, bit 2 segmented, bits 6:4 ``SCALE``, bits 11:8 log2 N, bits 15:12 transmissions combined (saturates at 15), bits 29:16 E
+   * - 0x0404 + 8 c
+     - ``COMB_CTX_TICK``
+     - RO
+     - 0
+     - Context c: bits 15:0, the slot tick of its last update
    * - 0x0100 + 0x20 r
      - ``RING_BASE_LO``
      - RW
@@ -633,3 +643,25 @@ abort or error after the job has read or written the context's sums frees it
 once its writes are answered. A write to ``SLOT_TICK`` frees every context
 that is not busy and whose last update is more than ``COMB_TIMEOUT`` ticks
 old.
+
+The block counts slot ticks in 16 bits, starting from 0 at reset. A
+context's last update is the tick at which its job last stopped being busy
+(verdict taken and spill writes answered). A "first" job sets the context's
+transmission count to 1 and each accumulate adds one. After a write to
+``SLOT_TICK`` has advanced the count to t, every valid context that is not
+busy and whose last update u has (t - u) mod 2^16 greater than
+``COMB_TIMEOUT`` is freed within 40 cycles of the write response. A job
+dispatched in those 40 cycles may find its context either valid or freed.
+
+A decode that names a busy context waits in the block. The dispatcher skips
+it and may give the decoder later decodes of other rings. Decodes behind it
+on its own ring wait with it, so each ring's decodes start in index order.
+The waiting job holds no channel-buffer slot, so it never stops the second
+codeword of a segmented job. A context becomes busy in the cycle after its
+job is dispatched, so two jobs on one context never run together.
+
+In a build without the store (``ENABLE_COMB`` = 0), the ``COMB_*`` registers
+read 0, writes to them have no effect, and every descriptor with
+``COMB_OP`` not 0 completes ``INVALID``. ``COMB_CTX_STATE`` and
+``COMB_CTX_TICK`` return the context as it stands one cycle after the read
+address is accepted.

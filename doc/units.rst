@@ -226,6 +226,11 @@ Registers and job queues
 from ``ogc_seq``, ``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and
 gives ``comb_base``, ``comb_timeout`` and ``slot_tick`` to ``ogc_comb``.
 
+Context registers are read from ``ogc_comb`` through ``stat_rd_en``
+(pulse), ``stat_rd_ctx`` (5) and ``stat_rd_word`` (1, 0 for
+``COMB_CTX_STATE`` and 1 for ``COMB_CTX_TICK``). ``stat_rd_data`` (32) is
+valid in the next cycle. In the small build ``ogc_regs`` reads 0 there.
+
 Dispatch and completion
 -----------------------
 
@@ -244,6 +249,11 @@ Dispatch and completion
    * - ``dec_job_a``, ``dec_job_e``
      - 11, 14
      - A and E
+   * - ``dec_job_seg``, ``dec_job_k``, ``dec_job_npc``
+     - 1, 11, 2
+     - Segmented flag, K of one codeword (payload and CRC bits, without
+       parity-check bits) and n_PC, from ``ogc_uci_code``. The CRC is CRC11
+       when n_PC is 0 and CRC6 when it is 3.
    * - ``dec_job_log2l``, ``dec_job_ibil``, ``dec_job_scale``
      - 2, 1, 3
      - Descriptor fields
@@ -256,6 +266,18 @@ Dispatch and completion
 
 Only validated jobs are dispatched. ``ogc_jobq`` completes invalid
 descriptors itself.
+
+``ogc_uci_code`` holds the UCI rule (segmentation, CRC length, K and n_PC)
+once. ``ogc_jobq_check`` uses it to validate a fetched descriptor and
+``ogc_jobq`` uses it on the dispatched job.
+
+``ogc_comb`` gives ``comb_busy`` (32, one bit per context) to ``ogc_jobq``.
+A decode with ``COMB_OP`` not 0 whose context bit is set is not dispatched,
+and the dispatcher goes on with the decodes of other rings. ``ogc_comb``
+sets a context's busy bit in the cycle after the dispatch handshake of a job
+that names it (``claim_valid``, ``claim_ctx``, driven in ``ogc_top`` from
+``dec_job_valid``, ``dec_job_ready``, ``dec_job_comb_op`` and
+``dec_job_comb_ctx``). In the small build ``comb_busy`` is 0.
 
 .. list-table:: Decode completion, ogc_seq to ogc_jobq
    :header-rows: 1

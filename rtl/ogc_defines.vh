@@ -88,6 +88,22 @@
 `define OGC_ENC_NMAX_LOG2 9
 `define OGC_NPC 3
 
+// Soft-combining store
+`define OGC_COMB_CTXS 32
+`define OGC_COMB_CTX_W 5
+`define OGC_COMB_CTX_BYTES 2048
+`define OGC_COMB_CW_OFFSET 1024
+`define OGC_COMB_TICK_W 16
+`define OGC_COMB_COUNT_W 4
+// Context state word (COMB_CTX register, word 0)
+`define OGC_CTX_VALID 0
+`define OGC_CTX_BUSY 1
+`define OGC_CTX_SEG 2
+`define OGC_CTX_SCALE 6:4
+`define OGC_CTX_LOG2N 11:8
+`define OGC_CTX_COUNT 15:12
+`define OGC_CTX_E 29:16
+
 // Rate-matching modes
 `define OGC_RM_REPEAT 2'd0
 `define OGC_RM_PUNCTURE 2'd1
@@ -135,6 +151,9 @@
 `define OGC_REG_COMB_TIMEOUT 16'h0058
 `define OGC_REG_SLOT_TICK 16'h005C
 `define OGC_REG_LAST_DEC_CYC 16'h0060
+`define OGC_REG_COMB_CTX_BASE 16'h0400
+`define OGC_REG_COMB_CTX_STRIDE 16'h0008
+`define OGC_REG_COMB_CTX_END 16'h04FF
 `define OGC_REG_RING_BASE 16'h0100
 `define OGC_REG_RING_STRIDE 16'h0020
 `define OGC_RING_BASE_LO 5'h00

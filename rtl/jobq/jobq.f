@@ -1,3 +1,4 @@
+rtl/jobq/ogc_uci_code.v
 rtl/jobq/ogc_jobq_check.v
 rtl/jobq/ogc_jobq_abort_bits.v
 rtl/jobq/ogc_jobq_abort.v

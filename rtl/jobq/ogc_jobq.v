@@ -63,6 +63,9 @@ module ogc_jobq #(
     output wire [               `OGC_JOB_W-1:0] dec_job_id,
     output wire [                 `OGC_A_W-1:0] dec_job_a,
     output wire [                 `OGC_E_W-1:0] dec_job_e,
+    output wire                                 dec_job_seg,
+    output wire [                 `OGC_K_W-1:0] dec_job_k,
+    output wire [                          1:0] dec_job_npc,
     output wire [                          1:0] dec_job_log2l,
     output wire                                 dec_job_ibil,
     output wire [                          2:0] dec_job_scale,
@@ -494,6 +497,15 @@ module ogc_jobq #(
   assign dec_job_e        = dec_desc_reg[14+`OGC_A_W+:`OGC_E_W];
   assign dec_job_in_addr  = dec_desc_reg[DESC_W-2*AW+:AW];
   assign dec_job_out_addr = dec_desc_reg[DESC_W-AW+:AW];
+
+  // Code parameters of the dispatched decode
+  ogc_uci_code u_dec_code (
+      .a  (dec_job_a),
+      .e  (dec_job_e),
+      .seg(dec_job_seg),
+      .k  (dec_job_k),
+      .npc(dec_job_npc)
+  );
 
   assign enc_job_valid    = rst_n && enc_valid_reg;
   assign enc_job_id       = enc_id_reg;

@@ -21,11 +21,6 @@ module ogc_jobq_check #(
   localparam COMB_BUILT = 0;
   localparam SEG_BUILT = 0;
 
-  localparam DEC_SEG_A = 1013;
-  localparam DEC_SEG_A_LONG = 360;
-  localparam DEC_SEG_E_LONG = 1088;
-  localparam CRC_SHORT_A_MAX = 19;
-
   wire is_decode = (opcode == `OGC_OP_DECODE);
   wire is_dci = (opcode == `OGC_OP_ENC_DCI);
   wire is_bch = (opcode == `OGC_OP_ENC_BCH);
@@ -34,12 +29,22 @@ module ogc_jobq_check #(
   wire e_over = (e > `OGC_E_MAX);
   wire e_zero = (e == {`OGC_E_W{1'b0}});
 
-  // Decode checks
-  wire segmented = (a >= DEC_SEG_A) || (a >= DEC_SEG_A_LONG && e >= DEC_SEG_E_LONG);
-  wire [`OGC_E_W:0] k_npc_whole = {4'd0, a} + ((a <= CRC_SHORT_A_MAX) ? 15'd9 : 15'd11);
-  wire [`OGC_E_W:0] k_npc_half = {5'd0, a[`OGC_A_W-1:1]} + {14'd0, a[0]} + 15'd11;
-  wire [`OGC_E_W:0] e_half = {2'd0, e[`OGC_E_W-1:1]};
-  wire k_over_e = segmented ? (k_npc_half > e_half) : (k_npc_whole > {1'b0, e});
+  // Decode checks, per codeword
+  wire segmented;
+  wire [`OGC_K_W-1:0] code_k;
+  wire [1:0] code_npc;
+
+  ogc_uci_code u_code (
+      .a  (a),
+      .e  (e),
+      .seg(segmented),
+      .k  (code_k),
+      .npc(code_npc)
+  );
+
+  wire [`OGC_E_W:0] k_npc = {4'd0, code_k} + {13'd0, code_npc};
+  wire [`OGC_E_W:0] e_code = segmented ? {2'd0, e[`OGC_E_W-1:1]} : {1'b0, e};
+  wire k_over_e = (k_npc > e_code);
   wire comb_bad = (comb_op == 2'd3) ||
       (comb_op != `OGC_COMB_NONE && (ENABLE_COMB == 0 || COMB_BUILT == 0));
   wire decode_ok = (a >= `OGC_DEC_A_MIN) && (a <= `OGC_DEC_A_MAX) && !e_zero && !e_over &&

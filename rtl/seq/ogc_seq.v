@@ -14,6 +14,12 @@ module ogc_seq #(
     input  wire [`OGC_JOB_W-1:0] dec_job_id,
     input  wire [  `OGC_A_W-1:0] dec_job_a,
     input  wire [  `OGC_E_W-1:0] dec_job_e,
+    // Segmentation is not built in the sequencer yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                  dec_job_seg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [  `OGC_K_W-1:0] dec_job_k,
+    input  wire [           1:0] dec_job_npc,
     input  wire [           1:0] dec_job_log2l,
     input  wire                  dec_job_ibil,
     input  wire [           2:0] dec_job_scale,
@@ -332,16 +338,9 @@ module ogc_seq #(
       slot_log2l_reg[free_slot]    <= dec_job_log2l;
       slot_out_addr_reg[free_slot] <= dec_job_out_addr;
 
-      // Pick the UCI CRC by payload size
-      if (dec_job_a <= 11'd19) begin
-        slot_k_reg[free_slot]     <= dec_job_a + 11'd6;
-        slot_crc11_reg[free_slot] <= 1'b0;
-        slot_npc_reg[free_slot]   <= 2'd3;
-      end else begin
-        slot_k_reg[free_slot]     <= dec_job_a + 11'd11;
-        slot_crc11_reg[free_slot] <= 1'b1;
-        slot_npc_reg[free_slot]   <= 2'd0;
-      end
+      slot_k_reg[free_slot]     <= dec_job_k;
+      slot_crc11_reg[free_slot] <= (dec_job_npc == 2'd0);
+      slot_npc_reg[free_slot]   <= dec_job_npc;
 
       fe_e_reg        <= dec_job_e;
       fe_ibil_reg     <= dec_job_ibil;

@@ -139,6 +139,9 @@ module ogc_top #(
   wire [       `OGC_JOB_W-1:0] dec_job_id;
   wire [         `OGC_A_W-1:0] dec_job_a;
   wire [         `OGC_E_W-1:0] dec_job_e;
+  wire                         dec_job_seg;
+  wire [         `OGC_K_W-1:0] dec_job_k;
+  wire [                  1:0] dec_job_npc;
   wire [                  1:0] dec_job_log2l;
   wire                         dec_job_ibil;
   wire [                  2:0] dec_job_scale;
@@ -363,6 +366,9 @@ module ogc_top #(
       .dec_job_id      (dec_job_id),
       .dec_job_a       (dec_job_a),
       .dec_job_e       (dec_job_e),
+      .dec_job_seg     (dec_job_seg),
+      .dec_job_k       (dec_job_k),
+      .dec_job_npc     (dec_job_npc),
       .dec_job_log2l   (dec_job_log2l),
       .dec_job_ibil    (dec_job_ibil),
       .dec_job_scale   (dec_job_scale),
@@ -463,6 +469,9 @@ module ogc_top #(
       .dec_job_id      (dec_job_id),
       .dec_job_a       (dec_job_a),
       .dec_job_e       (dec_job_e),
+      .dec_job_seg     (dec_job_seg),
+      .dec_job_k       (dec_job_k),
+      .dec_job_npc     (dec_job_npc),
       .dec_job_log2l   (dec_job_log2l),
       .dec_job_ibil    (dec_job_ibil),
       .dec_job_scale   (dec_job_scale),

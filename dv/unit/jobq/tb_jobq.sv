@@ -140,6 +140,9 @@ module tb_jobq;
   logic [ 3:0] dec_job_id;
   logic [10:0] dec_job_a;
   logic [13:0] dec_job_e;
+  logic        dec_job_seg;
+  logic [10:0] dec_job_k;
+  logic [ 1:0] dec_job_npc;
   logic [1:0] dec_job_log2l, dec_job_comb_op;
   logic [2:0] dec_job_scale;
   logic [4:0] dec_job_comb_ctx;
@@ -279,6 +282,9 @@ module tb_jobq;
       .dec_job_id      (dec_job_id),
       .dec_job_a       (dec_job_a),
       .dec_job_e       (dec_job_e),
+      .dec_job_seg     (dec_job_seg),
+      .dec_job_k       (dec_job_k),
+      .dec_job_npc     (dec_job_npc),
       .dec_job_log2l   (dec_job_log2l),
       .dec_job_ibil    (dec_job_ibil),
       .dec_job_scale   (dec_job_scale),
