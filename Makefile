@@ -16,7 +16,7 @@ TOP_TESTS  :=
 FORMAL_TARGETS :=
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
-include $(wildcard dv/tb/top.mk)
+include $(sort $(wildcard dv/tb/*.mk))
 include syn/synth.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
