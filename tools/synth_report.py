@@ -5,19 +5,8 @@ import re
 import sys
 from pathlib import Path
 
-# Area budget per part, before synthesis (Ogeechee-SCL architecture, section "Budgets")
-PARTS = [
-    ("ogc_psum", ["ogc_psum"], 57000, 29000),
-    ("ogc_llr", ["ogc_llr"], 32000, 15000),
-    ("ogc_prune, ogc_dec_sched", ["ogc_prune", "ogc_dec_sched"], 8000, 4000),
-    ("ogc_enc", ["ogc_enc"], 9000, 0),
-    ("ogc_comb", ["ogc_comb"], 3000, 0),
-    ("ogc_rrec, ogc_froz, ogc_seq", ["ogc_rrec", "ogc_froz", "ogc_seq", "ogc_rrec_join"], 15000, 15000),
-    ("ogc_dma, ogc_jobq, ogc_regs", ["ogc_dma", "ogc_jobq", "ogc_regs"], 16000, 16000),
-    ("glue (ogc_dec, ogc_top)", ["ogc_dec", "ogc_top"], 0, 0),
-]
-ESTIMATE_TOTAL = {"default": 140000, "small": 79000}
 TARGET = {"default": 150000, "small": 80000}
+BUDGET = Path(__file__).resolve().parent.parent / "syn" / "budget.tsv"
 MACRO = re.compile(r"^fake(ram|regfile)")
 PATH_COUNT = 10
 
@@ -67,7 +56,7 @@ def parse_instances(text, top):
             module = start.group(1)
             children[module] = []
             continue
-        inst = re.match(r"^\s+(ogc_\w+)\s+(\\\S+ |\w+)\s*\($", line)
+        inst = re.match(r"^\s+(ogc_[\w$]+)\s+(\\\S+ |\w+)\s*\($", line)
         if inst and module:
             children[module].append((inst.group(2).strip().lstrip("\\"), inst.group(1)))
     if top not in children:
@@ -125,6 +114,27 @@ def parse_timing(text):
     return worst, ends
 
 
+def base_name(module):
+    """Strip the suffixes that synthesis gives to parameter variants and copies."""
+    return re.sub(r"(__[0-9a-f]{8})?(\$\d+)?$", "", module)
+
+
+def read_budget(build):
+    """Return [(label, modules, allocation)] for one build."""
+    column = 2 if build == "default" else 3
+    parts = []
+    for line in read(BUDGET).splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 4:
+            raise ReportError(f"unparsed line in {BUDGET.name}: {line}")
+        parts.append((fields[0], fields[1].split(), int(fields[column])))
+    if not parts:
+        raise ReportError(f"no unit in {BUDGET.name}")
+    return parts
+
+
 def bus_name(point):
     """Name a point without bit and tile indices, so buses group."""
     return re.sub(r"\[\d+\]", "[*]", point)
@@ -136,8 +146,8 @@ def main():
         return 2
     folder = Path(sys.argv[1])
     build = sys.argv[2]
-    column = 2 if build == "default" else 3
     try:
+        parts = read_budget(build)
         cells = parse_cells(read(folder / "cells.rpt"))
         paths = parse_instances(read(folder / "ogc_top.v"), "ogc_top")
         worst, ends = parse_timing(read(folder / "timing.rpt"))
@@ -149,32 +159,51 @@ def main():
         print(f"FAIL {build} build: {error}")
         return 1
 
-    # Print cells per part beside the estimate
+    # Give every instance to the nearest enclosing budgeted unit
+    owner_of = {}
+    for label, modules, _ in parts:
+        for module in modules:
+            owner_of[module] = label
+    instances = [("", "ogc_top")] + sorted(paths.items())
+    part_cells = {label: 0 for label, _, _ in parts}
+    sub_cells = {label: {} for label, _, _ in parts}
+    for path, module in instances:
+        chain = [module]
+        prefix = path
+        while "/" in prefix:
+            prefix = prefix.rsplit("/", 1)[0]
+            chain.append(paths[prefix])
+        if path:
+            chain.append("ogc_top")
+        label = next((owner_of[base_name(name)] for name in chain if base_name(name) in owner_of), None)
+        if label is None:
+            print(f"FAIL {build} build: instance {path} ({module}) lies under no budgeted unit")
+            return 1
+        count = cells[module]
+        part_cells[label] += count
+        name = base_name(module)
+        sub_cells[label][name] = sub_cells[label].get(name, 0) + count
+
+    # Print cells per unit and sub-unit beside the allocation
     print(f"[report] {build} build (make synth-{build}), standard cells without RAM macros")
-    print(f"  {'Part':<30} {'Estimate':>9} {'Cells':>9}  Note")
-    counted = set()
+    print(f"  {'Unit, own cells per module':<34} {'Allocation':>10} {'Cells':>9}  Note")
     total = 0
-    for label, modules, *estimates in PARTS:
-        estimate = estimates[column - 2]
-        found = [name for name in modules if name in cells]
-        count = sum(cells[name] for name in found)
-        counted.update(found)
+    allocation_total = 0
+    for label, _, allocation in parts:
+        count = part_cells[label]
         total += count
-        if not found:
+        allocation_total += allocation
+        if count == 0:
             note = "not in the netlist"
-        elif estimate == 0 and label.startswith("glue"):
-            note = "not budgeted"
-        elif count > estimate:
-            note = f"over by {count - estimate:,}"
+        elif count > allocation:
+            note = f"over by {count - allocation:,}"
         else:
             note = ""
-        print(f"  {label:<30} {estimate:>9,} {count:>9,}  {note}")
-    others = sorted(set(cells) - counted)
-    if others:
-        print(f"FAIL {build} build: modules outside the budget table: {' '.join(others)}")
-        return 1
-    print(f"  {'Total':<30} {ESTIMATE_TOTAL[build]:>9,} {total:>9,}")
-    print("[report] cells per module: " + ", ".join(f"{name} {cells[name]:,}" for name in sorted(cells)))
+        print(f"  {label:<34} {allocation:>10,} {count:>9,}  {note}")
+        for name, sub in sorted(sub_cells[label].items(), key=lambda item: -item[1]):
+            if len(sub_cells[label]) > 1:
+                print(f"    {name:<32} {'':>10} {sub:>9,}")
+    print(f"  {'Total':<34} {allocation_total:>10,} {total:>9,}")
 
     # Compare with the area target
     target = TARGET[build]
