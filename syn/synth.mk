@@ -2,10 +2,14 @@
 
 SYNTH_DIR  := $(BUILD)/synth
 SYNTH_SDC  := syn/ogc_top.sdc
-SYNTH_KEEP := ogc_regs ogc_jobq ogc_dma ogc_seq ogc_rrec_join ogc_rrec ogc_froz \
-              ogc_dec ogc_dec_sched ogc_llr ogc_prune ogc_psum
-SYNTH_KEEP_default := $(SYNTH_KEEP) ogc_enc
-SYNTH_KEEP_small   := $(SYNTH_KEEP)
+
+# Keep every unit and sub-unit, but flatten the shared library cells and the
+# small replicated datapath slices, whose boundaries would cost area
+SYNTH_FLAT    := ogc_llr_fg ogc_prune_layer ogc_psum_level ogc_uci_code
+synth_modules  = $(filter-out $(SYNTH_FLAT),$(shell sed -n 's/^module \(ogc_[a-z0-9_]*\).*/\1/p' $(1)))
+SYNTH_UNITS   := $(filter-out rtl/common/% rtl/top/ogc_top.v,$(wildcard rtl/*/*.v))
+SYNTH_KEEP_default ?= $(call synth_modules,$(SYNTH_UNITS))
+SYNTH_KEEP_small   ?= $(call synth_modules,$(filter-out rtl/enc/% rtl/comb/%,$(SYNTH_UNITS)))
 
 .PHONY: synth synth-default synth-small
 
