@@ -1,3 +1,4 @@
+rtl/dma/ogc_dma_bitq.v
 rtl/dma/ogc_dma_rd.v
 rtl/dma/ogc_dma_wr.v
 rtl/dma/ogc_dma.v

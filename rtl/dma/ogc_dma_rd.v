@@ -44,10 +44,10 @@ module ogc_dma_rd #(
   localparam BURST_W = 5;
   localparam OUT_W = DATA_W + 2;
   localparam CMD_W = 4 + LEN_W;
-  localparam AR_W = ID_W + BAW + BURST_W;
   localparam MAX_OUT = `OGC_MAX_RD_OUTSTANDING;
   localparam OUT_CNT_W = $clog2(MAX_OUT + 1);
   localparam CLIENT_W = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1;
+  localparam RUN_LIMIT = 4'd15;
 
   // Receive buffer partition, 8 bits of depth per client
   function integer depth_of;
@@ -83,48 +83,59 @@ module ogc_dma_rd #(
   wire    [        NUM_CLIENTS-1:0] ar_req;
   wire    [        NUM_CLIENTS-1:0] ar_grant;
   wire    [    NUM_CLIENTS*BAW-1:0] ar_addr_flat;
+  wire    [NUM_CLIENTS*BEATS_W-1:0] ar_left_flat;
   wire    [NUM_CLIENTS*BURST_W-1:0] ar_beats_flat;
   wire    [        NUM_CLIENTS-1:0] sched_req;
   wire    [        NUM_CLIENTS-1:0] sched_grant;
   wire    [        NUM_CLIENTS-1:0] sched_read_flat;
   wire    [        NUM_CLIENTS-1:0] sched_emit_flat;
+  wire    [        NUM_CLIENTS-1:0] sched_aligned_flat;
   wire    [        NUM_CLIENTS-1:0] sched_last_flat;
   wire    [      NUM_CLIENTS*4-1:0] sched_offset_flat;
   wire    [      NUM_CLIENTS*4-1:0] sched_tail_flat;
   wire    [ NUM_CLIENTS*BUF_AW-1:0] sched_addr_flat;
   wire    [ NUM_CLIENTS*BUF_AW-1:0] fill_addr_flat;
   wire    [        NUM_CLIENTS-1:0] fill_hit_flat;
-  wire    [ NUM_CLIENTS*DATA_W-1:0] carry_flat;
   wire    [        NUM_CLIENTS-1:0] burst_err_flat;
 
-  // AR issue state
+  // AR stage. The granted client's split steps a cycle later from these
+  // registers, and no burst is granted while AR is valid.
   reg                               arvalid_reg;
+  reg     [               ID_W-1:0] ar_id_reg;
+  reg     [                BAW-1:0] ar_addr_reg;
+  reg     [            BURST_W-1:0] ar_beats_reg;
+  reg     [            BEATS_W-1:0] ar_left_reg;
+  reg                               ar_step_reg;
   reg     [          OUT_CNT_W-1:0] outstanding_reg;
-  reg     [               AR_W-1:0] ar_next;
-  reg     [                BAW-1:0] ar_sel_addr;
-  reg     [            BURST_W-1:0] ar_sel_beats;
-  wire                              ar_skid_ready;
-  wire                              ar_free = !arvalid_reg || ar_skid_ready;
-  wire                              ar_room = ar_free && (outstanding_reg < MAX_OUT);
+  wire                              ar_room = !arvalid_reg && (outstanding_reg < MAX_OUT);
   wire                              ar_issue = |ar_grant;
+  wire    [                BAW-1:0] ar_next_addr = ar_addr_reg + {{(BAW - BURST_W) {1'b0}}, ar_beats_reg};
+  wire    [            BEATS_W-1:0] ar_next_left = ar_left_reg - {{(BEATS_W - BURST_W) {1'b0}}, ar_beats_reg};
 
   // R beats go straight into the buffer
   wire                              r_valid = m_axi_rvalid && m_axi_rready;
   wire                              r_err = m_axi_rresp[1];
   reg                               rd_err_event_reg;
 
+  // Carry owner: the client whose read was the last one, so that the carry
+  // register holds the beat that client still needs
+  reg     [           CLIENT_W-1:0] owner_reg;
+  reg                               owner_valid_reg;
+  reg     [                    3:0] run_reg;
+
   // Shared realign stage
   reg                               s1_valid_reg;
   reg     [           CLIENT_W-1:0] s1_client_reg;
   reg                               s1_read_reg;
   reg                               s1_emit_reg;
+  reg                               s1_aligned_reg;
   reg                               s1_last_reg;
   reg     [                    3:0] s1_offset_reg;
   reg     [                    3:0] s1_tail_reg;
-
-  reg     [             DATA_W-1:0] s1_carry;
+  reg     [             DATA_W-1:0] carry_reg;
   wire    [             DATA_W-1:0] s1_raw;
   wire    [           2*DATA_W-1:0] s1_pair;
+  wire    [             DATA_W-1:0] s1_joined;
   wire    [                   15:0] s1_keep;
   reg     [             DATA_W-1:0] s1_out_data;
   integer                           client;
@@ -136,14 +147,14 @@ module ogc_dma_rd #(
   wire                              buf_wr_en = r_valid && (|fill_hit_flat);
   wire                              buf_rd_en = |(sched_grant & sched_read_flat);
   wire    [             DATA_W-1:0] buf_rd_data;
-  wire                              buf_rd_err;
 
   // R is never held off, because every burst has its buffer room reserved
   assign m_axi_rready = rst_n;
 
   assign s1_raw = s1_read_reg ? buf_rd_data : {DATA_W{1'b0}};
-  assign s1_pair = {s1_raw, s1_carry} >> {s1_offset_reg, 3'b000};
-  assign s1_keep      = (s1_last_reg && (s1_tail_reg != 4'd0)) ? ((16'd1 << s1_tail_reg) - 1'b1) : 16'hffff;
+  assign s1_pair = {s1_raw, carry_reg} >> {s1_offset_reg, 3'b000};
+  assign s1_joined = s1_aligned_reg ? buf_rd_data : s1_pair[DATA_W-1:0];
+  assign s1_keep = (s1_last_reg && (s1_tail_reg != 4'd0)) ? ((16'd1 << s1_tail_reg) - 1'b1) : 16'hffff;
 
   genvar c;
   generate
@@ -163,23 +174,27 @@ module ogc_dma_rd #(
         assign rd_data_err[c]                    = 1'b0;
         assign ar_req[c]                         = 1'b0;
         assign ar_addr_flat[c*BAW+:BAW]          = {BAW{1'b0}};
+        assign ar_left_flat[c*BEATS_W+:BEATS_W]  = {BEATS_W{1'b0}};
         assign ar_beats_flat[c*BURST_W+:BURST_W] = {BURST_W{1'b0}};
         assign sched_req[c]                      = 1'b0;
         assign sched_read_flat[c]                = 1'b0;
         assign sched_emit_flat[c]                = 1'b0;
+        assign sched_aligned_flat[c]             = 1'b0;
         assign sched_last_flat[c]                = 1'b0;
         assign sched_offset_flat[c*4+:4]         = 4'd0;
         assign sched_tail_flat[c*4+:4]           = 4'd0;
         assign sched_addr_flat[c*BUF_AW+:BUF_AW] = {BUF_AW{1'b0}};
         assign fill_addr_flat[c*BUF_AW+:BUF_AW]  = {BUF_AW{1'b0}};
         assign fill_hit_flat[c]                  = 1'b0;
-        assign carry_flat[c*DATA_W+:DATA_W]      = {DATA_W{1'b0}};
         assign burst_err_flat[c]                 = 1'b0;
       end else begin : g_port
         localparam PTR_W = $clog2(DEPTH);
         localparam CREDIT_W = PTR_W + 1;
         localparam OUT_DEPTH = out_depth_of(c);
         localparam [2:0] OUT_LIMIT = (OUT_DEPTH == 1) ? 3'd1 : 3'd2;
+        // An unaligned command keeps one beat for its carry, so its bursts
+        // must leave that entry free or a 16-beat share would wait forever
+        localparam [BURST_W-1:0] HELD_CAP = (DEPTH > 16) ? 5'd16 : DEPTH[BURST_W-1:0] - 5'd1;
 
         wire [     ADDR_WIDTH-1:0] cmd_addr = rd_cmd_addr[c*ADDR_WIDTH+:ADDR_WIDTH];
         wire [          LEN_W-1:0] cmd_len = rd_cmd_len[c*LEN_W+:LEN_W];
@@ -192,6 +207,7 @@ module ogc_dma_rd #(
 
         // Splitter state
         reg                        split_active_reg;
+        reg                        split_unaligned_reg;
         reg  [            BAW-1:0] split_addr_reg;
         reg  [        BEATS_W-1:0] split_left_reg;
         reg  [       CREDIT_W-1:0] credit_reg;
@@ -201,16 +217,15 @@ module ogc_dma_rd #(
         reg  [          PTR_W-1:0] drain_ptr_reg;
         reg  [       CREDIT_W-1:0] avail_reg;
         reg                        burst_err_reg;
+        reg                        cmd_err_reg;
 
         // Realign state
         reg                        ra_busy_reg;
         reg                        ra_first_reg;
-        reg  [        BEATS_W-1:0] ra_raw_left_reg;
-        reg  [        BEATS_W-1:0] ra_out_left_reg;
+        reg                        ra_extra_reg;
+        reg  [        BEATS_W-1:0] ra_left_reg;
         reg  [                3:0] ra_offset_reg;
         reg  [                3:0] ra_tail_reg;
-        reg  [         DATA_W-1:0] carry_reg;
-        reg                        err_acc_reg;
 
         // Output queue
         wire                       out_unused_ready;
@@ -237,21 +252,20 @@ module ogc_dma_rd #(
             .count    (cmd_unused_count)
         );
 
-        // Burst size from the 4 KiB page and the remaining beats
+        // Burst size from the 4 KiB page, the remaining beats and the share
         wire [8:0] page_left = 9'd256 - {1'b0, split_addr_reg[7:0]};
-        wire [BURST_W-1:0] page_cap = (page_left < 9'd16) ? page_left[BURST_W-1:0] : 5'd16;
+        wire [BURST_W-1:0] beat_cap = split_unaligned_reg ? HELD_CAP : 5'd16;
+        wire [BURST_W-1:0] page_cap = (page_left < {4'd0, beat_cap}) ? page_left[BURST_W-1:0] : beat_cap;
         wire [BURST_W-1:0] burst_beats = (split_left_reg < {{(BEATS_W - BURST_W) {1'b0}}, page_cap}) ?
             split_left_reg[BURST_W-1:0] : page_cap;
         wire [CREDIT_W+BURST_W-1:0] burst_credit_wide = {{CREDIT_W{1'b0}}, burst_beats};
         wire [CREDIT_W-1:0] burst_credit = burst_credit_wide[CREDIT_W-1:0];
         wire ar_take = ar_grant[c];
-
-        // Step each client's own split, so the grant only enables the load
-        wire [BAW-1:0] own_step_addr = split_addr_reg + {{(BAW - BURST_W) {1'b0}}, burst_beats};
-        wire [BEATS_W-1:0] own_step_left = split_left_reg - {{(BEATS_W - BURST_W) {1'b0}}, burst_beats};
+        wire ar_step = ar_step_reg && (ar_id_reg == CLIENT_ID);
 
         assign ar_req[c] = split_active_reg && (credit_reg >= burst_credit);
         assign ar_addr_flat[c*BAW+:BAW] = split_addr_reg;
+        assign ar_left_flat[c*BEATS_W+:BEATS_W] = split_left_reg;
         assign ar_beats_flat[c*BURST_W+:BURST_W] = burst_beats;
 
         // Raw beats of a command
@@ -259,30 +273,105 @@ module ogc_dma_rd #(
 
         always @(posedge clk) begin
           if (!rst_n) begin
-            split_active_reg <= 1'b0;
-            split_addr_reg   <= {BAW{1'b0}};
-            split_left_reg   <= {BEATS_W{1'b0}};
+            split_active_reg    <= 1'b0;
+            split_unaligned_reg <= 1'b0;
+            split_addr_reg      <= {BAW{1'b0}};
+            split_left_reg      <= {BEATS_W{1'b0}};
           end else if (cmd_accept) begin
-            split_active_reg <= (cmd_raw_bytes[LEN_W:4] != {BEATS_W{1'b0}});
-            split_addr_reg   <= cmd_addr[ADDR_WIDTH-1:4];
-            split_left_reg   <= cmd_raw_bytes[LEN_W:4];
-          end else if (ar_take) begin
-            split_active_reg <= (own_step_left != {BEATS_W{1'b0}});
-            split_addr_reg   <= own_step_addr;
-            split_left_reg   <= own_step_left;
+            split_active_reg    <= (cmd_raw_bytes[LEN_W:4] != {BEATS_W{1'b0}});
+            split_unaligned_reg <= (cmd_addr[3:0] != 4'd0);
+            split_addr_reg      <= cmd_addr[ADDR_WIDTH-1:4];
+            split_left_reg      <= cmd_raw_bytes[LEN_W:4];
+          end else if (ar_step) begin
+            split_active_reg <= (ar_next_left != {BEATS_W{1'b0}});
+            split_addr_reg   <= ar_next_addr;
+            split_left_reg   <= ar_next_left;
           end
         end
 
         // Fill from R
         wire [BUF_AW+PTR_W-1:0] fill_ptr_wide = {{BUF_AW{1'b0}}, fill_ptr_reg};
-        wire [BUF_AW+PTR_W-1:0] drain_ptr_wide = {{BUF_AW{1'b0}}, drain_ptr_reg};
         wire fill_hit = (m_axi_rid == CLIENT_ID);
         assign fill_hit_flat[c] = fill_hit;
         assign fill_addr_flat[c*BUF_AW+:BUF_AW] = BASE[BUF_AW-1:0] + fill_ptr_wide[BUF_AW-1:0];
         assign burst_err_flat[c] = burst_err_reg;
 
         wire fill = r_valid && fill_hit;
-        wire drain = sched_grant[c] && sched_read_flat[c];
+
+        // Errors by command: each burst is marked at issue when it ends its
+        // command, and the error of a whole command is queued at its last beat
+        wire fill_burst_err = cmd_err_reg || burst_err_reg || r_err;
+        wire burst_cmd_last;
+        wire cmd_err_head;
+        wire s1_end = s1_mine && s1_last_reg;
+        wire [3:0] unused_last_count;
+        wire [2:0] unused_err_count;
+        wire unused_last_full;
+        wire unused_err_full;
+        wire unused_queue = ^{unused_last_count, unused_err_count, unused_last_full, unused_err_full};
+
+        ogc_dma_bitq #(
+            .DEPTH(MAX_OUT)
+        ) u_burst_last (
+            .clk     (clk),
+            .rst_n   (rst_n),
+            .push    (ar_take),
+            .push_bit(split_left_reg == {{(BEATS_W - BURST_W) {1'b0}}, burst_beats}),
+            .pop     (fill && m_axi_rlast),
+            .head    (burst_cmd_last),
+            .full    (unused_last_full),
+            .count   (unused_last_count)
+        );
+
+        ogc_dma_bitq #(
+            .DEPTH(4)
+        ) u_cmd_err (
+            .clk     (clk),
+            .rst_n   (rst_n),
+            .push    (fill && m_axi_rlast && burst_cmd_last),
+            .push_bit(fill_burst_err),
+            .pop     (s1_end),
+            .head    (cmd_err_head),
+            .full    (unused_err_full),
+            .count   (unused_err_count)
+        );
+
+        // Classify the next realign step
+        wire out_pop = rd_data_valid[c] && rd_data_ready[c];
+        wire [2:0] out_used = {1'b0, out_count} + {2'b00, out_push};
+        wire out_room = out_used < OUT_LIMIT + {2'b00, out_pop};
+        wire aligned = (ra_offset_reg == 4'd0);
+        wire last_out = (ra_left_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
+        wire owned = owner_valid_reg && (owner_reg == CLIENT_INDEX);
+        wire step_first = !aligned && ra_first_reg;
+        wire step_reload = !aligned && !ra_first_reg && !owned;
+        wire step_tail_only = !aligned && !ra_first_reg && owned && last_out && !ra_extra_reg;
+        wire step_read = !step_tail_only;
+        wire step_advance = step_read && !step_reload;
+        wire step_emit = aligned || (!step_first && !step_reload);
+        wire step_end = step_emit && last_out;
+        wire need_avail = step_advance || (step_reload && !(last_out && !ra_extra_reg));
+        wire need_room = step_emit || step_reload;
+        wire ra_step = sched_grant[c];
+        assign ra_load = cmd_fifo_out_valid && (!ra_busy_reg || (ra_step && step_end));
+
+        // Entries given back: a carried beat returns once the beat after it is read
+        wire [1:0] step_returns = aligned ? 2'd1 : !step_emit ? 2'd0 : (step_read && last_out) ? 2'd2 : 2'd1;
+        wire [CREDIT_W+1:0] returns_wide = {{CREDIT_W{1'b0}}, ra_step ? step_returns : 2'd0};
+        wire drain = ra_step && step_advance;
+        wire [PTR_W-1:0] held_ptr = drain_ptr_reg - 1'b1;
+        wire [PTR_W-1:0] read_ptr = step_reload ? held_ptr : drain_ptr_reg;
+        wire [BUF_AW+PTR_W-1:0] read_ptr_wide = {{BUF_AW{1'b0}}, read_ptr};
+
+        assign sched_req[c] = ra_busy_reg && (!need_avail || (avail_reg != {CREDIT_W{1'b0}})) &&
+            (!need_room || out_room);
+        assign sched_read_flat[c] = step_read;
+        assign sched_emit_flat[c] = step_emit;
+        assign sched_aligned_flat[c] = aligned;
+        assign sched_last_flat[c] = step_end;
+        assign sched_offset_flat[c*4+:4] = ra_offset_reg;
+        assign sched_tail_flat[c*4+:4] = ra_tail_reg;
+        assign sched_addr_flat[c*BUF_AW+:BUF_AW] = BASE[BUF_AW-1:0] + read_ptr_wide[BUF_AW-1:0];
 
         always @(posedge clk) begin
           if (!rst_n) begin
@@ -291,10 +380,14 @@ module ogc_dma_rd #(
             avail_reg     <= {CREDIT_W{1'b0}};
             credit_reg    <= DEPTH[CREDIT_W-1:0];
             burst_err_reg <= 1'b0;
+            cmd_err_reg   <= 1'b0;
           end else begin
             if (fill) begin
               fill_ptr_reg  <= fill_ptr_reg + 1'b1;
               burst_err_reg <= !m_axi_rlast && (burst_err_reg || r_err);
+            end
+            if (fill && m_axi_rlast) begin
+              cmd_err_reg <= !burst_cmd_last && fill_burst_err;
             end
             if (drain) begin
               drain_ptr_reg <= drain_ptr_reg + 1'b1;
@@ -304,84 +397,48 @@ module ogc_dma_rd #(
             end else if (drain && !fill) begin
               avail_reg <= avail_reg - 1'b1;
             end
-            // Credit returns as a beat is read out. Its entry is written again only by
-            // a burst issued later, so the read in flight is safe.
-            credit_reg <= credit_reg + {{(CREDIT_W - 1) {1'b0}}, drain} -
+            // An entry returns after its last read is issued, and is written
+            // again only by a burst issued later, so the read in flight is safe
+            credit_reg <= credit_reg + returns_wide[CREDIT_W-1:0] -
                           (ar_take ? burst_credit : {CREDIT_W{1'b0}});
           end
         end
 
-        // Schedule one realign step
-        wire read_step = (ra_raw_left_reg != {BEATS_W{1'b0}});
-        wire emit_step = !read_step || !ra_first_reg;
-        wire out_pop = rd_data_valid[c] && rd_data_ready[c];
-        wire [2:0] out_used = {1'b0, out_count} + {2'b00, s1_mine && s1_emit_reg};
-        wire out_room = out_used < OUT_LIMIT + {2'b00, out_pop};
-        wire ra_step = sched_grant[c];
-        wire ra_end = ra_step && emit_step && (ra_out_left_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
-        assign ra_load = cmd_fifo_out_valid && (!ra_busy_reg || ra_end);
-
-        assign sched_req[c] = ra_busy_reg && (!read_step || (avail_reg != {CREDIT_W{1'b0}})) && (!emit_step || out_room);
-        assign sched_read_flat[c] = read_step;
-        assign sched_emit_flat[c] = emit_step;
-        assign sched_last_flat[c] = (ra_out_left_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
-        assign sched_offset_flat[c*4+:4] = ra_offset_reg;
-        assign sched_tail_flat[c*4+:4] = ra_tail_reg;
-        assign sched_addr_flat[c*BUF_AW+:BUF_AW] = BASE[BUF_AW-1:0] + drain_ptr_wide[BUF_AW-1:0];
-
+        // Output beats and extra raw beat of the next command
         wire [3:0] head_offset = cmd_fifo_out[LEN_W+:4];
         wire [LEN_W-1:0] head_len = cmd_fifo_out[LEN_W-1:0];
-        wire [LEN_W:0]   head_raw_bytes = {1'b0, head_len} + {{(LEN_W - 3) {1'b0}}, head_offset} + 17'd15;
-        wire [LEN_W:0] head_out_bytes = {1'b0, head_len} + 17'd15;
-        wire unused_low = ^{cmd_raw_bytes[3:0], head_raw_bytes[3:0], head_out_bytes[3:0]};
+        wire [BEATS_W-1:0] head_out_beats = head_len[LEN_W-1:4] + {{(BEATS_W - 1) {1'b0}}, (head_len[3:0] != 4'd0)};
+        wire [4:0] head_last_end = {1'b0, head_len[3:0]} + {1'b0, head_offset};
+        wire head_extra = (head_offset != 4'd0) && ((head_len[3:0] == 4'd0) || (head_last_end > 5'd16));
+        wire unused_low = ^{cmd_raw_bytes[3:0], cmd_unused_count};
 
         always @(posedge clk) begin
           if (!rst_n) begin
-            ra_busy_reg     <= 1'b0;
-            ra_first_reg    <= 1'b0;
-            ra_raw_left_reg <= {BEATS_W{1'b0}};
-            ra_out_left_reg <= {BEATS_W{1'b0}};
-            ra_offset_reg   <= 4'd0;
-            ra_tail_reg     <= 4'd0;
+            ra_busy_reg   <= 1'b0;
+            ra_first_reg  <= 1'b0;
+            ra_extra_reg  <= 1'b0;
+            ra_left_reg   <= {BEATS_W{1'b0}};
+            ra_offset_reg <= 4'd0;
+            ra_tail_reg   <= 4'd0;
           end else if (ra_load) begin
-            ra_busy_reg     <= 1'b1;
-            ra_first_reg    <= 1'b1;
-            ra_raw_left_reg <= head_raw_bytes[LEN_W:4];
-            ra_out_left_reg <= head_out_bytes[LEN_W:4];
-            ra_offset_reg   <= head_offset;
-            ra_tail_reg     <= head_len[3:0];
+            ra_busy_reg   <= 1'b1;
+            ra_first_reg  <= 1'b1;
+            ra_extra_reg  <= head_extra;
+            ra_left_reg   <= head_out_beats;
+            ra_offset_reg <= head_offset;
+            ra_tail_reg   <= head_len[3:0];
           end else if (ra_step) begin
-            ra_busy_reg <= !ra_end;
-            if (read_step) begin
-              ra_raw_left_reg <= ra_raw_left_reg - 1'b1;
-              ra_first_reg    <= 1'b0;
+            ra_busy_reg <= !step_end;
+            if (step_first) begin
+              ra_first_reg <= 1'b0;
             end
-            if (emit_step) begin
-              ra_out_left_reg <= ra_out_left_reg - 1'b1;
+            if (step_emit) begin
+              ra_left_reg <= ra_left_reg - 1'b1;
             end
           end
         end
 
-        // Carry and error accumulation in the shared stage
-        assign carry_flat[c*DATA_W+:DATA_W] = carry_reg;
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            err_acc_reg <= 1'b0;
-          end else if (s1_mine) begin
-            err_acc_reg <= !s1_last_reg && (err_acc_reg || (s1_read_reg && buf_rd_err));
-          end
-        end
-
-        always @(posedge clk) begin
-          if (s1_mine && s1_read_reg) begin
-            carry_reg <= buf_rd_data;
-          end
-        end
-
-        wire [OUT_W-1:0] out_in_data = {
-          s1_last_reg, s1_last_reg && (err_acc_reg || (s1_read_reg && buf_rd_err)), s1_out_data
-        };
+        wire [OUT_W-1:0] out_in_data = {s1_last_reg, s1_last_reg && cmd_err_head, s1_out_data};
 
         if (OUT_DEPTH == 1) begin : g_out_reg
           reg             out_valid_reg;
@@ -442,14 +499,23 @@ module ogc_dma_rd #(
       .grant (ar_grant)
   );
 
+  reg [     ID_W-1:0] ar_sel_id;
+  reg [      BAW-1:0] ar_sel_addr;
+  reg [  BEATS_W-1:0] ar_sel_left;
+  reg [  BURST_W-1:0] ar_sel_beats;
+
   always @* begin
+    ar_sel_id    = {ID_W{1'b0}};
     ar_sel_addr  = {BAW{1'b0}};
+    ar_sel_left  = {BEATS_W{1'b0}};
     ar_sel_beats = {BURST_W{1'b0}};
     buf_wr_addr  = {BUF_AW{1'b0}};
     buf_rd_addr  = {BUF_AW{1'b0}};
     for (client = 0; client < NUM_CLIENTS; client = client + 1) begin
       if (ar_grant[client]) begin
+        ar_sel_id    = client[ID_W-1:0];
         ar_sel_addr  = ar_sel_addr | ar_addr_flat[client*BAW+:BAW];
+        ar_sel_left  = ar_sel_left | ar_left_flat[client*BEATS_W+:BEATS_W];
         ar_sel_beats = ar_sel_beats | ar_beats_flat[client*BURST_W+:BURST_W];
       end
       if (m_axi_rid == client[ID_W-1:0]) begin
@@ -461,56 +527,34 @@ module ogc_dma_rd #(
     end
   end
 
-  // Step the granted client's splitter with one shared adder
-  reg [ID_W-1:0] ar_sel_id;
-
-  always @* begin
-    ar_sel_id = {ID_W{1'b0}};
-    for (client = 0; client < NUM_CLIENTS; client = client + 1) begin
-      if (ar_grant[client]) begin
-        ar_sel_id = client[ID_W-1:0];
-      end
-    end
-    ar_next = {ar_sel_id, ar_sel_addr, ar_sel_beats - 1'b1};
-  end
-
-
-  // AR register, reloaded in the cycle the skid buffer takes it
-  reg [AR_W-1:0] ar_reg;
-
+  // Hold AR until the port takes it
   always @(posedge clk) begin
     if (!rst_n) begin
       arvalid_reg <= 1'b0;
-    end else if (ar_free) begin
-      arvalid_reg <= ar_issue;
+      ar_step_reg <= 1'b0;
+    end else begin
+      ar_step_reg <= ar_issue;
+      if (ar_issue) begin
+        arvalid_reg <= 1'b1;
+      end else if (m_axi_arready) begin
+        arvalid_reg <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (ar_issue) begin
-      ar_reg <= ar_next;
+      ar_id_reg    <= ar_sel_id;
+      ar_addr_reg  <= ar_sel_addr;
+      ar_left_reg  <= ar_sel_left;
+      ar_beats_reg <= ar_sel_beats;
     end
   end
 
-  // Skid buffer at the port, so ARREADY reaches no issue logic
-  wire [AR_W-1:0] ar_port;
-
-  ogc_skid #(
-      .WIDTH(AR_W)
-  ) u_ar_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (arvalid_reg),
-      .in_ready (ar_skid_ready),
-      .in_data  (ar_reg),
-      .out_valid(m_axi_arvalid),
-      .out_ready(m_axi_arready),
-      .out_data (ar_port)
-  );
-
-  assign m_axi_arid    = ar_port[AR_W-1-:ID_W];
-  assign m_axi_araddr  = {ar_port[BURST_W+:BAW], 4'd0};
-  assign m_axi_arlen   = {3'd0, ar_port[BURST_W-1:0]};
+  assign m_axi_arvalid = arvalid_reg;
+  assign m_axi_arid    = ar_id_reg;
+  assign m_axi_araddr  = {ar_addr_reg, 4'd0};
+  assign m_axi_arlen   = {3'd0, ar_beats_reg - 5'd1};
   assign m_axi_arsize  = 3'd4;
   assign m_axi_arburst = 2'b01;
 
@@ -536,9 +580,9 @@ module ogc_dma_rd #(
   assign rd_err_event = rd_err_event_reg;
 
   // Only the error bit of RRESP matters
-  wire unused_resp = m_axi_rresp[0];
+  wire unused_resp = ^{m_axi_rresp[0], s1_pair[2*DATA_W-1:DATA_W]};
 
-  // Receive buffer and its error bits
+  // Receive buffer
   ogc_ram_1r1w #(
       .DEPTH(BUF_TOTAL),
       .WIDTH(DATA_W)
@@ -552,53 +596,72 @@ module ogc_dma_rd #(
       .rd_data(buf_rd_data)
   );
 
-  ogc_ram_1r1w #(
-      .DEPTH(BUF_TOTAL),
-      .WIDTH(1)
-  ) u_buf_err (
-      .clk    (clk),
-      .wr_en  (buf_wr_en),
-      .wr_addr(buf_wr_addr),
-      .wr_data(r_err),
-      .rd_en  (buf_rd_en),
-      .rd_addr(buf_rd_addr),
-      .rd_data(buf_rd_err)
-  );
+  // Pick one client step a cycle. The client that read last keeps the stage
+  // for up to 16 steps, because any other client would first reload its carry.
+  wire [NUM_CLIENTS-1:0] rr_grant;
+  reg  [NUM_CLIENTS-1:0] owner_onehot;
+  wire                   stick = owner_valid_reg && (|(sched_req & owner_onehot)) && (run_reg != RUN_LIMIT);
 
-  // Pick one client step a cycle
+  always @* begin
+    owner_onehot = {NUM_CLIENTS{1'b0}};
+    for (client = 0; client < NUM_CLIENTS; client = client + 1) begin
+      if (owner_reg == client[CLIENT_W-1:0]) begin
+        owner_onehot[client] = 1'b1;
+      end
+    end
+  end
+
   ogc_arb_rr #(
       .N(NUM_CLIENTS)
   ) u_sched_arb (
       .clk   (clk),
       .rst_n (rst_n),
       .req   (sched_req),
-      .accept(1'b1),
-      .grant (sched_grant)
+      .accept(!stick),
+      .grant (rr_grant)
   );
+
+  assign sched_grant = stick ? owner_onehot : rr_grant;
 
   reg [CLIENT_W-1:0] grant_index;
   reg                grant_read;
   reg                grant_emit;
+  reg                grant_aligned;
   reg                grant_last;
   reg [         3:0] grant_offset;
   reg [         3:0] grant_tail;
 
   always @* begin
-    grant_index  = {CLIENT_W{1'b0}};
-    grant_read   = 1'b0;
-    grant_emit   = 1'b0;
-    grant_last   = 1'b0;
-    grant_offset = 4'd0;
-    grant_tail   = 4'd0;
+    grant_index   = {CLIENT_W{1'b0}};
+    grant_read    = 1'b0;
+    grant_emit    = 1'b0;
+    grant_aligned = 1'b0;
+    grant_last    = 1'b0;
+    grant_offset  = 4'd0;
+    grant_tail    = 4'd0;
     for (client = 0; client < NUM_CLIENTS; client = client + 1) begin
       if (sched_grant[client]) begin
-        grant_index  = client[CLIENT_W-1:0];
-        grant_read   = sched_read_flat[client];
-        grant_emit   = sched_emit_flat[client];
-        grant_last   = sched_emit_flat[client] && sched_last_flat[client];
-        grant_offset = sched_offset_flat[client*4+:4];
-        grant_tail   = sched_tail_flat[client*4+:4];
+        grant_index   = client[CLIENT_W-1:0];
+        grant_read    = sched_read_flat[client];
+        grant_emit    = sched_emit_flat[client];
+        grant_aligned = sched_aligned_flat[client];
+        grant_last    = sched_last_flat[client];
+        grant_offset  = sched_offset_flat[client*4+:4];
+        grant_tail    = sched_tail_flat[client*4+:4];
       end
+    end
+  end
+
+  // Track the carry owner and its run of steps
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owner_reg       <= {CLIENT_W{1'b0}};
+      owner_valid_reg <= 1'b0;
+      run_reg         <= 4'd0;
+    end else if (buf_rd_en) begin
+      owner_reg       <= grant_index;
+      owner_valid_reg <= 1'b1;
+      run_reg         <= stick ? run_reg + 4'd1 : 4'd0;
     end
   end
 
@@ -612,25 +675,25 @@ module ogc_dma_rd #(
 
   always @(posedge clk) begin
     if (|sched_grant) begin
-      s1_client_reg <= grant_index;
-      s1_read_reg   <= grant_read;
-      s1_emit_reg   <= grant_emit;
-      s1_last_reg   <= grant_last;
-      s1_offset_reg <= grant_offset;
-      s1_tail_reg   <= grant_tail;
+      s1_client_reg  <= grant_index;
+      s1_read_reg    <= grant_read;
+      s1_emit_reg    <= grant_emit;
+      s1_aligned_reg <= grant_aligned;
+      s1_last_reg    <= grant_last;
+      s1_offset_reg  <= grant_offset;
+      s1_tail_reg    <= grant_tail;
     end
+  end
+
+  // Keep the buffer output of the cycle before, the owner's carried beat
+  always @(posedge clk) begin
+    carry_reg <= buf_rd_data;
   end
 
   // Realign: bytes from the offset of the carried beat, then the new beat
   always @* begin
-    s1_carry = {DATA_W{1'b0}};
-    for (client = 0; client < NUM_CLIENTS; client = client + 1) begin
-      if (s1_client_reg == client[CLIENT_W-1:0]) begin
-        s1_carry = carry_flat[client*DATA_W+:DATA_W];
-      end
-    end
     for (lane = 0; lane < 16; lane = lane + 1) begin
-      s1_out_data[lane*8+:8] = s1_keep[lane] ? s1_pair[lane*8+:8] : 8'd0;
+      s1_out_data[lane*8+:8] = s1_keep[lane] ? s1_joined[lane*8+:8] : 8'd0;
     end
   end
 

@@ -50,6 +50,16 @@ module ogc_dma_wr #(
   localparam QPTR_W = SLOT_W + 1;
   localparam BUF_AW = SLOT_W + 4;
   localparam CLIENT_W = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1;
+  localparam BQ_W = $clog2(B_DEPTH);
+
+  // Burst record fields
+  localparam M_LAST_LANE = 0;
+  localparam M_OFFSET = 4;
+  localparam M_CMD_LAST = 8;
+  localparam M_FIRST = 9;
+  localparam M_BEATS = 10;
+  localparam M_CLIENT = 14;
+  localparam META_W = M_CLIENT + CLIENT_W;
 
   // Per-client signals gathered for the shared logic
   wire [NUM_CLIENTS-1:0] alloc_req;
@@ -60,18 +70,10 @@ module ogc_dma_wr #(
   wire [NUM_CLIENTS-1:0] gather_end_flat;
   wire [NUM_CLIENTS*BUF_AW-1:0] gather_addr_flat;
   wire [NUM_CLIENTS*4-1:0] gather_offset_flat;
-  wire [NUM_CLIENTS*DATA_W-1:0] carry_flat;
-  wire [NUM_CLIENTS-1:0] start_flat;
-  wire [NUM_CLIENTS*BAW-1:0] start_addr_flat;
-  wire [NUM_CLIENTS*BURST_W-1:0] start_beats_flat;
-  wire [NUM_CLIENTS*BEATS_W-1:0] start_left_flat;
-  wire [BAW-1:0] start_step_addr;
-  wire [BEATS_W-1:0] start_step_left;
-  wire [NUM_CLIENTS*4-1:0] start_first_lane_flat;
-  wire [NUM_CLIENTS*4-1:0] start_last_lane_flat;
-  wire [NUM_CLIENTS-1:0] start_cmd_last_flat;
-  wire [NUM_CLIENTS-1:0] b_fifo_in_ready;
-  wire [NUM_CLIENTS-1:0] b_fifo_out;
+  wire [NUM_CLIENTS*META_W-1:0] start_meta_flat;
+  wire [NUM_CLIENTS*BAW-1:0] aw_addr_flat;
+  wire [NUM_CLIENTS*(SLOT_W+4)-1:0] tail_flat;
+  wire [NUM_CLIENTS-1:0] b_room_flat;
 
   // Slot pool
   reg [NUM_SLOTS-1:0] free_reg;
@@ -80,13 +82,8 @@ module ogc_dma_wr #(
   wire any_free = |free_reg;
   reg [NUM_SLOTS-1:0] release_onehot;
 
-  // Burst descriptors by slot
-  reg [CLIENT_W-1:0] meta_client_reg[0:NUM_SLOTS-1];
-  reg [BAW-1:0] meta_addr_reg[0:NUM_SLOTS-1];
-  reg [BURST_W-1:0] meta_beats_reg[0:NUM_SLOTS-1];
-  reg [3:0] meta_first_lane_reg[0:NUM_SLOTS-1];
-  reg [3:0] meta_last_lane_reg[0:NUM_SLOTS-1];
-  reg meta_cmd_last_reg[0:NUM_SLOTS-1];
+  // Burst records by slot
+  reg [META_W-1:0] meta_reg[0:NUM_SLOTS-1];
 
   // Issue queue of gathered slots, AW pointer runs ahead of the W pointer
   reg [SLOT_W-1:0] queue_reg[0:NUM_SLOTS-1];
@@ -97,38 +94,57 @@ module ogc_dma_wr #(
   // Gather port
   reg [BUF_AW-1:0] buf_wr_addr;
   reg [DATA_W-1:0] gather_data;
-  reg [DATA_W-1:0] gather_carry;
   reg [3:0] gather_offset;
   reg gather_end;
   reg [SLOT_W-1:0] gather_slot;
   wire buf_wr_en = |gather_grant;
-  wire [2*DATA_W-1:0] gather_pair = {gather_data, gather_carry} << {gather_offset, 3'b000};
+  wire [2*DATA_W-1:0] gather_rot = {gather_data, gather_data} << {gather_offset, 3'b000};
   integer client;
   integer slot;
 
-  // AW and W stages
+  // AW stage
   reg awvalid_reg;
-  reg [ID_W-1:0] awid_reg;
+  reg [CLIENT_W-1:0] awid_reg;
   reg [BAW-1:0] awaddr_reg;
-  reg [BURST_W-1:0] awbeats_reg;
+  reg [3:0] awlen_reg;
+  wire [SLOT_W-1:0] aw_slot;
+  wire [META_W-1:0] aw_meta;
+  wire [CLIENT_W-1:0] awid_next;
+  wire aw_pending;
+  wire aw_load;
+  reg b_room;
+  reg [BAW-1:0] aw_sel_addr;
+  wire [BAW-1:0] aw_step_addr;
+
+  // W stage
   reg w_active_reg;
+  reg w_fetched_reg;
+  reg w_prev_valid_reg;
+  reg [CLIENT_W-1:0] w_prev_client_reg;
   reg [SLOT_W-1:0] w_slot_reg;
   reg [3:0] w_beat_reg;
   reg [3:0] w_final_reg;
   reg [3:0] w_first_lane_reg;
   reg [3:0] w_last_lane_reg;
+  reg [3:0] w_offset_reg;
+  reg w_hold_reg;
+  reg [CLIENT_W-1:0] w_client_reg;
   reg wvalid_reg;
   reg [STRB_W-1:0] wstrb_reg;
   reg wlast_reg;
   reg [SLOT_W-1:0] w_out_slot_reg;
+  reg [3:0] w_out_offset_reg;
+  reg w_out_hold_reg;
+  reg [DATA_W-1:0] w_carry_reg;
   wire [DATA_W-1:0] buf_rd_data;
   wire buf_rd_en;
   wire [BUF_AW-1:0] buf_rd_addr;
-  wire [SLOT_W-1:0] aw_slot;
-  wire [CLIENT_W-1:0] awid_next;
-  wire aw_pending;
-  wire aw_load;
-  reg b_room;
+  wire w_tail_set;
+  wire w_tail_free;
+  wire [CLIENT_W-1:0] w_new_client;
+  wire [CLIENT_W-1:0] w_client;
+  wire [SLOT_W-1:0] w_slot;
+  wire [3:0] w_final;
 
   // B stage
   reg b_valid_reg;
@@ -148,17 +164,18 @@ module ogc_dma_wr #(
       wire [ADDR_WIDTH-1:0] cmd_addr = wr_cmd_addr[c*ADDR_WIDTH+:ADDR_WIDTH];
       wire [     LEN_W-1:0] cmd_len = wr_cmd_len[c*LEN_W+:LEN_W];
       wire                  cmd_accept = wr_cmd_valid[c] && wr_cmd_ready[c];
+      wire                  aw_mine = aw_load && (awid_next == CLIENT_INDEX);
 
-      // Command state
+      // Command state, active until the address of its last burst is issued
       reg                   cmd_active_reg;
       reg  [           3:0] offset_reg;
       reg  [           3:0] last_lane_reg;
       reg                   first_burst_reg;
-      reg  [       BAW-1:0] next_addr_reg;
+      reg  [           7:0] page_pos_reg;
       reg  [   BEATS_W-1:0] mem_left_reg;
-      reg  [   BEATS_W-1:0] client_left_reg;
-      reg                   flush_reg;
-      reg  [    DATA_W-1:0] carry_reg;
+      reg                   extra_reg;
+      reg                   last_burst_reg;
+      reg  [       BAW-1:0] aw_addr_reg;
 
       // Burst being gathered
       reg                   slot_valid_reg;
@@ -166,26 +183,34 @@ module ogc_dma_wr #(
       reg  [           3:0] beat_reg;
       reg  [           3:0] final_beat_reg;
 
+      // Slot whose last entry the next burst still needs
+      reg  [    SLOT_W-1:0] tail_slot_reg;
+      reg  [           3:0] tail_entry_reg;
+
       assign wr_cmd_ready[c] = !cmd_active_reg;
 
-      // Beats of the command in memory and from the client
+      // Beats of the command in memory. It takes one beat more than the client
+      // gives when its last bytes spill over into a further memory beat.
       wire [LEN_W:0] mem_bytes = {1'b0, cmd_len} + {{(LEN_W - 3) {1'b0}}, cmd_addr[3:0]} + 17'd15;
-      wire [LEN_W:0] client_bytes = {1'b0, cmd_len} + 17'd15;
+      wire [4:0] cmd_last_end = {1'b0, cmd_len[3:0]} + {1'b0, cmd_addr[3:0]};
+      wire cmd_extra = (cmd_addr[3:0] != 4'd0) && ((cmd_len[3:0] == 4'd0) || (cmd_last_end > 5'd16));
       wire [3:0] end_lane = cmd_addr[3:0] + cmd_len[3:0] - 4'd1;
 
       // Next burst size from the 4 KiB page and the remaining beats
-      wire [8:0] page_left = 9'd256 - {1'b0, next_addr_reg[7:0]};
+      wire [8:0] page_left = 9'd256 - {1'b0, page_pos_reg};
       wire [BURST_W-1:0] page_cap = (page_left < 9'd16) ? page_left[BURST_W-1:0] : 5'd16;
       wire [BEATS_W-1:0] page_cap_wide = {{(BEATS_W - BURST_W) {1'b0}}, page_cap};
       wire [BURST_W-1:0]  burst_beats = (mem_left_reg < page_cap_wide) ? mem_left_reg[BURST_W-1:0] : page_cap;
       wire [BEATS_W-1:0] burst_beats_wide = {{(BEATS_W - BURST_W) {1'b0}}, burst_beats};
       wire burst_is_last = (mem_left_reg == burst_beats_wide);
+      wire [3:0] burst_final = burst_beats[3:0] - 4'd1;
 
       // One beat into the slot. When the buffer ends in a later memory beat than
-      // the client's last beat, a final step writes the carried bytes alone.
-      wire flush = flush_reg;
+      // the client's last beat, a final step fills that entry alone.
+      wire at_final = (beat_reg == final_beat_reg);
+      wire flush = extra_reg && last_burst_reg && at_final;
       wire step = gather_grant[c];
-      wire burst_end = step && (beat_reg == final_beat_reg);
+      wire burst_end = step && at_final;
       // Take the next slot a cycle after the burst ends, keeping the gather grant off this path
       wire need_slot = cmd_active_reg && (mem_left_reg != {BEATS_W{1'b0}}) && !slot_valid_reg;
       wire start = need_slot && alloc_grant[c];
@@ -197,16 +222,18 @@ module ogc_dma_wr #(
       assign gather_end_flat[c] = burst_end;
       assign gather_addr_flat[c*BUF_AW+:BUF_AW] = {slot_reg, beat_reg};
       assign gather_offset_flat[c*4+:4] = offset_reg;
-      assign carry_flat[c*DATA_W+:DATA_W] = carry_reg;
+      assign aw_addr_flat[c*BAW+:BAW] = aw_addr_reg;
+      assign tail_flat[c*(SLOT_W+4)+:(SLOT_W+4)] = {tail_slot_reg, tail_entry_reg};
 
-      // Burst descriptor at its start
-      assign start_flat[c] = start;
-      assign start_addr_flat[c*BAW+:BAW] = next_addr_reg;
-      assign start_beats_flat[c*BURST_W+:BURST_W] = burst_beats;
-      assign start_left_flat[c*BEATS_W+:BEATS_W] = mem_left_reg;
-      assign start_first_lane_flat[c*4+:4] = first_burst_reg ? offset_reg : 4'd0;
-      assign start_last_lane_flat[c*4+:4] = burst_is_last ? last_lane_reg : 4'd15;
-      assign start_cmd_last_flat[c] = burst_is_last;
+      // Burst record at its start
+      assign start_meta_flat[c*META_W+:META_W] = {
+        CLIENT_INDEX,
+        burst_final,
+        first_burst_reg,
+        burst_is_last,
+        offset_reg,
+        burst_is_last ? last_lane_reg : 4'd15
+      };
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -214,80 +241,82 @@ module ogc_dma_wr #(
           offset_reg      <= 4'd0;
           last_lane_reg   <= 4'd0;
           first_burst_reg <= 1'b0;
-          next_addr_reg   <= {BAW{1'b0}};
+          page_pos_reg    <= 8'd0;
           mem_left_reg    <= {BEATS_W{1'b0}};
-          client_left_reg <= {BEATS_W{1'b0}};
-          flush_reg       <= 1'b1;
+          extra_reg       <= 1'b0;
+          last_burst_reg  <= 1'b0;
+          aw_addr_reg     <= {BAW{1'b0}};
           slot_valid_reg  <= 1'b0;
           slot_reg        <= {SLOT_W{1'b0}};
           beat_reg        <= 4'd0;
           final_beat_reg  <= 4'd0;
         end else begin
           if (cmd_accept) begin
-            cmd_active_reg  <= (mem_bytes[LEN_W:4] != {BEATS_W{1'b0}});
+            cmd_active_reg  <= 1'b1;
             offset_reg      <= cmd_addr[3:0];
             last_lane_reg   <= end_lane;
             first_burst_reg <= 1'b1;
-            next_addr_reg   <= cmd_addr[ADDR_WIDTH-1:4];
+            page_pos_reg    <= cmd_addr[11:4];
             mem_left_reg    <= mem_bytes[LEN_W:4];
-            client_left_reg <= client_bytes[LEN_W:4];
-            flush_reg       <= (client_bytes[LEN_W:4] == {BEATS_W{1'b0}});
+            extra_reg       <= cmd_extra;
+            aw_addr_reg     <= cmd_addr[ADDR_WIDTH-1:4];
           end
 
           // Take a slot for the next burst
           if (start) begin
             first_burst_reg <= 1'b0;
-            next_addr_reg   <= start_step_addr;
-            mem_left_reg    <= start_step_left;
+            page_pos_reg    <= page_pos_reg + {3'd0, burst_beats};
+            mem_left_reg    <= mem_left_reg - burst_beats_wide;
+            last_burst_reg  <= burst_is_last;
             slot_valid_reg  <= 1'b1;
             slot_reg        <= alloc_slot;
             beat_reg        <= 4'd0;
-            final_beat_reg  <= burst_beats[3:0] - 4'd1;
+            final_beat_reg  <= burst_final;
           end else if (burst_end) begin
             slot_valid_reg <= 1'b0;
           end else if (step) begin
             beat_reg <= beat_reg + 4'd1;
           end
 
-          if (step && !flush) begin
-            client_left_reg <= client_left_reg - 1'b1;
-            flush_reg       <= (client_left_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
-          end
-
-          // Command ends with the last beat of its last burst
-          if (burst_end && (mem_left_reg == {BEATS_W{1'b0}})) begin
-            cmd_active_reg <= 1'b0;
+          // Step the address as each burst goes out; the last one ends the command
+          if (aw_mine) begin
+            aw_addr_reg <= aw_step_addr;
+            if (aw_meta[M_CMD_LAST]) begin
+              cmd_active_reg <= 1'b0;
+            end
           end
         end
       end
 
       always @(posedge clk) begin
-        if (step && !flush) begin
-          carry_reg <= wr_data[c*DATA_W+:DATA_W];
+        if (w_tail_set && (w_client == CLIENT_INDEX)) begin
+          tail_slot_reg  <= w_slot;
+          tail_entry_reg <= w_final;
         end
       end
 
       // Last-burst flags in B order
-      wire b_unused_valid;
-      wire [$clog2(B_DEPTH):0] b_unused_count;
-      wire b_hit = b_valid_reg && (b_id_reg == CLIENT_ID);
-      reg err_acc_reg;
-      reg done_valid_reg;
-      reg done_err_reg;
+      wire               b_hit = b_valid_reg && (b_id_reg == CLIENT_ID);
+      wire               b_cmd_last;
+      wire               b_full;
+      wire [BQ_W:0]      b_unused_count;
+      reg                err_acc_reg;
+      reg                done_valid_reg;
+      reg                done_err_reg;
 
-      ogc_fifo #(
-          .WIDTH(1),
+      assign b_room_flat[c] = !b_full;
+
+      ogc_dma_bitq #(
           .DEPTH(B_DEPTH)
-      ) u_b_fifo (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (aw_load && (awid_next == CLIENT_INDEX)),
-          .in_ready (b_fifo_in_ready[c]),
-          .in_data  (meta_cmd_last_reg[queue_reg[aw_ptr_reg[SLOT_W-1:0]]]),
-          .out_valid(b_unused_valid),
-          .out_ready(b_hit),
-          .out_data (b_fifo_out[c]),
-          .count    (b_unused_count)
+      ) u_b_flags (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .push    (aw_mine),
+          .push_bit(aw_meta[M_CMD_LAST]),
+          .pop     (b_hit),
+          .head    (b_cmd_last),
+          .full    (b_full),
+          .count   (b_unused_count)
       );
 
       always @(posedge clk) begin
@@ -296,15 +325,15 @@ module ogc_dma_wr #(
           done_valid_reg <= 1'b0;
           done_err_reg   <= 1'b0;
         end else begin
-          done_valid_reg <= b_hit && b_fifo_out[c];
-          done_err_reg   <= b_hit && b_fifo_out[c] && (err_acc_reg || b_err_reg);
+          done_valid_reg <= b_hit && b_cmd_last;
+          done_err_reg   <= b_hit && b_cmd_last && (err_acc_reg || b_err_reg);
           if (b_hit) begin
-            err_acc_reg <= !b_fifo_out[c] && (err_acc_reg || b_err_reg);
+            err_acc_reg <= !b_cmd_last && (err_acc_reg || b_err_reg);
           end
         end
       end
 
-      wire unused_low = ^{mem_bytes[3:0], client_bytes[3:0], wr_data_last[c], b_unused_valid};
+      wire unused_low = ^{mem_bytes[3:0], wr_data_last[c], b_unused_count};
 
       assign wr_done_valid[c] = done_valid_reg;
       assign wr_done_err[c]   = done_err_reg;
@@ -340,15 +369,18 @@ module ogc_dma_wr #(
       .grant (gather_grant)
   );
 
+  reg [META_W-1:0] start_meta;
+
   always @* begin
     b_room        = 1'b0;
     alloc_slot    = {SLOT_W{1'b0}};
     buf_wr_addr   = {BUF_AW{1'b0}};
     gather_data   = {DATA_W{1'b0}};
-    gather_carry  = {DATA_W{1'b0}};
     gather_offset = 4'd0;
     gather_end    = 1'b0;
     gather_slot   = {SLOT_W{1'b0}};
+    start_meta    = {META_W{1'b0}};
+    aw_sel_addr   = {BAW{1'b0}};
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
       if (free_first[slot]) begin
         alloc_slot = slot[SLOT_W-1:0];
@@ -356,20 +388,24 @@ module ogc_dma_wr #(
     end
     for (client = 0; client < NUM_CLIENTS; client = client + 1) begin
       if (awid_next == client[CLIENT_W-1:0]) begin
-        b_room = b_fifo_in_ready[client];
+        b_room      = b_room_flat[client];
+        aw_sel_addr = aw_addr_flat[client*BAW+:BAW];
       end
       if (gather_grant[client]) begin
         buf_wr_addr   = gather_addr_flat[client*BUF_AW+:BUF_AW];
         gather_data   = gather_flush_flat[client] ? {DATA_W{1'b0}} : wr_data[client*DATA_W+:DATA_W];
-        gather_carry  = carry_flat[client*DATA_W+:DATA_W];
         gather_offset = gather_offset_flat[client*4+:4];
         gather_end    = gather_end_flat[client];
         gather_slot   = gather_addr_flat[client*BUF_AW+4+:SLOT_W];
       end
+      if (alloc_grant[client]) begin
+        start_meta = start_meta | start_meta_flat[client*META_W+:META_W];
+      end
     end
   end
 
-  // Slot buffer, client bytes shifted up to the start offset
+  // Slot buffer, each client beat rotated up to the start offset. The bytes
+  // that wrap to the bottom belong to the next memory beat and join it on W.
   ogc_ram_1r1w #(
       .DEPTH(NUM_SLOTS * 16),
       .WIDTH(DATA_W)
@@ -377,54 +413,16 @@ module ogc_dma_wr #(
       .clk    (clk),
       .wr_en  (buf_wr_en),
       .wr_addr(buf_wr_addr),
-      .wr_data(gather_pair[2*DATA_W-1:DATA_W]),
+      .wr_data(gather_rot[2*DATA_W-1:DATA_W]),
       .rd_en  (buf_rd_en),
       .rd_addr(buf_rd_addr),
       .rd_data(buf_rd_data)
   );
 
-  // Select the starting burst and step its client with one shared adder
-  reg [CLIENT_W-1:0] start_client;
-  reg [     BAW-1:0] start_addr;
-  reg [ BURST_W-1:0] start_beats;
-  reg [ BEATS_W-1:0] start_left;
-  reg [         3:0] start_first_lane;
-  reg [         3:0] start_last_lane;
-  reg                start_cmd_last;
-
-  always @* begin
-    start_client     = {CLIENT_W{1'b0}};
-    start_addr       = {BAW{1'b0}};
-    start_beats      = {BURST_W{1'b0}};
-    start_left       = {BEATS_W{1'b0}};
-    start_first_lane = 4'd0;
-    start_last_lane  = 4'd0;
-    start_cmd_last   = 1'b0;
-    for (client = 0; client < NUM_CLIENTS; client = client + 1) begin
-      if (start_flat[client]) begin
-        start_client     = client[CLIENT_W-1:0];
-        start_addr       = start_addr | start_addr_flat[client*BAW+:BAW];
-        start_beats      = start_beats | start_beats_flat[client*BURST_W+:BURST_W];
-        start_left       = start_left | start_left_flat[client*BEATS_W+:BEATS_W];
-        start_first_lane = start_first_lane | start_first_lane_flat[client*4+:4];
-        start_last_lane  = start_last_lane | start_last_lane_flat[client*4+:4];
-        start_cmd_last   = start_cmd_last | start_cmd_last_flat[client];
-      end
-    end
-  end
-
-  assign start_step_addr = start_addr + {{(BAW - BURST_W) {1'b0}}, start_beats};
-  assign start_step_left = start_left - {{(BEATS_W - BURST_W) {1'b0}}, start_beats};
-
-  // Record each burst descriptor as it starts
+  // Record each burst as it starts
   always @(posedge clk) begin
-    if (|start_flat) begin
-      meta_client_reg[alloc_slot]     <= start_client;
-      meta_addr_reg[alloc_slot]       <= start_addr;
-      meta_beats_reg[alloc_slot]      <= start_beats;
-      meta_first_lane_reg[alloc_slot] <= start_first_lane;
-      meta_last_lane_reg[alloc_slot]  <= start_last_lane;
-      meta_cmd_last_reg[alloc_slot]   <= start_cmd_last;
+    if (|alloc_grant) begin
+      meta_reg[alloc_slot] <= start_meta;
     end
   end
 
@@ -437,9 +435,11 @@ module ogc_dma_wr #(
 
   // AW from the queue, once the client can take another B
   assign aw_slot = queue_reg[aw_ptr_reg[SLOT_W-1:0]];
-  assign awid_next = meta_client_reg[aw_slot];
+  assign aw_meta = meta_reg[aw_slot];
+  assign awid_next = aw_meta[M_CLIENT+:CLIENT_W];
   assign aw_pending = (aw_ptr_reg != tail_ptr_reg);
   assign aw_load = aw_pending && b_room && (!awvalid_reg || m_axi_awready);
+  assign aw_step_addr = aw_sel_addr + {{(BAW - 4) {1'b0}}, aw_meta[M_BEATS+:4]} + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -451,66 +451,128 @@ module ogc_dma_wr #(
 
   always @(posedge clk) begin
     if (aw_load) begin
-      awid_reg    <= {{(ID_W - CLIENT_W) {1'b0}}, awid_next};
-      awaddr_reg  <= meta_addr_reg[aw_slot];
-      awbeats_reg <= meta_beats_reg[aw_slot];
+      awid_reg   <= awid_next;
+      awaddr_reg <= aw_sel_addr;
+      awlen_reg  <= aw_meta[M_BEATS+:4];
     end
   end
 
   assign m_axi_awvalid = awvalid_reg;
-  assign m_axi_awid    = awid_reg;
+  assign m_axi_awid    = {{(ID_W - CLIENT_W) {1'b0}}, awid_reg};
   assign m_axi_awaddr  = {awaddr_reg, 4'd0};
-  assign m_axi_awlen   = {3'd0, awbeats_reg - 5'd1};
+  assign m_axi_awlen   = {4'd0, awlen_reg};
   assign m_axi_awsize  = 3'd4;
   assign m_axi_awburst = 2'b01;
 
   // W reads the slot one beat a cycle. The RAM output keeps its last read while
-  // W stalls, so WDATA comes straight from the RAM without a register.
+  // W stalls, so WDATA comes from the RAM and the carry without a register.
   wire              w_advance = !wvalid_reg || m_axi_wready;
   wire [SLOT_W-1:0] w_new_slot = queue_reg[w_ptr_reg[SLOT_W-1:0]];
+  wire [META_W-1:0] w_new_meta = meta_reg[w_new_slot];
   wire              w_new = !w_active_reg && (w_ptr_reg != aw_ptr_reg);
+  assign w_new_client = w_new_meta[M_CLIENT+:CLIENT_W];
+
+  // A burst that continues an unaligned command takes its low lanes from the
+  // last entry of the burst before. When another burst went out in between,
+  // that entry is read again first.
+  wire w_new_chained = (w_new_meta[M_OFFSET+:4] != 4'd0) && !w_new_meta[M_FIRST];
+  wire w_new_follows = w_prev_valid_reg && (w_prev_client_reg == w_new_client);
+  wire w_prefetch = w_new && w_new_chained && !w_new_follows && !w_fetched_reg;
+  reg [SLOT_W+3:0] w_tail_sel;
+
+  always @* begin
+    w_tail_sel = {(SLOT_W + 4) {1'b0}};
+    for (client = 0; client < NUM_CLIENTS; client = client + 1) begin
+      if (w_new_client == client[CLIENT_W-1:0]) begin
+        w_tail_sel = tail_flat[client*(SLOT_W+4)+:(SLOT_W+4)];
+      end
+    end
+  end
+
   assign buf_rd_en = w_advance && (w_active_reg || w_new);
-  wire [SLOT_W-1:0] w_slot = w_active_reg ? w_slot_reg : w_new_slot;
+  wire w_beat_read = buf_rd_en && !w_prefetch;
+  wire w_start = w_beat_read && w_new;
+  assign w_slot = w_active_reg ? w_slot_reg : w_new_slot;
+  assign w_final = w_active_reg ? w_final_reg : w_new_meta[M_BEATS+:4];
+  assign w_client = w_active_reg ? w_client_reg : w_new_client;
   wire [3:0] w_beat = w_active_reg ? w_beat_reg : 4'd0;
-  wire [3:0] w_final = w_active_reg ? w_final_reg : meta_beats_reg[w_new_slot][3:0] - 4'd1;
-  wire [3:0] w_first_lane = w_active_reg ? w_first_lane_reg : meta_first_lane_reg[w_new_slot];
-  wire [3:0] w_last_lane = w_active_reg ? w_last_lane_reg : meta_last_lane_reg[w_new_slot];
-  assign buf_rd_addr = {w_slot, w_beat};
+  wire [3:0] w_offset = w_active_reg ? w_offset_reg : w_new_meta[M_OFFSET+:4];
+  wire [3:0] w_first_lane = w_active_reg ? w_first_lane_reg :
+      (w_new_meta[M_FIRST] ? w_new_meta[M_OFFSET+:4] : 4'd0);
+  wire [3:0] w_last_lane = w_active_reg ? w_last_lane_reg : w_new_meta[M_LAST_LANE+:4];
+  wire w_hold = w_active_reg ? w_hold_reg :
+      ((w_new_meta[M_OFFSET+:4] != 4'd0) && !w_new_meta[M_CMD_LAST]);
+  assign buf_rd_addr = w_prefetch ? w_tail_sel : {w_slot, w_beat};
   wire [STRB_W:0] w_upto = ({{STRB_W{1'b0}}, 1'b1} << w_last_lane) << 1;
   wire [STRB_W-1:0] w_head_mask = {STRB_W{1'b1}} << w_first_lane;
   wire [STRB_W-1:0] w_tail_mask = w_upto[STRB_W-1:0] - 1'b1;
   wire [STRB_W-1:0] w_strb = ((w_beat == 4'd0) ? w_head_mask : {STRB_W{1'b1}}) &
                              ((w_beat == w_final) ? w_tail_mask : {STRB_W{1'b1}});
 
+  // Note the last entry of a held burst as it is read, and free its slot when
+  // the next burst of the command reads its first beat
+  assign w_tail_set  = w_beat_read && (w_beat == w_final) && w_hold;
+  assign w_tail_free = w_start && w_new_chained;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      w_active_reg <= 1'b0;
-      wvalid_reg   <= 1'b0;
-      w_ptr_reg    <= {QPTR_W{1'b0}};
+      w_active_reg      <= 1'b0;
+      w_fetched_reg     <= 1'b0;
+      w_prev_valid_reg  <= 1'b0;
+      w_prev_client_reg <= {CLIENT_W{1'b0}};
+      wvalid_reg        <= 1'b0;
+      w_ptr_reg         <= {QPTR_W{1'b0}};
     end else if (w_advance) begin
-      wvalid_reg   <= buf_rd_en;
-      w_active_reg <= buf_rd_en && (w_beat != w_final);
-      if (w_new) begin
-        w_ptr_reg <= w_ptr_reg + 1'b1;
+      wvalid_reg    <= w_beat_read;
+      w_active_reg  <= w_beat_read && (w_beat != w_final);
+      w_fetched_reg <= w_prefetch;
+      if (w_start) begin
+        w_ptr_reg         <= w_ptr_reg + 1'b1;
+        w_prev_valid_reg  <= 1'b1;
+        w_prev_client_reg <= w_new_client;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (buf_rd_en) begin
+    if (w_beat_read) begin
       w_slot_reg       <= w_slot;
       w_beat_reg       <= w_beat + 4'd1;
       w_final_reg      <= w_final;
       w_first_lane_reg <= w_first_lane;
       w_last_lane_reg  <= w_last_lane;
+      w_offset_reg     <= w_offset;
+      w_hold_reg       <= w_hold;
       w_out_slot_reg   <= w_slot;
+      w_out_offset_reg <= w_offset;
+      w_out_hold_reg   <= w_hold;
       wstrb_reg        <= w_strb;
       wlast_reg        <= (w_beat == w_final);
+    end
+    if (w_start) begin
+      w_client_reg <= w_new_client;
+    end
+  end
+
+  // Carry the entry read before, for the lanes below the offset
+  always @(posedge clk) begin
+    if (buf_rd_en) begin
+      w_carry_reg <= buf_rd_data;
+    end
+  end
+
+  wire [STRB_W-1:0] w_low_lanes = ({{(STRB_W - 1) {1'b0}}, 1'b1} << w_out_offset_reg) - 1'b1;
+  reg  [DATA_W-1:0] w_joined;
+  integer           lane;
+
+  always @* begin
+    for (lane = 0; lane < STRB_W; lane = lane + 1) begin
+      w_joined[lane*8+:8] = w_low_lanes[lane] ? w_carry_reg[lane*8+:8] : buf_rd_data[lane*8+:8];
     end
   end
 
   assign m_axi_wvalid = wvalid_reg;
-  assign m_axi_wdata  = buf_rd_data;
+  assign m_axi_wdata  = w_joined;
   assign m_axi_wstrb  = wstrb_reg;
   assign m_axi_wlast  = wlast_reg;
 
@@ -529,11 +591,15 @@ module ogc_dma_wr #(
     end
   end
 
-  // Free a slot when its last W beat is taken
+  // Free a slot when its last W beat is taken, or a held one when the next
+  // burst of its command reads its first beat
   always @* begin
     release_onehot = {NUM_SLOTS{1'b0}};
-    if (wvalid_reg && m_axi_wready && wlast_reg) begin
+    if (wvalid_reg && m_axi_wready && wlast_reg && !w_out_hold_reg) begin
       release_onehot[w_out_slot_reg] = 1'b1;
+    end
+    if (w_tail_free) begin
+      release_onehot[w_tail_sel[SLOT_W+3:4]] = 1'b1;
     end
   end
 
@@ -566,6 +632,6 @@ module ogc_dma_wr #(
   assign wr_err_event = wr_err_event_reg;
 
   // Only the error bit of BRESP matters
-  wire unused_resp = ^{m_axi_bresp[0], gather_pair[DATA_W-1:0], w_upto[STRB_W]};
+  wire unused_resp = ^{m_axi_bresp[0], gather_rot[DATA_W-1:0], w_upto[STRB_W]};
 
 endmodule
