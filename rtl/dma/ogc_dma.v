@@ -7,7 +7,9 @@ module ogc_dma #(
     parameter NUM_CLIENTS = `OGC_NUM_CLIENTS,
     parameter RD_BUF_DEPTHS = 40'h10_00_20_40_10,
     parameter RD_OUT_DEPTHS = 10'b01_00_01_10_01,
-    parameter WR_SLOTS    = 8
+    parameter WR_SLOTS    = 8,
+    parameter RD_CLIENTS  = {NUM_CLIENTS{1'b1}},
+    parameter WR_CLIENTS  = {NUM_CLIENTS{1'b1}}
 ) (
     input  wire                                   clk,
     input  wire                                   rst_n,
@@ -63,10 +65,26 @@ module ogc_dma #(
     output wire                                   m_axi_rready
 );
 
+  // Give a client without a read port no share of the receive buffer
+  function [8*NUM_CLIENTS-1:0] present_depths;
+    input integer unused;
+    integer client;
+    begin
+      present_depths = RD_BUF_DEPTHS;
+      for (client = 0; client < NUM_CLIENTS; client = client + 1) begin
+        if (!RD_CLIENTS[client]) begin
+          present_depths[8*client+:8] = 8'd0;
+        end
+      end
+    end
+  endfunction
+
+  localparam [8*NUM_CLIENTS-1:0] RD_DEPTHS = present_depths(0);
+
   ogc_dma_rd #(
       .ADDR_WIDTH (ADDR_WIDTH),
       .NUM_CLIENTS(NUM_CLIENTS),
-      .BUF_DEPTHS (RD_BUF_DEPTHS),
+      .BUF_DEPTHS (RD_DEPTHS),
       .OUT_DEPTHS (RD_OUT_DEPTHS)
   ) u_rd (
       .clk          (clk),
@@ -99,7 +117,8 @@ module ogc_dma #(
   ogc_dma_wr #(
       .ADDR_WIDTH (ADDR_WIDTH),
       .NUM_CLIENTS(NUM_CLIENTS),
-      .NUM_SLOTS  (WR_SLOTS)
+      .NUM_SLOTS  (WR_SLOTS),
+      .CLIENTS    (WR_CLIENTS)
   ) u_wr (
       .clk          (clk),
       .rst_n        (rst_n),

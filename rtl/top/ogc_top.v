@@ -402,8 +402,15 @@ module ogc_top #(
       .enc_abort_id    (enc_abort_id)
   );
 
+  // DMA ports in use: rate recovery only reads, the result writer only
+  // writes, and the encoder and combining store are there when built
+  localparam [NC-1:0] DMA_RD_CLIENTS = {ENABLE_ENC != 0, 1'b0, ENABLE_COMB != 0, 1'b1, 1'b1};
+  localparam [NC-1:0] DMA_WR_CLIENTS = {ENABLE_ENC != 0, 1'b1, ENABLE_COMB != 0, 1'b0, 1'b1};
+
   ogc_dma #(
-      .ADDR_WIDTH(ADDR_WIDTH)
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .RD_CLIENTS(DMA_RD_CLIENTS),
+      .WR_CLIENTS(DMA_WR_CLIENTS)
   ) u_dma (
       .clk          (clk),
       .rst_n        (rst_n),
