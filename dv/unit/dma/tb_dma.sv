@@ -208,6 +208,67 @@ module tb_dma;
     if (rst_n && wr_err_event) wr_err_events++;
   end
 
+  // R stream: longest run of one ID on consecutive cycles, and beats of one
+  // ID that arrive while a burst of another ID is still open
+  int      r_run = 0;
+  int      r_run_max[16];
+  int      r_interleaved = 0;
+  logic    r_prev_beat = 1'b0;
+  logic [3:0] r_prev_id = '0;
+  bit      r_open[16];
+
+  // AW stream: a burst that continues its client's previous burst after a
+  // burst of another client went out in between
+  longint  aw_end[16];
+  logic [3:0] aw_prev_id = '0;
+  int      aw_resumed = 0;
+
+  // Paths inside the engines, counted only to show that a test reached them
+  int      rd_reloads = 0;
+  int      wr_refetches = 0;
+
+  task automatic clear_stream_counts();
+    r_run = 0;
+    r_interleaved = 0;
+    aw_resumed = 0;
+    rd_reloads = 0;
+    wr_refetches = 0;
+    foreach (r_run_max[id]) r_run_max[id] = 0;
+  endtask
+
+  always @(posedge clk) begin
+    bit beat;
+    beat = rst_n && m_axi_rvalid && m_axi_rready;
+    if (beat) begin
+      r_run = (r_prev_beat && m_axi_rid == r_prev_id) ? r_run + 1 : 1;
+      if (r_run > r_run_max[m_axi_rid]) r_run_max[m_axi_rid] = r_run;
+      foreach (r_open[id]) begin
+        if (r_open[id] && id != m_axi_rid) begin
+          r_interleaved++;
+          break;
+        end
+      end
+      r_open[m_axi_rid] = !m_axi_rlast;
+      r_prev_id = m_axi_rid;
+    end
+    if (!rst_n) begin
+      foreach (r_open[id]) r_open[id] = 1'b0;
+    end
+    r_prev_beat = beat;
+    if (rst_n && m_axi_awvalid && m_axi_awready) begin
+      if (m_axi_awid != aw_prev_id && longint'(m_axi_awaddr) == aw_end[m_axi_awid]) aw_resumed++;
+      aw_end[m_axi_awid] = longint'(m_axi_awaddr) + 16 * (longint'(m_axi_awlen) + 1);
+      aw_prev_id = m_axi_awid;
+    end
+    if (rst_n && u_dma.u_wr.w_prefetch && u_dma.u_wr.buf_rd_en) wr_refetches++;
+    if (rst_n && u_dma.u_rd.buf_rd_en && |(u_dma.u_rd.sched_grant & reload_flags())) rd_reloads++;
+  end
+
+  function automatic logic [NUM_CLIENTS-1:0] reload_flags();
+    return {u_dma.u_rd.g_client[4].g_port.step_reload, 1'b0, u_dma.u_rd.g_client[2].g_port.step_reload,
+            u_dma.u_rd.g_client[1].g_port.step_reload, u_dma.u_rd.g_client[0].g_port.step_reload};
+  endfunction
+
   task automatic check(bit ok, string message);
     if (!ok) begin
       errors++;
@@ -453,6 +514,74 @@ module tb_dma;
     check(rate >= 0.9, $sformatf("write rate %0.3f below 0.9", rate));
   endtask
 
+  // Unaligned buffers: back-to-back bursts, then interleaved IDs and resumed
+  // write bursts under stalls. Expected bytes come from the memory model.
+  task automatic set_all_unaligned(bit on);
+    u_client0.unaligned_only = on;
+    u_client1.unaligned_only = on;
+    u_client2.unaligned_only = on;
+    u_client3.unaligned_only = on;
+    u_client4.unaligned_only = on;
+  endtask
+
+  task automatic test_unaligned();
+    u_mem.set_latency(8);
+    u_mem.set_stall(0);
+    u_mem.set_reorder(1'b0);
+    clear_stream_counts();
+    u_client1.rd_ready_percent = 100;
+    $display("[tb_dma] unaligned: client 1 reads 1,019 bytes at offset 5, R beats back to back");
+    u_client1.read_one(u_client1.RD_AREA + 64'h1000 + 5, 1019, 1'b0);
+    check(r_run_max[1] >= 16, $sformatf("longest run of R beats was %0d, expected 16 or more", r_run_max[1]));
+    $display("[tb_dma] unaligned: longest run of R beats %0d", r_run_max[1]);
+    $display("[tb_dma] unaligned: offsets 1 to 15, 600 to 615 bytes each, ready always and 60%%");
+    for (int offset = 1; offset < 16; offset++) begin
+      u_client1.read_one(u_client1.RD_AREA + 64'h3000 + 256 * offset + offset, 600 + offset, 1'b0);
+    end
+    u_client1.rd_ready_percent = 60;
+    for (int offset = 1; offset < 16; offset++) begin
+      u_client1.read_one(u_client1.RD_AREA + 64'h8000 + 512 * offset + offset, 700 + offset, 1'b0);
+    end
+    check(u_client1.errors == 0, "back-to-back unaligned reads");
+
+    u_mem.set_latency(20);
+    u_mem.set_stall(30);
+    u_mem.set_reorder(1'b1);
+    set_all_unaligned(1'b1);
+    u_client1.rd_ready_percent = 70;
+    $display("[tb_dma] unaligned: four clients read, memory interleaves IDs beat by beat, stall 30%%");
+    fork
+      u_client0.run(40, 0);
+      u_client1.run(40, 0);
+      u_client2.run(40, 0);
+      u_client4.run(40, 0);
+    join
+    report_counts("interleaved reads");
+    $display("[tb_dma] unaligned: %0d beats inside another ID's burst, %0d carry reloads", r_interleaved,
+             rd_reloads);
+    check(r_interleaved > 0, "no R beat arrived inside a burst of another ID");
+    check(rd_reloads > 0, "no read step reloaded its carry");
+
+    u_mem.set_stall(40);
+    set_all_max_len(4096);
+    u_client0.short_percent = 0;
+    u_client1.short_percent = 0;
+    u_client2.short_percent = 0;
+    u_client3.short_percent = 0;
+    u_client4.short_percent = 0;
+    u_client0.wr_valid_percent = 100;
+    u_client2.wr_valid_percent = 60;
+    u_client4.wr_valid_percent = 100;
+    $display("[tb_dma] unaligned: five clients write long buffers, W stall 40%%");
+    run_all(0, 24);
+    report_counts("unaligned writes");
+    $display("[tb_dma] unaligned: %0d write bursts resumed after another client's, %0d re-read entries",
+             aw_resumed, wr_refetches);
+    check(aw_resumed > 0, "no write burst resumed its command after another client's burst");
+    check(wr_refetches > 0, "no write burst re-read the entry before it");
+    set_all_unaligned(1'b0);
+  endtask
+
   // Reset in the middle of traffic, then normal traffic
   task automatic test_reset();
     u_mem.set_latency(30);
@@ -506,6 +635,7 @@ module tb_dma;
       "outstanding":       test_outstanding();
       "throughput":        test_throughput();
       "reset":             test_reset();
+      "unaligned":         test_unaligned();
       default:             check(1'b0, "unknown test");
     endcase
 

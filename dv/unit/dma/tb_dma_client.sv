@@ -48,6 +48,7 @@ module tb_dma_client #(
   int  rd_ready_percent = 80;
   int  wr_valid_percent = 80;
   bit  hold_ready = 1'b0;
+  bit  unaligned_only = 1'b0;
   bit  abort = 1'b0;
   bit  rd_err_on = 1'b0;
   bit  wr_err_on = 1'b0;
@@ -149,6 +150,10 @@ module tb_dma_client #(
       end
       if (cmd.addr < RD_AREA) cmd.addr = RD_AREA;
       if (cmd.addr + cmd.len > RD_AREA + RD_SIZE) cmd.addr = RD_AREA + RD_SIZE - cmd.len;
+      if (unaligned_only && cmd.addr[3:0] == 4'd0) begin
+        if (cmd.addr + 5 + cmd.len <= RD_AREA + RD_SIZE) cmd.addr += 5;
+        else cmd.addr -= 11;
+      end
       cmd.err      = rd_err_on && overlaps(cmd.addr, cmd.len, rd_err_lo, rd_err_hi);
       rd_cmd_valid = 1'b1;
       rd_cmd_addr  = cmd.addr[39:0];
@@ -239,6 +244,14 @@ module tb_dma_client #(
         offset = range(GUARD, CHUNK - GUARD - cmd.len);
       end
       if (offset + cmd.len > CHUNK - GUARD) offset = CHUNK - GUARD - cmd.len;
+      if (unaligned_only && offset % 16 == 0) begin
+        if (offset + 5 + cmd.len <= CHUNK - GUARD) offset += 5;
+        else if (offset - 11 >= GUARD) offset -= 11;
+        else begin
+          offset += 5;
+          cmd.len -= 5;
+        end
+      end
       cmd.addr = WR_AREA + cmd.chunk * CHUNK + offset;
       if (wr_err_on && range(0, 99) < err_aim_percent && wr_err_lo >= WR_AREA + cmd.chunk * CHUNK &&
           wr_err_hi < WR_AREA + (cmd.chunk + 1) * CHUNK) begin
