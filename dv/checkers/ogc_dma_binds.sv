@@ -9,3 +9,8 @@ bind ogc_dma ogc_axi_chk #(
     .ADDR_WIDTH(ADDR_WIDTH),
     .ID_WIDTH  (4)
 ) u_axi_chk (.*);
+
+bind ogc_dma_bitq ogc_dma_bitq_chk #(
+    .DEPTH(DEPTH),
+    .CW   (CW)
+) u_bitq_chk (.*);

@@ -148,3 +148,28 @@ module ogc_dma_chk #(
   a_bready: assert property (rst_n |-> m_axi_bready);
 
 endmodule
+
+// DMA flag queue checker
+
+module ogc_dma_bitq_chk #(
+    parameter DEPTH = 8,
+    parameter CW    = 4
+) (
+    input wire          clk,
+    input wire          rst_n,
+    input wire          push,
+    input wire          pop,
+    input wire          full,
+    input wire [CW-1:0] count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Every flag pushed has room and every pop has a flag
+  a_no_overflow: assert property (push && !pop |-> !full);
+  a_no_underflow: assert property (pop |-> count != '0);
+  a_count_bound: assert property (count <= DEPTH);
+
+endmodule
