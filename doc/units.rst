@@ -116,10 +116,19 @@ address, so a slow client never holds the W channel.
 Other DMA ports: ``rd_err_event`` and ``wr_err_event`` pulse once per burst
 answered with an error, for the counters in ``ogc_regs``.
 
-The receive buffers are partitions of one RAM of 128 beats, sized by the
-parameter ``RD_BUF_DEPTHS`` (8 bits per client, each a power of two of at
-least 16 beats, or 0). The default shares are below. A client with a share of
-0 has no read port: its ``rd_cmd_ready`` and ``rd_data_valid`` stay low.
+A build passes the masks ``RD_CLIENTS`` and ``WR_CLIENTS`` (one bit per
+client, all set by default) to say which ports exist. A client without a port
+sees its ``rd_cmd_ready``, ``rd_data_valid``, ``wr_cmd_ready`` and
+``wr_data_ready`` held low. ``ogc_top`` builds the read ports of the job
+queues, rate recovery, the combining store and the encoder, and the write
+ports of the job queues, the combining store, the result writer and the
+encoder. The ports of the combining store and the encoder exist only in a
+build that has those units.
+
+The receive buffers are partitions of one RAM, sized by the parameter
+``RD_BUF_DEPTHS`` (8 bits per client, each a power of two of at least 16
+beats, or 0). A client without a read port gets no share, so the RAM holds
+128 beats in the default build and 80 in the small one. The shares are below.
 
 .. list-table:: Receive-buffer shares
    :header-rows: 1
@@ -143,18 +152,34 @@ one beat a cycle, and with one beat, one beat every other cycle. The default
 gives two beats to ``OGC_CLIENT_RREC``, the one client that streams long
 buffers, and one beat to the other readers.
 
+One realign stage serves all read clients, one step a cycle. It joins the
+bytes of the beat read before (the carry) with those of the new beat, and
+the carry is kept for the client whose read was the last one. That client
+keeps the stage for up to 16 steps while it has work. When the stage turns to
+another client in the middle of an unaligned command, that client first reads
+its carried beat from the buffer again, which costs one cycle. The buffer
+entry of a carried beat is given back only once the beat after it has been
+read, so a burst of an unaligned command on a 16-beat share has at most 15
+beats. An error response on any beat of a command is flagged on the
+command's last beat.
+
 Write bursts take slots of 16 beats from a pool of eight, granted round robin
 per burst. The data of the clients that hold a slot is taken round robin, one
 beat a cycle in all, and a burst's address is issued when its slot is full.
+Each client beat is stored rotated to the buffer's start offset, and W takes
+the lanes below that offset from the entry read before. A burst that continues
+an unaligned command after another client's burst went out on W first reads
+the last entry of its own previous burst again, which costs one W cycle, and
+that slot is freed only then.
 
 A read command is accepted while up to two earlier commands of the same
-client still wait for their data. Each command costs one idle cycle of the
-client's data port between its last beat and the next command's first. A
-write command is accepted once the last data beat of the client's previous
-command has been taken, and its ``wr_done_valid`` follows later. Data of
-one client is written to memory in command order. Because a read may pass a
-write of another client, or an unanswered write of its own, a client that
-reads back what it wrote must wait for ``wr_done_valid``.
+client still wait for their data. An unaligned command costs one idle cycle
+of the client's data port before its first beat. A write command is accepted
+once the address of the last burst of the client's previous command has been
+issued, and its ``wr_done_valid`` follows later. Data of one client is
+written to memory in command order. Because a read may pass a write of
+another client, or an unanswered write of its own, a client that reads back
+what it wrote must wait for ``wr_done_valid``.
 
 ``wr_data_ready`` and the DMA's choice of the next receive-buffer read depend
 in the same cycle on ``wr_data_valid`` and ``rd_data_ready``. As on every

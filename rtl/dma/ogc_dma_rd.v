@@ -87,6 +87,7 @@ module ogc_dma_rd #(
   wire    [NUM_CLIENTS*BURST_W-1:0] ar_beats_flat;
   wire    [        NUM_CLIENTS-1:0] sched_req;
   wire    [        NUM_CLIENTS-1:0] sched_grant;
+  wire    [        NUM_CLIENTS-1:0] sched_ok_flat;
   wire    [        NUM_CLIENTS-1:0] sched_read_flat;
   wire    [        NUM_CLIENTS-1:0] sched_emit_flat;
   wire    [        NUM_CLIENTS-1:0] sched_aligned_flat;
@@ -145,7 +146,8 @@ module ogc_dma_rd #(
   reg     [             BUF_AW-1:0] buf_wr_addr;
   reg     [             BUF_AW-1:0] buf_rd_addr;
   wire                              buf_wr_en = r_valid && (|fill_hit_flat);
-  wire                              buf_rd_en = |(sched_grant & sched_read_flat);
+  wire    [        NUM_CLIENTS-1:0] sched_step = sched_grant & sched_ok_flat;
+  wire                              buf_rd_en = |(sched_step & sched_read_flat);
   wire    [             DATA_W-1:0] buf_rd_data;
 
   // R is never held off, because every burst has its buffer room reserved
@@ -177,6 +179,7 @@ module ogc_dma_rd #(
         assign ar_left_flat[c*BEATS_W+:BEATS_W]  = {BEATS_W{1'b0}};
         assign ar_beats_flat[c*BURST_W+:BURST_W] = {BURST_W{1'b0}};
         assign sched_req[c]                      = 1'b0;
+        assign sched_ok_flat[c]                  = 1'b0;
         assign sched_read_flat[c]                = 1'b0;
         assign sched_emit_flat[c]                = 1'b0;
         assign sched_aligned_flat[c]             = 1'b0;
@@ -339,7 +342,8 @@ module ogc_dma_rd #(
         // Classify the next realign step
         wire out_pop = rd_data_valid[c] && rd_data_ready[c];
         wire [2:0] out_used = {1'b0, out_count} + {2'b00, out_push};
-        wire out_room = out_used < OUT_LIMIT + {2'b00, out_pop};
+        wire room_now = (out_used < OUT_LIMIT);
+        wire room_if_taken = rd_data_valid[c] && (out_used == OUT_LIMIT);
         wire aligned = (ra_offset_reg == 4'd0);
         wire last_out = (ra_left_reg == {{(BEATS_W - 1) {1'b0}}, 1'b1});
         wire owned = owner_valid_reg && (owner_reg == CLIENT_INDEX);
@@ -352,19 +356,26 @@ module ogc_dma_rd #(
         wire step_end = step_emit && last_out;
         wire need_avail = step_advance || (step_reload && !(last_out && !ra_extra_reg));
         wire need_room = step_emit || step_reload;
-        wire ra_step = sched_grant[c];
+        // A client whose queue frees only if the beat at its port is taken this
+        // cycle asks anyway. The client's ready then only cancels the granted step,
+        // because it settles late and must stay off the arbitration.
+        wire step_ok = !need_room || room_now || out_pop;
+        wire ra_step = sched_grant[c] && step_ok;
         assign ra_load = cmd_fifo_out_valid && (!ra_busy_reg || (ra_step && step_end));
 
         // Entries given back: a carried beat returns once the beat after it is read
         wire [1:0] step_returns = aligned ? 2'd1 : !step_emit ? 2'd0 : (step_read && last_out) ? 2'd2 : 2'd1;
-        wire [CREDIT_W+1:0] returns_wide = {{CREDIT_W{1'b0}}, ra_step ? step_returns : 2'd0};
+        wire [CREDIT_W+1:0] returns_wide = {{CREDIT_W{1'b0}}, step_returns};
         wire drain = ra_step && step_advance;
+        wire [CREDIT_W-1:0] credit_taken = credit_reg - (ar_take ? burst_credit : {CREDIT_W{1'b0}});
+        wire [CREDIT_W-1:0] credit_stepped = credit_taken + returns_wide[CREDIT_W-1:0];
         wire [PTR_W-1:0] held_ptr = drain_ptr_reg - 1'b1;
         wire [PTR_W-1:0] read_ptr = step_reload ? held_ptr : drain_ptr_reg;
         wire [BUF_AW+PTR_W-1:0] read_ptr_wide = {{BUF_AW{1'b0}}, read_ptr};
 
         assign sched_req[c] = ra_busy_reg && (!need_avail || (avail_reg != {CREDIT_W{1'b0}})) &&
-            (!need_room || out_room);
+            (!need_room || room_now || room_if_taken);
+        assign sched_ok_flat[c] = step_ok;
         assign sched_read_flat[c] = step_read;
         assign sched_emit_flat[c] = step_emit;
         assign sched_aligned_flat[c] = aligned;
@@ -398,9 +409,9 @@ module ogc_dma_rd #(
               avail_reg <= avail_reg - 1'b1;
             end
             // An entry returns after its last read is issued, and is written
-            // again only by a burst issued later, so the read in flight is safe
-            credit_reg <= credit_reg + returns_wide[CREDIT_W-1:0] -
-                          (ar_take ? burst_credit : {CREDIT_W{1'b0}});
+            // again only by a burst issued later, so the read in flight is safe.
+            // The step grant only selects, because it settles late.
+            credit_reg <= ra_step ? credit_stepped : credit_taken;
           end
         end
 
@@ -652,16 +663,20 @@ module ogc_dma_rd #(
     end
   end
 
-  // Track the carry owner and its run of steps
+  // Track the carry owner and its run of grants
   always @(posedge clk) begin
     if (!rst_n) begin
       owner_reg       <= {CLIENT_W{1'b0}};
       owner_valid_reg <= 1'b0;
       run_reg         <= 4'd0;
-    end else if (buf_rd_en) begin
-      owner_reg       <= grant_index;
-      owner_valid_reg <= 1'b1;
-      run_reg         <= stick ? run_reg + 4'd1 : 4'd0;
+    end else begin
+      if (buf_rd_en) begin
+        owner_reg       <= grant_index;
+        owner_valid_reg <= 1'b1;
+      end
+      if (|sched_grant) begin
+        run_reg <= stick ? run_reg + 4'd1 : 4'd0;
+      end
     end
   end
 
@@ -669,7 +684,7 @@ module ogc_dma_rd #(
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= |sched_grant;
+      s1_valid_reg <= |sched_step;
     end
   end
 
