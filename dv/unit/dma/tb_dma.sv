@@ -582,6 +582,28 @@ module tb_dma;
     set_all_unaligned(1'b0);
   endtask
 
+  // Combining-store traffic: rows of 32 bytes up to 1 KiB read and written
+  // by client 2 while rate recovery streams unaligned LLRs
+  task automatic test_rows();
+    u_mem.set_latency(50);
+    u_mem.set_stall(20);
+    u_mem.set_reorder(1'b1);
+    u_client2.rows_only = 1'b1;
+    u_client2.rd_ready_percent = 50;
+    u_client1.unaligned_only = 1'b1;
+    u_client1.rd_ready_percent = 90;
+    u_client3.max_len = 128;
+    $display("[tb_dma] rows: client 2 moves 32-byte rows up to 1 KiB, client 1 streams unaligned reads");
+    fork
+      u_client1.run(40, 0);
+      u_client2.run(60, 60);
+      u_client3.run(0, 40);
+    join
+    report_counts("rows");
+    u_client2.rows_only = 1'b0;
+    u_client1.unaligned_only = 1'b0;
+  endtask
+
   // Reset in the middle of traffic, then normal traffic
   task automatic test_reset();
     u_mem.set_latency(30);
@@ -636,6 +658,7 @@ module tb_dma;
       "throughput":        test_throughput();
       "reset":             test_reset();
       "unaligned":         test_unaligned();
+      "rows":              test_rows();
       default:             check(1'b0, "unknown test");
     endcase
 

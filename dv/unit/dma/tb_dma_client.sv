@@ -49,6 +49,7 @@ module tb_dma_client #(
   int  wr_valid_percent = 80;
   bit  hold_ready = 1'b0;
   bit  unaligned_only = 1'b0;
+  bit  rows_only = 1'b0;
   bit  abort = 1'b0;
   bit  rd_err_on = 1'b0;
   bit  wr_err_on = 1'b0;
@@ -128,6 +129,7 @@ module tb_dma_client #(
   endfunction
 
   function automatic int pick_len();
+    if (rows_only) return 32 * range(1, 32);
     if (range(0, 99) < short_percent) return range(1, 48);
     return range(1, max_len);
   endfunction
@@ -150,6 +152,7 @@ module tb_dma_client #(
       end
       if (cmd.addr < RD_AREA) cmd.addr = RD_AREA;
       if (cmd.addr + cmd.len > RD_AREA + RD_SIZE) cmd.addr = RD_AREA + RD_SIZE - cmd.len;
+      if (rows_only) cmd.addr = cmd.addr & ~64'h1f;
       if (unaligned_only && cmd.addr[3:0] == 4'd0) begin
         if (cmd.addr + 5 + cmd.len <= RD_AREA + RD_SIZE) cmd.addr += 5;
         else cmd.addr -= 11;
@@ -244,6 +247,8 @@ module tb_dma_client #(
         offset = range(GUARD, CHUNK - GUARD - cmd.len);
       end
       if (offset + cmd.len > CHUNK - GUARD) offset = CHUNK - GUARD - cmd.len;
+      if (rows_only) offset = (offset + 31) & ~31;
+      if (rows_only && offset + cmd.len > CHUNK - GUARD) offset -= 32;
       if (unaligned_only && offset % 16 == 0) begin
         if (offset + 5 + cmd.len <= CHUNK - GUARD) offset += 5;
         else if (offset - 11 >= GUARD) offset -= 11;

@@ -1,5 +1,5 @@
 # DMA unit tests, one simulation each
-DMA_TESTS := random errors rd_stalled_client outstanding throughput reset unaligned
+DMA_TESTS := random errors rd_stalled_client outstanding throughput reset unaligned rows
 DMA_RTL_F ?= rtl/dma/dma.f
 
 UNIT_TESTS += $(addprefix test-dma-,$(subst _,-,$(DMA_TESTS)))
