@@ -2051,6 +2051,8 @@ module tb_top #(
                     last_done_cycle - slot_start));
   endtask
 
+  `include "tb_top_queue_tests.svh"
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -2161,6 +2163,15 @@ module tb_top #(
         @(posedge clk);
         setup_all(10, 7);
         test_load_pass("one ring");
+      end
+
+      "queue_boot", "queue_word", "queue_counters", "queue_dma": begin
+        load_jobs(jobs_path);
+        configure_memory(mem_latency, mem_stall, mem_reorder);
+        if (test_name == "queue_boot") test_queue_boot();
+        else if (test_name == "queue_word") test_queue_word();
+        else if (test_name == "queue_counters") test_queue_counters();
+        else test_queue_dma();
       end
 
       default: abort_test($sformatf("unknown test %s", test_name));
