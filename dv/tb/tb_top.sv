@@ -2051,7 +2051,7 @@ module tb_top #(
                     last_done_cycle - slot_start));
   endtask
 
-  `include "tb_top_queue_tests.svh"
+  `include "dv/tb/tb_top_queue_tests.svh"
 
   // ---------------------------------------------------------------------
   // Main
