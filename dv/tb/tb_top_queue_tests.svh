@@ -353,29 +353,31 @@
     qt_fill(0, count0, 1, heads, fast);
     qt_fill(1, count1, 1, heads, fast);
 
-    // Completion ring, then ring 0 disabled with its doorbell and aborts
-    qt_cq_regs(6);
+    // Ring 0 enabled and rung at once, so that its first fetches and aborts meet the clear after reset
     axil_write(ring_reg(0, `OGC_RING_LOG2SIZE), 6);
-    doorbell_at = cycle;
-    axil_write(ring_reg(0, `OGC_RING_PROD), ring_prod[0]);
-    qt_pick(1, count0 - 1, 8, picked);
-    foreach (picked[k]) qt_abort_now(0, picked[k]);
-    $display("[tb] %s: ring 0 doorbell %0d cycles after reset, %0d aborts in the disabled ring by cycle %0d", what,
-             doorbell_at - start, picked.size(), cycle - start);
     axil_write(ring_reg(0, `OGC_RING_CTRL), 1);
     ring_on[0] = 1;
-    qt_pick(1, count0 - 1, 8, picked);
+    doorbell_at = cycle;
+    axil_write(ring_reg(0, `OGC_RING_PROD), ring_prod[0]);
+    qt_pick(1, count0 - 1, 12, picked);
     foreach (picked[k]) qt_abort_now(0, picked[k]);
+    $display("[tb] %s: ring 0 doorbell %0d cycles after reset, %0d aborts by cycle %0d", what, doorbell_at - start,
+             picked.size(), cycle - start);
 
-    // Ring 1 enabled first
+    // Ring 1 rung and aborted while disabled, then enabled
     qt_ring_regs(1, 8, 1);
+    axil_write(ring_reg(1, `OGC_RING_PROD), ring_prod[1]);
+    qt_pick(1, count1 - 1, 6, picked);
+    foreach (picked[k]) qt_abort_now(1, picked[k]);
     axil_write(ring_reg(1, `OGC_RING_CTRL), 1);
     ring_on[1] = 1;
-    axil_write(ring_reg(1, `OGC_RING_PROD), ring_prod[1]);
-    qt_pick(1, count1 - 1, 10, picked);
+    qt_pick(1, count1 - 1, 6, picked);
     foreach (picked[k]) qt_abort_now(1, picked[k]);
     $display("[tb] %s: last abort written %0d cycles after reset, %0d aborts in all", what, cycle - start,
              qt_aborts);
+
+    // The completion ring last, since nothing can complete before the heads
+    qt_cq_regs(6);
 
     // Every job sits behind an unfinished head, so no record can exist yet
     axil_read(`OGC_REG_CQ_PROD, data);
@@ -425,9 +427,8 @@
     ring_prod[2] = 0;
     ring_cons[2] = 0;
     ring_log2[2] = 6;
-    qt_fill(2, count2, 0, heads, fast);
+    qt_fill(2, count2, 1, heads, fast);
     monitor_on = 1;
-    qt_cq_regs(6);
     qt_ring_regs(2, 6, 1);
     axil_write(ring_reg(2, `OGC_RING_CTRL), 1);
     ring_on[2] = 1;
@@ -445,6 +446,8 @@
     axil_write(ring_reg(3, `OGC_RING_PROD), ring_prod[3]);
     qt_pick(1, 23, 8, picked);
     foreach (picked[k]) qt_abort_now(3, picked[k]);
+    qt_cq_regs(6);
+    qt_check_no_record(2, 0, "stale abort bits");
     qt_check_no_record(3, 0, "stale abort bits");
     axil_no_delay = 0;
     qt_drain_aborts("stale abort bits");
@@ -484,6 +487,9 @@
       r = qt_fetch_ring;
       next = qt_fetch_first + qt_fetch_count;
       if (budget[r] <= 0) continue;
+
+      // Land the aborts at a different point of the fetch each time
+      repeat ($urandom_range(8, 0)) @(posedge clk);
 
       // The next index to be fetched, its neighbour, and one of the burst just fetched
       for (int k = 0; k < loop_2; k++) begin
@@ -570,7 +576,7 @@
     int fast[$];
     int decodes[$];
     int encodes[$];
-    int rounds = 6;
+    int rounds = 10;
     int first_inst;
     int size;
     int ring_first[2];
