@@ -231,3 +231,86 @@ that a clear applied in the same cycle leaves the counter at 1 is not checked.
 Counter saturation at 2^32 - 1 is not reached. ``COMB_TIMEOUT`` and
 ``SLOT_TICK`` are written but context expiry is not checked, because the job
 file format has no slot ticks.
+
+Job queue, counter and DMA tests
+--------------------------------
+
+These tests aim at the abort bits, the counters and the DMA, in both builds.
+Their procedures are in ``dv/tb/tb_top_queue_tests.svh`` and their make
+targets in ``dv/tb/top_queue.mk``. The model writes their jobs from the case
+lists ``dv/tests/cases/queue_*.cases`` with ``dv/model/gen_queue_jobs.py``
+into ``build/tb/queue_jobs``. A ring head is a decode with E = 8,192. It reads
+512 input beats before it can finish, so for at least 512 cycles after its
+doorbell no later job of its ring can complete, and every abort of such a job
+must be found. The tests rely on this to know the outcome of aborts that are
+written back to back without waiting for ``ABORT_STATUS``, and they check it
+by reading ``CQ_PROD`` and the completion ring at the end of each burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+     - Cover points
+   * - ``test-top-queue-boot``, ``test-top-queue-boot-small``
+     - From the random start state, ring 0 (at its reset base of 0) is
+       enabled and rung about 10 cycles after reset, with 12 aborts behind
+       the doorbell, then ring 1 is rung and aborted while disabled and
+       aborted again once enabled, and the completion ring is set up last.
+       Every job completes once, aborted ones ``ABORTED`` and the others
+       with their model status. Then 7 jobs of a disabled ring are aborted
+       (including indices 0, 31, 32 and 47), the block is reset, and new jobs
+       posted on the same indices in the first cycles after reset must run
+       normally, next to a ring with fresh aborts.
+     - fetch and abort during the clear after reset, abort bits left set
+       across a reset
+   * - ``test-top-queue-word``, ``test-top-queue-word-small``
+     - Ten rounds of 32 jobs on ring 0 (256 entries) and ring 1 (64 entries,
+       batches across the boundary of indices 31 and 32), each behind a ring
+       head. For 420 cycles after the doorbells, aborts follow the descriptor
+       reads on the master port and hit the next index to be fetched and its
+       neighbour, written back to back. After that every fetch is followed
+       by an abort whose answer is read. A job reported found completes
+       ``ABORTED``, one not found completes normally, and a job still in the
+       ring may be reported not found only when every older job of its ring
+       is completing. The test fails if no abort was written within 8 cycles
+       of a fetch of the neighbouring index in the same 32-index word.
+     - abort of index i beside the fetch of i + 1, both in one word, in
+       rings of 64 and 256
+   * - ``test-top-queue-counters``, ``test-top-queue-counters-small``
+     - 48 decodes whose model result is ``CRC_FAIL`` on rings 0 and 1 beside
+       jobs with read, write and descriptor-fetch errors on rings 2 and 3,
+       then 16 decodes on ring 0 behind a ring head aborted back to back
+       (the head last) while jobs with read errors complete on the other
+       rings. After each burst every ``CNT_STATUS`` counter equals the
+       records collected, and ``CNT_FETCH_ERR``, ``CNT_RD_ERR`` and
+       ``CNT_WR_ERR`` equal the error bursts seen on the master port (read
+       bursts with an error beat, per ID, and write responses with an error).
+     - a fetch error that counts in two counters at once, completions beside
+       error responses
+   * - ``test-top-dma``, ``test-top-dma-small``
+     - 32 decodes and 32 encodes with inputs and outputs at every byte
+       offset from 0 to 15 and lengths that end anywhere in a word, posted
+       at once on four rings, with 30-cycle memory latency, 30% stalls and
+       reordering between IDs. Outputs match the model and every byte around
+       them is unchanged, and every input is unchanged. The test fails if no
+       read beat of one ID arrived inside a burst of another.
+     - every input and output offset, E up to 8,192, interleaved read IDs
+   * - ``test-regs-header``
+     - Compiles ``sw/ogc_regs.h`` with the C compiler into a program that
+       prints every value, every helper at every ring, counter and context
+       index, and the sizes and offsets of the record structures, and
+       compares each with ``rtl/ogc_defines.vh``. A name in one file with no
+       counterpart in the other fails unless the script lists it with its
+       reason. Header values with no define are checked against the register
+       and record tables of the interface specification.
+     - every register, field and code of the header
+
+In the small build the encodes of ``test-top-dma-small`` complete
+``INVALID``, so only decode buffers are moved there.
+
+The specification does not say whether a job that has finished and waits to
+complete in index order is found by an abort. The word test accepts either
+answer for a job that has been fetched, and counts the "not found" answers in
+its log. Because of this, the outcome of an abort is checked without an
+answer only for jobs behind an open ring head.
