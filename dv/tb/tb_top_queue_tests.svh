@@ -18,7 +18,12 @@
   bit     qt_in_burst[16];
   int     qt_near_pairs = 0;
   int     qt_aborts = 0;
+  int     qt_burst_aborts = 0;
   int     qt_not_found_fetched = 0;
+  bit     qt_trace = $test$plusargs("queue_trace");
+  int     qt_short_decodes[$];
+  longint qt_beat_runs = 0;
+  longint qt_last_beat[16];
 
   // Note a descriptor read: ring, first index and descriptor count
   function automatic void qt_note_fetch(longint addr, int len);
@@ -31,6 +36,7 @@
       qt_fetch_count = (len + 4) / 4;
       for (int k = 0; k < qt_fetch_count && index + k < 256; k++) qt_fetch_cycle[r][index+k] = cycle;
       qt_fetch_seq++;
+      if (qt_trace) $display("[tb] @%0d fetch of ring %0d indices %0d to %0d", cycle, r, index, index + qt_fetch_count - 1);
     end
   endfunction
 
@@ -50,6 +56,8 @@
         qt_note_fetch(longint'(m_axi_araddr), int'(m_axi_arlen));
       if (m_axi_rvalid && m_axi_rready) begin
         if (qt_last_rid >= 0 && int'(m_axi_rid) != qt_last_rid && qt_in_burst[qt_last_rid]) qt_id_switches++;
+        if (qt_in_burst[m_axi_rid] && qt_last_beat[m_axi_rid] == cycle - 1) qt_beat_runs++;
+        qt_last_beat[m_axi_rid] = cycle;
         qt_last_rid = int'(m_axi_rid);
         if (m_axi_rresp[1]) qt_rd_bad[m_axi_rid] = 1'b1;
         qt_in_burst[m_axi_rid] = !m_axi_rlast;
@@ -88,6 +96,9 @@
 
   task automatic qt_need_heads(int heads[$], int fast[$]);
     if (heads.size() == 0 || fast.size() == 0) abort_test("the job files need ring heads and short jobs");
+    qt_short_decodes = {};
+    foreach (fast[k]) if (def_opcode(fast[k]) == 1 && def_status[fast[k]] inside {ST_OK, ST_CRC_FAIL})
+      qt_short_decodes.push_back(fast[k]);
   endtask
 
   // Place a job with its input and output at chosen byte offsets
@@ -158,12 +169,15 @@
     expected_total++;
   endtask
 
-  // Fill count slots from the ring's producer index: a head first when asked, then short jobs
+  // Fill count slots from the ring's producer index: a head first when asked, then short jobs, half of
+  // them decodes
   task automatic qt_fill(int r, int count, bit with_head, int heads[$], int fast[$]);
     int inst;
     int size = 1 << ring_log2[r];
     for (int k = 0; k < count; k++) begin
       if (k == 0 && with_head) qt_place(heads[$urandom_range(heads.size() - 1, 0)], r, ring_prod[r], inst);
+      else if (qt_short_decodes.size() > 0 && $urandom_range(1, 0))
+        qt_place(qt_short_decodes[$urandom_range(qt_short_decodes.size() - 1, 0)], r, ring_prod[r], inst);
       else qt_place(fast[$urandom_range(fast.size() - 1, 0)], r, ring_prod[r], inst);
       ring_prod[r] = (ring_prod[r] + 1) % size;
     end
@@ -174,14 +188,24 @@
     return -1;
   endfunction
 
-  // Abort one posted job whose outcome is known to be ABORTED, without waiting for the answer
+  // A decode behind an unfinished decode of its ring cannot have finished, so an abort must find it.
+  // Other jobs are aborted only with an answer, since a finished job that waits to complete in index
+  // order may be reported either way.
+  function automatic bit qt_certain(int inst);
+    int d = inst_def[inst];
+    return def_opcode(d) == 1 && def_status[d] inside {ST_OK, ST_CRC_FAIL} && def_comb_op(d) == 0;
+  endfunction
+
+  // Abort one posted decode behind its ring head, without waiting for the answer
   task automatic qt_abort_now(int r, int index);
     int inst = qt_open_at(r, index);
-    if (inst < 0 || inst_abort[inst] != 0) return;
+    if (inst < 0 || inst_abort[inst] != 0 || !qt_certain(inst)) return;
     inst_abort[inst] = 2;
     axil_write(`OGC_REG_ABORT_REQ, {22'd0, 2'(r), 8'(index)});
     qt_abort_cycle[r][index] = cycle;
     qt_aborts++;
+    qt_burst_aborts++;
+    if (qt_trace) $display("[tb] @%0d abort of ring %0d index %0d written", cycle, r, index);
   endtask
 
   // Wait until queued aborts have finished, and check that the last one was found
@@ -197,9 +221,11 @@
       else quiet++;
       if (++polls > 200) abort_test($sformatf("%s: ABORT_STATUS stays in progress", what));
     end
-    check(data[1:0] == 2'd2, $sformatf("%s: ABORT_STATUS %0d after aborts of posted, unfinished jobs, expected 2",
-                                       what, data[1:0]));
+    if (qt_burst_aborts > 0)
+      check(data[1:0] == 2'd2, $sformatf("%s: ABORT_STATUS %0d after %0d aborts of posted, unfinished decodes, expected 2",
+                                         what, data[1:0], qt_burst_aborts));
     axil_write(`OGC_REG_IRQ_STATUS, 32'h40);
+    qt_burst_aborts = 0;
   endtask
 
   // Abort one job and wait for the answer
@@ -260,17 +286,23 @@
       end
   endfunction
 
-  // Pick count indices from first to last, with neighbours in pairs
-  function automatic void qt_pick(int first, int last, int count, output int picked[$]);
+  function automatic bit qt_certain_at(int r, int index);
+    int inst = qt_open_at(r, index);
+    return inst >= 0 && qt_certain(inst);
+  endfunction
+
+  // Pick count decodes of a ring from index first to last, with neighbours in pairs
+  function automatic void qt_pick(int r, int first, int last, int count, output int picked[$]);
     bit taken[256];
     int index;
     picked = {};
     for (int tries = 0; tries < 1000 && picked.size() < count; tries++) begin
       index = $urandom_range(last, first);
-      if (taken[index]) continue;
+      if (taken[index] || !qt_certain_at(r, index)) continue;
       taken[index] = 1;
       picked.push_back(index);
-      if (index + 1 <= last && !taken[index+1] && picked.size() < count && $urandom_range(1, 0)) begin
+      if (index + 1 <= last && !taken[index+1] && qt_certain_at(r, index + 1) && picked.size() < count &&
+          $urandom_range(1, 0)) begin
         taken[index+1] = 1;
         picked.push_back(index + 1);
       end
@@ -318,8 +350,8 @@
   // Posting and aborts in the first cycles after reset
   // ---------------------------------------------------------------------
 
-  // Ring 0 at its reset base of 0, posted and aborted while disabled, then enabled and aborted again;
-  // ring 1 enabled before its doorbell and aborted right behind it
+  // Ring 0 at its reset base of 0, enabled and rung in the first cycles and aborted behind the doorbell;
+  // ring 1 rung and aborted while disabled, then enabled and aborted again
   task automatic qt_boot_round(string what, int heads[$], int fast[$]);
     int picked[$];
     int count0 = $urandom_range(48, 33);
@@ -359,7 +391,7 @@
     ring_on[0] = 1;
     doorbell_at = cycle;
     axil_write(ring_reg(0, `OGC_RING_PROD), ring_prod[0]);
-    qt_pick(1, count0 - 1, 12, picked);
+    qt_pick(0, 1, count0 - 1, 12, picked);
     foreach (picked[k]) qt_abort_now(0, picked[k]);
     $display("[tb] %s: ring 0 doorbell %0d cycles after reset, %0d aborts by cycle %0d", what, doorbell_at - start,
              picked.size(), cycle - start);
@@ -367,11 +399,11 @@
     // Ring 1 rung and aborted while disabled, then enabled
     qt_ring_regs(1, 8, 1);
     axil_write(ring_reg(1, `OGC_RING_PROD), ring_prod[1]);
-    qt_pick(1, count1 - 1, 6, picked);
+    qt_pick(1, 1, count1 - 1, 6, picked);
     foreach (picked[k]) qt_abort_now(1, picked[k]);
     axil_write(ring_reg(1, `OGC_RING_CTRL), 1);
     ring_on[1] = 1;
-    qt_pick(1, count1 - 1, 6, picked);
+    qt_pick(1, 1, count1 - 1, 6, picked);
     foreach (picked[k]) qt_abort_now(1, picked[k]);
     $display("[tb] %s: last abort written %0d cycles after reset, %0d aborts in all", what, cycle - start,
              qt_aborts);
@@ -444,7 +476,7 @@
     axil_write(ring_reg(3, `OGC_RING_CTRL), 1);
     ring_on[3] = 1;
     axil_write(ring_reg(3, `OGC_RING_PROD), ring_prod[3]);
-    qt_pick(1, 23, 8, picked);
+    qt_pick(3, 1, 23, 8, picked);
     foreach (picked[k]) qt_abort_now(3, picked[k]);
     qt_cq_regs(6);
     qt_check_no_record(2, 0, "stale abort bits");
@@ -495,7 +527,8 @@
       for (int k = 0; k < loop_2; k++) begin
         int pick = k == 0 ? next : ($urandom_range(1, 0) ? next + 1 : next - 1);
         int inst = qt_open_at(r, pick % (1 << ring_log2[r]));
-        if (inst >= first_inst && inst_abort[inst] == 0 && def_name[inst_def[inst]].substr(0, 4) != "head_") begin
+        if (inst >= first_inst && inst_abort[inst] == 0 && qt_certain(inst) &&
+            def_name[inst_def[inst]].substr(0, 4) != "head_") begin
           qt_abort_now(r, pick % (1 << ring_log2[r]));
           budget[r]--;
         end
@@ -529,8 +562,10 @@
           end else begin
             check(status == 3, $sformatf("abort of ring %0d index %0d: ABORT_STATUS %0d", r, index, status));
             inst_abort[inst] = 3;
-            if (qt_fetch_cycle[r][index] == 0) qt_check_not_found(r, inst);
-            else qt_not_found_fetched++;
+            if (qt_fetch_cycle[r][index] != 0) qt_not_found_fetched++;
+            check(qt_fetch_cycle[r][index] != 0,
+                  $sformatf("abort of ring %0d index %0d (%s, posted %0d cycles earlier): ABORT_STATUS 3 (not found) while its descriptor had not been read, expected 2 (found)",
+                            r, index, def_name[inst_def[inst]], cycle - inst_post_cycle[inst]));
           end
         end
       end
@@ -542,33 +577,6 @@
         abort_test($sformatf("no completion for %0d cycles, %0d of %0d jobs complete", stall_limit, completed,
                              expected_total));
     end
-  endtask
-
-  // A job still in the ring may be reported not found only when every older job of its ring is completing.
-  // A fetched job is not checked, because a finished job that waits to complete in index order may be
-  // reported either way.
-  task automatic qt_check_not_found(int r, int inst);
-    longint start = cycle;
-    int older[$];
-    int waiting;
-    for (int k = 0; k < ring_open[r].size(); k++) begin
-      if (ring_open[r][k] == inst) break;
-      older.push_back(ring_open[r][k]);
-    end
-    do begin
-      waiting = 0;
-      foreach (older[k]) if (inst_state[older[k]] != STATE_DONE && !qt_record_in_memory(r, inst_index[older[k]]))
-        waiting++;
-      if (waiting > 0) begin
-        repeat (20) @(posedge clk);
-        collect();
-      end
-    end while (waiting > 0 && cycle - start < 600);
-    check(waiting == 0,
-          $sformatf("abort of ring %0d index %0d (%s, expected %0d, posted %0d cycles earlier) reported not found while still in the ring, but %0d older jobs of its ring still had no record %0d cycles later, oldest %s index %0d (expected found)",
-                    r, inst_index[inst], def_name[inst_def[inst]], def_status[inst_def[inst]],
-                    start - inst_post_cycle[inst], waiting, cycle - start, def_name[inst_def[older[0]]],
-                    inst_index[older[0]]));
   endtask
 
   task automatic test_queue_word();
@@ -731,11 +739,8 @@
   // DMA at every byte offset
   // ---------------------------------------------------------------------
 
-  task automatic test_queue_dma();
-    int heads[$];
-    int fast[$];
-    int decodes[$];
-    int encodes[$];
+  // One pass of 64 jobs with every input and output offset, posted at once
+  task automatic qt_dma_pass(string what, int decodes[$], int encodes[$]);
     int inst;
     int first_inst;
     int d;
@@ -743,14 +748,8 @@
     int out_offset;
     int bad;
     bit was_reset;
-    longint switches_before;
-    qt_split_defs(heads, fast, decodes, encodes);
-    if (decodes.size() == 0 || encodes.size() == 0) abort_test("the DMA job file needs decodes and encodes");
-    irq_mode = 0;
-    setup_cq(7);
-    if (ENABLE_COMB) setup_comb();
-    for (int r = 0; r < loop_4; r++) setup_ring(r, 6, 1);
-    monitor_on = 1;
+    longint switches_before = qt_id_switches;
+    longint runs_before = qt_beat_runs;
     reset_counts();
     first_inst = inst_def.size();
 
@@ -768,14 +767,13 @@
         expected_total += 2;
       end
     end
-    $display("[tb] %0d jobs with inputs and outputs at every byte offset", expected_total);
-
-    // Everything posted at once
-    switches_before = qt_id_switches;
-    for (int r = 0; r < loop_4; r++) post_jobs(r, 256);
+    $display("[tb] %s: %0d jobs with inputs and outputs at every byte offset", what, expected_total);
+    for (int r = 0; r < loop_4; r++) begin
+      refresh_cons(r);
+      post_jobs(r, 256);
+    end
     run_jobs(0, was_reset);
-    print_summary("DMA offsets");
-    check_status_counters();
+    print_summary(what);
 
     // Inputs are only read
     for (int i = first_inst; i < inst_def.size(); i++) begin
@@ -784,6 +782,36 @@
         if (u_mem.read_byte(inst_in_addr[i] + b) != in_pool[def_in_off[inst_def[i]]+b]) bad++;
       check(bad == 0, $sformatf("job %s: %0d bytes of its input changed", def_name[inst_def[i]], bad));
     end
-    $display("[tb] %0d read beats of one ID arrived inside a burst of another", qt_id_switches - switches_before);
+    $display("[tb] %s: %0d read beats inside a burst of another ID, %0d beats right behind a beat of their own burst",
+             what, qt_id_switches - switches_before, qt_beat_runs - runs_before);
+  endtask
+
+  task automatic test_queue_dma();
+    int heads[$];
+    int fast[$];
+    int decodes[$];
+    int encodes[$];
+    longint switches_before;
+    longint runs_before;
+    qt_split_defs(heads, fast, decodes, encodes);
+    if (decodes.size() == 0 || encodes.size() == 0) abort_test("the DMA job file needs decodes and encodes");
+    irq_mode = 0;
+    setup_cq(7);
+    if (ENABLE_COMB) setup_comb();
+    for (int r = 0; r < loop_4; r++) setup_ring(r, 6, 1);
+    monitor_on = 1;
+
+    // Beats back to back in order, then interleaved between IDs, then with the stalls of the run
+    u_mem.set_stall(0);
+    u_mem.set_reorder(0);
+    runs_before = qt_beat_runs;
+    qt_dma_pass("DMA without stalls, in order", decodes, encodes);
+    check(qt_beat_runs > runs_before, "no read beat came right behind one of its own burst");
+    u_mem.set_reorder(1);
+    switches_before = qt_id_switches;
+    qt_dma_pass("DMA without stalls, reordered", decodes, encodes);
     check(qt_id_switches > switches_before, "no read beats of different IDs interleaved, so reordering was not tested");
+    configure_memory(mem_latency, mem_stall, mem_reorder);
+    qt_dma_pass("DMA with stalls", decodes, encodes);
+    check_status_counters();
   endtask
