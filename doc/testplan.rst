@@ -239,12 +239,17 @@ These tests aim at the abort bits, the counters and the DMA, in both builds.
 Their procedures are in ``dv/tb/tb_top_queue_tests.svh`` and their make
 targets in ``dv/tb/top_queue.mk``. The model writes their jobs from the case
 lists ``dv/tests/cases/queue_*.cases`` with ``dv/model/gen_queue_jobs.py``
-into ``build/tb/queue_jobs``. A ring head is a decode with E = 8,192. It reads
-512 input beats before it can finish, so for at least 512 cycles after its
-doorbell no later job of its ring can complete, and every abort of such a job
-must be found. The tests rely on this to know the outcome of aborts that are
-written back to back without waiting for ``ABORT_STATUS``, and they check it
-by reading ``CQ_PROD`` and the completion ring at the end of each burst.
+into ``build/tb/queue_jobs``. Add ``+queue_trace`` to the simulator command to
+log every descriptor read and every abort with its cycle.
+
+A ring head is a decode with E = 8,192. It reads 512 input beats before it can
+finish, so no later job of its ring can complete within 512 cycles of its
+doorbell, and no later decode of its ring can finish before it. An abort of
+such a decode must therefore be found, and the tests write these aborts back
+to back without reading ``ABORT_STATUS`` in between. They check the premise at
+the end of each burst by reading ``CQ_PROD`` and the completion ring. Every
+other abort waits for its answer: a job reported found must complete
+``ABORTED``, and one reported not found must complete normally.
 
 .. list-table::
    :header-rows: 1
@@ -254,48 +259,51 @@ by reading ``CQ_PROD`` and the completion ring at the end of each burst.
      - Cover points
    * - ``test-top-queue-boot``, ``test-top-queue-boot-small``
      - From the random start state, ring 0 (at its reset base of 0) is
-       enabled and rung about 10 cycles after reset, with 12 aborts behind
-       the doorbell, then ring 1 is rung and aborted while disabled and
-       aborted again once enabled, and the completion ring is set up last.
+       enabled and rung about 10 cycles after reset, with up to 12 aborts
+       behind the doorbell. Ring 1 is then rung and aborted while disabled,
+       and aborted again once enabled. The completion ring is set up last.
        Every job completes once, aborted ones ``ABORTED`` and the others
        with their model status. Then 7 jobs of a disabled ring are aborted
-       (including indices 0, 31, 32 and 47), the block is reset, and new jobs
-       posted on the same indices in the first cycles after reset must run
-       normally, next to a ring with fresh aborts.
+       (indices 0, 1, 30 to 33 and 47, each answered found), the block is
+       reset, and new jobs on the same indices, rung about 16 cycles after
+       reset, must run normally beside a ring with fresh aborts.
      - fetch and abort during the clear after reset, abort bits left set
        across a reset
    * - ``test-top-queue-word``, ``test-top-queue-word-small``
-     - Ten rounds of 32 jobs on ring 0 (256 entries) and ring 1 (64 entries,
-       batches across the boundary of indices 31 and 32), each behind a ring
-       head. For 420 cycles after the doorbells, aborts follow the descriptor
-       reads on the master port and hit the next index to be fetched and its
-       neighbour, written back to back. After that every fetch is followed
-       by an abort whose answer is read. A job reported found completes
-       ``ABORTED``, one not found completes normally, and a job still in the
-       ring may be reported not found only when every older job of its ring
-       is completing. The test fails if no abort was written within 8 cycles
-       of a fetch of the neighbouring index in the same 32-index word.
+     - Ten rounds of 32 jobs on ring 0 (256 entries) and on ring 1 (64
+       entries, batches across the boundary of indices 31 and 32), each
+       behind a ring head. For 420 cycles after the doorbells, aborts follow
+       the descriptor reads on the master port, 0 to 8 cycles after each,
+       and hit the next index to be fetched and its neighbour. After that
+       every fetch is followed by an abort that waits for its answer, until
+       all jobs are done. A job whose descriptor has not been read must be
+       found. The test fails if no abort was written within 8 cycles of a
+       fetch of the neighbouring index in the same 32-index word.
      - abort of index i beside the fetch of i + 1, both in one word, in
-       rings of 64 and 256
+       rings of 64 and 256, reuse of indices after the ring wraps
    * - ``test-top-queue-counters``, ``test-top-queue-counters-small``
      - 48 decodes whose model result is ``CRC_FAIL`` on rings 0 and 1 beside
-       jobs with read, write and descriptor-fetch errors on rings 2 and 3,
-       then 16 decodes on ring 0 behind a ring head aborted back to back
-       (the head last) while jobs with read errors complete on the other
-       rings. After each burst every ``CNT_STATUS`` counter equals the
+       jobs with read, write and descriptor-fetch errors on rings 2 and 3.
+       Then 16 decodes on ring 0, a ring head and 15 behind it, aborted back
+       to back (the head last) while jobs with read errors complete on the
+       other rings. After each burst every ``CNT_STATUS`` counter equals the
        records collected, and ``CNT_FETCH_ERR``, ``CNT_RD_ERR`` and
        ``CNT_WR_ERR`` equal the error bursts seen on the master port (read
-       bursts with an error beat, per ID, and write responses with an error).
-     - a fetch error that counts in two counters at once, completions beside
-       error responses
+       bursts with an error beat, counted per ID, and write responses with
+       an error).
+     - a descriptor-fetch error, which counts in two counters at once,
+       completions beside error responses
    * - ``test-top-dma``, ``test-top-dma-small``
-     - 32 decodes and 32 encodes with inputs and outputs at every byte
-       offset from 0 to 15 and lengths that end anywhere in a word, posted
-       at once on four rings, with 30-cycle memory latency, 30% stalls and
-       reordering between IDs. Outputs match the model and every byte around
-       them is unchanged, and every input is unchanged. The test fails if no
-       read beat of one ID arrived inside a burst of another.
-     - every input and output offset, E up to 8,192, interleaved read IDs
+     - Three passes of 32 decodes and 32 encodes with inputs and outputs at
+       every byte offset from 0 to 15 and lengths that end anywhere in a
+       word, posted at once on four rings: without stalls in order (read
+       beats back to back), without stalls reordered between IDs, and with
+       30-cycle latency, 30% stalls and reordering. Outputs match the model,
+       every byte around them and every input is unchanged. The test fails
+       if no read beat came right behind one of its own burst, or if no
+       beats of two IDs interleaved.
+     - every input and output offset, E up to 8,192, back-to-back beats,
+       interleaved read IDs
    * - ``test-regs-header``
      - Compiles ``sw/ogc_regs.h`` with the C compiler into a program that
        prints every value, every helper at every ring, counter and context
@@ -309,8 +317,9 @@ by reading ``CQ_PROD`` and the completion ring at the end of each burst.
 In the small build the encodes of ``test-top-dma-small`` complete
 ``INVALID``, so only decode buffers are moved there.
 
-The specification does not say whether a job that has finished and waits to
-complete in index order is found by an abort. The word test accepts either
-answer for a job that has been fetched, and counts the "not found" answers in
-its log. Because of this, the outcome of an abort is checked without an
-answer only for jobs behind an open ring head.
+The specification does not say whether an abort finds a job that has
+finished and waits to complete in index order. The block answers "not found"
+for such a job and completes it normally (an invalid descriptor fetched 40
+cycles before its abort, for example). The tests therefore accept either
+answer for a job whose descriptor has been read, and the word test counts
+these answers in its log.
