@@ -318,8 +318,8 @@ In the small build the encodes of ``test-top-dma-small`` complete
 ``INVALID``, so only decode buffers are moved there.
 
 The specification does not say whether an abort finds a job that has
-finished and waits to complete in index order. The block answers "not found"
-for such a job and completes it normally (an invalid descriptor fetched 40
-cycles before its abort, for example). The tests therefore accept either
+finished and waits to complete in index order. In ``test-top-queue-word`` the
+block answers "not found" for such a job and completes it normally (an invalid
+descriptor read 40 cycles before its abort, for example). The tests accept either
 answer for a job whose descriptor has been read, and the word test counts
 these answers in its log.
