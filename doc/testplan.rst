@@ -286,11 +286,13 @@ other abort waits for its answer: a job reported found must complete
        jobs with read, write and descriptor-fetch errors on rings 2 and 3.
        Then 16 decodes on ring 0, a ring head and 15 behind it, aborted back
        to back (the head last) while jobs with read errors complete on the
-       other rings. After each burst every ``CNT_STATUS`` counter equals the
-       records collected, and ``CNT_FETCH_ERR``, ``CNT_RD_ERR`` and
-       ``CNT_WR_ERR`` equal the error bursts seen on the master port (read
-       bursts with an error beat, counted per ID, and write responses with
-       an error).
+       other rings. Last, 48 jobs at once with read errors on two rings,
+       write errors on the other two and descriptor-fetch errors. After each
+       phase every ``CNT_STATUS`` counter equals the records collected, and
+       ``CNT_FETCH_ERR``, ``CNT_RD_ERR`` and ``CNT_WR_ERR`` equal the error
+       bursts seen on the master port (read bursts with an error beat,
+       counted per ID, and write responses with an error). The log gives the
+       cycles in which a failed read burst ended beside a write response.
      - a descriptor-fetch error, which counts in two counters at once,
        completions beside error responses
    * - ``test-top-dma``, ``test-top-dma-small``

@@ -23,6 +23,9 @@
   bit     qt_trace = $test$plusargs("queue_trace");
   int     qt_short_decodes[$];
   longint qt_beat_runs = 0;
+  longint qt_meet_rd_wr = 0;
+  longint qt_meet_rd_cpl = 0;
+  bit     qt_rd_end_bad;
   longint qt_last_beat[16];
 
   // Note a descriptor read: ring, first index and descriptor count
@@ -52,6 +55,7 @@
         qt_in_burst[i] = 1'b0;
       end
     end else begin
+      qt_rd_end_bad = 1'b0;
       if (m_axi_arvalid && m_axi_arready && m_axi_arid == 4'd0)
         qt_note_fetch(longint'(m_axi_araddr), int'(m_axi_arlen));
       if (m_axi_rvalid && m_axi_rready) begin
@@ -61,6 +65,7 @@
         qt_last_rid = int'(m_axi_rid);
         if (m_axi_rresp[1]) qt_rd_bad[m_axi_rid] = 1'b1;
         qt_in_burst[m_axi_rid] = !m_axi_rlast;
+        qt_rd_end_bad = m_axi_rlast && qt_rd_bad[m_axi_rid];
         if (m_axi_rlast) begin
           if (qt_rd_bad[m_axi_rid]) begin
             qt_rd_err++;
@@ -70,6 +75,10 @@
         end
       end
       if (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) qt_wr_err++;
+
+      // Counted events that meet in one cycle
+      if (qt_rd_end_bad && m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) qt_meet_rd_wr++;
+      if (qt_rd_end_bad && m_axi_bvalid && m_axi_bready && m_axi_bid == 4'd0 && !m_axi_bresp[1]) qt_meet_rd_cpl++;
     end
   end
 
@@ -733,6 +742,33 @@
     run_jobs(0, was_reset);
     print_summary("abort burst");
     qt_check_counters("after the abort burst");
+
+    // Read errors on rings 0 and 1 and write errors on rings 2 and 3, all at once, with encodes on rings 1
+    // and 2 where the build has the encoder
+    $display("[tb] read, write and fetch errors together");
+    reset_counts();
+    for (int k = 0; k < loop_48; k++) begin
+      if (ENABLE_ENC && k % 4 inside {1, 2}) make_instance(encodes[$urandom_range(encodes.size() - 1, 0)], k % 4, inst);
+      else make_instance(decodes[$urandom_range(decodes.size() - 1, 0)], k % 4, inst);
+      err_read_pct = k % 4 < 2 ? 100 : 0;
+      err_write_pct = k % 4 < 2 ? 0 : 100;
+      plan_errors(inst);
+      ring_todo[k%4].push_back(inst);
+      expected_total++;
+    end
+    err_read_pct = 0;
+    err_write_pct = 0;
+    err_fetch_pct = 20;
+    for (int r = 0; r < loop_4; r++) begin
+      refresh_cons(r);
+      post_jobs(r, 256);
+    end
+    err_fetch_pct = 0;
+    run_jobs(0, was_reset);
+    print_summary("error storm");
+    $display("[tb] cycles in which a read burst with an error ends beside a write response with an error: %0d, beside a record write response: %0d",
+             qt_meet_rd_wr, qt_meet_rd_cpl);
+    qt_check_counters("after the error storm");
   endtask
 
   // ---------------------------------------------------------------------
