@@ -264,9 +264,11 @@ other abort waits for its answer: a job reported found must complete
        and aborted again once enabled. The completion ring is set up last.
        Every job completes once, aborted ones ``ABORTED`` and the others
        with their model status. Then 7 jobs of a disabled ring are aborted
-       (indices 0, 1, 30 to 33 and 47, each answered found), the block is
-       reset, and new jobs on the same indices, rung about 16 cycles after
-       reset, must run normally beside a ring with fresh aborts.
+       (indices 0, 1, 30 to 33 and 47, each answered found), another ring is
+       rung with 10 aborts behind its doorbell, and the block is reset while
+       that ring fetches. New jobs on the same indices of both rings, rung
+       about 16 cycles after reset, must run normally, apart from fresh
+       aborts on the second ring.
      - fetch and abort during the clear after reset, abort bits left set
        across a reset
    * - ``test-top-queue-word``, ``test-top-queue-word-small``

@@ -442,7 +442,7 @@
     bit was_reset;
     longint start;
 
-    $display("[tb] stale abort bits: ring 2 disabled, %0d posted, aborts by index, then reset", count2);
+    $display("[tb] stale abort bits: ring 2 disabled, %0d posted, aborts by index, then reset in traffic", count2);
     setup_ring(2, 6, 0);
     reset_counts();
     qt_fill(2, count2, 0, heads, fast);
@@ -453,6 +453,22 @@
       check(status == 2, $sformatf("abort of ring 2 index %0d, posted in a disabled ring: ABORT_STATUS %0d, expected 2",
                                    picked[k], status));
     end
+
+    // Ring 3 fetching with aborts in flight when the reset comes
+    ring_base[3] = RING_AREA + 3 * 64'h4000 + (use_high ? HIGH_OFFSET : 0);
+    ring_prod[3] = 0;
+    ring_cons[3] = 0;
+    qt_ring_regs(3, 5, 1);
+    qt_fill(3, 24, 1, heads, fast);
+    axil_write(ring_reg(3, `OGC_RING_CTRL), 1);
+    axil_no_delay = 1;
+    axil_write(ring_reg(3, `OGC_RING_PROD), ring_prod[3]);
+    qt_pick(3, 1, 23, 10, picked);
+    foreach (picked[k]) qt_abort_now(3, picked[k]);
+    axil_no_delay = 0;
+    qt_burst_aborts = 0;
+    $display("[tb] stale abort bits: reset %0d cycles after the ring 3 doorbell, with %0d aborts behind it",
+             cycle - inst_post_cycle[ring_open[3][0]], picked.size());
 
     // Reset with the bits set
     assert_reset($urandom_range(8, 2));
