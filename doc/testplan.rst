@@ -231,3 +231,99 @@ that a clear applied in the same cycle leaves the counter at 1 is not checked.
 Counter saturation at 2^32 - 1 is not reached. ``COMB_TIMEOUT`` and
 ``SLOT_TICK`` are written but context expiry is not checked, because the job
 file format has no slot ticks.
+
+Job queue, counter and DMA tests
+--------------------------------
+
+These tests aim at the abort bits, the counters and the DMA, in both builds.
+Their procedures are in ``dv/tb/tb_top_queue_tests.svh`` and their make
+targets in ``dv/tb/top_queue.mk``. The model writes their jobs from the case
+lists ``dv/tests/cases/queue_*.cases`` with ``dv/model/gen_queue_jobs.py``
+into ``build/tb/queue_jobs``. Add ``+queue_trace`` to the simulator command to
+log every descriptor read and every abort with its cycle.
+
+A ring head is a decode with E = 8,192. It reads 512 input beats before it can
+finish, so no later job of its ring can complete within 512 cycles of its
+doorbell, and no later decode of its ring can finish before it. An abort of
+such a decode must therefore be found, and the tests write these aborts back
+to back without reading ``ABORT_STATUS`` in between. They check the premise at
+the end of each burst by reading ``CQ_PROD`` and the completion ring. Every
+other abort waits for its answer: a job reported found must complete
+``ABORTED``, and one reported not found must complete normally.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+     - Cover points
+   * - ``test-top-queue-boot``, ``test-top-queue-boot-small``
+     - From the random start state, ring 0 (at its reset base of 0) is
+       enabled and rung about 10 cycles after reset, with up to 12 aborts
+       behind the doorbell. Ring 1 is then rung and aborted while disabled,
+       and aborted again once enabled. The completion ring is set up last.
+       Every job completes once, aborted ones ``ABORTED`` and the others
+       with their model status. Then 7 jobs of a disabled ring are aborted
+       (indices 0, 1, 30 to 33 and 47, each answered found), another ring is
+       rung with 10 aborts behind its doorbell, and the block is reset while
+       that ring fetches. New jobs on the same indices of both rings, rung
+       about 16 cycles after reset, must run normally, apart from fresh
+       aborts on the second ring.
+     - fetch and abort during the clear after reset, abort bits left set
+       across a reset
+   * - ``test-top-queue-word``, ``test-top-queue-word-small``
+     - Ten rounds of 32 jobs on ring 0 (256 entries) and on ring 1 (64
+       entries, batches across the boundary of indices 31 and 32), each
+       behind a ring head. For 420 cycles after the doorbells, aborts follow
+       the descriptor reads on the master port, 0 to 8 cycles after each,
+       and hit the next index to be fetched and its neighbour. After that
+       every fetch is followed by an abort that waits for its answer, until
+       all jobs are done. A job whose descriptor has not been read must be
+       found. The test fails if no abort was written within 8 cycles of a
+       fetch of the neighbouring index in the same 32-index word.
+     - abort of index i beside the fetch of i + 1, both in one word, in
+       rings of 64 and 256, reuse of indices after the ring wraps
+   * - ``test-top-queue-counters``, ``test-top-queue-counters-small``
+     - 48 decodes whose model result is ``CRC_FAIL`` on rings 0 and 1 beside
+       jobs with read, write and descriptor-fetch errors on rings 2 and 3.
+       Then 16 decodes on ring 0, a ring head and 15 behind it, aborted back
+       to back (the head last) while jobs with read errors complete on the
+       other rings. Last, 48 jobs at once with read errors on two rings,
+       write errors on the other two and descriptor-fetch errors. After each
+       phase every ``CNT_STATUS`` counter equals the records collected, and
+       ``CNT_FETCH_ERR``, ``CNT_RD_ERR`` and ``CNT_WR_ERR`` equal the error
+       bursts seen on the master port (read bursts with an error beat,
+       counted per ID, and write responses with an error). The log gives the
+       cycles in which a failed read burst ended beside a write response.
+     - a descriptor-fetch error, which counts in two counters at once,
+       completions beside error responses
+   * - ``test-top-dma``, ``test-top-dma-small``
+     - Three passes of 32 decodes and 32 encodes with inputs and outputs at
+       every byte offset from 0 to 15 and lengths that end anywhere in a
+       word, posted at once on four rings: without stalls in order (read
+       beats back to back), without stalls reordered between IDs, and with
+       30-cycle latency, 30% stalls and reordering. Outputs match the model,
+       every byte around them and every input is unchanged. The test fails
+       if no read beat came right behind one of its own burst, or if no
+       beats of two IDs interleaved.
+     - every input and output offset, E up to 8,192, back-to-back beats,
+       interleaved read IDs
+   * - ``test-regs-header``
+     - Compiles ``sw/ogc_regs.h`` with the C compiler into a program that
+       prints every value, every helper at every ring, counter and context
+       index, and the sizes and offsets of the record structures, and
+       compares each with ``rtl/ogc_defines.vh``. A name in one file with no
+       counterpart in the other fails unless the script lists it with its
+       reason. Header values with no define are checked against the register
+       and record tables of the interface specification.
+     - every register, field and code of the header
+
+In the small build the encodes of ``test-top-dma-small`` complete
+``INVALID``, so only decode buffers are moved there.
+
+The specification does not say whether an abort finds a job that has
+finished and waits to complete in index order. In ``test-top-queue-word`` the
+block answers "not found" for such a job and completes it normally (an invalid
+descriptor read 40 cycles before its abort, for example). The tests accept either
+answer for a job whose descriptor has been read, and the word test counts
+these answers in its log.
