@@ -39,11 +39,33 @@ compare the RTL leaf by leaf. The metrics of a dead slot are not specified,
 so the model reports them as 0, and you should compare metrics under the live
 mask only.
 
-Soft combining and two-codeword segmentation are modelled in full, but the
-current RTL does not build them. The switches ``COMB_BUILT`` and
-``SEG_BUILT`` in ``ogcmodel/job.py`` are False, so the model expects every
-combining or segmented decode to complete ``INVALID``. Setting them to True
-gives the expectations of the full specification.
+Soft combining and two-codeword segmentation are modelled in full. The
+switches ``COMB_BUILT`` and ``SEG_BUILT`` in ``ogcmodel/job.py`` are True.
+Setting one to False makes the model expect every combining or segmented
+decode to complete ``INVALID``, as a block without the feature would.
+
+Combining store
+---------------
+
+``job.CombStore`` holds the 32 contexts, the slot tick and ``COMB_TIMEOUT``.
+A context keeps its valid and busy flags, N, E, the segmented flag,
+``SCALE``, the transmission count, the tick of its last update and the stored
+sums of each codeword. ``run_job`` applies a combining job to the store at
+once: a first transmission overwrites the context with count 1, an
+accumulate that matches N, E, segmentation and ``SCALE`` adds one to the
+count (up to 15), a CRC pass frees the context, and a mismatch or an invalid
+context gives ``COMB_ERR`` and changes nothing. ``claim`` and ``release``
+mark a context busy while its job runs, and ``release`` records the current
+tick as the last update. ``slot_tick`` advances the tick and frees every
+valid context that is not busy and whose age, modulo 2^16, exceeds the
+timeout. ``state`` returns the expected ``COMB_CTX_STATE`` and
+``COMB_CTX_TICK`` with the mask of the fields that are specified. For a
+context that is not valid only the valid and busy bits are specified.
+
+The model is sequential. It gives the block's results as long as the jobs of
+one context are posted on one ring, so that they dispatch in the order
+given, and a slot tick that falls between a job's post and its completion
+comes after the context was seen busy.
 
 Job files
 ---------

@@ -25,6 +25,8 @@ seed_directed = 7
 seed_decode_mix = 11
 seed_encode_mix = 12
 seed_invalid_mix = 13
+seed_codeword = 14
+seed_steps = 15
 
 DECODE_MIX_JOBS = 120
 ENCODE_MIX_JOBS = 80
@@ -34,7 +36,7 @@ WANT_ATTEMPTS = 300
 DEFAULTS = {
     "op": "decode", "A": 40, "E": 200, "L": 8, "ibil": 1, "scale": 0, "snr": 3.0, "llr_scale": 2.0,
     "want": "any", "llr": "awgn", "rnti": 0, "comb_op": 0, "comb_ctx": 0, "opcode": None,
-    "ring": None, "cycles": None,
+    "ring": None, "cycles": None, "codeword": None,
 }
 OPCODES = {"decode": OP_DECODE, "dci": OP_ENC_DCI, "bch": OP_ENC_BCH}
 REVIEW_COPIES = [100, 100, -100, -60]
@@ -85,6 +87,13 @@ def review_llrs(payload, E, ibil):
     return channel_interleave(values) if ibil else values
 
 
+def codeword_payload(fields):
+    """Return the payload of a case, fixed by its codeword label when it has one."""
+    if fields["codeword"] is None:
+        return None
+    return np.random.default_rng([seed_codeword, fields["codeword"]]).integers(0, 2, fields["A"]).astype(np.uint8)
+
+
 def decode_input(fields, rng):
     """Return the E input bytes of a decode case."""
     A, E = fields["A"], fields["E"]
@@ -101,6 +110,8 @@ def decode_input(fields, rng):
         llrs = rng.integers(-127, 128, E)
     else:
         payload = rng.integers(0, 2, A).astype(np.uint8)
+        if fields["codeword"] is not None:
+            payload = codeword_payload(fields)
         if style == "review":
             llrs = review_llrs(payload, E, fields["ibil"])
         else:
@@ -109,6 +120,11 @@ def decode_input(fields, rng):
                 llrs = 127 * (2 * sent.astype(np.int64) - 1)
             else:
                 llrs = bpsk_llrs(rng, sent, fields["snr"], fields["llr_scale"])
+            half = uci_params(A, E).E_r
+            if style == "first_bad":
+                llrs[:half] = rng.integers(-4, 5, half)
+            elif style == "second_bad":
+                llrs[half:] = rng.integers(-4, 5, E - half)
     return np.clip(llrs, -127, 127).astype(np.int8).tobytes()
 
 
@@ -127,9 +143,22 @@ def make_job(fields, rng):
     return words, data
 
 
-def wanted(outcome, want):
+def wanted(outcome, want, words=None, data=None, store=None):
     if want == "any":
         return True
+    if want in ("alone_fail", "comb_pass", "comb_fail"):
+        alone = list(words)
+        alone[0] &= ~0x3000
+        if run_job(alone, data, BUILDS["default"]).status != jobmodel.ST_CRC_FAIL:
+            return False
+        combined = run_job(words, data, BUILDS["default"], store.copy())
+        if want == "comb_pass":
+            return combined.status == jobmodel.ST_OK
+        if want == "comb_fail":
+            return combined.status == jobmodel.ST_CRC_FAIL
+        return True
+    if want == "seg_one_fail":
+        return outcome.crc in (jobmodel.CRC0 | jobmodel.SEG, jobmodel.CRC1 | jobmodel.SEG)
     if not outcome.codewords:
         return False
     result = outcome.codewords[0]
@@ -145,14 +174,19 @@ def wanted(outcome, want):
     raise SystemExit(f"unknown want '{want}'")
 
 
-def build_case(name, fields, seed):
-    """Return (words, data) of a case, drawing noise until its outcome is the wanted one."""
+def build_case(name, fields, seed, store=None):
+    """Return (words, data) of a case, drawing noise until its outcome is the wanted one.
+
+    ``store`` is the combining store that the job will meet, for the
+    combining outcomes.
+    """
     for attempt in range(WANT_ATTEMPTS):
         rng = np.random.default_rng([seed, zlib.crc32(name.encode()), attempt])
         words, data = make_job(fields, rng)
         if fields["want"] == "any":
             return words, data
-        if wanted(run_job(words, data, BUILDS["default"]), fields["want"]):
+        outcome = run_job(words, data, BUILDS["default"], store.copy() if store else None)
+        if wanted(outcome, fields["want"], words, data, store or jobmodel.CombStore()):
             return words, data
     raise SystemExit(f"{name}: no draw gave '{fields['want']}' in {WANT_ATTEMPTS} attempts")
 
@@ -206,6 +240,165 @@ class JobWriter:
 
     def close(self):
         self.handle.close()
+
+
+ARM_KINDS = ("read_error", "write_error", "abort_prefetch", "abort_spill", "abort_queued", "reset_spill")
+
+
+class StepWriter(JobWriter):
+    """Write a step file: jobs in order with register steps between them.
+
+    Each build keeps its own combining store. Jobs on one context must share
+    a ring and the ticks between their post and the next sync must come
+    after a wait for the context to be busy, so the model's order is the
+    block's order. A context is busy from its job's post to the next sync.
+    """
+
+    def __init__(self, path, header):
+        super().__init__(path, header)
+        self.stores = {build: jobmodel.CombStore() for build in BUILDS}
+        self.pending = {build: {} for build in BUILDS}
+        self.armed = None
+
+    def step_job(self, name, fields, seed):
+        words, data = build_case(name, fields, seed, self.stores["default"])
+        results = {}
+        for build in BUILDS:
+            store = self.stores[build]
+            before = store.copy()
+            result = run_job(list(words), data, BUILDS[build], store)
+            desc = jobmodel.parse_descriptor(words)
+            moved = desc.opcode == OP_DECODE and desc.comb_op and result.status not in (
+                jobmodel.ST_INVALID, jobmodel.ST_COMB_ERR)
+            armed = self.armed if build == "default" else None
+            if armed and not moved:
+                raise SystemExit(f"{name}: '{armed}' needs a combining job that moves data")
+            if armed == "read_error":
+                result = jobmodel.JobResult(jobmodel.ST_READ_ERR, 0, b"", [])
+                store.free(desc.comb_ctx)
+            elif armed == "write_error":
+                result = jobmodel.JobResult(jobmodel.ST_WRITE_ERR, result.crc, result.out, result.codewords)
+                store.free(desc.comb_ctx)
+            elif armed == "abort_queued":
+                result = jobmodel.JobResult(jobmodel.ST_ABORTED, 0, b"", [])
+                self.stores[build] = store = before
+                moved = False
+            elif armed == "reset_spill":
+                self.stores[build] = store = jobmodel.CombStore()
+                self.pending[build] = {}
+                moved = False
+            if moved:
+                self.pending[build].setdefault(desc.comb_ctx, before.contexts[desc.comb_ctx].copy())
+                store.claim(desc.comb_ctx)
+            results[build] = result
+        self.armed = None
+        same = tuple(results["default"][:3]) == tuple(results["small"][:3])
+        targets = [("any", results["default"])] if same else list(results.items())
+        for build, result in targets:
+            self.emit(name, words, data, build, result, fields["ring"], None)
+        return results["default"]
+
+    def command(self, text, build="any"):
+        if build != self.build:
+            self.handle.write(f"build {build}\n")
+            self.build = build
+        self.handle.write(text + "\n")
+
+    def step_sync(self):
+        for build in BUILDS:
+            for ctx in self.pending[build]:
+                self.stores[build].release(ctx)
+            self.pending[build] = {}
+        self.command("sync")
+
+    def step_tick(self, count):
+        for build in BUILDS:
+            for _ in range(count):
+                self.stores[build].slot_tick()
+        self.command(f"tick {count}")
+
+    def step_timeout(self, value):
+        for build in BUILDS:
+            self.stores[build].timeout = value
+        self.command(f"timeout {value}")
+
+    def ctx_line(self, build, ctx):
+        if build == "small":
+            return f"ctx {ctx} 00000000 ffffffff 00000000 ffffffff"
+        store = self.stores[build]
+        if ctx in self.pending[build]:
+            # Only busy and the valid bit from before the job are fixed while the job runs
+            before = self.pending[build][ctx]
+            state = jobmodel.CTX_BUSY | (jobmodel.CTX_VALID if before.valid else 0)
+            return f"ctx {ctx} {state:08x} {jobmodel.CTX_VALID | jobmodel.CTX_BUSY:08x} 00000000 00000000"
+        state, mask, tick, tick_mask = store.state(ctx)
+        return f"ctx {ctx} {state:08x} {mask:08x} {tick:08x} {tick_mask:08x}"
+
+    def step_ctx(self, ctx):
+        lines = {build: self.ctx_line(build, ctx) for build in BUILDS}
+        if lines["default"] == lines["small"]:
+            self.command(lines["default"])
+        else:
+            for build in BUILDS:
+                self.command(lines[build], build)
+
+    def step_wait_busy(self, ctx):
+        if ctx not in self.pending["default"]:
+            raise SystemExit(f"wait_busy {ctx}: no job on the context since the last sync")
+        self.command(f"wait_busy {ctx}", "default")
+
+    def step_arm(self, kind, ctx):
+        if kind not in ARM_KINDS:
+            raise SystemExit(f"unknown arm kind '{kind}'")
+        self.armed = kind
+        self.command(f"arm {kind} {ctx}", "default")
+
+
+def write_steps(outdir, step_name):
+    """Write the job file of a step list from dv/tests/cases."""
+    path = os.path.join(CASES_DIR, step_name)
+    stem = os.path.splitext(step_name)[0]
+    target = os.path.join(outdir, f"{stem}.jobs")
+    writer = StepWriter(target, [f"Steps from {step_name}, written by gen_jobs.py"])
+    with open(path) as handle:
+        lines = list(enumerate(handle, 1))
+    for number, line in lines:
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        verb, *items = line.split()
+        where = f"{path}:{number}"
+        if verb == "job":
+            name, *pairs = items
+            fields = dict(DEFAULTS)
+            for item in pairs:
+                key, sep, value = item.partition("=")
+                if not sep or key not in DEFAULTS:
+                    raise SystemExit(f"{where}: bad field '{item}'")
+                fields[key] = parse_value(value)
+            if fields["ring"] is None:
+                raise SystemExit(f"{where}: a step job needs a ring")
+            result = writer.step_job(name, fields, seed_steps)
+            print(f"[gen_jobs] {stem}: {name} -> {jobmodel.STATUS_NAMES[result.status]}", flush=True)
+        elif verb == "sync" and not items:
+            writer.step_sync()
+        elif verb == "tick" and len(items) == 1:
+            writer.step_tick(int(items[0], 0))
+        elif verb == "timeout" and len(items) == 1:
+            writer.step_timeout(int(items[0], 0))
+        elif verb == "ctx" and items:
+            for item in items:
+                writer.step_ctx(int(item, 0))
+        elif verb == "wait_busy" and len(items) == 1:
+            writer.step_wait_busy(int(items[0], 0))
+        elif verb == "arm" and len(items) == 2:
+            writer.step_arm(items[0], int(items[1], 0))
+        else:
+            raise SystemExit(f"{where}: bad step '{line}'")
+    if writer.pending["default"]:
+        raise SystemExit(f"{path}: jobs after the last sync")
+    writer.close()
+    return target
 
 
 def write_directed(outdir, list_name):
@@ -308,6 +501,11 @@ def main():
         stem = os.path.splitext(list_name)[0]
         if args.only is None or stem in args.only:
             written.append(write_directed(args.outdir, list_name))
+    steps = sorted(name for name in os.listdir(CASES_DIR) if name.endswith(".steps"))
+    for step_name in steps:
+        stem = os.path.splitext(step_name)[0]
+        if args.only is None or stem in args.only:
+            written.append(write_steps(args.outdir, step_name))
     randoms = [
         ("random_decode", seed_decode_mix, DECODE_MIX_JOBS, random_decode_fields),
         ("random_encode", seed_encode_mix, ENCODE_MIX_JOBS, random_encode_fields),

@@ -9,9 +9,9 @@ from .decoder import decode
 from .encoder import encode_bch, encode_dci
 from .ratematch import combine, channel_llrs, rate_recover_sums
 
-# Features of the current landing. A later landing sets these True.
-COMB_BUILT = False
-SEG_BUILT = False
+# Features the model expects the RTL to build
+COMB_BUILT = True
+SEG_BUILT = True
 
 OP_DECODE = 1
 OP_ENC_DCI = 2
@@ -95,24 +95,107 @@ def make_descriptor(opcode, A=0, E=0, log2l=0, ibil=0, scale=0, comb_op=0, comb_
     return [w0, tag & 0xFFFFFFFF, w2, rnti & 0xFFFF]
 
 
-class CombStore:
-    """Soft-combining contexts: parameters and stored 8-bit sums."""
+CONTEXTS = 32
+TICK_MASK = 0xFFFF
+COUNT_MAX = 15
+
+# COMB_CTX_STATE fields
+CTX_VALID = 1 << 0
+CTX_BUSY = 1 << 1
+CTX_SEG = 1 << 2
+CTX_FIELDS_MASK = 0x3FFF_FF77
+
+
+class Context:
+    """One combining context: parameters, counters and stored sums."""
 
     def __init__(self):
-        self.contexts = {}
+        self.valid = False
+        self.busy = False
+        self.key = None
+        self.count = 0
+        self.tick = 0
+        self.sums = None
+
+    def copy(self):
+        other = Context()
+        other.__dict__.update(self.__dict__)
+        return other
+
+
+class CombStore:
+    """Soft-combining contexts, the slot tick and the timeout.
+
+    A job that combines calls ``claim`` at dispatch and ``release`` when its
+    verdict and spill writes are done. The model applies the sums of a job
+    at once (``write`` or ``free``), which matches the block as long as the
+    jobs of one context run in the order they are given to the model.
+    """
+
+    def __init__(self):
+        self.contexts = [Context() for _ in range(CONTEXTS)]
+        self.tick_count = 0
+        self.timeout = 0
+
+    def copy(self):
+        other = CombStore()
+        other.contexts = [context.copy() for context in self.contexts]
+        other.tick_count = self.tick_count
+        other.timeout = self.timeout
+        return other
 
     def check(self, ctx, key):
-        entry = self.contexts.get(ctx)
-        return entry is not None and entry[0] == key
+        context = self.contexts[ctx]
+        return context.valid and context.key == key
 
     def stored(self, ctx, index):
-        return self.contexts[ctx][1][index]
+        return self.contexts[ctx].sums[index]
 
-    def write(self, ctx, key, sums):
-        self.contexts[ctx] = (key, sums)
+    def write(self, ctx, key, sums, first):
+        context = self.contexts[ctx]
+        context.count = 1 if first else min(context.count + 1, COUNT_MAX)
+        context.valid = True
+        context.key = key
+        context.sums = [np.asarray(part).copy() for part in sums]
+        context.tick = self.tick_count
 
     def free(self, ctx):
-        self.contexts.pop(ctx, None)
+        context = self.contexts[ctx]
+        context.valid = False
+        context.key = None
+        context.sums = None
+
+    def claim(self, ctx):
+        self.contexts[ctx].busy = True
+
+    def release(self, ctx):
+        """End a job on the context: the last update is the current tick."""
+        context = self.contexts[ctx]
+        context.busy = False
+        context.tick = self.tick_count
+
+    def slot_tick(self):
+        """Advance the tick and free every idle context older than the timeout."""
+        self.tick_count = (self.tick_count + 1) & TICK_MASK
+        for ctx, context in enumerate(self.contexts):
+            age = (self.tick_count - context.tick) & TICK_MASK
+            if context.valid and not context.busy and age > self.timeout:
+                self.free(ctx)
+
+    def state(self, ctx):
+        """Return (COMB_CTX_STATE, mask, COMB_CTX_TICK, mask) of a context.
+
+        The fields of a context that is not valid are not specified, so only
+        its valid and busy bits are compared.
+        """
+        context = self.contexts[ctx]
+        busy = CTX_BUSY if context.busy else 0
+        if not context.valid:
+            return busy, CTX_VALID | CTX_BUSY, 0, 0
+        ns, E, seg, scale = context.key
+        word = (CTX_VALID | busy | (CTX_SEG if seg else 0) | (scale << 4) | ((ns[0].bit_length() - 1) << 8)
+                | (context.count << 12) | (E << 16))
+        return word, CTX_FIELDS_MASK, context.tick, TICK_MASK
 
 
 def decode_invalid(desc, build):
@@ -175,7 +258,7 @@ def run_decode(desc, data, store):
         if passed:
             store.free(desc.comb_ctx)
         else:
-            store.write(desc.comb_ctx, key, new_sums)
+            store.write(desc.comb_ctx, key, new_sums, desc.comb_op == 1)
     status = ST_OK if passed else ST_CRC_FAIL
     return JobResult(status, crc, pack_bits(payload), results)
 

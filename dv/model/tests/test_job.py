@@ -44,8 +44,7 @@ def test_decode_crc_fail_writes_payload():
 INVALID_DECODES = [
     dict(A=11, E=100), dict(A=1707, E=8000), dict(A=100, E=0), dict(A=100, E=8193),
     dict(A=100, E=100), dict(A=12, E=20), dict(A=100, E=300, comb_op=3),
-    dict(A=1013, E=1060), dict(A=400, E=2000),  # segmented, not built in this landing
-    dict(A=100, E=300, comb_op=1), dict(A=100, E=300, comb_op=2),  # combining, not built
+    dict(A=1706, E=1722), dict(A=1013, E=1035),
 ]
 
 
@@ -93,21 +92,91 @@ def test_encode_jobs():
     assert run_job(make_descriptor(OP_ENC_DCI, A=40, E=64), bytes(5)).status == ST_OK
 
 
-def test_segmented_and_combining_when_built(monkeypatch):
-    # The full behaviour is modelled already and switched on by the landing flags
-    monkeypatch.setattr(job, "SEG_BUILT", True)
-    monkeypatch.setattr(job, "COMB_BUILT", True)
+def test_segmented_jobs():
     rng = np.random.default_rng(21)
     for A, E in [(1013, 1060), (401, 2001), (1706, 8192)]:
         payload, words, data = _decode_job(rng, A, E, 2)
         result = run_job(words, data)
         assert result.status == ST_OK and result.crc == 7
         assert result.out == pack_bits(payload)
+        assert len(result.codewords) == 2
+    payload, words, data = _decode_job(rng, 1012, 1060, 2)
+    assert run_job(words, data).crc == 1
+
+
+def test_segmented_one_crc_fails():
+    rng = np.random.default_rng(5)
+    payload, words, data = _decode_job(rng, 401, 2001, 3)
+    noisy = np.frombuffer(data, dtype=np.int8).copy()
+    noisy[1000:] = rng.integers(-3, 4, noisy.size - 1000)
+    result = run_job(words, noisy.tobytes())
+    assert result.status == ST_CRC_FAIL and result.crc == job.CRC0 | job.SEG
+    # The first codeword carries the filler bit and the first 200 payload bits
+    assert unpack_bits(result.out, 200).tolist() == payload[:200].tolist()
+
+
+def test_combining_store_rules():
     store = job.CombStore()
+    rng = np.random.default_rng(21)
     # Zero LLRs would decode to the all-zero block, which passes CRC11
     data = rng.integers(-5, 6, 200).astype(np.int8).tobytes()
-    first = make_descriptor(OP_DECODE, A=60, E=200, log2l=2, ibil=1, comb_op=1, comb_ctx=3)
+    first = make_descriptor(OP_DECODE, A=60, E=200, log2l=2, ibil=1, scale=1, comb_op=1, comb_ctx=3)
     assert run_job(first, data, store=store).status == ST_CRC_FAIL
-    mismatch = make_descriptor(OP_DECODE, A=60, E=210, log2l=2, ibil=1, comb_op=2, comb_ctx=3)
-    assert run_job(mismatch, bytes(210), store=store).status == job.ST_COMB_ERR
-    assert store.check(3, ((256,), 200, False, 0))
+    key = ((256,), 200, False, 1)
+    assert store.check(3, key)
+    state, mask, tick, tick_mask = store.state(3)
+    assert state == 1 | (1 << 4) | (8 << 8) | (1 << 12) | (200 << 16) and mask == job.CTX_FIELDS_MASK
+
+    # Every mismatch completes COMB_ERR and leaves the context unchanged
+    sums = [part.copy() for part in store.contexts[3].sums]
+    for fields in [dict(E=210), dict(scale=0), dict(A=60, E=600), dict(ctx=4)]:
+        E = fields.get("E", 200)
+        words = make_descriptor(OP_DECODE, A=fields.get("A", 60), E=E, log2l=2, ibil=1,
+                                scale=fields.get("scale", 1), comb_op=2, comb_ctx=fields.get("ctx", 3))
+        assert run_job(words, bytes(E), store=store).status == job.ST_COMB_ERR
+        assert store.state(3)[0] == state
+        assert all(np.array_equal(a, b) for a, b in zip(sums, store.contexts[3].sums))
+
+    # A matching accumulate combines with the original sums and counts to 15
+    acc = make_descriptor(OP_DECODE, A=60, E=200, log2l=2, ibil=1, scale=1, comb_op=2, comb_ctx=3)
+    noise = bytes(200)
+    for count in range(2, 18):
+        result = run_job(acc, noise, store=store)
+        assert result.status == ST_CRC_FAIL
+        assert (store.state(3)[0] >> 12) & 0xF == min(count, 15)
+        assert all(np.array_equal(a, b) for a, b in zip(sums, store.contexts[3].sums))
+
+
+def test_combining_timeout():
+    store = job.CombStore()
+    store.timeout = 2
+    store.write(5, ((64,), 50, False, 0), [np.zeros(64)], True)
+    store.write(6, ((64,), 50, False, 0), [np.zeros(64)], True)
+    store.claim(6)
+    for _ in range(2):
+        store.slot_tick()
+    assert store.state(5)[0] & job.CTX_VALID
+    store.slot_tick()
+    assert not store.state(5)[0] & job.CTX_VALID
+    assert store.state(6)[0] & (job.CTX_VALID | job.CTX_BUSY) == job.CTX_VALID | job.CTX_BUSY
+    store.release(6)
+    assert store.state(6)[2] == 3
+    store.slot_tick()
+    store.slot_tick()
+    assert store.state(6)[0] & job.CTX_VALID
+    store.slot_tick()
+    assert not store.state(6)[0] & job.CTX_VALID
+    # The tick wraps at 2^16 and the age is taken modulo 2^16
+    store.tick_count = 0xFFFF
+    store.write(7, ((64,), 50, False, 0), [np.zeros(64)], True)
+    store.slot_tick()
+    store.slot_tick()
+    assert store.state(7)[0] & job.CTX_VALID and store.state(7)[2] == 0xFFFF
+    store.slot_tick()
+    assert not store.state(7)[0] & job.CTX_VALID
+
+
+def test_combining_needs_the_build():
+    words = make_descriptor(OP_DECODE, A=60, E=200, log2l=2, ibil=1, comb_op=1, comb_ctx=3)
+    assert run_job(words, bytes(200), SMALL_BUILD).status == ST_INVALID
+    assert run_job(words, bytes(200), DEFAULT_BUILD).status != ST_INVALID
