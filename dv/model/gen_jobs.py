@@ -143,7 +143,7 @@ def make_job(fields, rng):
     return words, data
 
 
-def wanted(outcome, want, words=None, data=None, store=None):
+def wanted(outcome, want, words=None, data=None, store=None, fields=None):
     if want == "any":
         return True
     if want in ("alone_fail", "comb_pass", "comb_fail"):
@@ -153,7 +153,8 @@ def wanted(outcome, want, words=None, data=None, store=None):
             return False
         combined = run_job(words, data, BUILDS["default"], store.copy())
         if want == "comb_pass":
-            return combined.status == jobmodel.ST_OK
+            payload = codeword_payload(fields)
+            return combined.status == jobmodel.ST_OK and (payload is None or combined.out == pack_bits(payload))
         if want == "comb_fail":
             return combined.status == jobmodel.ST_CRC_FAIL
         return True
@@ -186,7 +187,7 @@ def build_case(name, fields, seed, store=None):
         if fields["want"] == "any":
             return words, data
         outcome = run_job(words, data, BUILDS["default"], store.copy() if store else None)
-        if wanted(outcome, fields["want"], words, data, store or jobmodel.CombStore()):
+        if wanted(outcome, fields["want"], words, data, store or jobmodel.CombStore(), fields):
             return words, data
     raise SystemExit(f"{name}: no draw gave '{fields['want']}' in {WANT_ATTEMPTS} attempts")
 
@@ -288,7 +289,7 @@ class StepWriter(JobWriter):
                 self.pending[build] = {}
                 moved = False
             if moved:
-                self.pending[build].setdefault(desc.comb_ctx, before.contexts[desc.comb_ctx].copy())
+                self.pending[build].setdefault(desc.comb_ctx, desc.comb_op)
                 store.claim(desc.comb_ctx)
             results[build] = result
         self.armed = None
@@ -327,10 +328,12 @@ class StepWriter(JobWriter):
             return f"ctx {ctx} 00000000 ffffffff 00000000 ffffffff"
         store = self.stores[build]
         if ctx in self.pending[build]:
-            # Only busy and the valid bit from before the job are fixed while the job runs
-            before = self.pending[build][ctx]
-            state = jobmodel.CTX_BUSY | (jobmodel.CTX_VALID if before.valid else 0)
-            return f"ctx {ctx} {state:08x} {jobmodel.CTX_VALID | jobmodel.CTX_BUSY:08x} 00000000 00000000"
+            # While a job runs only busy is fixed, and valid too when the job accumulates
+            if self.pending[build][ctx] == 2:
+                mask = jobmodel.CTX_VALID | jobmodel.CTX_BUSY
+            else:
+                mask = jobmodel.CTX_BUSY
+            return f"ctx {ctx} {mask:08x} {mask:08x} 00000000 00000000"
         state, mask, tick, tick_mask = store.state(ctx)
         return f"ctx {ctx} {state:08x} {mask:08x} {tick:08x} {tick_mask:08x}"
 

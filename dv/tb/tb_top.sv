@@ -475,6 +475,36 @@ module tb_top #(
   byte unsigned in_pool[$];
   byte unsigned out_pool[$];
 
+  // Steps of a step file, in file order: jobs and register steps
+  localparam int ACT_JOB = 0;
+  localparam int ACT_SYNC = 1;
+  localparam int ACT_TICK = 2;
+  localparam int ACT_TIMEOUT = 3;
+  localparam int ACT_CTX = 4;
+  localparam int ACT_WAIT_BUSY = 5;
+  localparam int ACT_ARM = 6;
+
+  int          act_kind[$];
+  int          act_arg[$];
+  logic [31:0] act_state[$];
+  logic [31:0] act_state_mask[$];
+  logic [31:0] act_tick[$];
+  logic [31:0] act_tick_mask[$];
+  string       act_name[$];
+  int          steps_other = 0;
+
+  function automatic void add_step(int kind, int arg, logic [31:0] state, logic [31:0] state_mask,
+                                   logic [31:0] tick, logic [31:0] tick_mask, string name);
+    act_kind.push_back(kind);
+    act_arg.push_back(arg);
+    act_state.push_back(state);
+    act_state_mask.push_back(state_mask);
+    act_tick.push_back(tick);
+    act_tick_mask.push_back(tick_mask);
+    act_name.push_back(name);
+    if (kind != ACT_JOB) steps_other++;
+  endfunction
+
   function automatic bit build_is_default();
     return ENABLE_ENC == 1 && ENABLE_COMB == 1 && MAX_L == 8;
   endfunction
@@ -531,6 +561,35 @@ module tb_top #(
     if (last < first) return "";
     return line.substr(first, last);
   endfunction
+
+  // Record one register step of a step file
+  task automatic parse_step(string path, int line_no, string line, string word, bit build_ok);
+    int value;
+    logic [31:0] state, state_mask, tick, tick_mask;
+    string kind;
+    int fields;
+    if (word == "sync") begin
+      fields = 1;
+      value = 0;
+    end else if (word == "ctx") begin
+      fields = $sscanf(line, "ctx %d %h %h %h %h", value, state, state_mask, tick, tick_mask) == 5;
+      fields = fields && value >= 0 && value < 32;
+    end else if (word == "arm") begin
+      fields = $sscanf(line, "arm %s %d", kind, value) == 2;
+    end else begin
+      fields = $sscanf(line, {word, " %d"}, value) == 1 && value >= 0;
+    end
+    if (!fields) abort_test($sformatf("%s:%0d: bad step '%s'", path, line_no, line));
+    if (!build_ok) return;
+    case (word)
+      "sync": add_step(ACT_SYNC, 0, 0, 0, 0, 0, "");
+      "tick": add_step(ACT_TICK, value, 0, 0, 0, 0, "");
+      "timeout": add_step(ACT_TIMEOUT, value, 0, 0, 0, 0, "");
+      "ctx": add_step(ACT_CTX, value, state, state_mask, tick, tick_mask, "");
+      "wait_busy": add_step(ACT_WAIT_BUSY, value, 0, 0, 0, 0, "");
+      default: add_step(ACT_ARM, value, 0, 0, 0, 0, kind);
+    endcase
+  endtask
 
   // Load every job of a file that belongs to this build
   task automatic load_jobs(string path);
@@ -603,6 +662,8 @@ module tb_top #(
         def_out_off.push_back(out_start);
         def_out_len.push_back(0);
         def_cycles_max.push_back(0);
+      end else if (!in_job && word inside {"sync", "tick", "timeout", "ctx", "wait_busy", "arm"}) begin
+        parse_step(path, line_no, line, word, build_ok);
       end else if (!in_job) begin
         abort_test($sformatf("%s:%0d: '%s' outside a job", path, line_no, line));
       end else if (word == "ring") begin
@@ -643,6 +704,7 @@ module tb_top #(
         in_job = 0;
         if (build_ok) begin
           loaded++;
+          add_step(ACT_JOB, def_name.size() - 1, 0, 0, 0, 0, name);
         end else begin
           // Drop a job of the other build
           skipped++;
@@ -828,6 +890,17 @@ module tb_top #(
   bit     monitor_on = 0;
   longint bursts_read = 0;
   longint bursts_write = 0;
+  int     comb_ar_seen[32];
+  int     comb_aw_seen[32];
+
+  // Count the stored-sum bursts of each context
+  function automatic void count_comb_burst(longint addr, bit is_write);
+    int ctx;
+    if (comb_hi <= comb_lo || addr < comb_lo || addr >= comb_hi) return;
+    ctx = int'((addr - comb_lo) / 2048);
+    if (is_write) comb_aw_seen[ctx]++;
+    else comb_ar_seen[ctx]++;
+  endfunction
 
   function automatic void check_burst(int id, longint addr, int len, int dir);
     longint lo = addr;
@@ -909,6 +982,10 @@ module tb_top #(
                     (m_axi_rvalid && m_axi_rready && m_axi_rlast ? 1 : 0);
       writes_open <= writes_open + (m_axi_awvalid && m_axi_awready ? 1 : 0) -
                      (m_axi_bvalid && m_axi_bready ? 1 : 0);
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == `OGC_CLIENT_COMB)
+        count_comb_burst(longint'(m_axi_araddr), 1'b0);
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == `OGC_CLIENT_COMB)
+        count_comb_burst(longint'(m_axi_awaddr), 1'b1);
       if (m_axi_arvalid && m_axi_arready) begin
         bursts_read++;
         check_burst(int'(m_axi_arid), longint'(m_axi_araddr), int'(m_axi_arlen), DIR_READ);
@@ -1229,7 +1306,9 @@ module tb_top #(
     end else begin
       void'(ring_open[ring].pop_front());
     end
-    who = $sformatf("job %s (ring %0d index %0d)", def_name[d], ring, index);
+    who = $sformatf("job %s (ring %0d index %0d, A %0d E %0d%s)", def_name[d], ring, index, def_w2[d][10:0],
+                    def_w2[d][29:16], def_comb_op(d) == 0 ? "" :
+                    $sformatf(" COMB_OP %0d context %0d", def_comb_op(d), def_w0[d][20:16]));
 
     // Expected status
     if (fetch_mark[ring][index]) exp_status = ST_FETCH_ERR;
@@ -1245,7 +1324,10 @@ module tb_top #(
     never_decoded = exp_status inside {ST_INVALID, ST_FETCH_ERR, ST_READ_ERR, ST_COMB_ERR} || def_opcode(d) != 1;
     if (exp_status == ST_OK || exp_status == ST_CRC_FAIL)
       check(crc == def_crc[d], $sformatf("%s: CRC flags %0d, expected %0d", who, crc, def_crc[d]));
-    else if (never_decoded) check(crc == 0, $sformatf("%s: CRC flags %0d for a job that never decoded", who, crc));
+    else if (never_decoded || exp_status == ST_ABORTED)
+      check(crc == 0, $sformatf("%s: CRC flags %0d, expected 0 for status %0d", who, crc, exp_status));
+    else if (exp_status == ST_WRITE_ERR && def_status[d] == ST_WRITE_ERR)
+      check(crc == def_crc[d], $sformatf("%s: CRC flags %0d after a write error, expected %0d", who, crc, def_crc[d]));
     if (never_decoded) begin
       check(word2 == 0, $sformatf("%s: CYCLES %0d, expected 0", who, word2));
     end else if (exp_status == ST_OK || exp_status == ST_CRC_FAIL) begin
@@ -1693,9 +1775,12 @@ module tb_top #(
     table_add("CQ_LOG2SIZE", `OGC_REG_CQ_LOG2SIZE, 1, 32'hFFFF_FFF5, 4'hF, 5, '1);
     table_add("CQ_CONS all ones", `OGC_REG_CQ_CONS, 1, '1, 4'hF, 32'h3FF, '1);
     table_add("CQ_CONS cleared", `OGC_REG_CQ_CONS, 1, 0, 4'hF, 0, '1);
-    table_add("COMB_BASE_LO all ones", `OGC_REG_COMB_BASE_LO, 1, '1, 4'hF, 32'hFFFF_F800, '1);
-    table_add("COMB_BASE_HI all ones", `OGC_REG_COMB_BASE_HI, 1, '1, 4'hF, '1, 32'(high_mask));
-    table_add("COMB_TIMEOUT all ones", `OGC_REG_COMB_TIMEOUT, 1, '1, 4'hF, 32'hFFFF, '1);
+    // The small build's combining registers are checked by the comb_regs test
+    if (ENABLE_COMB) begin
+      table_add("COMB_BASE_LO all ones", `OGC_REG_COMB_BASE_LO, 1, '1, 4'hF, 32'hFFFF_F800, '1);
+      table_add("COMB_BASE_HI all ones", `OGC_REG_COMB_BASE_HI, 1, '1, 4'hF, '1, 32'(high_mask));
+      table_add("COMB_TIMEOUT all ones", `OGC_REG_COMB_TIMEOUT, 1, '1, 4'hF, 32'hFFFF, '1);
+    end
     for (int r = 0; r < loop_4; r++) begin
       table_add($sformatf("RING_BASE_LO %0d all ones", r), ring_reg(r, `OGC_RING_BASE_LO), 1, '1, 4'hF,
                 32'hFFFF_FFC0, '1);
@@ -1706,11 +1791,15 @@ module tb_top #(
     end
 
     // Byte strobes
-    table_add("COMB_TIMEOUT", `OGC_REG_COMB_TIMEOUT, 1, 32'h0000_ABCD, 4'hF, 32'hABCD, '1);
-    table_add("COMB_TIMEOUT after a write of byte 1 only", `OGC_REG_COMB_TIMEOUT, 1, 32'h5555_1234, 4'b0010,
-              32'h12CD, '1);
-    table_add("COMB_TIMEOUT after a write with no strobes", `OGC_REG_COMB_TIMEOUT, 1, 32'h5555_5555, 4'b0000,
-              32'h12CD, '1);
+    if (ENABLE_COMB) begin
+      table_add("COMB_TIMEOUT", `OGC_REG_COMB_TIMEOUT, 1, 32'h0000_ABCD, 4'hF, 32'hABCD, '1);
+      table_add("COMB_TIMEOUT after a write of byte 1 only", `OGC_REG_COMB_TIMEOUT, 1, 32'h5555_1234, 4'b0010,
+                32'h12CD, '1);
+      table_add("COMB_TIMEOUT after a write with no strobes", `OGC_REG_COMB_TIMEOUT, 1, 32'h5555_5555, 4'b0000,
+                32'h12CD, '1);
+    end
+    table_add("RING_BASE_LO 3 after a write of byte 1 only", ring_reg(3, `OGC_RING_BASE_LO), 1, 32'h5555_1234,
+              4'b0010, 32'hFFFF_12C0, '1);
 
     // Address bits 1:0 are ignored
     table_add("ID at byte address 3", 16'h0003, 0, 0, 4'h0, `OGC_ID_VALUE, '1);
@@ -1755,9 +1844,9 @@ module tb_top #(
     // A read and a write together
     fork
       axil_expect(`OGC_REG_ID, `OGC_ID_VALUE, '1, "ID read beside a write");
-      axil_write(`OGC_REG_COMB_TIMEOUT, 32'h77);
+      axil_write(ring_reg(2, `OGC_RING_BASE_LO), 32'h7700);
     join
-    axil_expect(`OGC_REG_COMB_TIMEOUT, 32'h77, '1, "COMB_TIMEOUT written beside a read");
+    axil_expect(ring_reg(2, `OGC_RING_BASE_LO), 32'h7700, '1, "RING_BASE_LO 2 written beside a read");
 
     // Abort of nothing reports not found and raises interrupt bit 6
     $display("[tb] abort status and interrupt");
@@ -1897,6 +1986,37 @@ module tb_top #(
     check(lost == 0, $sformatf("%0d completions left IRQ_STATUS bit 0 clear without irq ever rising", lost));
     $display("[tb] set-wins sweep: bit 0 kept %0d times of 13, no lost set %0d", set_after, lost == 0);
     axil_write(`OGC_REG_IRQ_MASK, 32'h0);
+  endtask
+
+  // Combining registers of either build, and a context that times out with no job
+  task automatic test_comb_regs();
+    logic [31:0] build_value = {16'd1, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
+    logic [1:0] resp;
+    $display("[tb] combining registers, ENABLE_COMB = %0d", ENABLE_COMB);
+    table_clear();
+    table_add("BUILD", `OGC_REG_BUILD, 0, 0, 4'h0, build_value, '1);
+    for (int c = 0; c < 32; c++) begin
+      table_add($sformatf("COMB_CTX_STATE %0d at reset", c), `OGC_REG_COMB_CTX_BASE + 16'(8 * c), 0, 0, 4'h0, 0, '1);
+      table_add($sformatf("COMB_CTX_TICK %0d at reset", c), `OGC_REG_COMB_CTX_BASE + 16'(8 * c + 4), 0, 0, 4'h0, 0,
+                '1);
+    end
+    table_add("COMB_CTX_STATE 5 after a write", `OGC_REG_COMB_CTX_BASE + 16'(8 * 5), 1, '1, 4'hF, 0, '1);
+    table_add("COMB_CTX_TICK 31 after a write", `OGC_REG_COMB_CTX_BASE + 16'(8 * 31 + 4), 1, '1, 4'hF, 0, '1);
+    table_add("COMB_BASE_LO all ones", `OGC_REG_COMB_BASE_LO, 1, '1, 4'hF, ENABLE_COMB ? 32'hFFFF_F800 : 0, '1);
+    table_add("COMB_BASE_HI all ones", `OGC_REG_COMB_BASE_HI, 1, '1, 4'hF, ENABLE_COMB ? 32'hFF : 0,
+              ADDR_WIDTH >= 64 ? '1 : 32'((64'd1 << (ADDR_WIDTH - 32)) - 1));
+    table_add("COMB_TIMEOUT all ones", `OGC_REG_COMB_TIMEOUT, 1, '1, 4'hF, ENABLE_COMB ? 32'hFFFF : 0, '1);
+    table_add("COMB_TIMEOUT byte 1 only", `OGC_REG_COMB_TIMEOUT, 1, 32'h5555_12AB, 4'b0010,
+              ENABLE_COMB ? 32'h12FF : 0, '1);
+    table_add("COMB_TIMEOUT cleared", `OGC_REG_COMB_TIMEOUT, 1, 0, 4'hF, 0, '1);
+    table_run();
+    for (int k = 0; k < loop_4; k++) begin
+      axil_write_resp(`OGC_REG_SLOT_TICK, $urandom, 4'hF, resp);
+      check(resp == `OGC_RESP_OKAY, $sformatf("SLOT_TICK write: response %0d", resp));
+    end
+    axil_expect(`OGC_REG_SLOT_TICK, 0, '1, "SLOT_TICK reads 0");
+    for (int c = 0; c < 32; c++)
+      axil_expect(`OGC_REG_COMB_CTX_BASE + 16'(8 * c), 0, '1, $sformatf("COMB_CTX_STATE %0d after four ticks", c));
   endtask
 
   // Register values after a reset
@@ -2051,6 +2171,259 @@ module tb_top #(
                     last_done_cycle - slot_start));
   endtask
 
+
+  // ---------------------------------------------------------------------
+  // Step files: combining and segmentation
+  // ---------------------------------------------------------------------
+
+  bit  comb_used[32];
+  bit  ctx_aborted[32];
+  localparam int COMB_GUARD_BELOW = 64;
+  localparam int COMB_GUARD_ABOVE = 4096;
+
+  function automatic byte unsigned comb_pattern(longint addr);
+    return 8'(addr ^ (addr >> 8) ^ 8'h5C);
+  endfunction
+
+  // Fill the combining area and the bytes around it with a known pattern
+  task automatic comb_guard_fill();
+    for (longint a = comb_lo - COMB_GUARD_BELOW; a < comb_hi + COMB_GUARD_ABOVE; a++)
+      u_mem.write_byte(a, comb_pattern(a));
+    for (int c = 0; c < 32; c++) comb_used[c] = 0;
+  endtask
+
+  // Contexts that no job named, and the memory around the area, must hold the pattern
+  task automatic comb_guard_check(string when);
+    longint a;
+    int bad;
+    longint first_bad;
+    for (int c = -1; c <= 32; c++) begin
+      longint lo = c < 0 ? comb_lo - COMB_GUARD_BELOW : comb_lo + 2048 * c;
+      longint hi = c < 0 ? comb_lo : (c == 32 ? comb_hi + COMB_GUARD_ABOVE : lo + 2048);
+      if (c >= 0 && c < 32 && comb_used[c]) continue;
+      bad = 0;
+      for (a = lo; a < hi; a++) begin
+        if (u_mem.read_byte(a) != comb_pattern(a)) begin
+          if (bad == 0) first_bad = a;
+          bad++;
+        end
+      end
+      check(bad == 0, $sformatf("%s: %0d bytes changed %s, first at COMB_BASE %s 0x%0h (0x%02h, expected 0x%02h)",
+                                when, bad, c < 0 ? "below the combining area" :
+                                c == 32 ? "above the combining area" : $sformatf("in context %0d, which no job named", c),
+                                first_bad >= comb_lo ? "+" : "-",
+                                first_bad >= comb_lo ? first_bad - comb_lo : comb_lo - first_bad,
+                                u_mem.read_byte(first_bad), comb_pattern(first_bad)));
+    end
+  endtask
+
+  // Abort one job and wait for the request to finish
+  task automatic abort_job(int inst, output int status);
+    logic [31:0] data;
+    logic [31:0] irq_status;
+    int polls = 0;
+    int r = inst_ring[inst];
+    axil_write(`OGC_REG_IRQ_STATUS, 32'h40);
+    axil_write(`OGC_REG_ABORT_REQ, {22'd0, 2'(r), 8'(inst_index[inst])});
+    do begin
+      axil_read(`OGC_REG_IRQ_STATUS, irq_status);
+      if (++polls > 2000) abort_test($sformatf("abort of ring %0d index %0d never finished", r, inst_index[inst]));
+    end while (!irq_status[6]);
+    axil_read(`OGC_REG_ABORT_STATUS, data);
+    axil_write(`OGC_REG_IRQ_STATUS, 32'h40);
+    status = int'(data[1:0]);
+    $display("[tb] @%0d abort of %s (ring %0d index %0d): status %0d", cycle, def_name[inst_def[inst]], r,
+             inst_index[inst], status);
+    if (status == 2) inst_abort[inst] = 2;
+    else inst_abort[inst] = 3;
+  endtask
+
+  // Wait for a stored-sum burst of a context that began after the given count
+  task automatic wait_comb_burst(int ctx, bit is_write, int seen_before, int inst, output bit seen);
+    longint start = cycle;
+    seen = 0;
+    while (cycle - start < 200000 && inst_state[inst] != STATE_DONE) begin
+      if ((is_write ? comb_aw_seen[ctx] : comb_ar_seen[ctx]) > seen_before) begin
+        seen = 1;
+        return;
+      end
+      @(posedge clk);
+      if ((cycle - start) % 500 == 0) collect();
+    end
+  endtask
+
+  // Wait until every posted job has completed
+  task automatic steps_sync();
+    longint last_progress = cycle;
+    int done_before;
+    while (completed < expected_total) begin
+      for (int r = 0; r < loop_4; r++) if (ring_todo[r].size() > 0) begin
+        if (ring_free(r) == 0) refresh_cons(r);
+        post_jobs(r, 256);
+      end
+      repeat ($urandom_range(doorbell_gap, 20)) @(posedge clk);
+      done_before = completed;
+      collect();
+      if (completed != done_before) last_progress = cycle;
+      if (cycle - last_progress > stall_limit) begin
+        for (int q = 0; q < loop_4; q++) begin
+          if (ring_open[q].size() > 0)
+            $display("[tb] ring %0d: %0d open jobs, oldest %s index %0d", q, ring_open[q].size(),
+                     def_name[inst_def[ring_open[q][0]]], inst_index[ring_open[q][0]]);
+        end
+        abort_test($sformatf("no completion for %0d cycles, %0d of %0d jobs complete", stall_limit, completed,
+                             expected_total));
+      end
+    end
+    if (ENABLE_COMB) comb_guard_check("after a sync");
+  endtask
+
+  // Reset in the middle of a job, with register accesses in the first cycle after it
+  task automatic steps_reset();
+    logic [31:0] data;
+    $display("[tb] @%0d reset with %0d read and %0d write bursts open", cycle, reads_open, writes_open);
+    assert_reset($urandom_range(6, 1));
+    retire_all();
+    for (int s = 0; s < loop_8; s++) status_count[s] = 0;
+    monitor_on = 0;
+    release_reset_with_access(0, 8'd0);
+    check_reset_values();
+    for (int c = 0; c < 32; c++) begin
+      axil_expect(`OGC_REG_COMB_CTX_BASE + 16'(8 * c), 0, '1, $sformatf("COMB_CTX_STATE %0d after reset", c));
+      axil_expect(`OGC_REG_COMB_CTX_BASE + 16'(8 * c + 4), 0, '1, $sformatf("COMB_CTX_TICK %0d after reset", c));
+    end
+    axil_expect(`OGC_REG_COMB_BASE_LO, 0, '1, "COMB_BASE_LO after reset");
+    axil_expect(`OGC_REG_COMB_TIMEOUT, 0, '1, "COMB_TIMEOUT after reset");
+    reset_counts();
+    setup_cq(cq_log2);
+    if (ENABLE_COMB) begin
+      axil_write(`OGC_REG_COMB_BASE_LO, comb_lo[31:0]);
+      axil_write(`OGC_REG_COMB_BASE_HI, comb_lo[63:32]);
+    end
+    for (int r = 0; r < loop_4; r++) setup_ring(r, ring_log2[r], 1'b1);
+    monitor_on = 1;
+  endtask
+
+  // Post one job of a step file, with its armed fault
+  task automatic steps_job(int d, string armed);
+    int inst;
+    int r = def_ring[d];
+    int ctx = int'(def_w0[d][20:16]);
+    bit comb = def_opcode(d) == 1 && def_comb_op(d) != 0;
+    int seen_before;
+    int status;
+    bit seen;
+    logic [31:0] data;
+    longint area = comb_lo + 2048 * ctx;
+    make_instance(d, r, inst);
+    if (comb) begin
+      comb_used[ctx] = 1;
+      ctx_aborted[ctx] = 0;
+    end
+
+    // Faults on the stored sums of the job's context
+    if (armed == "read_error") begin
+      inst_force[inst] = ST_READ_ERR;
+      rg_live[inst_out_region[inst]] = 1'b0;
+      add_error_range(area, area + 2047, 0, `OGC_RESP_SLVERR, inst);
+    end else if (armed == "write_error") begin
+      inst_force[inst] = ST_WRITE_ERR;
+      add_error_range(area, area + 2047, 1, `OGC_RESP_DECERR, inst);
+    end
+    seen_before = armed == "abort_prefetch" ? comb_ar_seen[ctx] : comb_aw_seen[ctx];
+    ring_todo[r].push_back(inst);
+    expected_total++;
+    if (ring_free(r) == 0) refresh_cons(r);
+    post_jobs(r, 256);
+
+    if (armed == "abort_queued") begin
+      // The job waits for a busy context, so the abort must find it before it runs
+      abort_job(inst, status);
+      check(status == 2, $sformatf("%s: abort while waiting for busy context %0d: ABORT_STATUS %0d, expected 2",
+                                   def_name[d], ctx, status));
+      axil_read(`OGC_REG_COMB_CTX_BASE + 16'(8 * ctx), data);
+      check(data[1], $sformatf("%s: context %0d was no longer busy when the abort finished (0x%08h), so the case did not hold",
+                               def_name[d], ctx, data));
+    end else if (armed == "abort_prefetch" || armed == "abort_spill" || armed == "reset_spill") begin
+      wait_comb_burst(ctx, armed != "abort_prefetch", seen_before, inst, seen);
+      check(seen, $sformatf("%s: no %s burst on context %0d before the job ended", def_name[d],
+                            armed == "abort_prefetch" ? "prefetch" : "spill", ctx));
+      if (seen && armed == "reset_spill") begin
+        steps_reset();
+      end else if (seen) begin
+        abort_job(inst, status);
+        if (status == 2) ctx_aborted[ctx] = 1;
+      end
+    end
+  endtask
+
+  // Read a context and compare it under the masks of the model
+  task automatic steps_ctx(int t);
+    int ctx = act_arg[t];
+    logic [31:0] state;
+    logic [31:0] tick;
+    logic [31:0] expected = act_state[t];
+    logic [31:0] mask = act_state_mask[t];
+    logic [31:0] tick_mask = act_tick_mask[t];
+    string why = "";
+    if (ctx_aborted[ctx]) begin
+      expected = 0;
+      mask = 32'h3;
+      tick_mask = 0;
+      why = " (its last job was aborted after it touched the sums)";
+    end
+    axil_read(`OGC_REG_COMB_CTX_BASE + 16'(8 * ctx), state);
+    axil_read(`OGC_REG_COMB_CTX_BASE + 16'(8 * ctx + 4), tick);
+    check((state & mask) == (expected & mask),
+          $sformatf("COMB_CTX_STATE %0d%s: 0x%08h, expected 0x%08h under mask 0x%08h", ctx, why, state, expected,
+                    mask));
+    check((tick & tick_mask) == (act_tick[t] & tick_mask),
+          $sformatf("COMB_CTX_TICK %0d%s: 0x%08h, expected 0x%08h under mask 0x%08h", ctx, why, tick, act_tick[t],
+                    tick_mask));
+  endtask
+
+  // Run the steps of the loaded files in order
+  task automatic run_steps();
+    string armed = "";
+    logic [31:0] data;
+    logic [1:0] resp;
+    longint start;
+    int polls;
+    reset_counts();
+    if (ENABLE_COMB) comb_guard_fill();
+    for (int c = 0; c < 32; c++) ctx_aborted[c] = 0;
+    for (int t = 0; t < act_kind.size(); t++) begin
+      case (act_kind[t])
+        ACT_JOB: begin
+          steps_job(act_arg[t], armed);
+          armed = "";
+        end
+        ACT_SYNC: steps_sync();
+        ACT_TICK: begin
+          for (int k = 0; k < act_arg[t]; k++) axil_write(`OGC_REG_SLOT_TICK, $urandom);
+          // The timeout takes effect within 40 cycles of the write response
+          repeat (48) @(posedge clk);
+        end
+        ACT_TIMEOUT: axil_write(`OGC_REG_COMB_TIMEOUT, act_arg[t]);
+        ACT_CTX: steps_ctx(t);
+        ACT_WAIT_BUSY: begin
+          start = cycle;
+          polls = 0;
+          do begin
+            axil_read_resp(`OGC_REG_COMB_CTX_BASE + 16'(8 * act_arg[t]), data, resp);
+            polls++;
+          end while (!(resp == `OGC_RESP_OKAY && data[1]) && cycle - start < 100000);
+          check(resp == `OGC_RESP_OKAY && data[1],
+                $sformatf("context %0d never read busy in %0d cycles after its job was posted (last read 0x%08h, response %0d)",
+                          act_arg[t], cycle - start, data, resp));
+        end
+        default: armed = act_name[t];
+      endcase
+    end
+    if (completed < expected_total) steps_sync();
+    print_summary("steps");
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -2111,9 +2484,22 @@ module tb_top #(
         test_reset(invalid_defs);
       end
 
+      "comb_regs": begin
+        test_comb_regs();
+      end
+
+      "steps": begin
+        load_jobs(jobs_path);
+        configure_memory(mem_latency, mem_stall, mem_reorder);
+        setup_all(cq_log2_arg > 0 ? cq_log2_arg : $urandom_range(10, 4), ring_log2_arg > 0 ? ring_log2_arg : 4);
+        run_steps();
+        check_status_counters();
+      end
+
       "jobs", "latency": begin
         load_jobs(jobs_path);
         if ($value$plusargs("jobs2=%s", jobs2)) load_jobs(jobs2);
+        if (steps_other > 0) abort_test("the job file has register steps; run it with +test=steps");
         configure_memory(mem_latency, mem_stall, mem_reorder);
         setup_all(cq_log2_arg > 0 ? cq_log2_arg : $urandom_range(10, 1), ring_log2_arg);
         run_file_pass(test_name, 0, def_name.size(), 0, was_reset);

@@ -13,7 +13,8 @@ tb_sim = $(call sim_run,$(TB_FILES) $(call sim_rand_state,$(1),ogc_top) +seed=$(
 
 # Model job files, written once for every test that needs them
 TB_MODEL_STAMP := $(TB_JOBS)/.written
-$(TB_MODEL_STAMP): dv/model/gen_jobs.py $(wildcard dv/model/ogcmodel/*.py) $(wildcard $(TB_CASES)/*.txt)
+$(TB_MODEL_STAMP): dv/model/gen_jobs.py $(wildcard dv/model/ogcmodel/*.py) $(wildcard $(TB_CASES)/*.txt) \
+                   $(wildcard $(TB_CASES)/*.steps)
 	@echo "[tb] writing job files with the reference model"
 	@mkdir -p $(TB_DIR)
 	@$(PYTHON) dv/model/gen_jobs.py $(TB_JOBS) >$(TB_DIR)/gen_jobs.log 2>&1 || (tail -5 $(TB_DIR)/gen_jobs.log; false)
@@ -103,6 +104,38 @@ TOP_TESTS += test-top-errors-small
 test-top-errors-small: $(TB_MODEL_STAMP)
 	@$(call tb_join,$@,$(TB_CASES)/zero_codewords.jobs $(TB_JOBS)/random_decode.jobs $(TB_JOBS)/random_invalid.jobs)
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,116,$(TB_SMALL) +test=jobs +jobs=$(TB_DIR)/$@.jobs $(TB_STRESS) +err_read=15 +err_write=15 +err_fetch=5 +ring_mode=spread)
+
+# Combining registers and context readback at reset, both builds
+TOP_TESTS += test-top-comb-regs
+test-top-comb-regs:
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,132,+test=comb_regs)
+
+TOP_TESTS += test-top-comb-regs-small
+test-top-comb-regs-small:
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,133,$(TB_SMALL) +test=comb_regs)
+
+# Soft combining over several transmissions, between plain decodes and encodes
+TOP_TESTS += test-top-comb
+test-top-comb: $(TB_MODEL_STAMP)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,130,+test=steps +jobs=$(TB_JOBS)/comb_transmissions.jobs $(TB_STRESS))
+
+TOP_TESTS += test-top-comb-small
+test-top-comb-small: $(TB_MODEL_STAMP)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,131,$(TB_SMALL) +test=steps +jobs=$(TB_JOBS)/comb_transmissions.jobs $(TB_STRESS))
+
+# Context rules: busy wait, pass frees, fail keeps, mismatch, invalid context, timeout, readback
+TOP_TESTS += test-top-comb-rules
+test-top-comb-rules: $(TB_MODEL_STAMP)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,134,+test=steps +jobs=$(TB_JOBS)/comb_rules.jobs $(TB_STRESS))
+
+# Segmented decodes, and segmented combining on contexts 30 and 31
+TOP_TESTS += test-top-seg-comb
+test-top-seg-comb: $(TB_MODEL_STAMP)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,135,+test=steps +jobs=$(TB_JOBS)/seg_decodes.jobs $(TB_STRESS))
+
+TOP_TESTS += test-top-seg-comb-small
+test-top-seg-comb-small: $(TB_MODEL_STAMP)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,136,$(TB_SMALL) +test=steps +jobs=$(TB_JOBS)/seg_decodes.jobs $(TB_STRESS))
 
 # Build the testbench with Verilator for coverage; run it with +test and the plusargs above
 .PHONY: tb-verilate
