@@ -29,6 +29,74 @@ writes most of them into ``build/tb/jobs``. A few are written by hand in
 The case lists ``top_load.txt`` and ``top_latency.txt`` in the same folder ask
 the model for the sustained-load and latency jobs.
 
+Step files
+~~~~~~~~~~
+
+Combining needs jobs in a fixed order with register steps between them, so
+its tests run step files (``+test=steps``). A step list in
+``dv/tests/cases/*.steps`` names jobs with the fields of the case lists, each
+on a ring of its own choosing, and these steps between them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Testbench action
+   * - ``sync``
+     - Wait until every posted job has completed, then check the combining
+       area (below)
+   * - ``tick n``
+     - Write ``SLOT_TICK`` n times, then wait 48 cycles
+   * - ``timeout v``
+     - Write ``COMB_TIMEOUT``
+   * - ``ctx c ...``
+     - Read ``COMB_CTX_STATE`` and ``COMB_CTX_TICK`` of context c and compare
+       them with the model under its masks
+   * - ``wait_busy c``
+     - Poll ``COMB_CTX_STATE`` until the busy bit of context c is set
+   * - ``arm kind c``
+     - Apply a fault to the next job, on the 2 KiB of context c (below)
+
+The model (``gen_jobs.py``) replays the steps on its combining store and
+writes the expected record of every job and the expected context registers
+into ``build/tb/jobs/<name>.jobs``, for each build. A job is posted as soon as
+its step is reached. Jobs of one context share a ring, and a tick that falls
+inside a job comes after a ``wait_busy`` on its context, so the model's order
+is the block's order. While a job runs, only the busy bit (and the valid bit
+of an accumulate's context) is compared, and for a context that is not valid
+only the valid and busy bits are, because the specification fixes no other
+field of a free context.
+
+Before the first step the testbench fills the combining area, 64 bytes below
+it and 4 KiB above it with a known pattern. At every ``sync`` each context
+that no job has named so far, and the bytes below and above the area, must
+still hold it. The monitor also counts the ID 2 bursts of each context, which
+the armed faults use:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Action and expected result
+   * - ``read_error``
+     - Reads of the context answer ``SLVERR``. The job completes
+       ``READ_ERR``, writes no output, and the context is freed.
+   * - ``write_error``
+     - Writes to the context answer ``DECERR``. The job completes
+       ``WRITE_ERR`` with the model's CRC flags, and the context is freed.
+   * - ``abort_prefetch``, ``abort_spill``
+     - The abort request is written after the first read (or write) burst of
+       the context. A job found completes ``ABORTED`` and frees the context.
+       One not found completes as the model gives it.
+   * - ``abort_queued``
+     - The abort is written as soon as the job is posted behind a busy
+       context. It must be found while the context is still busy, and the
+       context keeps the state of the job before it.
+   * - ``reset_spill``
+     - Reset after the first write burst of the context, with a register
+       read and write in the first cycle after it. Every context then reads
+       0, and the model's store starts empty.
+
 The testbench places each job's input at a random byte address in its own
 16-byte words, fills words 4 to 7 of the descriptor (with random junk above
 ``ADDR_WIDTH`` in half of the runs and addresses above 4 GiB in half of the
@@ -141,11 +209,65 @@ Tests
    * - ``test-top-seg``
      - Two-codeword decodes (A = 1,013 with E = 1,036 and 1,060, A = 400 with
        E = 2,000) with zero payloads, expected as the specification gives
-       them. Segmentation is not built, so this test is a listed known
-       failure. When it is built, the cases must add a segmented job queued
-       behind jobs that fill both channel-buffer slots, whose second codeword
-       must still decode right after its first.
-     - segmentation, second-codeword slot claim
+       them
+     - segmentation
+   * - ``test-top-comb-regs``, ``test-top-comb-regs-small``
+     - ``BUILD``, the reset value of all 64 context registers, writes to
+       them ignored, the combining registers writable in the default build
+       and reading 0 in the small build, ``SLOT_TICK`` reading 0, and no
+       context made valid by ticks
+     - both builds
+   * - ``test-top-comb``, ``test-top-comb-small``
+     - ``comb_transmissions.steps``: one UCI codeword on each of contexts 0,
+       7, 12 and 31 sent four, three, two and three times at low SNR, between
+       plain decodes and DCI and broadcast encodes on the same rings. The
+       model checks that every transmission alone fails its CRC and that the
+       combined decode passes on the last one with the sent payload. The
+       contexts read free afterwards. In the small build every combining job
+       completes ``INVALID`` and the context registers read 0.
+     - N = 128 to 1,024, ``SCALE`` 0 to 2, CRC6 and CRC11
+   * - ``test-top-comb-rules``
+     - ``comb_rules.steps``: a CRC fail keeps the context with the fields and
+       count read back; accumulates with a different E, N, ``SCALE`` or
+       segmentation and one on an invalid context complete ``COMB_ERR`` and
+       leave the context as it was, and a matching accumulate then combines
+       with the original sums and passes; a passing first transmission frees
+       its context; a job waits while its context is busy; timeout at age 2
+       and 3 with ``COMB_TIMEOUT`` = 2, a busy context outliving its timeout
+       and aging from the end of its job, ``COMB_TIMEOUT`` = 0; the count
+       saturating at 15 over 17 transmissions, and a first transmission
+       overwriting it
+     - every context rule except tick wrap
+   * - ``test-top-seg-comb``, ``test-top-seg-comb-small``
+     - ``seg_decodes.steps``: segmented decodes with odd and even A, A =
+       1,013 at E = 1,060 and 1,036, A = 1,012 at E = 1,060 and A = 359 at E
+       = 1,088 (one codeword), A = 360 at E = 1,088, A = 1,706 at E = 8,192,
+       one codeword failing (``CRC0`` or ``CRC1`` with ``SEG``) and both;
+       then segmented first and accumulate jobs with two N = 1,024 codewords
+       on context 30 and on context 31, with context 31 and the memory above
+       the area checked untouched after the jobs on context 30
+     - segmentation rule edges, filler bit, CRC flags, the last two contexts
+   * - ``test-top-comb-wait-seg``
+     - ``comb_wait_seg.steps``: a segmented accumulate waits for context 9
+       while a segmented first transmission holds it, with segmented and plain
+       decodes queued behind it on its own ring and on the others. Every job
+       completes with the model's payload, so no job hangs and no second
+       codeword loses its slot.
+     - waiting job with segmented jobs behind it and beside it
+   * - ``test-top-comb-stall``
+     - ``comb_stall.steps``: three transmissions with N = 1,024 and E = 8,192
+       on context 17 between DCI and broadcast encodes with E up to 8,192 and
+       long decodes, on rings of four entries so that descriptor fetches run
+       throughout, with 60-cycle memory latency, 60 % stalls and reordering
+     - prefetch beside every other reader
+   * - ``test-top-comb-faults``
+     - ``comb_faults.steps``: a read error on a prefetch, write errors on
+       spills (CRC fail and pass), an abort during a prefetch, an abort
+       mid-decode during a spill, an abort of a job waiting for a busy
+       context followed by an accumulate that must combine with the first
+       transmission only, and a reset in mid-spill followed by new combining
+       jobs
+     - each fault on the stored sums
    * - ``test-top-latency``
      - The N = 1,024, L = 8, K = 512 decode: ``CYCLES`` of the record and
        ``LAST_DEC_CYCLES`` against the target of 4,600
@@ -228,6 +350,9 @@ Limits
 
 The testbench cannot see the cycle in which a counter increments, so the rule
 that a clear applied in the same cycle leaves the counter at 1 is not checked.
-Counter saturation at 2^32 - 1 is not reached. ``COMB_TIMEOUT`` and
-``SLOT_TICK`` are written but context expiry is not checked, because the job
-file format has no slot ticks.
+Counter saturation at 2^32 - 1 is not reached. The slot tick is never
+wrapped past 2^16 at the top level (the model's wrap is checked by its own
+tests). The byte layout of the stored sums in memory is not checked, because
+the interface specification does not give it. An input (LLR) read error on a
+combining job is not injected, because whether it frees the context depends
+on whether the prefetch had started.

@@ -103,6 +103,22 @@ module ogc_top_chk #(
   a_reads_open: assert property (disable iff (!rst_n) reads_open <= 8)
   else report("ogc_top_chk: more than eight read bursts outstanding");
 
+  // Keep every stored-sum burst inside one 2 KiB context
+  wire [ADDR_WIDTH-1:0] comb_ar_last = m_axi_araddr + {{(ADDR_WIDTH - 12) {1'b0}}, m_axi_arlen, 4'hF};
+  wire [ADDR_WIDTH-1:0] comb_aw_last = m_axi_awaddr + {{(ADDR_WIDTH - 12) {1'b0}}, m_axi_awlen, 4'hF};
+
+  a_comb_read_in_context: assert property (
+      disable iff (!rst_n) m_axi_arvalid && m_axi_arid == 4'd2 |->
+      comb_ar_last[ADDR_WIDTH-1:11] == m_axi_araddr[ADDR_WIDTH-1:11])
+  else report($sformatf("ogc_top_chk: stored-sum read at 0x%0h of %0d beats crosses a context boundary",
+                        $sampled(m_axi_araddr), $sampled(m_axi_arlen) + 1));
+
+  a_comb_write_in_context: assert property (
+      disable iff (!rst_n) m_axi_awvalid && m_axi_awid == 4'd2 |->
+      comb_aw_last[ADDR_WIDTH-1:11] == m_axi_awaddr[ADDR_WIDTH-1:11])
+  else report($sformatf("ogc_top_chk: stored-sum write at 0x%0h of %0d beats crosses a context boundary",
+                        $sampled(m_axi_awaddr), $sampled(m_axi_awlen) + 1));
+
   // Shadow the register writes
   reg [15:0] wr_addr_reg;
   reg        wr_addr_seen;

@@ -2241,6 +2241,7 @@ module tb_top #(
   // Wait for a stored-sum burst of a context that began after the given count
   task automatic wait_comb_burst(int ctx, bit is_write, int seen_before, int inst, output bit seen);
     longint start = cycle;
+    int waited = 0;
     seen = 0;
     while (cycle - start < 200000 && inst_state[inst] != STATE_DONE) begin
       if ((is_write ? comb_aw_seen[ctx] : comb_ar_seen[ctx]) > seen_before) begin
@@ -2248,7 +2249,7 @@ module tb_top #(
         return;
       end
       @(posedge clk);
-      if ((cycle - start) % 500 == 0) collect();
+      if (++waited % 500 == 0) collect();
     end
   endtask
 

@@ -137,6 +137,21 @@ TOP_TESTS += test-top-seg-comb-small
 test-top-seg-comb-small: $(TB_MODEL_STAMP)
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,136,$(TB_SMALL) +test=steps +jobs=$(TB_JOBS)/seg_decodes.jobs $(TB_STRESS))
 
+# Segmented jobs queued behind a job that waits for a busy context
+TOP_TESTS += test-top-comb-wait-seg
+test-top-comb-wait-seg: $(TB_MODEL_STAMP)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,137,+test=steps +jobs=$(TB_JOBS)/comb_wait_seg.jobs $(TB_STRESS))
+
+# Accumulate with N = 1,024 and E = 8,192 beside other readers, memory stalling
+TOP_TESTS += test-top-comb-stall
+test-top-comb-stall: $(TB_MODEL_STAMP)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,138,+test=steps +jobs=$(TB_JOBS)/comb_stall.jobs +mem_latency=60 +mem_stall=60 +mem_reorder=1 +ring_log2=2)
+
+# Read and write errors, aborts and a reset on the stored sums
+TOP_TESTS += test-top-comb-faults
+test-top-comb-faults: $(TB_MODEL_STAMP)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,139,+test=steps +jobs=$(TB_JOBS)/comb_faults.jobs $(TB_STRESS))
+
 # Build the testbench with Verilator for coverage; run it with +test and the plusargs above
 .PHONY: tb-verilate
 tb-verilate:
