@@ -231,7 +231,9 @@ Tests
        count read back; accumulates with a different E, N, ``SCALE`` or
        segmentation and one on an invalid context complete ``COMB_ERR`` and
        leave the context as it was, and a matching accumulate then combines
-       with the original sums and passes; a passing first transmission frees
+       with the original sums and passes (also the design-review case of a
+       context with N = 512 and E = 600 named with E = 700); a passing first
+       transmission frees
        its context; a job waits while its context is busy; timeout at age 2
        and 3 with ``COMB_TIMEOUT`` = 2, a busy context outliving its timeout
        and aging from the end of its job, ``COMB_TIMEOUT`` = 0; the count
