@@ -577,7 +577,7 @@ module tb_top #(
     end else if (word == "arm") begin
       fields = $sscanf(line, "arm %s %d", kind, value) == 2;
     end else begin
-      fields = $sscanf(line, {word, " %d"}, value) == 1 && value >= 0;
+      fields = $sscanf(line, "%s %d", kind, value) == 2 && value >= 0;
     end
     if (!fields) abort_test($sformatf("%s:%0d: bad step '%s'", path, line_no, line));
     if (!build_ok) return;
