@@ -82,6 +82,19 @@ metric). Each job is checked against both shipped builds. Where the two
 expectations differ, the job is written once under ``build default`` and
 once under ``build small``, otherwise once under ``build any``.
 
+Step lists (``dv/tests/cases/*.steps``) hold combining scenarios: jobs in a
+fixed order with slot ticks, timeout writes, context readbacks, busy waits
+and armed faults between them. The generator replays them on one combining
+store per build and writes the expected records and context registers
+between the jobs (see the top-level test plan). Combining cases take three
+more ``want`` values, each with the job decoded alone failing its CRC:
+``alone_fail``, ``comb_fail`` (the combined decode fails too) and
+``comb_pass`` (the combined decode passes and returns the sent payload). A
+``codeword`` label gives every transmission of one codeword the same payload
+(seed ``seed_codeword``), and each draws its own noise. ``seg_one_fail``
+asks for a segmented job with exactly one CRC passing, which the LLR styles
+``first_bad`` and ``second_bad`` (small random LLRs on one half) produce.
+
 Checks
 ------
 
@@ -118,6 +131,17 @@ from TS 38.212 elsewhere.
      - The validation list of the interface specification
    * - Job files
      - Read back by a strict parser and recomputed
+   * - Step files
+     - ``comb_transmissions`` replayed on a fresh store, record by record and
+       context line by context line, every transmission decoded alone
+       failing, and each codeword passing on its last transmission only
+   * - Segmentation
+     - py3gpp CRC, polar encoding and rate matching of each codeword (with
+       repetition and without the channel interleaver, which py3gpp lacks),
+       odd and even A, and the joined payload decoded back
+   * - Combining store
+     - Count, saturation at 15, mismatch on every key field leaving the sums
+       unchanged, timeout with and without busy, tick wrap at 2^16
 
 py3gpp leaves out N selection from E, puncturing, shortening, the channel
 interleaver, parity-check bits and list decoding. Its rate recovery keeps only
