@@ -203,14 +203,18 @@ Tests
      - Every ring 4 entries deep and kept full, reposting a slot as soon as
        ``RING_CONS`` frees it, with aborts by index in that state. K + n_PC > E
        next to the smallest valid E (A = 100, E = 110 and 111, A = 12, E = 20
-       and 21), A = 1,012 at E = 1,060 (one codeword), and short jobs
-       queued behind long decodes on one ring.
+       and 21), and short jobs queued behind long decodes on one ring.
      - full ring, abort while full, mixed finishing order
    * - ``test-top-seg``
      - Two-codeword decodes (A = 1,013 with E = 1,036 and 1,060, A = 400 with
        E = 2,000) with zero payloads, expected as the specification gives
        them
      - segmentation
+   * - ``test-top-landing``, ``test-top-landing-small``
+     - ``landing_switches.txt``: segmented decodes at the edges of the rule,
+       first transmissions on contexts 0 and 31 and an accumulate on an
+       invalid context, kept apart from the decode mixes
+     - segmentation and combining in the plain job flow
    * - ``test-top-comb-regs``, ``test-top-comb-regs-small``
      - ``BUILD``, the reset value of all 64 context registers, writes to
        them ignored, the combining registers writable in the default build

@@ -58,7 +58,7 @@ test-top-reset-small:
 
 TOP_TESTS += test-top-dec-mix
 test-top-dec-mix: $(TB_MODEL_STAMP)
-	@$(call tb_join,$@,$(TB_JOBS)/decode_directed.jobs $(TB_JOBS)/random_decode.jobs $(TB_JOBS)/landing_switches.jobs)
+	@$(call tb_join,$@,$(TB_JOBS)/decode_directed.jobs $(TB_JOBS)/random_decode.jobs)
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,107,+test=jobs +jobs=$(TB_DIR)/$@.jobs $(TB_STRESS))
 
 TOP_TESTS += test-top-enc-mix
@@ -88,7 +88,7 @@ test-top-fatal:
 
 TOP_TESTS += test-top-review
 test-top-review: $(TB_MODEL_STAMP)
-	@$(call tb_join,$@,$(TB_CASES)/review_cases.jobs $(TB_JOBS)/landing_switches.jobs)
+	@$(call tb_join,$@,$(TB_CASES)/review_cases.jobs)
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,113,+test=review +ring_mode=one +jobs=$(TB_DIR)/$@.jobs $(TB_STRESS))
 
 TOP_TESTS += test-top-latency
@@ -104,6 +104,15 @@ TOP_TESTS += test-top-errors-small
 test-top-errors-small: $(TB_MODEL_STAMP)
 	@$(call tb_join,$@,$(TB_CASES)/zero_codewords.jobs $(TB_JOBS)/random_decode.jobs $(TB_JOBS)/random_invalid.jobs)
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,116,$(TB_SMALL) +test=jobs +jobs=$(TB_DIR)/$@.jobs $(TB_STRESS) +err_read=15 +err_write=15 +err_fetch=5 +ring_mode=spread)
+
+# Model jobs that combine or segment, on their own so that the mixes above stay clean
+TOP_TESTS += test-top-landing
+test-top-landing: $(TB_MODEL_STAMP)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,129,+test=jobs +jobs=$(TB_JOBS)/landing_switches.jobs $(TB_STRESS))
+
+TOP_TESTS += test-top-landing-small
+test-top-landing-small: $(TB_MODEL_STAMP)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,128,$(TB_SMALL) +test=jobs +jobs=$(TB_JOBS)/landing_switches.jobs $(TB_STRESS))
 
 # Combining registers and context readback at reset, both builds
 TOP_TESTS += test-top-comb-regs
