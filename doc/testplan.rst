@@ -243,12 +243,23 @@ Tests
        and aging from the end of its job, ``COMB_TIMEOUT`` = 0; the count
        saturating at 15 over 17 transmissions, and a first transmission
        overwriting it
-     - every context rule except tick wrap
+     - every context rule
+   * - ``test-top-comb-tick-wrap``
+     - ``comb_tick_wrap.steps``: 65,530 slot ticks, then a context updated
+       at tick 65,530 that must survive 10 ticks across the wrap with
+       ``COMB_TIMEOUT`` = 20, read back its tick, be updated again at tick 4
+       and expire at tick 25
+     - tick wrap
    * - ``test-top-seg-comb``, ``test-top-seg-comb-small``
      - ``seg_decodes.steps``: segmented decodes with odd and even A, A =
        1,013 at E = 1,060 and 1,036, A = 1,012 at E = 1,060 and A = 359 at E
        = 1,088 (one codeword), A = 360 at E = 1,088, A = 1,706 at E = 8,192,
        one codeword failing (``CRC0`` or ``CRC1`` with ``SEG``) and both;
+       ``CYCLES`` of two segmented jobs between 1.5 and 2.5 times that of a
+       one-codeword job of the same code and L (A = 200, E = 1,000 beside A
+       = 400, E = 2,000, and A = 507, E = 530 beside A = 1,013, E = 1,060),
+       a bound from the sum over codewords and the decoder schedule, not
+       from the model;
        then segmented first and accumulate jobs with two N = 1,024 codewords
        on context 30 and on context 31, with context 31 and the memory above
        the area checked untouched after the jobs on context 30
@@ -356,9 +367,9 @@ Limits
 
 The testbench cannot see the cycle in which a counter increments, so the rule
 that a clear applied in the same cycle leaves the counter at 1 is not checked.
-Counter saturation at 2^32 - 1 is not reached. The slot tick is never
-wrapped past 2^16 at the top level (the model's wrap is checked by its own
-tests). The byte layout of the stored sums in memory is not checked, because
+Counter saturation at 2^32 - 1 is not reached. A ``COMB_TIMEOUT`` of
+0xFFFF, under which no context ever expires, is not run, because it takes
+2^16 ticks per context. The byte layout of the stored sums in memory is not checked, because
 the interface specification does not give it. An input (LLR) read error on a
 combining job is not injected, because whether it frees the context depends
 on whether the prefetch had started.

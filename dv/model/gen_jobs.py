@@ -36,7 +36,7 @@ WANT_ATTEMPTS = 300
 DEFAULTS = {
     "op": "decode", "A": 40, "E": 200, "L": 8, "ibil": 1, "scale": 0, "snr": 3.0, "llr_scale": 2.0,
     "want": "any", "llr": "awgn", "rnti": 0, "comb_op": 0, "comb_ctx": 0, "opcode": None,
-    "ring": None, "cycles": None, "codeword": None,
+    "ring": None, "cycles": None, "codeword": None, "twin": None,
 }
 OPCODES = {"decode": OP_DECODE, "dci": OP_ENC_DCI, "bch": OP_ENC_BCH}
 REVIEW_COPIES = [100, 100, -100, -60]
@@ -215,7 +215,7 @@ class JobWriter:
             self.emit(name, words, data, build, result, ring, cycles if build != "small" else None)
         return results["default"]
 
-    def emit(self, name, words, data, build, result, ring, cycles):
+    def emit(self, name, words, data, build, result, ring, cycles, twin=None):
         out = self.handle
         if build != self.build:
             out.write(f"build {build}\n")
@@ -236,6 +236,8 @@ class JobWriter:
             out.write(line + "\n")
         if cycles is not None:
             out.write(f"expect_cycles_max {cycles}\n")
+        if twin is not None and result.status in (jobmodel.ST_OK, jobmodel.ST_CRC_FAIL):
+            out.write(f"expect_cycles_twin {twin}\n")
         out.write("end\n")
         self.count += 1
 
@@ -296,7 +298,7 @@ class StepWriter(JobWriter):
         same = tuple(results["default"][:3]) == tuple(results["small"][:3])
         targets = [("any", results["default"])] if same else list(results.items())
         for build, result in targets:
-            self.emit(name, words, data, build, result, fields["ring"], None)
+            self.emit(name, words, data, build, result, fields["ring"], None, fields["twin"])
         return results["default"]
 
     def command(self, text, build="any"):

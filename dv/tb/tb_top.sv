@@ -472,6 +472,7 @@ module tb_top #(
   int          def_out_off[$];
   int          def_out_len[$];
   longint      def_cycles_max[$];
+  string       def_twin[$];
   byte unsigned in_pool[$];
   byte unsigned out_pool[$];
 
@@ -662,6 +663,7 @@ module tb_top #(
         def_out_off.push_back(out_start);
         def_out_len.push_back(0);
         def_cycles_max.push_back(0);
+        def_twin.push_back("");
       end else if (!in_job && word inside {"sync", "tick", "timeout", "ctx", "wait_busy", "arm"}) begin
         parse_step(path, line_no, line, word, build_ok);
       end else if (!in_job) begin
@@ -699,6 +701,9 @@ module tb_top #(
         if ($sscanf(line, "expect_cycles_max %d", big) != 1)
           abort_test($sformatf("%s:%0d: bad expect_cycles_max", path, line_no));
         def_cycles_max[def_name.size() - 1] = big;
+      end else if (word == "expect_cycles_twin") begin
+        void'($sscanf(line, "expect_cycles_twin %s", word));
+        def_twin[def_name.size() - 1] = word;
       end else if (word == "end") begin
         if (def_status[$] < 0) abort_test($sformatf("%s:%0d: job %s has no expect_status", path, line_no, name));
         in_job = 0;
@@ -721,6 +726,7 @@ module tb_top #(
           void'(def_out_off.pop_back());
           void'(def_out_len.pop_back());
           void'(def_cycles_max.pop_back());
+          void'(def_twin.pop_back());
           while (in_pool.size() > in_start) void'(in_pool.pop_back());
           while (out_pool.size() > out_start) void'(out_pool.pop_back());
         end
@@ -2383,6 +2389,28 @@ module tb_top #(
                     tick_mask));
   endtask
 
+  // A segmented job decodes two codewords, each of the same code as its twin
+  task automatic check_cycle_twins();
+    int twin;
+    longint seg_cycles;
+    longint one_cycles;
+    for (int i = 0; i < inst_def.size(); i++) begin
+      if (def_twin[inst_def[i]] == "" || inst_state[i] != STATE_DONE) continue;
+      twin = -1;
+      for (int k = 0; k < inst_def.size(); k++)
+        if (def_name[inst_def[k]] == def_twin[inst_def[i]] && inst_state[k] == STATE_DONE) twin = k;
+      if (twin < 0) begin
+        fail($sformatf("%s: its one-codeword twin %s did not complete", def_name[inst_def[i]], def_twin[inst_def[i]]));
+        continue;
+      end
+      seg_cycles = inst_cycles[i];
+      one_cycles = inst_cycles[twin];
+      check(one_cycles > 0 && 100 * seg_cycles >= 150 * one_cycles && 100 * seg_cycles <= 250 * one_cycles,
+            $sformatf("%s: CYCLES %0d, expected 1.5 to 2.5 times the %0d of %s, one codeword of the same code",
+                      def_name[inst_def[i]], seg_cycles, one_cycles, def_twin[inst_def[i]]));
+    end
+  endtask
+
   // Run the steps of the loaded files in order
   task automatic run_steps();
     string armed = "";
@@ -2422,6 +2450,7 @@ module tb_top #(
       endcase
     end
     if (completed < expected_total) steps_sync();
+    check_cycle_twins();
     print_summary("steps");
   endtask
 

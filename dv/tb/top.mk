@@ -161,6 +161,11 @@ TOP_TESTS += test-top-comb-faults
 test-top-comb-faults: $(TB_MODEL_STAMP)
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,139,+test=steps +jobs=$(TB_JOBS)/comb_faults.jobs $(TB_STRESS))
 
+# Slot tick past 2^16, with a context aging across the wrap
+TOP_TESTS += test-top-comb-tick-wrap
+test-top-comb-tick-wrap: $(TB_MODEL_STAMP)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,140,+test=steps +jobs=$(TB_JOBS)/comb_tick_wrap.jobs +watchdog=3000000)
+
 # Build the testbench with Verilator for coverage; run it with +test and the plusargs above
 .PHONY: tb-verilate
 tb-verilate:
