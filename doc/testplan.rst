@@ -138,8 +138,10 @@ ports. It checks that no valid or ready output is high while ``rst_n`` is low,
 that ``m_axi_rready`` and ``m_axi_bready`` are high outside reset, that at most
 eight read bursts are outstanding, that every posted job gets exactly one
 completion record (it follows the doorbells on the register port and the
-record writes on the master port), and that ``irq`` agrees with
-``IRQ_STATUS`` and the mask written through the register port.
+record writes on the master port), that ``irq`` agrees with
+``IRQ_STATUS`` and the mask written through the register port, and that no
+burst of ID 2 crosses a 2 KiB boundary, so that stored sums never reach into
+the next context.
 ``ogc_axi_chk`` is bound to the same master port for the AXI4 rules.
 
 Tests

@@ -1332,8 +1332,10 @@ module tb_top #(
       check(crc == def_crc[d], $sformatf("%s: CRC flags %0d, expected %0d", who, crc, def_crc[d]));
     else if (never_decoded || exp_status == ST_ABORTED)
       check(crc == 0, $sformatf("%s: CRC flags %0d, expected 0 for status %0d", who, crc, exp_status));
-    else if (exp_status == ST_WRITE_ERR && def_status[d] == ST_WRITE_ERR)
+    else if (exp_status == ST_WRITE_ERR && def_status[d] == ST_WRITE_ERR) begin
       check(crc == def_crc[d], $sformatf("%s: CRC flags %0d after a write error, expected %0d", who, crc, def_crc[d]));
+      check(word2 != 0, $sformatf("%s: CYCLES 0 after a write error on a decode that finished", who));
+    end
     if (never_decoded) begin
       check(word2 == 0, $sformatf("%s: CYCLES %0d, expected 0", who, word2));
     end else if (exp_status == ST_OK || exp_status == ST_CRC_FAIL) begin
