@@ -239,8 +239,9 @@ Tests
        leave the context as it was, and a matching accumulate then combines
        with the original sums and passes (also the design-review case of a
        context with N = 512 and E = 600 named with E = 700); a passing first
-       transmission frees
-       its context; a job waits while its context is busy; timeout at age 2
+       transmission frees its context; an accumulate and a first
+       transmission wait while their context is busy, and an accumulate
+       waiting for a job that passes completes ``COMB_ERR``; timeout at age 2
        and 3 with ``COMB_TIMEOUT`` = 2, a busy context outliving its timeout
        and aging from the end of its job, ``COMB_TIMEOUT`` = 0; the count
        saturating at 15 over 17 transmissions, and a first transmission
