@@ -39,11 +39,33 @@ compare the RTL leaf by leaf. The metrics of a dead slot are not specified,
 so the model reports them as 0, and you should compare metrics under the live
 mask only.
 
-Soft combining and two-codeword segmentation are modelled in full, but the
-current RTL does not build them. The switches ``COMB_BUILT`` and
-``SEG_BUILT`` in ``ogcmodel/job.py`` are False, so the model expects every
-combining or segmented decode to complete ``INVALID``. Setting them to True
-gives the expectations of the full specification.
+Soft combining and two-codeword segmentation are modelled in full. The
+switches ``COMB_BUILT`` and ``SEG_BUILT`` in ``ogcmodel/job.py`` are True.
+Setting one to False makes the model expect every combining or segmented
+decode to complete ``INVALID``, as a block without the feature would.
+
+Combining store
+---------------
+
+``job.CombStore`` holds the 32 contexts, the slot tick and ``COMB_TIMEOUT``.
+A context keeps its valid and busy flags, N, E, the segmented flag,
+``SCALE``, the transmission count, the tick of its last update and the stored
+sums of each codeword. ``run_job`` applies a combining job to the store at
+once: a first transmission overwrites the context with count 1, an
+accumulate that matches N, E, segmentation and ``SCALE`` adds one to the
+count (up to 15), a CRC pass frees the context, and a mismatch or an invalid
+context gives ``COMB_ERR`` and changes nothing. ``claim`` and ``release``
+mark a context busy while its job runs, and ``release`` records the current
+tick as the last update. ``slot_tick`` advances the tick and frees every
+valid context that is not busy and whose age, modulo 2^16, exceeds the
+timeout. ``state`` returns the expected ``COMB_CTX_STATE`` and
+``COMB_CTX_TICK`` with the mask of the fields that are specified. For a
+context that is not valid only the valid and busy bits are specified.
+
+The model is sequential. It gives the block's results as long as the jobs of
+one context are posted on one ring, so that they dispatch in the order
+given, and a slot tick that falls between a job's post and its completion
+comes after the context was seen busy.
 
 Job files
 ---------
@@ -59,6 +81,19 @@ passing the CRC, none passing, or a passing path that is not the best
 metric). Each job is checked against both shipped builds. Where the two
 expectations differ, the job is written once under ``build default`` and
 once under ``build small``, otherwise once under ``build any``.
+
+Step lists (``dv/tests/cases/*.steps``) hold combining scenarios: jobs in a
+fixed order with slot ticks, timeout writes, context readbacks, busy waits
+and armed faults between them. The generator replays them on one combining
+store per build and writes the expected records and context registers
+between the jobs (see the top-level test plan). Combining cases take three
+more ``want`` values, each with the job decoded alone failing its CRC:
+``alone_fail``, ``comb_fail`` (the combined decode fails too) and
+``comb_pass`` (the combined decode passes and returns the sent payload). A
+``codeword`` label gives every transmission of one codeword the same payload
+(seed ``seed_codeword``), and each draws its own noise. ``seg_one_fail``
+asks for a segmented job with exactly one CRC passing, which the LLR styles
+``first_bad`` and ``second_bad`` (small random LLRs on one half) produce.
 
 Checks
 ------
@@ -96,6 +131,17 @@ from TS 38.212 elsewhere.
      - The validation list of the interface specification
    * - Job files
      - Read back by a strict parser and recomputed
+   * - Step files
+     - ``comb_transmissions`` replayed on a fresh store, record by record and
+       context line by context line, every transmission decoded alone
+       failing, and each codeword passing on its last transmission only
+   * - Segmentation
+     - py3gpp CRC, polar encoding and rate matching of each codeword (with
+       repetition and without the channel interleaver, which py3gpp lacks),
+       odd and even A, and the joined payload decoded back
+   * - Combining store
+     - Count, saturation at 15, mismatch on every key field leaving the sums
+       unchanged, timeout with and without busy, tick wrap at 2^16
 
 py3gpp leaves out N selection from E, puncturing, shortening, the channel
 interleaver, parity-check bits and list decoding. Its rate recovery keeps only
