@@ -27,16 +27,14 @@ module ogc_froz (
   localparam PW = `OGC_POS_W;
   localparam NW = `OGC_LOG2N_W;
 
-  localparam ST_IDLE = 3'd0;
-  localparam ST_SETUP = 3'd1;
-  localparam ST_WALK = 3'd2;
-  localparam ST_PICK = 3'd3;
-  localparam ST_MASK = 3'd4;
-  localparam ST_DONE = 3'd5;
+  localparam ST_IDLE = 2'd0;
+  localparam ST_SETUP = 2'd1;
+  localparam ST_PASS = 2'd2;
+  localparam ST_DONE = 2'd3;
 
   localparam SETUP_STEPS = 3'd4;
 
-  reg  [2:0] state_reg;
+  reg  [1:0] state_reg;
 
   // Round-robin request arbitration
   wire       idle = (state_reg == ST_IDLE);
@@ -190,44 +188,49 @@ module ogc_froz (
     end
   end
 
-  // Reliability ROM, shared by the walk and the mask pass
-  wire [  5:0] seq_row;
-  wire [159:0] seq_data;
-  reg  [  5:0] half_reg;
-  wire [159:0] rank_data;
+  // Pass program
+  localparam STEP_SET = 4'd0;
+  localparam STEP_SECOND = 4'd1;
+  localparam STEP_THIRD = 4'd2;
+  localparam STEP_WEIGHT = 4'd3;
+  localparam STEP_LIGHT = 4'd4;
+  localparam STEP_CAPTURE0 = 4'd5;
+  localparam STEP_CAPTURE1 = 4'd6;
+  localparam STEP_CAPTURE2 = 4'd7;
+  localparam STEP_MASK = 4'd8;
+
+  reg  [     3:0] step_reg;
+  reg  [  PW-1:0] probe_reg;
+  reg  [  PW-1:0] found_reg;
+  reg  [  PW-1:0] cand_reg;
+  reg  [  KW-1:0] goal_reg;
+  reg  [  PW-1:0] thr_reg          [0:2];
+  reg  [   3:0] weight_reg;
+  reg           pc_valid_reg;
+  reg  [  PW-1:0] pc_pos_reg       [0:2];
+
+  wire          has_pc = (npc_reg != 2'd0);
+  wire          search_step = (step_reg <= STEP_THIRD) || (step_reg == STEP_LIGHT);
+
+  // Rank ROM and eligibility of the scanned row
+  localparam LANES = 8;
+  localparam LANE_W = 3;
+  localparam ROW_W = PW - LANE_W;
+
+  wire [       ROW_W-1:0] scan_row;
+  wire [LANES*PW-1:0] rank_data;
+  wire [       LANES-1:0] lane_elig;
 
   ogc_froz_rel_rom u_rom (
-      .seq_row  (seq_row),
-      .seq_data (seq_data),
-      .rank_row (half_reg),
+      .rank_row (scan_row),
       .rank_data(rank_data)
   );
 
-  // Walk of the reliability sequence
-  wire          walk_start = (state_reg == ST_SETUP) && (setup_step_reg == SETUP_STEPS);
-  wire          walk_done;
-  wire          thr_found;
-  wire [PW-1:0] thr_rank;
-  wire [PW-1:0] last_pos;
-  wire          last_found;
-  wire [PW-1:0] second_pos;
-  wire          second_found;
-  wire [PW-1:0] third_pos;
-  wire          third_found;
-  wire [PW-1:0] light_pos;
-  wire          light_found;
-
-  // Eligibility of 16 indices a cycle, for the walk or the mask pass
-  wire          mask_issue = (state_reg == ST_MASK);
-  wire [  15:0] lane_elig;
-
   genvar lane;
   generate
-    for (lane = 0; lane < 16; lane = lane + 1) begin : g_lane
-      wire [PW-1:0] lane_pos = mask_issue ? {half_reg, lane[3:0]} : seq_data[lane*PW+:PW];
-
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       ogc_froz_elig u_elig (
-          .pos         (lane_pos),
+          .pos         ({scan_row, lane[LANE_W-1:0]}),
           .log2n       (log2n_reg),
           .rm_mode     (rm_mode_reg),
           .bound_block (bound_block_reg),
@@ -238,39 +241,143 @@ module ogc_froz (
     end
   endgenerate
 
-  ogc_froz_walk u_walk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (walk_start),
-      .set_size    (set_size_reg),
-      .data_size   (k_reg),
-      .seq_row     (seq_row),
-      .seq_data    (seq_data),
-      .seq_elig    (lane_elig),
-      .done        (walk_done),
-      .thr_found   (thr_found),
-      .thr_rank    (thr_rank),
-      .last_pos    (last_pos),
-      .last_found  (last_found),
-      .second_pos  (second_pos),
-      .second_found(second_found),
-      .third_pos   (third_pos),
-      .third_found (third_found),
-      .light_pos   (light_pos),
-      .light_found (light_found)
+  // Row scan
+  wire             scan_start;
+  wire             pass_done;
+  wire [     PW:0] pass_count;
+  wire [      3:0] weight_min;
+  wire [   PW-1:0] capture_pos;
+  wire             word_valid;
+  wire [      4:0] word_addr;
+  wire [     31:0] word_data;
+  wire [ROW_W-1:0] last_row = (7'd4 << shift) - 1'b1;
+
+  ogc_froz_scan #(
+      .LANES (LANES),
+      .RANK_W(PW)
+  ) u_scan (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (scan_start),
+      .last_row   (last_row),
+      .cand       (cand_reg),
+      .use_weight (step_reg == STEP_LIGHT),
+      .weight     (weight_reg),
+      .mask_pass  (step_reg == STEP_MASK),
+      .pc_valid   (pc_valid_reg),
+      .pc_pos     ({pc_pos_reg[2], pc_pos_reg[1], pc_pos_reg[0]}),
+      .row        (scan_row),
+      .rank_data  (rank_data),
+      .elig       (lane_elig),
+      .pass_done  (pass_done),
+      .count      (pass_count),
+      .weight_min (weight_min),
+      .capture_pos(capture_pos),
+      .word_valid (word_valid),
+      .word_addr  (word_addr),
+      .word_data  (word_data)
   );
 
-  // Parity-check picks, sorted ascending
-  reg [PW-1:0] pc_pos_reg[0:2];
-  reg [2:0] pc_valid_reg;
-  reg [PW-1:0] rank_thr_reg;
+  // Next step of the program after the current pass
+  wire          program_start = (state_reg == ST_SETUP) && (setup_step_reg == SETUP_STEPS);
+  wire          reached = (pass_count >= goal_reg);
+  wire [  PW-1:0] found_next = reached ? cand_reg : found_reg;
+  wire          search_more = search_step && !probe_reg[0];
+  reg  [   3:0] next_step;
 
-  wire pick_light = weight_pick_reg;
-  wire [PW-1:0] pick_a = last_pos;
-  wire [PW-1:0] pick_b = second_pos;
-  wire [PW-1:0] pick_c = pick_light ? light_pos : third_pos;
-  wire pick_c_found = pick_light ? light_found : third_found;
-  wire has_pc = (npc_reg != 2'd0);
+  always @(*) begin
+    next_step = step_reg + 1'b1;
+    if (step_reg == STEP_SET && !has_pc) begin
+      next_step = STEP_MASK;
+    end else if (step_reg == STEP_THIRD && !weight_pick_reg) begin
+      next_step = STEP_CAPTURE0;
+    end
+  end
+
+  assign scan_start = program_start || (state_reg == ST_PASS && pass_done && step_reg != STEP_MASK);
+
+  // Pass goals: the set, its last two members, or K for the candidates of the light pick
+  reg [KW-1:0] next_goal;
+
+  always @(*) begin
+    case (next_step)
+      STEP_SECOND: next_goal = set_size_reg - 1'b1;
+      STEP_THIRD:  next_goal = set_size_reg - (weight_pick_reg ? 11'd3 : 11'd2);
+      STEP_LIGHT:  next_goal = {{(KW - 1) {1'b0}}, 1'b1};
+      default:     next_goal = set_size_reg;
+    endcase
+  end
+
+  // Candidate rank of the next pass: a probe of the binary search or a found threshold
+  reg [PW-1:0] next_cand;
+
+  always @(*) begin
+    case (next_step)
+      STEP_WEIGHT, STEP_CAPTURE2: next_cand = thr_reg[2];
+      STEP_CAPTURE1:              next_cand = thr_reg[1];
+      STEP_CAPTURE0, STEP_MASK:   next_cand = thr_reg[0];
+      default:                    next_cand = {1'b1, {(PW - 1) {1'b0}}};
+    endcase
+
+    // Forward a threshold found by the pass that ends now
+    if ((step_reg == STEP_SET && next_step == STEP_MASK) ||
+        (step_reg == STEP_THIRD && next_step == STEP_WEIGHT)) begin
+      next_cand = found_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_reg     <= STEP_SET;
+      pc_valid_reg <= 1'b0;
+    end else if (program_start) begin
+      step_reg     <= STEP_SET;
+      pc_valid_reg <= 1'b0;
+    end else if (state_reg == ST_PASS && pass_done) begin
+      if (!search_more) begin
+        step_reg <= next_step;
+      end
+      if (step_reg == STEP_CAPTURE0) begin
+        pc_valid_reg <= has_pc && reached;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (program_start) begin
+      probe_reg  <= {1'b1, {(PW - 1) {1'b0}}};
+      found_reg  <= {PW{1'b0}};
+      cand_reg   <= {1'b1, {(PW - 1) {1'b0}}};
+      goal_reg <= set_size_reg;
+    end else if (state_reg == ST_PASS && pass_done) begin
+      if (search_more) begin
+        probe_reg <= probe_reg >> 1;
+        found_reg <= found_next;
+        cand_reg  <= found_next | (probe_reg >> 1);
+      end else begin
+        probe_reg  <= {1'b1, {(PW - 1) {1'b0}}};
+        found_reg  <= {PW{1'b0}};
+        cand_reg   <= next_cand;
+        goal_reg <= next_goal;
+      end
+      case (step_reg)
+        STEP_SET:      thr_reg[0] <= found_next;
+        STEP_SECOND:   thr_reg[1] <= found_next;
+        STEP_THIRD:    thr_reg[2] <= found_next;
+        STEP_WEIGHT:   weight_reg <= weight_min;
+        STEP_LIGHT:    thr_reg[2] <= found_next;
+        STEP_CAPTURE0: pc_pos_reg[0] <= capture_pos;
+        STEP_CAPTURE1: pc_pos_reg[1] <= capture_pos;
+        STEP_CAPTURE2: pc_pos_reg[2] <= capture_pos;
+        default: ;
+      endcase
+    end
+  end
+
+  // Parity-check positions, sorted ascending
+  wire [PW-1:0] pick_a = pc_pos_reg[0];
+  wire [PW-1:0] pick_b = pc_pos_reg[1];
+  wire [PW-1:0] pick_c = pc_pos_reg[2];
   wire a_le_b = (pick_a <= pick_b);
   wire a_le_c = (pick_a <= pick_c);
   wire b_le_c = (pick_b <= pick_c);
@@ -280,85 +387,17 @@ module ogc_froz (
   wire [PW-1:0] sorted_2 = (high_ab >= pick_c) ? high_ab : pick_c;
   wire [PW-1:0] sorted_1 = (a_le_b == b_le_c) ? pick_b : ((a_le_b != a_le_c) ? pick_a : pick_c);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pc_valid_reg <= 3'b000;
-    end else if (state_reg == ST_PICK) begin
-      pc_valid_reg <= {3{has_pc && last_found && second_found && pick_c_found}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (state_reg == ST_PICK) begin
-      pc_pos_reg[0] <= sorted_0;
-      pc_pos_reg[1] <= sorted_1;
-      pc_pos_reg[2] <= sorted_2;
-      rank_thr_reg  <= thr_found ? thr_rank : {PW{1'b0}};
-    end
-  end
-
-  // Mask pass, half a word of 16 leaves a cycle
-  wire [5:0] last_half = (log2n_reg == 4'd5) ? 6'd1 : ((6'd2 << shift) - 1'b1);
-
-  // Information leaves: eligible, reliable enough and not a parity check
-  reg [15:0] info_bits;
-  reg [15:0] pc_bits;
-  integer    bit_index;
-  integer    pick_index;
-  always @(*) begin
-    pc_bits = 16'd0;
-    for (pick_index = 0; pick_index < 3; pick_index = pick_index + 1) begin
-      if (pc_valid_reg[pick_index] && (pc_pos_reg[pick_index][PW-1:4] == half_reg)) begin
-        pc_bits = pc_bits | (16'd1 << pc_pos_reg[pick_index][3:0]);
-      end
-    end
-    for (bit_index = 0; bit_index < 16; bit_index = bit_index + 1) begin
-      info_bits[bit_index] = lane_elig[bit_index] && !pc_bits[bit_index] &&
-                             (rank_data[bit_index*PW+:PW] >= rank_thr_reg);
-    end
-  end
-
-  reg [15:0] low_half_reg;
-
-  always @(posedge clk) begin
-    if (mask_issue && !half_reg[0]) begin
-      low_half_reg <= info_bits;
-    end
-  end
-
-  reg                    wr_en_reg;
-  reg [             1:0] wr_target_reg;
-  reg [`OGC_MASK_AW-1:0] wr_addr_reg;
-  reg [            31:0] wr_data_reg;
-  reg                    wr_last_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_en_reg   <= 1'b0;
-      wr_last_reg <= 1'b0;
-    end else begin
-      wr_en_reg   <= mask_issue && half_reg[0];
-      wr_last_reg <= mask_issue && (half_reg == last_half);
-    end
-  end
-
-  always @(posedge clk) begin
-    wr_target_reg <= target_reg;
-    wr_addr_reg   <= half_reg[5:1];
-    wr_data_reg   <= {info_bits, low_half_reg};
-  end
-
-  assign mask_wr_en     = wr_en_reg && rst_n;
-  assign mask_wr_target = wr_target_reg;
-  assign mask_wr_addr   = wr_addr_reg;
-  assign mask_wr_data   = wr_data_reg;
+  // Mask writes
+  assign mask_wr_en     = word_valid && rst_n;
+  assign mask_wr_target = target_reg;
+  assign mask_wr_addr   = word_addr;
+  assign mask_wr_data   = word_data;
 
   // Control
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg      <= ST_IDLE;
       setup_step_reg <= 3'd0;
-      half_reg       <= 6'd0;
     end else begin
       case (state_reg)
         ST_IDLE: begin
@@ -370,28 +409,16 @@ module ogc_froz (
         ST_SETUP: begin
           setup_step_reg <= setup_step_reg + 1'b1;
           if (setup_step_reg == SETUP_STEPS) begin
-            state_reg <= ST_WALK;
+            state_reg <= ST_PASS;
           end
         end
-        ST_WALK: begin
-          if (walk_done) begin
-            state_reg <= ST_PICK;
-          end
-        end
-        ST_PICK: begin
-          state_reg <= ST_MASK;
-          half_reg  <= 6'd0;
-        end
-        ST_MASK: begin
-          half_reg <= half_reg + 1'b1;
-          if (half_reg == last_half) begin
+        ST_PASS: begin
+          if (pass_done && step_reg == STEP_MASK) begin
             state_reg <= ST_DONE;
           end
         end
         ST_DONE: begin
-          if (wr_last_reg) begin
-            state_reg <= ST_IDLE;
-          end
+          state_reg <= ST_IDLE;
         end
         default: state_reg <= ST_IDLE;
       endcase
@@ -412,15 +439,11 @@ module ogc_froz (
       done_pc_reg    <= {(3 * PW) {1'b1}};
     end else begin
       done_reg <= 2'b00;
-      if (state_reg == ST_DONE && wr_last_reg) begin
+      if (state_reg == ST_DONE) begin
         done_reg[port_reg] <= 1'b1;
         done_log2n_reg <= log2n_reg;
         done_mode_reg <= rm_mode_reg;
-        done_pc_reg <= {
-          pc_valid_reg[2] ? pc_pos_reg[2] : {PW{1'b1}},
-          pc_valid_reg[1] ? pc_pos_reg[1] : {PW{1'b1}},
-          pc_valid_reg[0] ? pc_pos_reg[0] : {PW{1'b1}}
-        };
+        done_pc_reg <= pc_valid_reg ? {sorted_2, sorted_1, sorted_0} : {(3 * PW) {1'b1}};
       end
     end
   end

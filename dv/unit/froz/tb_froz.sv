@@ -9,8 +9,8 @@ module tb_froz;
   localparam PW = `OGC_POS_W;
   localparam CASE_WORDS = 41;
   localparam MAX_CASES = 4096;
-  localparam WATCHDOG = 2000;
-  localparam MAX_CYCLES_1024 = 300;
+  localparam WATCHDOG = 10000;
+  localparam MAX_CYCLES_1024 = 8000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;

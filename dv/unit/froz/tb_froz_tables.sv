@@ -14,20 +14,23 @@ module tb_froz_tables;
 `include "froz/ogc_sbi_table.vh"
 `include "froz/ogc_ilv_table.vh"
 
-  logic [11:0]  expected [0:TOTAL-1];
-  logic [5:0]   seq_row;
-  logic [159:0] seq_data;
-  logic [5:0]   rank_row;
-  logic [159:0] rank_data;
-  int           errors = 0;
-  int           compared = 0;
+  logic [11:0] expected [0:TOTAL-1];
+  logic [6:0]  rank_row;
+  logic [79:0] rank_data;
+  int          errors = 0;
+  int          compared = 0;
 
   ogc_froz_rel_rom dut (
-      .seq_row  (seq_row),
-      .seq_data (seq_data),
       .rank_row (rank_row),
       .rank_data(rank_data)
   );
+
+  // Read the rank of one polar index from the ROM
+  task automatic rom_rank(input int index, output int rank);
+    rank_row = index[9:3];
+    #1;
+    rank = int'(rank_data[10*index[2:0]+:10]);
+  endtask
 
   task automatic compare(string table_name, int index, int value, int reference);
     compared++;
@@ -45,25 +48,19 @@ module tb_froz_tables;
       $finish;
     end
 
-    // Reliability sequence by rank
-    for (int row = 0; row < 64; row++) begin
-      seq_row = row[5:0];
-      #1;
-      for (int lane = 0; lane < 16; lane++) begin
-        compare("reliability", 16 * row + lane, int'(seq_data[10*lane+:10]),
-                int'(expected[SEQ_BASE+16*row+lane]));
-      end
+    // Reliability sequence: the entry of rank r has rank r in the ROM
+    for (int rank = 0; rank < 1024; rank++) begin
+      int rom_value;
+      rom_rank(int'(expected[SEQ_BASE+rank]), rom_value);
+      compare("reliability sequence", rank, rom_value, rank);
     end
     $display("[tb_froz_tables] reliability sequence: %0d entries compared", compared);
 
     // Reliability rank by polar index
-    for (int row = 0; row < 64; row++) begin
-      rank_row = row[5:0];
-      #1;
-      for (int lane = 0; lane < 16; lane++) begin
-        compare("rank", 16 * row + lane, int'(rank_data[10*lane+:10]),
-                int'(expected[RANK_BASE+16*row+lane]));
-      end
+    for (int index = 0; index < 1024; index++) begin
+      int rom_value;
+      rom_rank(index, rom_value);
+      compare("rank", index, rom_value, int'(expected[RANK_BASE+index]));
     end
     $display("[tb_froz_tables] reliability rank: %0d entries compared", compared);
 

@@ -1,0 +1,216 @@
+// Row scan for code construction
+
+`include "ogc_defines.vh"
+
+module ogc_froz_scan #(
+    parameter LANES  = 8,
+    parameter RANK_W = `OGC_POS_W,
+    parameter LANE_W = $clog2(LANES),
+    parameter ROW_W  = RANK_W - LANE_W
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    start,
+    input  wire [       ROW_W-1:0] last_row,
+    input  wire [      RANK_W-1:0] cand,
+    input  wire                    use_weight,
+    input  wire [             3:0] weight,
+    input  wire                    mask_pass,
+    input  wire                    pc_valid,
+    input  wire [    3*RANK_W-1:0] pc_pos,
+    output wire [       ROW_W-1:0] row,
+    input  wire [LANES*RANK_W-1:0] rank_data,
+    input  wire [       LANES-1:0] elig,
+    output wire                    pass_done,
+    output wire [      RANK_W:0]   count,
+    output wire [             3:0] weight_min,
+    output wire [      RANK_W-1:0] capture_pos,
+    output reg                     word_valid,
+    output reg  [             4:0] word_addr,
+    output reg  [            31:0] word_data
+);
+
+  localparam WORD_ROWS_W = 5 - LANE_W;
+  localparam WEIGHT_N = RANK_W + 1;
+
+  // Popcount of a row or lane number
+  function [3:0] ones;
+    input [RANK_W-1:0] value;
+    integer bit_index;
+    begin
+      ones = 4'd0;
+      for (bit_index = 0; bit_index < RANK_W; bit_index = bit_index + 1) begin
+        ones = ones + {3'd0, value[bit_index]};
+      end
+    end
+  endfunction
+
+  // Row issue
+  reg             issue_reg;
+  reg [ROW_W-1:0] row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_reg <= 1'b0;
+      row_reg   <= {ROW_W{1'b0}};
+    end else if (start) begin
+      issue_reg <= 1'b1;
+      row_reg   <= {ROW_W{1'b0}};
+    end else if (issue_reg) begin
+      row_reg <= row_reg + 1'b1;
+      if (row_reg == last_row) begin
+        issue_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign row = row_reg;
+
+  // Compare each lane's rank with the candidate
+  wire [3:0] row_ones = ones({{LANE_W{1'b0}}, row_reg});
+  reg  [LANES-1:0] lane_hit;
+  reg  [LANES-1:0] lane_equal;
+  reg  [LANES-1:0] lane_qual;
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      lane_qual[lane] = elig[lane] &&
+          (!use_weight || (row_ones + ones(lane[RANK_W-1:0]) == weight));
+      lane_hit[lane] = lane_qual[lane] && (rank_data[lane*RANK_W+:RANK_W] >= cand);
+      lane_equal[lane] = lane_qual[lane] && (rank_data[lane*RANK_W+:RANK_W] == cand);
+    end
+  end
+
+  // Stage 1: lane results
+  reg             s1_valid_reg;
+  reg             s1_last_reg;
+  reg [ROW_W-1:0] s1_row_reg;
+  reg [LANES-1:0] s1_hit_reg;
+  reg [LANES-1:0] s1_equal_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s1_last_reg  <= 1'b0;
+    end else begin
+      s1_valid_reg <= issue_reg;
+      s1_last_reg  <= issue_reg && (row_reg == last_row);
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_row_reg   <= row_reg;
+    s1_hit_reg   <= lane_hit;
+    s1_equal_reg <= lane_equal;
+  end
+
+  assign pass_done = s1_valid_reg && s1_last_reg;
+
+  // Count hits of the pass
+  reg [RANK_W:0] count_reg;
+  reg [     3:0] row_count;
+
+  always @(*) begin
+    row_count = 4'd0;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      row_count = row_count + {3'd0, s1_hit_reg[lane]};
+    end
+  end
+
+  assign count = count_reg + {{(RANK_W - 3) {1'b0}}, row_count};
+
+  always @(posedge clk) begin
+    if (start) begin
+      count_reg <= {(RANK_W + 1) {1'b0}};
+    end else if (s1_valid_reg) begin
+      count_reg <= count;
+    end
+  end
+
+  // Capture the index of the lane equal to the candidate, including the row in stage 1
+  reg [LANE_W-1:0] equal_lane;
+
+  always @(*) begin
+    equal_lane = {LANE_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      equal_lane = equal_lane | (lane[LANE_W-1:0] & {LANE_W{s1_equal_reg[lane]}});
+    end
+  end
+
+  reg [RANK_W-1:0] capture_reg;
+
+  assign capture_pos = (s1_valid_reg && (|s1_equal_reg)) ? {s1_row_reg, equal_lane} : capture_reg;
+
+  always @(posedge clk) begin
+    capture_reg <= capture_pos;
+  end
+
+  // Collect the Hamming weights of the hits
+  wire [          3:0] s1_row_ones = ones({{LANE_W{1'b0}}, s1_row_reg});
+  reg  [WEIGHT_N-1:0] weight_seen_reg;
+  reg  [WEIGHT_N-1:0] weight_seen;
+
+  always @(*) begin
+    weight_seen = weight_seen_reg;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (s1_valid_reg && s1_hit_reg[lane]) begin
+        weight_seen = weight_seen |
+            ({{(WEIGHT_N - 1) {1'b0}}, 1'b1} << (s1_row_ones + ones(lane[RANK_W-1:0])));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      weight_seen_reg <= {WEIGHT_N{1'b0}};
+    end else begin
+      weight_seen_reg <= weight_seen;
+    end
+  end
+
+  // Lightest weight seen, including the row in stage 1
+  reg [3:0] lightest;
+  integer   weight_index;
+
+  always @(*) begin
+    lightest = 4'd0;
+    for (weight_index = WEIGHT_N - 1; weight_index >= 0; weight_index = weight_index - 1) begin
+      if (weight_seen[weight_index]) begin
+        lightest = weight_index[3:0];
+      end
+    end
+  end
+
+  assign weight_min = lightest;
+
+  // Mask bits: hits that are not parity-check leaves
+  reg [LANES-1:0] pc_lane;
+  integer         pick;
+
+  always @(*) begin
+    pc_lane = {LANES{1'b0}};
+    for (pick = 0; pick < 3; pick = pick + 1) begin
+      if (pc_valid && (pc_pos[pick*RANK_W+LANE_W+:ROW_W] == s1_row_reg)) begin
+        pc_lane = pc_lane | ({{(LANES - 1) {1'b0}}, 1'b1} << pc_pos[pick*RANK_W+:LANE_W]);
+      end
+    end
+  end
+
+  // Assemble mask words, four rows each
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid <= 1'b0;
+    end else begin
+      word_valid <= mask_pass && s1_valid_reg && (&s1_row_reg[WORD_ROWS_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mask_pass && s1_valid_reg) begin
+      word_data <= {s1_hit_reg & ~pc_lane, word_data[31:LANES]};
+      word_addr <= s1_row_reg[ROW_W-1:WORD_ROWS_W];
+    end
+  end
+
+endmodule
