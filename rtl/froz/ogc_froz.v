@@ -213,8 +213,8 @@ module ogc_froz (
   wire          search_step = (step_reg <= STEP_THIRD) || (step_reg == STEP_LIGHT);
 
   // Rank ROM and eligibility of the scanned row
-  localparam LANES = 8;
-  localparam LANE_W = 3;
+  localparam LANES = 16;
+  localparam LANE_W = 4;
   localparam ROW_W = PW - LANE_W;
 
   wire [       ROW_W-1:0] scan_row;
@@ -250,7 +250,7 @@ module ogc_froz (
   wire             word_valid;
   wire [      4:0] word_addr;
   wire [     31:0] word_data;
-  wire [ROW_W-1:0] last_row = (7'd4 << shift) - 1'b1;
+  wire [ROW_W-1:0] last_row = ({{(ROW_W - 1) {1'b0}}, 1'b1} << (shift + 5 - LANE_W)) - 1'b1;
 
   ogc_froz_scan #(
       .LANES (LANES),

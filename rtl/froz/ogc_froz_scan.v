@@ -109,16 +109,16 @@ module ogc_froz_scan #(
 
   // Count hits of the pass
   reg [RANK_W:0] count_reg;
-  reg [     3:0] row_count;
+  reg [LANE_W:0] row_count;
 
   always @(*) begin
-    row_count = 4'd0;
+    row_count = {(LANE_W + 1) {1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      row_count = row_count + {3'd0, s1_hit_reg[lane]};
+      row_count = row_count + {{LANE_W{1'b0}}, s1_hit_reg[lane]};
     end
   end
 
-  assign count = count_reg + {{(RANK_W - 3) {1'b0}}, row_count};
+  assign count = count_reg + {{(RANK_W - LANE_W) {1'b0}}, row_count};
 
   always @(posedge clk) begin
     if (start) begin

@@ -15,8 +15,8 @@ module tb_froz_tables;
 `include "froz/ogc_ilv_table.vh"
 
   logic [11:0] expected [0:TOTAL-1];
-  logic [6:0]  rank_row;
-  logic [79:0] rank_data;
+  logic [5:0]   rank_row;
+  logic [159:0] rank_data;
   int          errors = 0;
   int          compared = 0;
 
@@ -27,9 +27,9 @@ module tb_froz_tables;
 
   // Read the rank of one polar index from the ROM
   task automatic rom_rank(input int index, output int rank);
-    rank_row = index[9:3];
+    rank_row = index[9:4];
     #1;
-    rank = int'(rank_data[10*index[2:0]+:10]);
+    rank = int'(rank_data[10*index[3:0]+:10]);
   endtask
 
   task automatic compare(string table_name, int index, int value, int reference);
