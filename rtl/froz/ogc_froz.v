@@ -226,20 +226,17 @@ module ogc_froz (
       .rank_data(rank_data)
   );
 
-  genvar lane;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      ogc_froz_elig u_elig (
-          .pos         ({scan_row, lane[LANE_W-1:0]}),
-          .log2n       (log2n_reg),
-          .rm_mode     (rm_mode_reg),
-          .bound_block (bound_block_reg),
-          .bound_offset(bound_offset_reg),
-          .prefix      (prefix_reg),
-          .eligible    (lane_elig[lane])
-      );
-    end
-  endgenerate
+  ogc_froz_elig #(
+      .LANES(LANES)
+  ) u_elig (
+      .row         (scan_row),
+      .log2n       (log2n_reg),
+      .rm_mode     (rm_mode_reg),
+      .bound_block (bound_block_reg),
+      .bound_offset(bound_offset_reg),
+      .prefix      (prefix_reg),
+      .eligible    (lane_elig)
+  );
 
   // Row scan
   wire             scan_start;
