@@ -9,8 +9,9 @@ module tb_froz;
   localparam PW = `OGC_POS_W;
   localparam CASE_WORDS = 41;
   localparam MAX_CASES = 4096;
-  localparam WATCHDOG = 10000;
-  localparam MAX_CYCLES_1024 = 8000;
+  localparam WATCHDOG = 4000;
+  localparam MAX_CYCLES_PLAIN_1024 = 730;
+  localparam MAX_CYCLES_PC_256 = 780;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -58,8 +59,7 @@ module tb_froz;
   int          num_cases;
   int          errors = 0;
   int          checked = 0;
-  int          max_cycles_1024 = 0;
-  int          max_cycles = 0;
+  int          max_cycles [5:10][0:2];
 
   int          cycle = 0;
   int          idle_cycles = 0;
@@ -87,6 +87,7 @@ module tb_froz;
     int target;
     int n;
     int words;
+    int kind;
     logic [3*PW-1:0] pc;
     for (int index = first; index < num_cases; index += step) begin
       // The first request comes in the first cycle after reset
@@ -112,8 +113,8 @@ module tb_froz;
       cycles = cycle - start_cycle;
       n = field(index, 4);
       words = (1 << n) / 32;
-      if (n == 10 && cycles > max_cycles_1024) max_cycles_1024 = cycles;
-      if (cycles > max_cycles) max_cycles = cycles;
+      kind = (field(index, 2) == 0) ? 0 : (field(index, 1) - field(index, 0) + 3 > 192) ? 2 : 1;
+      if (cycles > max_cycles[n][kind]) max_cycles[n][kind] = cycles;
       pc = {field(index, 8)[PW-1:0], field(index, 7)[PW-1:0], field(index, 6)[PW-1:0]};
       if (cc_done_log2n !== n[3:0] || cc_done_rm_mode !== field(index, 5)[1:0] ||
           cc_done_pc_pos !== pc) begin
@@ -205,6 +206,7 @@ module tb_froz;
     cc_req_e      = '0;
     cc_req_npc    = '0;
     for (int t = 0; t < 4; t++) write_count[t] = 0;
+    foreach (max_cycles[n, kind]) max_cycles[n][kind] = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -216,11 +218,22 @@ module tb_froz;
     join
     repeat (5) @(posedge clk);
 
-    $display("[tb_froz] longest request %0d cycles, at N = 1024 %0d cycles (limit %0d)",
-             max_cycles, max_cycles_1024, MAX_CYCLES_1024);
-    if (max_cycles_1024 > MAX_CYCLES_1024) begin
+    // Longest request by N, without parity-check bits, with n_wm = 0 and with n_wm = 1
+    for (int n = 5; n <= 10; n++) begin
+      $display("[tb_froz] N = %0d: longest request %0d, %0d and %0d cycles", 1 << n,
+               max_cycles[n][0], max_cycles[n][1], max_cycles[n][2]);
+    end
+    if (max_cycles[10][0] > MAX_CYCLES_PLAIN_1024) begin
       errors++;
-      $display("ERROR N = 1024 request took %0d cycles", max_cycles_1024);
+      $display("ERROR N = 1024 request without parity-check bits took %0d cycles (limit %0d)",
+               max_cycles[10][0], MAX_CYCLES_PLAIN_1024);
+    end
+    for (int n = 5; n <= 8; n++) begin
+      if (max_cycles[n][1] > MAX_CYCLES_PC_256 || max_cycles[n][2] > MAX_CYCLES_PC_256) begin
+        errors++;
+        $display("ERROR N = %0d request with parity-check bits took over %0d cycles", 1 << n,
+                 MAX_CYCLES_PC_256);
+      end
     end
     if (errors == 0 && checked == num_cases) begin
       $display("PASS tb_froz: %0d cases", checked);
