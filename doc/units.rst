@@ -393,11 +393,66 @@ The mask RAMs belong to their readers (two in ``ogc_seq``, one in
 of word w is leaf 32 w + b, 1 for an information or CRC bit and 0 for a frozen
 or parity-check leaf. Only words below N / 32 (at least one) are written.
 
-The parity-check positions are given in ascending order, field 0 first. A
-request takes about 110 cycles from its handshake to ``cc_done_valid`` for
-every N, because the walk always reads the whole reliability sequence, 16
-entries a cycle (measured by ``make test-froz``). ``cc_done_valid`` comes one
-cycle after the last mask write.
+The parity-check positions are given in ascending order, field 0 first.
+``cc_done_valid`` comes one cycle after the last mask write.
+
+A request is served by passes over the N polar indices in index order, 16 a
+cycle. A ROM gives the reliability rank of each index (its place in the
+reliability sequence), and each pass compares the ranks of the eligible
+indices, those not frozen by puncturing or shortening, with one candidate
+rank. The rank of the least reliable member of a set of S indices is found by
+a binary search of ten passes, each counting the eligible indices of rank at
+least the candidate. The last pass writes the mask. With parity-check bits
+the unit also searches for the two or three least reliable members, finds
+the lightest candidate for n_wm = 1 in one pass over the Hamming weights and
+a search over the ranks of that weight, and reads the position of each
+parity-check leaf in a pass of its own.
+
+A request therefore takes P (N / 16 + 1) + 7 cycles from its handshake to
+``cc_done_valid``, with P = 11 passes without parity-check bits, 34 with n_PC
+= 3 and n_wm = 0, and 45 with n_wm = 1. The table gives the longest request
+measured by ``make test-froz`` for each N. Uplink control information uses
+parity-check bits only for K of 25 or less, where N is at most 256, so the
+two right-hand columns above N = 256 are reached only by direct requests to
+the unit.
+
+.. list-table:: Cycles from the request handshake to cc_done_valid
+   :header-rows: 1
+
+   * - N
+     - Without parity-check bits
+     - n_PC = 3, n_wm = 0
+     - n_PC = 3, n_wm = 1
+   * - 32
+     - 40
+     - 109
+     - no case
+   * - 64
+     - 62
+     - 177
+     - no case
+   * - 128
+     - 106
+     - 313
+     - 412
+   * - 256
+     - 194
+     - 585
+     - 772
+   * - 512
+     - 370
+     - 1,129
+     - 1,492
+   * - 1,024
+     - 722
+     - 2,217
+     - 2,932
+
+The construction of the next decode runs while the current one decodes, so
+its time falls outside the decode latency. The encoder asks for its next
+construction once the mask of its previous job has been read, and
+``make test-enc`` measured 1,048 cycles a job for back-to-back encodes at N =
+512, E = 864.
 
 Rate recovery
 -------------
