@@ -199,15 +199,15 @@ module ogc_froz (
   localparam STEP_CAPTURE2 = 4'd7;
   localparam STEP_MASK = 4'd8;
 
-  reg  [     3:0] step_reg;
-  reg  [  PW-1:0] probe_reg;
-  reg  [  PW-1:0] found_reg;
-  reg  [  PW-1:0] cand_reg;
-  reg  [  KW-1:0] goal_reg;
-  reg  [  PW-1:0] thr_reg          [0:2];
+  reg  [   3:0] step_reg;
+  reg  [PW-1:0] probe_reg;
+  reg  [PW-1:0] found_reg;
+  reg  [PW-1:0] cand_reg;
+  reg  [KW-1:0] goal_reg;
+  reg  [PW-1:0] thr_reg                                                            [0:2];
   reg  [   3:0] weight_reg;
   reg           pc_valid_reg;
-  reg  [  PW-1:0] pc_pos_reg       [0:2];
+  reg  [PW-1:0] pc_pos_reg                                                         [0:2];
 
   wire          has_pc = (npc_reg != 2'd0);
   wire          search_step = (step_reg <= STEP_THIRD) || (step_reg == STEP_LIGHT);
@@ -217,9 +217,9 @@ module ogc_froz (
   localparam LANE_W = 4;
   localparam ROW_W = PW - LANE_W;
 
-  wire [       ROW_W-1:0] scan_row;
+  wire [   ROW_W-1:0] scan_row;
   wire [LANES*PW-1:0] rank_data;
-  wire [       LANES-1:0] lane_elig;
+  wire [   LANES-1:0] lane_elig;
 
   ogc_froz_rel_rom u_rom (
       .rank_row (scan_row),
@@ -278,7 +278,7 @@ module ogc_froz (
   // Next step of the program after the current pass
   wire          program_start = (state_reg == ST_SETUP) && (setup_step_reg == SETUP_STEPS);
   wire          reached = (pass_count >= goal_reg);
-  wire [  PW-1:0] found_next = reached ? cand_reg : found_reg;
+  wire [PW-1:0] found_next = reached ? cand_reg : found_reg;
   wire          search_more = search_step && !probe_reg[0];
   reg  [   3:0] next_step;
 
@@ -342,20 +342,20 @@ module ogc_froz (
 
   always @(posedge clk) begin
     if (program_start) begin
-      probe_reg  <= {1'b1, {(PW - 1) {1'b0}}};
-      found_reg  <= {PW{1'b0}};
-      cand_reg   <= {1'b1, {(PW - 1) {1'b0}}};
-      goal_reg <= set_size_reg;
+      probe_reg <= {1'b1, {(PW - 1) {1'b0}}};
+      found_reg <= {PW{1'b0}};
+      cand_reg  <= {1'b1, {(PW - 1) {1'b0}}};
+      goal_reg  <= set_size_reg;
     end else if (state_reg == ST_PASS && pass_done) begin
       if (search_more) begin
         probe_reg <= probe_reg >> 1;
         found_reg <= found_next;
         cand_reg  <= found_next | (probe_reg >> 1);
       end else begin
-        probe_reg  <= {1'b1, {(PW - 1) {1'b0}}};
-        found_reg  <= {PW{1'b0}};
-        cand_reg   <= next_cand;
-        goal_reg <= next_goal;
+        probe_reg <= {1'b1, {(PW - 1) {1'b0}}};
+        found_reg <= {PW{1'b0}};
+        cand_reg  <= next_cand;
+        goal_reg  <= next_goal;
       end
       case (step_reg)
         STEP_SET:      thr_reg[0] <= found_next;
@@ -366,7 +366,7 @@ module ogc_froz (
         STEP_CAPTURE0: pc_pos_reg[0] <= capture_pos;
         STEP_CAPTURE1: pc_pos_reg[1] <= capture_pos;
         STEP_CAPTURE2: pc_pos_reg[2] <= capture_pos;
-        default: ;
+        default:       ;
       endcase
     end
   end

@@ -22,7 +22,7 @@ module ogc_froz_scan #(
     input  wire [LANES*RANK_W-1:0] rank_data,
     input  wire [       LANES-1:0] elig,
     output wire                    pass_done,
-    output wire [      RANK_W:0]   count,
+    output wire [        RANK_W:0] count,
     output wire [             3:0] weight_min,
     output wire [      RANK_W-1:0] capture_pos,
     output reg                     word_valid,
@@ -68,9 +68,9 @@ module ogc_froz_scan #(
 
   // Compare each lane's rank with the candidate
   wire [3:0] row_ones = ones({{LANE_W{1'b0}}, row_reg});
-  reg  [LANES-1:0] lane_hit;
-  reg  [LANES-1:0] lane_equal;
-  reg  [LANES-1:0] lane_qual;
+  reg [LANES-1:0] lane_hit;
+  reg [LANES-1:0] lane_equal;
+  reg [LANES-1:0] lane_qual;
   integer lane;
 
   always @(*) begin
@@ -147,7 +147,7 @@ module ogc_froz_scan #(
   end
 
   // Collect the Hamming weights of the hits
-  wire [          3:0] s1_row_ones = ones({{LANE_W{1'b0}}, s1_row_reg});
+  wire [         3:0] s1_row_ones = ones({{LANE_W{1'b0}}, s1_row_reg});
   reg  [WEIGHT_N-1:0] weight_seen_reg;
   reg  [WEIGHT_N-1:0] weight_seen;
 
@@ -171,7 +171,7 @@ module ogc_froz_scan #(
 
   // Lightest weight seen, including the row in stage 1
   reg [3:0] lightest;
-  integer   weight_index;
+  integer weight_index;
 
   always @(*) begin
     lightest = 4'd0;
@@ -185,8 +185,8 @@ module ogc_froz_scan #(
   assign weight_min = lightest;
 
   // Mask bits: hits that are not parity-check leaves
-  reg [LANES-1:0] pc_lane;
-  integer         pick;
+  reg     [LANES-1:0] pc_lane;
+  integer             pick;
 
   always @(*) begin
     pc_lane = {LANES{1'b0}};
