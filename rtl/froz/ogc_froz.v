@@ -199,18 +199,19 @@ module ogc_froz (
   localparam STEP_CAPTURE2 = 4'd7;
   localparam STEP_MASK = 4'd8;
 
-  reg  [   3:0] step_reg;
-  reg  [PW-1:0] probe_reg;
-  reg  [PW-1:0] found_reg;
-  reg  [PW-1:0] cand_reg;
-  reg  [KW-1:0] goal_reg;
-  reg  [PW-1:0] thr_reg                                                            [0:2];
-  reg  [   3:0] weight_reg;
-  reg           pc_valid_reg;
-  reg  [PW-1:0] pc_pos_reg                                                         [0:2];
+  reg  [     3:0] step_reg;
+  reg  [PW/2-1:0] digit_reg;
+  reg  [  PW-1:0] found_reg;
+  reg  [  PW-1:0] cand_reg;
+  reg  [  KW-1:0] goal_reg;
+  reg  [  PW-1:0] thr_reg                                                            [0:2];
+  reg  [     3:0] weight_reg;
+  reg             pc_valid_reg;
+  reg  [  PW-1:0] pc_pos_reg                                                         [0:2];
 
-  wire          has_pc = (npc_reg != 2'd0);
-  wire          search_step = (step_reg <= STEP_THIRD) || (step_reg == STEP_LIGHT);
+
+  wire            has_pc = (npc_reg != 2'd0);
+  wire            search_step = (step_reg <= STEP_THIRD) || (step_reg == STEP_LIGHT);
 
   // Rank ROM and eligibility of the scanned row
   localparam LANES = 16;
@@ -238,10 +239,21 @@ module ogc_froz (
       .eligible    (lane_elig)
   );
 
+  // Compare only the digits above the one under search
+  reg     [PW-1:0] high_mask;
+  integer          bit_index;
+
+  always @(*) begin
+    for (bit_index = 0; bit_index < PW; bit_index = bit_index + 1) begin
+      high_mask[bit_index] = !search_step ||
+          (|(digit_reg & (({{(PW / 2 - 1) {1'b0}}, 1'b1} << (bit_index / 2)) - 1'b1)));
+    end
+  end
+
   // Row scan
   wire             scan_start;
   wire             pass_done;
-  wire [     PW:0] pass_count;
+  wire [ 3*PW+2:0] pass_count;
   wire [      3:0] weight_min;
   wire [   PW-1:0] capture_pos;
   wire             word_valid;
@@ -258,6 +270,8 @@ module ogc_froz (
       .start      (scan_start),
       .last_row   (last_row),
       .cand       (cand_reg),
+      .high_mask  (high_mask),
+      .digit_sel  (search_step ? digit_reg : {(PW / 2) {1'b0}}),
       .use_weight (step_reg == STEP_LIGHT),
       .weight     (weight_reg),
       .mask_pass  (step_reg == STEP_MASK),
@@ -276,11 +290,26 @@ module ogc_froz (
   );
 
   // Next step of the program after the current pass
-  wire          program_start = (state_reg == ST_SETUP) && (setup_step_reg == SETUP_STEPS);
-  wire          reached = (pass_count >= goal_reg);
-  wire [PW-1:0] found_next = reached ? cand_reg : found_reg;
-  wire          search_more = search_step && !probe_reg[0];
-  reg  [   3:0] next_step;
+  wire program_start = (state_reg == ST_SETUP) && (setup_step_reg == SETUP_STEPS);
+  wire reached = (pass_count[PW:0] >= goal_reg);
+  wire search_more = search_step && !digit_reg[0];
+
+  // Take the largest digit whose count still reaches the goal
+  wire [   1:0] digit = (pass_count[3*PW+2-:PW+1] >= goal_reg) ? 2'd3 :
+                        (pass_count[2*PW+1-:PW+1] >= goal_reg) ? 2'd2 : (reached ? 2'd1 : 2'd0);
+  reg [PW-1:0] found_next;
+  integer digit_index;
+
+  always @(*) begin
+    found_next = found_reg;
+    for (digit_index = 0; digit_index < PW / 2; digit_index = digit_index + 1) begin
+      if (digit_reg[digit_index]) begin
+        found_next[2*digit_index+:2] = digit;
+      end
+    end
+  end
+
+  reg [3:0] next_step;
 
   always @(*) begin
     next_step = step_reg + 1'b1;
@@ -313,7 +342,7 @@ module ogc_froz (
       STEP_WEIGHT, STEP_CAPTURE2: next_cand = thr_reg[2];
       STEP_CAPTURE1:              next_cand = thr_reg[1];
       STEP_CAPTURE0, STEP_MASK:   next_cand = thr_reg[0];
-      default:                    next_cand = {1'b1, {(PW - 1) {1'b0}}};
+      default:                    next_cand = {PW{1'b0}};
     endcase
 
     // Forward a threshold found by the pass that ends now
@@ -342,17 +371,17 @@ module ogc_froz (
 
   always @(posedge clk) begin
     if (program_start) begin
-      probe_reg <= {1'b1, {(PW - 1) {1'b0}}};
+      digit_reg <= {1'b1, {(PW / 2 - 1) {1'b0}}};
       found_reg <= {PW{1'b0}};
-      cand_reg  <= {1'b1, {(PW - 1) {1'b0}}};
+      cand_reg  <= {PW{1'b0}};
       goal_reg  <= set_size_reg;
     end else if (state_reg == ST_PASS && pass_done) begin
       if (search_more) begin
-        probe_reg <= probe_reg >> 1;
+        digit_reg <= digit_reg >> 1;
         found_reg <= found_next;
-        cand_reg  <= found_next | (probe_reg >> 1);
+        cand_reg  <= found_next;
       end else begin
-        probe_reg <= {1'b1, {(PW - 1) {1'b0}}};
+        digit_reg <= {1'b1, {(PW / 2 - 1) {1'b0}}};
         found_reg <= {PW{1'b0}};
         cand_reg  <= next_cand;
         goal_reg  <= next_goal;

@@ -3,7 +3,7 @@
 `include "ogc_defines.vh"
 
 module ogc_froz_scan #(
-    parameter LANES  = 8,
+    parameter LANES  = 16,
     parameter RANK_W = `OGC_POS_W,
     parameter LANE_W = $clog2(LANES),
     parameter ROW_W  = RANK_W - LANE_W
@@ -13,6 +13,8 @@ module ogc_froz_scan #(
     input  wire                    start,
     input  wire [       ROW_W-1:0] last_row,
     input  wire [      RANK_W-1:0] cand,
+    input  wire [      RANK_W-1:0] high_mask,
+    input  wire [    RANK_W/2-1:0] digit_sel,
     input  wire                    use_weight,
     input  wire [             3:0] weight,
     input  wire                    mask_pass,
@@ -22,7 +24,7 @@ module ogc_froz_scan #(
     input  wire [LANES*RANK_W-1:0] rank_data,
     input  wire [       LANES-1:0] elig,
     output wire                    pass_done,
-    output wire [        RANK_W:0] count,
+    output wire [    3*RANK_W+2:0] count,
     output wire [             3:0] weight_min,
     output wire [      RANK_W-1:0] capture_pos,
     output reg                     word_valid,
@@ -66,28 +68,45 @@ module ogc_froz_scan #(
 
   assign row = row_reg;
 
-  // Compare each lane's rank with the candidate
-  wire [3:0] row_ones = ones({{LANE_W{1'b0}}, row_reg});
-  reg [LANES-1:0] lane_hit;
-  reg [LANES-1:0] lane_equal;
-  reg [LANES-1:0] lane_qual;
-  integer lane;
+  // Compare each lane's rank with the candidate and its next base-4 digit
+  wire    [        3:0] row_ones = ones({{LANE_W{1'b0}}, row_reg});
+  reg     [  LANES-1:0] lane_qual;
+  reg     [  LANES-1:0] lane_equal;
+  reg     [3*LANES-1:0] lane_hit;
+  reg     [ RANK_W-1:0] rank;
+  reg                   above;
+  reg                   level;
+  reg     [        1:0] digit;
+  integer               lane;
+  integer               digit_index;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_qual[lane] = elig[lane] &&
           (!use_weight || (row_ones + ones(lane[RANK_W-1:0]) == weight));
-      lane_hit[lane] = lane_qual[lane] && (rank_data[lane*RANK_W+:RANK_W] >= cand);
-      lane_equal[lane] = lane_qual[lane] && (rank_data[lane*RANK_W+:RANK_W] == cand);
+      rank = rank_data[lane*RANK_W+:RANK_W];
+      above = ((rank & high_mask) > cand);
+      level = ((rank & high_mask) == cand);
+
+      // Take the digit under search, or 3 outside a search so that every hit is rank >= cand
+      digit = (digit_sel == {(RANK_W / 2) {1'b0}}) ? 2'b11 : 2'b00;
+      for (digit_index = 0; digit_index < RANK_W / 2; digit_index = digit_index + 1) begin
+        digit = digit | (rank[2*digit_index+:2] & {2{digit_sel[digit_index]}});
+      end
+
+      lane_equal[lane] = lane_qual[lane] && level;
+      lane_hit[lane] = lane_qual[lane] && (above || (level && (digit != 2'b00)));
+      lane_hit[LANES+lane] = lane_qual[lane] && (above || (level && digit[1]));
+      lane_hit[2*LANES+lane] = lane_qual[lane] && (above || (level && (&digit)));
     end
   end
 
   // Stage 1: lane results
-  reg             s1_valid_reg;
-  reg             s1_last_reg;
-  reg [ROW_W-1:0] s1_row_reg;
-  reg [LANES-1:0] s1_hit_reg;
-  reg [LANES-1:0] s1_equal_reg;
+  reg               s1_valid_reg;
+  reg               s1_last_reg;
+  reg [  ROW_W-1:0] s1_row_reg;
+  reg [3*LANES-1:0] s1_hit_reg;
+  reg [  LANES-1:0] s1_equal_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -107,26 +126,36 @@ module ogc_froz_scan #(
 
   assign pass_done = s1_valid_reg && s1_last_reg;
 
-  // Count hits of the pass
-  reg [RANK_W:0] count_reg;
-  reg [LANE_W:0] row_count;
+  // Count hits of the pass for digits 1, 2 and 3
+  reg     [RANK_W:0] count_reg   [0:2];
+  reg     [LANE_W:0] row_count   [0:2];
+  integer            level_index;
 
   always @(*) begin
-    row_count = {(LANE_W + 1) {1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      row_count = row_count + {{LANE_W{1'b0}}, s1_hit_reg[lane]};
+    for (level_index = 0; level_index < 3; level_index = level_index + 1) begin
+      row_count[level_index] = {(LANE_W + 1) {1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        row_count[level_index] = row_count[level_index] +
+            {{LANE_W{1'b0}}, s1_hit_reg[level_index*LANES+lane]};
+      end
     end
   end
 
-  assign count = count_reg + {{(RANK_W - LANE_W) {1'b0}}, row_count};
+  genvar level_count;
+  generate
+    for (level_count = 0; level_count < 3; level_count = level_count + 1) begin : g_count
+      assign count[level_count*(RANK_W+1)+:RANK_W+1] = count_reg[level_count] +
+          {{(RANK_W - LANE_W) {1'b0}}, row_count[level_count]};
 
-  always @(posedge clk) begin
-    if (start) begin
-      count_reg <= {(RANK_W + 1) {1'b0}};
-    end else if (s1_valid_reg) begin
-      count_reg <= count;
+      always @(posedge clk) begin
+        if (start) begin
+          count_reg[level_count] <= {(RANK_W + 1) {1'b0}};
+        end else if (s1_valid_reg) begin
+          count_reg[level_count] <= count[level_count*(RANK_W+1)+:RANK_W+1];
+        end
+      end
     end
-  end
+  endgenerate
 
   // Capture the index of the lane equal to the candidate, including the row in stage 1
   reg [LANE_W-1:0] equal_lane;
@@ -208,7 +237,7 @@ module ogc_froz_scan #(
 
   always @(posedge clk) begin
     if (mask_pass && s1_valid_reg) begin
-      word_data <= {s1_hit_reg & ~pc_lane, word_data[31:LANES]};
+      word_data <= {s1_hit_reg[LANES-1:0] & ~pc_lane, word_data[31:LANES]};
       word_addr <= s1_row_reg[ROW_W-1:WORD_ROWS_W];
     end
   end

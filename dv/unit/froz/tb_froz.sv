@@ -10,8 +10,8 @@ module tb_froz;
   localparam CASE_WORDS = 41;
   localparam MAX_CASES = 4096;
   localparam WATCHDOG = 4000;
-  localparam MAX_CYCLES_PLAIN_1024 = 730;
-  localparam MAX_CYCLES_PC_256 = 780;
+  localparam MAX_CYCLES_PLAIN_1024 = 400;
+  localparam MAX_CYCLES_PC_256 = 440;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
