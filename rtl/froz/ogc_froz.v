@@ -190,28 +190,26 @@ module ogc_froz (
 
   // Pass program
   localparam STEP_SET = 4'd0;
-  localparam STEP_SECOND = 4'd1;
-  localparam STEP_THIRD = 4'd2;
-  localparam STEP_WEIGHT = 4'd3;
-  localparam STEP_LIGHT = 4'd4;
-  localparam STEP_CAPTURE0 = 4'd5;
-  localparam STEP_CAPTURE1 = 4'd6;
+  localparam STEP_CAPTURE0 = 4'd1;
+  localparam STEP_SECOND = 4'd2;
+  localparam STEP_CAPTURE1 = 4'd3;
+  localparam STEP_THIRD = 4'd4;
+  localparam STEP_WEIGHT = 4'd5;
+  localparam STEP_LIGHT = 4'd6;
   localparam STEP_CAPTURE2 = 4'd7;
   localparam STEP_MASK = 4'd8;
 
-  reg  [     3:0] step_reg;
-  reg  [PW/2-1:0] digit_reg;
-  reg  [  PW-1:0] found_reg;
-  reg  [  PW-1:0] cand_reg;
-  reg  [  KW-1:0] goal_reg;
-  reg  [  PW-1:0] thr_reg                                                            [0:2];
-  reg  [     3:0] weight_reg;
-  reg             pc_valid_reg;
-  reg  [  PW-1:0] pc_pos_reg                                                         [0:2];
+  reg [3:0] step_reg;
+  reg [PW/2-1:0] digit_reg;
+  reg [PW-1:0] cand_reg;
+  reg [PW-1:0] set_thr_reg;
+  reg [3:0] weight_reg;
+  reg pc_valid_reg;
+  reg [PW-1:0] pc_pos_reg[0:2];
 
-
-  wire            has_pc = (npc_reg != 2'd0);
-  wire            search_step = (step_reg <= STEP_THIRD) || (step_reg == STEP_LIGHT);
+  wire has_pc = (npc_reg != 2'd0);
+  wire search_step = (step_reg == STEP_SET) || (step_reg == STEP_SECOND) ||
+                     (step_reg == STEP_THIRD) || (step_reg == STEP_LIGHT);
 
   // Rank ROM and eligibility of the scanned row
   localparam LANES = 16;
@@ -255,7 +253,8 @@ module ogc_froz (
   wire             pass_done;
   wire [ 3*PW+2:0] pass_count;
   wire [      3:0] weight_min;
-  wire [   PW-1:0] capture_pos;
+  wire             equal_valid;
+  wire [   PW-1:0] equal_pos;
   wire             word_valid;
   wire [      4:0] word_addr;
   wire [     31:0] word_data;
@@ -283,25 +282,36 @@ module ogc_froz (
       .pass_done  (pass_done),
       .count      (pass_count),
       .weight_min (weight_min),
-      .capture_pos(capture_pos),
+      .equal_valid(equal_valid),
+      .equal_pos  (equal_pos),
       .word_valid (word_valid),
       .word_addr  (word_addr),
       .word_data  (word_data)
   );
 
-  // Next step of the program after the current pass
-  wire program_start = (state_reg == ST_SETUP) && (setup_step_reg == SETUP_STEPS);
-  wire reached = (pass_count[PW:0] >= goal_reg);
-  wire search_more = search_step && !digit_reg[0];
+  // Pass goals: the set, its last two members, or K for the candidates of the light pick
+  reg [KW-1:0] goal;
+
+  always @(*) begin
+    case (step_reg)
+      STEP_SECOND: goal = set_size_reg - 1'b1;
+      STEP_THIRD:  goal = set_size_reg - (weight_pick_reg ? 11'd3 : 11'd2);
+      STEP_LIGHT:  goal = {{(KW - 1) {1'b0}}, 1'b1};
+      default:     goal = set_size_reg;
+    endcase
+  end
 
   // Take the largest digit whose count still reaches the goal
-  wire [   1:0] digit = (pass_count[3*PW+2-:PW+1] >= goal_reg) ? 2'd3 :
-                        (pass_count[2*PW+1-:PW+1] >= goal_reg) ? 2'd2 : (reached ? 2'd1 : 2'd0);
+  wire program_start = (state_reg == ST_SETUP) && (setup_step_reg == SETUP_STEPS);
+  wire reached = (pass_count[PW:0] >= goal);
+  wire search_more = search_step && !digit_reg[0];
+  wire [1:0] digit = (pass_count[3*PW+2-:PW+1] >= goal) ? 2'd3 :
+                     (pass_count[2*PW+1-:PW+1] >= goal) ? 2'd2 : (reached ? 2'd1 : 2'd0);
   reg [PW-1:0] found_next;
   integer digit_index;
 
   always @(*) begin
-    found_next = found_reg;
+    found_next = cand_reg;
     for (digit_index = 0; digit_index < PW / 2; digit_index = digit_index + 1) begin
       if (digit_reg[digit_index]) begin
         found_next[2*digit_index+:2] = digit;
@@ -309,6 +319,7 @@ module ogc_froz (
     end
   end
 
+  // Next step of the program after the current pass
   reg [3:0] next_step;
 
   always @(*) begin
@@ -316,39 +327,22 @@ module ogc_froz (
     if (step_reg == STEP_SET && !has_pc) begin
       next_step = STEP_MASK;
     end else if (step_reg == STEP_THIRD && !weight_pick_reg) begin
-      next_step = STEP_CAPTURE0;
+      next_step = STEP_CAPTURE2;
     end
   end
 
   assign scan_start = program_start || (state_reg == ST_PASS && pass_done && step_reg != STEP_MASK);
 
-  // Pass goals: the set, its last two members, or K for the candidates of the light pick
-  reg [KW-1:0] next_goal;
-
-  always @(*) begin
-    case (next_step)
-      STEP_SECOND: next_goal = set_size_reg - 1'b1;
-      STEP_THIRD:  next_goal = set_size_reg - (weight_pick_reg ? 11'd3 : 11'd2);
-      STEP_LIGHT:  next_goal = {{(KW - 1) {1'b0}}, 1'b1};
-      default:     next_goal = set_size_reg;
-    endcase
-  end
-
-  // Candidate rank of the next pass: a probe of the binary search or a found threshold
+  // Candidate of the next pass: zero to start a search, the threshold just found, or the set's
   reg [PW-1:0] next_cand;
 
   always @(*) begin
-    case (next_step)
-      STEP_WEIGHT, STEP_CAPTURE2: next_cand = thr_reg[2];
-      STEP_CAPTURE1:              next_cand = thr_reg[1];
-      STEP_CAPTURE0, STEP_MASK:   next_cand = thr_reg[0];
-      default:                    next_cand = {PW{1'b0}};
-    endcase
-
-    // Forward a threshold found by the pass that ends now
-    if ((step_reg == STEP_SET && next_step == STEP_MASK) ||
-        (step_reg == STEP_THIRD && next_step == STEP_WEIGHT)) begin
+    if (next_step == STEP_SECOND || next_step == STEP_THIRD || next_step == STEP_LIGHT) begin
+      next_cand = {PW{1'b0}};
+    end else if (search_step) begin
       next_cand = found_next;
+    end else begin
+      next_cand = set_thr_reg;
     end
   end
 
@@ -372,29 +366,31 @@ module ogc_froz (
   always @(posedge clk) begin
     if (program_start) begin
       digit_reg <= {1'b1, {(PW / 2 - 1) {1'b0}}};
-      found_reg <= {PW{1'b0}};
       cand_reg  <= {PW{1'b0}};
-      goal_reg  <= set_size_reg;
     end else if (state_reg == ST_PASS && pass_done) begin
       if (search_more) begin
         digit_reg <= digit_reg >> 1;
-        found_reg <= found_next;
         cand_reg  <= found_next;
       end else begin
         digit_reg <= {1'b1, {(PW / 2 - 1) {1'b0}}};
-        found_reg <= {PW{1'b0}};
         cand_reg  <= next_cand;
-        goal_reg  <= next_goal;
       end
+      if (step_reg == STEP_SET) begin
+        set_thr_reg <= found_next;
+      end
+      if (step_reg == STEP_WEIGHT) begin
+        weight_reg <= weight_min;
+      end
+    end
+  end
+
+  // Record the index of the lane equal to the candidate in a capture pass
+  always @(posedge clk) begin
+    if (state_reg == ST_PASS && equal_valid) begin
       case (step_reg)
-        STEP_SET:      thr_reg[0] <= found_next;
-        STEP_SECOND:   thr_reg[1] <= found_next;
-        STEP_THIRD:    thr_reg[2] <= found_next;
-        STEP_WEIGHT:   weight_reg <= weight_min;
-        STEP_LIGHT:    thr_reg[2] <= found_next;
-        STEP_CAPTURE0: pc_pos_reg[0] <= capture_pos;
-        STEP_CAPTURE1: pc_pos_reg[1] <= capture_pos;
-        STEP_CAPTURE2: pc_pos_reg[2] <= capture_pos;
+        STEP_CAPTURE0: pc_pos_reg[0] <= equal_pos;
+        STEP_CAPTURE1: pc_pos_reg[1] <= equal_pos;
+        STEP_CAPTURE2: pc_pos_reg[2] <= equal_pos;
         default:       ;
       endcase
     end

@@ -26,7 +26,8 @@ module ogc_froz_scan #(
     output wire                    pass_done,
     output wire [    3*RANK_W+2:0] count,
     output wire [             3:0] weight_min,
-    output wire [      RANK_W-1:0] capture_pos,
+    output wire                    equal_valid,
+    output wire [      RANK_W-1:0] equal_pos,
     output reg                     word_valid,
     output reg  [             4:0] word_addr,
     output reg  [            31:0] word_data
@@ -68,8 +69,22 @@ module ogc_froz_scan #(
 
   assign row = row_reg;
 
+  // Match the Hamming weight of each lane against the light pick's weight
+  localparam ONES_N = LANE_W + 1;
+
+  wire    [ 3:0] row_ones = ones({{LANE_W{1'b0}}, row_reg});
+  wire    [ 3:0] weight_gap = weight - row_ones;
+  reg     [15:0] gap_match;
+  integer        lane_ones;
+
+  always @(*) begin
+    for (lane_ones = 0; lane_ones < 16; lane_ones = lane_ones + 1) begin
+      gap_match[lane_ones] = (weight_gap == lane_ones[3:0]);
+    end
+  end
+
   // Compare each lane's rank with the candidate and its next base-4 digit
-  wire    [        3:0] row_ones = ones({{LANE_W{1'b0}}, row_reg});
+  reg     [        3:0] lane_weight;
   reg     [  LANES-1:0] lane_qual;
   reg     [  LANES-1:0] lane_equal;
   reg     [3*LANES-1:0] lane_hit;
@@ -82,8 +97,8 @@ module ogc_froz_scan #(
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_qual[lane] = elig[lane] &&
-          (!use_weight || (row_ones + ones(lane[RANK_W-1:0]) == weight));
+      lane_weight = ones(lane[RANK_W-1:0]);
+      lane_qual[lane] = elig[lane] && (!use_weight || gap_match[lane_weight]);
       rank = rank_data[lane*RANK_W+:RANK_W];
       above = ((rank & high_mask) > cand);
       level = ((rank & high_mask) == cand);
@@ -101,12 +116,27 @@ module ogc_froz_scan #(
     end
   end
 
+  // Count the hits of digits 2 and 3 ahead of stage 1
+  reg     [LANE_W:0] lane_count  [1:2];
+  integer            level_index;
+
+  always @(*) begin
+    for (level_index = 1; level_index < 3; level_index = level_index + 1) begin
+      lane_count[level_index] = {(LANE_W + 1) {1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        lane_count[level_index] = lane_count[level_index] +
+            {{LANE_W{1'b0}}, lane_hit[level_index*LANES+lane]};
+      end
+    end
+  end
+
   // Stage 1: lane results
-  reg               s1_valid_reg;
-  reg               s1_last_reg;
-  reg [  ROW_W-1:0] s1_row_reg;
-  reg [3*LANES-1:0] s1_hit_reg;
-  reg [  LANES-1:0] s1_equal_reg;
+  reg             s1_valid_reg;
+  reg             s1_last_reg;
+  reg [ROW_W-1:0] s1_row_reg;
+  reg [LANES-1:0] s1_hit_reg;
+  reg [LANES-1:0] s1_equal_reg;
+  reg [ LANE_W:0] s1_count_reg [1:2];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -119,26 +149,26 @@ module ogc_froz_scan #(
   end
 
   always @(posedge clk) begin
-    s1_row_reg   <= row_reg;
-    s1_hit_reg   <= lane_hit;
-    s1_equal_reg <= lane_equal;
+    s1_row_reg      <= row_reg;
+    s1_hit_reg      <= lane_hit[LANES-1:0];
+    s1_equal_reg    <= lane_equal;
+    s1_count_reg[1] <= lane_count[1];
+    s1_count_reg[2] <= lane_count[2];
   end
 
   assign pass_done = s1_valid_reg && s1_last_reg;
 
   // Count hits of the pass for digits 1, 2 and 3
-  reg     [RANK_W:0] count_reg   [0:2];
-  reg     [LANE_W:0] row_count   [0:2];
-  integer            level_index;
+  reg [RANK_W:0] count_reg[0:2];
+  reg [LANE_W:0] row_count[0:2];
 
   always @(*) begin
-    for (level_index = 0; level_index < 3; level_index = level_index + 1) begin
-      row_count[level_index] = {(LANE_W + 1) {1'b0}};
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        row_count[level_index] = row_count[level_index] +
-            {{LANE_W{1'b0}}, s1_hit_reg[level_index*LANES+lane]};
-      end
+    row_count[0] = {(LANE_W + 1) {1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      row_count[0] = row_count[0] + {{LANE_W{1'b0}}, s1_hit_reg[lane]};
     end
+    row_count[1] = s1_count_reg[1];
+    row_count[2] = s1_count_reg[2];
   end
 
   genvar level_count;
@@ -157,7 +187,7 @@ module ogc_froz_scan #(
     end
   endgenerate
 
-  // Capture the index of the lane equal to the candidate, including the row in stage 1
+  // Report the index of the lane equal to the candidate
   reg [LANE_W-1:0] equal_lane;
 
   always @(*) begin
@@ -167,25 +197,26 @@ module ogc_froz_scan #(
     end
   end
 
-  reg [RANK_W-1:0] capture_reg;
-
-  assign capture_pos = (s1_valid_reg && (|s1_equal_reg)) ? {s1_row_reg, equal_lane} : capture_reg;
-
-  always @(posedge clk) begin
-    capture_reg <= capture_pos;
-  end
+  assign equal_valid = s1_valid_reg && (|s1_equal_reg);
+  assign equal_pos   = {s1_row_reg, equal_lane};
 
   // Collect the Hamming weights of the hits
   wire [         3:0] s1_row_ones = ones({{LANE_W{1'b0}}, s1_row_reg});
   reg  [WEIGHT_N-1:0] weight_seen_reg;
   reg  [WEIGHT_N-1:0] weight_seen;
 
+  reg  [  ONES_N-1:0] ones_seen;
+
   always @(*) begin
-    weight_seen = weight_seen_reg;
+    ones_seen = {ONES_N{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      if (s1_valid_reg && s1_hit_reg[lane]) begin
-        weight_seen = weight_seen |
-            ({{(WEIGHT_N - 1) {1'b0}}, 1'b1} << (s1_row_ones + ones(lane[RANK_W-1:0])));
+      ones_seen = ones_seen |
+          ({{(ONES_N - 1) {1'b0}}, s1_valid_reg && s1_hit_reg[lane]} << ones(lane[RANK_W-1:0]));
+    end
+    weight_seen = weight_seen_reg;
+    for (lane_ones = 0; lane_ones < ONES_N; lane_ones = lane_ones + 1) begin
+      if (ones_seen[lane_ones]) begin
+        weight_seen = weight_seen | (({{(WEIGHT_N - 1) {1'b0}}, 1'b1} << s1_row_ones) << lane_ones);
       end
     end
   end
@@ -235,11 +266,10 @@ module ogc_froz_scan #(
     end
   end
 
+  // Shift every cycle, because the rows of one word always leave stage 1 back to back
   always @(posedge clk) begin
-    if (mask_pass && s1_valid_reg) begin
-      word_data <= {s1_hit_reg[LANES-1:0] & ~pc_lane, word_data[31:LANES]};
-      word_addr <= s1_row_reg[ROW_W-1:WORD_ROWS_W];
-    end
+    word_data <= {s1_hit_reg & ~pc_lane, word_data[31:LANES]};
+    word_addr <= s1_row_reg[ROW_W-1:WORD_ROWS_W];
   end
 
 endmodule
