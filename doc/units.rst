@@ -399,18 +399,20 @@ The parity-check positions are given in ascending order, field 0 first.
 A request is served by passes over the N polar indices in index order, 16 a
 cycle. A ROM gives the reliability rank of each index (its place in the
 reliability sequence), and each pass compares the ranks of the eligible
-indices, those not frozen by puncturing or shortening, with one candidate
-rank. The rank of the least reliable member of a set of S indices is found by
-a binary search of ten passes, each counting the eligible indices of rank at
-least the candidate. The last pass writes the mask. With parity-check bits
-the unit also searches for the two or three least reliable members, finds
-the lightest candidate for n_wm = 1 in one pass over the Hamming weights and
-a search over the ranks of that weight, and reads the position of each
-parity-check leaf in a pass of its own.
+indices, those not frozen by puncturing or shortening, with a candidate rank.
+The rank of the least reliable member of a set of S indices is found by a
+search of five passes, one base-4 digit of the rank a pass. Each pass counts
+the eligible indices at or above the three candidates that the next digit can
+give, and keeps the largest digit whose count still reaches S. The last pass
+writes the mask. With parity-check bits the unit also searches for the next
+one or two least reliable members, or for the K-th with n_wm = 1, and reads
+the position of each parity-check leaf in a pass of its own. For n_wm = 1 one
+pass collects the Hamming weights of the candidates and a search over the
+ranks of the lightest weight picks the most reliable of them.
 
 A request therefore takes P (N / 16 + 1) + 7 cycles from its handshake to
-``cc_done_valid``, with P = 11 passes without parity-check bits, 34 with n_PC
-= 3 and n_wm = 0, and 45 with n_wm = 1. The table gives the longest request
+``cc_done_valid``, with P = 6 passes without parity-check bits, 19 with n_PC
+= 3 and n_wm = 0, and 25 with n_wm = 1. The table gives the longest request
 measured by ``make test-froz`` for each N. Uplink control information uses
 parity-check bits only for K of 25 or less, where N is at most 256, so the
 two right-hand columns above N = 256 are reached only by direct requests to
@@ -424,35 +426,36 @@ the unit.
      - n_PC = 3, n_wm = 0
      - n_PC = 3, n_wm = 1
    * - 32
-     - 40
-     - 109
+     - 25
+     - 64
      - no case
    * - 64
-     - 62
-     - 177
+     - 37
+     - 102
      - no case
    * - 128
-     - 106
-     - 313
-     - 412
+     - 61
+     - 178
+     - 232
    * - 256
-     - 194
-     - 585
-     - 772
+     - 109
+     - 330
+     - 432
    * - 512
-     - 370
-     - 1,129
-     - 1,492
+     - 205
+     - 634
+     - 832
    * - 1,024
-     - 722
-     - 2,217
-     - 2,932
+     - 397
+     - 1,242
+     - 1,632
 
 The construction of the next decode runs while the current one decodes, so
 its time falls outside the decode latency. The encoder asks for its next
 construction once the mask of its previous job has been read, and
-``make test-enc`` measured 1,048 cycles a job for back-to-back encodes at N =
-512, E = 864.
+``make test-enc`` measured 884 cycles a job for back-to-back encodes at N =
+512, E = 864. ``make test-top-load`` finishes its slot with encodes queued
+ahead of decodes on one ring at cycle 145,669 of 160,000.
 
 Rate recovery
 -------------
