@@ -347,15 +347,18 @@ module ogc_froz (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || program_start) begin
       step_reg     <= STEP_SET;
-      pc_valid_reg <= 1'b0;
-    end else if (program_start) begin
-      step_reg     <= STEP_SET;
+      digit_reg    <= {1'b1, {(PW / 2 - 1) {1'b0}}};
       pc_valid_reg <= 1'b0;
     end else if (state_reg == ST_PASS && pass_done) begin
       if (!search_more) begin
         step_reg <= next_step;
+      end
+      if (search_more) begin
+        digit_reg <= digit_reg >> 1;
+      end else begin
+        digit_reg <= {1'b1, {(PW / 2 - 1) {1'b0}}};
       end
       if (step_reg == STEP_CAPTURE0) begin
         pc_valid_reg <= has_pc && reached;
@@ -365,15 +368,12 @@ module ogc_froz (
 
   always @(posedge clk) begin
     if (program_start) begin
-      digit_reg <= {1'b1, {(PW / 2 - 1) {1'b0}}};
-      cand_reg  <= {PW{1'b0}};
+      cand_reg <= {PW{1'b0}};
     end else if (state_reg == ST_PASS && pass_done) begin
       if (search_more) begin
-        digit_reg <= digit_reg >> 1;
-        cand_reg  <= found_next;
+        cand_reg <= found_next;
       end else begin
-        digit_reg <= {1'b1, {(PW / 2 - 1) {1'b0}}};
-        cand_reg  <= next_cand;
+        cand_reg <= next_cand;
       end
       if (step_reg == STEP_SET) begin
         set_thr_reg <= found_next;
