@@ -52,6 +52,11 @@ def directed(cases):
         for E in (K + 3, 60, 100, K + 188, K + 189, K + 190, 300, 700, 1100):
             add(cases, K, E, 3, True)
 
+    # Codewords of a two-segment UCI payload, K up to 864 and E up to 4,096
+    for K in (191, 262, 518, 700, 864):
+        for E in (530, 544, 1024, 1025, 1500, 2048, 3000, 4095, 4096):
+            add(cases, K, E, 0, True)
+
     # DCI and broadcast sizes
     for A in (12, 20, 39, 64, 100, 140):
         for E in (A + 24, 108, 216, 432, 864, 1728, 8192):
