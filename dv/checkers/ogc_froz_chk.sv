@@ -88,6 +88,6 @@ module ogc_froz_chk (
   a_write_count: assert property (|cc_done_valid |-> next_word == (6'd1 << (cc_done_log2n - 4'd5)));
 
   // Every accepted request completes
-  a_progress: assert property (busy |-> ##[0:3000] |cc_done_valid);
+  a_progress: assert property (busy |-> ##[0:2000] |cc_done_valid);
 
 endmodule
