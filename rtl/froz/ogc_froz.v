@@ -333,7 +333,7 @@ module ogc_froz (
 
   assign scan_start = program_start || (state_reg == ST_PASS && pass_done && step_reg != STEP_MASK);
 
-  // Candidate of the next pass: zero to start a search, the threshold just found, or the set's
+  // Candidate of the next pass, zero to start a search
   reg [PW-1:0] next_cand;
 
   always @(*) begin

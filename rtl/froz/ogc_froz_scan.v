@@ -257,7 +257,7 @@ module ogc_froz_scan #(
     end
   end
 
-  // Assemble mask words, four rows each
+  // Assemble mask words from consecutive rows
   always @(posedge clk) begin
     if (!rst_n) begin
       word_valid <= 1'b0;
