@@ -89,8 +89,6 @@ module ogc_froz (
   endfunction
 
   // Setup step 1: logarithms and rate comparisons
-  // The setup registers load every cycle without an enable, because their inputs change only
-  // when a request is accepted and the setup steps wait for the results.
   reg  [   3:0] log2e_reg;
   reg  [   3:0] log2k_reg;
   reg           low_rate_reg;
@@ -104,12 +102,14 @@ module ogc_froz (
   wire [  17:0] e_x7 = {1'b0, e_reg, 3'd0} - {4'd0, e_reg};
 
   always @(posedge clk) begin
-    log2e_reg         <= bit_length(e_reg - 1'b1);
-    log2k_reg         <= bit_length({3'd0, k_reg} - 1'b1);
-    low_rate_reg      <= (k_x16 < e_x9);
-    puncture_rate_reg <= (k_x16 <= e_x7);
-    weight_pick_reg   <= ({1'b0, e_reg} + 15'd3 > {4'd0, k_reg} + 15'd192);
-    set_size_reg      <= k_reg + {{(KW - 2) {1'b0}}, npc_reg};
+    if (state_reg == ST_SETUP && setup_step_reg == 3'd0) begin
+      log2e_reg         <= bit_length(e_reg - 1'b1);
+      log2k_reg         <= bit_length({3'd0, k_reg} - 1'b1);
+      low_rate_reg      <= (k_x16 < e_x9);
+      puncture_rate_reg <= (k_x16 <= e_x7);
+      weight_pick_reg   <= ({1'b0, e_reg} + 15'd3 > {4'd0, k_reg} + 15'd192);
+      set_size_reg      <= k_reg + {{(KW - 2) {1'b0}}, npc_reg};
+    end
   end
 
   // Setup step 2: log2 N
@@ -136,14 +136,18 @@ module ogc_froz (
   end
 
   always @(posedge clk) begin
-    log2n_reg <= n_pick;
+    if (state_reg == ST_SETUP && setup_step_reg == 3'd1) begin
+      log2n_reg <= n_pick;
+    end
   end
 
   // Setup step 3: N
   reg [10:0] n_len;
 
   always @(posedge clk) begin
-    n_len <= 11'd1 << log2n_reg;
+    if (state_reg == ST_SETUP && setup_step_reg == 3'd2) begin
+      n_len <= 11'd1 << log2n_reg;
+    end
   end
 
   // Setup step 4: rate-matching mode, bound and puncturing prefix
@@ -168,17 +172,19 @@ module ogc_froz (
   reg  [KW-1:0] prefix_reg;
 
   always @(posedge clk) begin
-    bound_block_reg  <= bound_shifted[4:0];
-    bound_offset_reg <= bound[4:0] & offset_mask;
-    if (repeat_mode) begin
-      rm_mode_reg <= `OGC_RM_REPEAT;
-      prefix_reg  <= {KW{1'b0}};
-    end else if (puncture_rate_reg) begin
-      rm_mode_reg <= `OGC_RM_PUNCTURE;
-      prefix_reg  <= (e_x4 >= n_x3) ? high_prefix[KW-1:0] : low_prefix[KW-1:0];
-    end else begin
-      rm_mode_reg <= `OGC_RM_SHORTEN;
-      prefix_reg  <= {KW{1'b0}};
+    if (state_reg == ST_SETUP && setup_step_reg == 3'd3) begin
+      bound_block_reg  <= bound_shifted[4:0];
+      bound_offset_reg <= bound[4:0] & offset_mask;
+      if (repeat_mode) begin
+        rm_mode_reg <= `OGC_RM_REPEAT;
+        prefix_reg  <= {KW{1'b0}};
+      end else if (puncture_rate_reg) begin
+        rm_mode_reg <= `OGC_RM_PUNCTURE;
+        prefix_reg  <= (e_x4 >= n_x3) ? high_prefix[KW-1:0] : low_prefix[KW-1:0];
+      end else begin
+        rm_mode_reg <= `OGC_RM_SHORTEN;
+        prefix_reg  <= {KW{1'b0}};
+      end
     end
   end
 
