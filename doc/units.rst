@@ -418,11 +418,69 @@ The mask RAMs belong to their readers (two in ``ogc_seq``, one in
 of word w is leaf 32 w + b, 1 for an information or CRC bit and 0 for a frozen
 or parity-check leaf. Only words below N / 32 (at least one) are written.
 
-The parity-check positions are given in ascending order, field 0 first. A
-request takes about 110 cycles from its handshake to ``cc_done_valid`` for
-every N, because the walk always reads the whole reliability sequence, 16
-entries a cycle (measured by ``make test-froz``). ``cc_done_valid`` comes one
-cycle after the last mask write.
+The parity-check positions are given in ascending order, field 0 first.
+``cc_done_valid`` comes one cycle after the last mask write.
+
+A request is served by passes over the N polar indices in index order, 16 a
+cycle. A ROM gives the reliability rank of each index (its place in the
+reliability sequence), and each pass compares the ranks of the eligible
+indices, those not frozen by puncturing or shortening, with a candidate rank.
+The rank of the least reliable member of a set of S indices is found by a
+search of five passes, one base-4 digit of the rank a pass. Each pass counts
+the eligible indices at or above the three candidates that the next digit can
+give, and keeps the largest digit whose count still reaches S. The last pass
+writes the mask. With parity-check bits the unit also searches for the next
+one or two least reliable members, or for the K-th with n_wm = 1, and reads
+the position of each parity-check leaf in a pass of its own. For n_wm = 1 one
+pass collects the Hamming weights of the candidates and a search over the
+ranks of the lightest weight picks the most reliable of them.
+
+A request therefore takes P (N / 16 + 1) + 7 cycles from its handshake to
+``cc_done_valid``, with P = 6 passes without parity-check bits, 19 with n_PC
+= 3 and n_wm = 0, and 25 with n_wm = 1. The table gives the longest request
+measured by ``make test-froz`` for each N. Uplink control information uses
+parity-check bits only for K of 25 or less, where N is at most 256, so the
+two right-hand columns above N = 256 are reached only by direct requests to
+the unit.
+
+.. list-table:: Cycles from the request handshake to cc_done_valid
+   :header-rows: 1
+
+   * - N
+     - Without parity-check bits
+     - n_PC = 3, n_wm = 0
+     - n_PC = 3, n_wm = 1
+   * - 32
+     - 25
+     - 64
+     - no case
+   * - 64
+     - 37
+     - 102
+     - no case
+   * - 128
+     - 61
+     - 178
+     - 232
+   * - 256
+     - 109
+     - 330
+     - 432
+   * - 512
+     - 205
+     - 634
+     - 832
+   * - 1,024
+     - 397
+     - 1,242
+     - 1,632
+
+The construction of the next decode runs while the current one decodes, so
+its time falls outside the decode latency. The encoder asks for its next
+construction once the mask of its previous job has been read, and
+``make test-enc`` measured 884 cycles a job for back-to-back encodes at N =
+512, E = 864. ``make test-top-load`` finishes its slot with encodes queued
+ahead of decodes on one ring at cycle 145,669 of 160,000.
 
 Rate recovery
 -------------
