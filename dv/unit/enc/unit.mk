@@ -7,13 +7,20 @@ ENC_FILES := -Irtl -f rtl/common/common.f -f rtl/froz/froz.f -f rtl/enc/enc.f $(
 
 UNIT_TESTS += test-enc test-enc-rand test-enc-backpressure
 
-test-enc:
-	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/enc/enc_cases.py $(ENC_BUILD) && $(call sim_run,$(ENC_FILES) dv/unit/enc/tb_enc.sv,tb_enc,1)'
+# Write the cases once, because the three tests read one file
+ENC_CASES := $(ENC_BUILD)/.written
+$(ENC_CASES): dv/unit/enc/enc_cases.py $(wildcard dv/model/ogcmodel/*.py)
+	@mkdir -p $(ENC_BUILD)
+	@$(PYTHON) dv/unit/enc/enc_cases.py $(ENC_BUILD) >$(ENC_BUILD)/enc_cases.log 2>&1 || (tail -5 $(ENC_BUILD)/enc_cases.log; false)
+	@touch $@
+
+test-enc: $(ENC_CASES)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(ENC_FILES) dv/unit/enc/tb_enc.sv,tb_enc,1)
 
 # Same jobs from a random start state, with other stalls and latencies
-test-enc-rand:
-	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/enc/enc_cases.py $(ENC_BUILD) && $(call sim_run,$(ENC_FILES) dv/unit/enc/tb_enc.sv $(call sim_rand_state,11,ogc_enc),tb_enc,3)'
+test-enc-rand: $(ENC_CASES)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(ENC_FILES) dv/unit/enc/tb_enc.sv $(call sim_rand_state,11,ogc_enc),tb_enc,3)
 
 # Same jobs with write data held off for 40 cycles at a time, so the pack buffer fills
-test-enc-backpressure:
-	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/enc/enc_cases.py $(ENC_BUILD) && $(call sim_run,$(ENC_FILES) dv/unit/enc/tb_enc.sv +write_hold=40,tb_enc,5)'
+test-enc-backpressure: $(ENC_CASES)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(ENC_FILES) dv/unit/enc/tb_enc.sv +write_hold=40,tb_enc,5)
