@@ -1,38 +1,51 @@
 // Rate-recovery gather checker
 
 module ogc_rrec_gather_chk (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       flush,
-    input wire       combine,
-    input wire       half_done,
-    input wire       row_done,
-    input wire       sum_valid_reg,
-    input wire       sum_take,
-    input wire       comb_in_valid,
-    input wire       comb_out_valid,
-    input wire       comb_out_ready,
-    input wire [2:0] flag_count
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire combine,
+    input wire convert_reg,
+    input wire read_valid_reg,
+    input wire hold_reg,
+    input wire store_reg,
+    input wire busy_reg,
+    input wire comb_in_valid,
+    input wire comb_in_ready,
+    input wire comb_out_valid,
+    input wire comb_out_ready,
+    input wire chan_wr_en
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || flush);
 
-  // A finished half never overwrites a row that is still waiting
-  a_half_free :
-  assert property (half_done |-> !sum_valid_reg || sum_take);
-  a_row_free :
-  assert property (row_done |-> !sum_valid_reg || sum_take);
+  // A held row keeps its accumulators: no read lands and no half finishes
+  a_hold_frozen :
+  assert property (hold_reg |-> !read_valid_reg && !convert_reg);
+  a_hold_busy :
+  assert property (hold_reg |-> busy_reg);
 
-  // Without combining a row leaves the cycle after it is done
-  a_bypass_take :
-  assert property (!combine && sum_valid_reg |-> sum_take);
-
-  // The combining store returns only rows it was given
-  a_comb_order :
-  assert property (comb_out_valid && comb_out_ready |-> flag_count != 3'd0);
+  // Without combining a row leaves in the cycle that it is done
+  a_bypass :
+  assert property (!combine |-> !hold_reg && !store_reg && !busy_reg);
   a_comb_off :
   assert property (!combine |-> !comb_in_valid);
+
+  // The combining store holds at most one row, and returns only that row
+  a_comb_order :
+  assert property (comb_out_valid && comb_out_ready |->
+                   store_reg || (comb_in_valid && comb_in_ready));
+  a_store_one :
+  assert property (comb_in_valid |-> !store_reg);
+  a_write_from_store :
+  assert property (combine && chan_wr_en |-> comb_out_valid && comb_out_ready);
+
+  // Cover a row that waits in the store and one that passes straight back
+  c_store_wait :
+  cover property (store_reg && !comb_out_valid);
+  c_store_through :
+  cover property (comb_in_valid && comb_in_ready && comb_out_valid && comb_out_ready);
 
 endmodule

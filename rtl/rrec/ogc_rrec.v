@@ -238,13 +238,12 @@ module ogc_rrec #(
   end
 
   // Walk the triangle columns
-  wire         piece_valid;
-  wire         piece_ready;
-  wire [  4:0] piece_count;
-  wire         piece_newcol;
-  wire [  7:0] piece_col;
-  wire [  7:0] piece_stride;
-  wire [127:0] piece_data;
+  wire        piece_valid;
+  wire [ 3:0] piece_count;
+  wire        piece_newcol;
+  wire [ 7:0] piece_col;
+  wire [ 7:0] piece_stride;
+  wire [63:0] piece_data;
 
   ogc_rrec_walk u_walk (
       .clk           (clk),
@@ -260,7 +259,6 @@ module ogc_rrec #(
       .s_beat_ready  (walk_beat_ready),
       .s_beat_data   (rd_data),
       .m_piece_valid (piece_valid),
-      .m_piece_ready (piece_ready),
       .m_piece_count (piece_count),
       .m_piece_newcol(piece_newcol),
       .m_piece_col   (piece_col),
@@ -282,7 +280,6 @@ module ogc_rrec #(
       .flush         (stage_flush),
       .ibil          (ibil_reg),
       .s_piece_valid (piece_valid),
-      .s_piece_ready (piece_ready),
       .s_piece_count (piece_count),
       .s_piece_newcol(piece_newcol),
       .s_piece_col   (piece_col),

@@ -32,11 +32,11 @@ module ogc_rrec_gather #(
     input  wire [255:0] comb_out_data,
 
     // Channel buffer
-    output reg                        chan_wr_en,
-    output reg                        chan_wr_slot,
-    output reg [`OGC_CHAN_ROW_AW-1:0] chan_wr_row,
-    output reg [ `OGC_CHAN_ROW_W-1:0] chan_wr_data,
-    output reg                        done
+    output wire                        chan_wr_en,
+    output wire                        chan_wr_slot,
+    output wire [`OGC_CHAN_ROW_AW-1:0] chan_wr_row,
+    output reg  [ `OGC_CHAN_ROW_W-1:0] chan_wr_data,
+    output reg                         done
 );
 
   `include "froz/ogc_sbi_table.vh"
@@ -77,15 +77,12 @@ module ogc_rrec_gather #(
   end
 
   // Walk state
-  wire                sum_take;
-  wire                flag_in_ready;
-  reg                 sum_valid_reg;
+  reg                 busy_reg;
   reg                 walk_active_reg;
   reg        [RW-1:0] walk_row_reg;
   reg                 walk_half_reg;
   reg        [   3:0] walk_run_reg;
   reg signed [SW-1:0] walk_start_reg;
-  reg        [   1:0] rows_pending_reg;
 
   // Find the first deinterleaved index of a run
   function signed [SW-1:0] run_start;
@@ -117,12 +114,10 @@ module ogc_rrec_gather #(
   wire last_run = ({1'b0, walk_run_reg} == run_last);
   wire last_half = walk_half_reg && last_run;
   wire last_row = ({1'b0, walk_row_reg} == row_count - 6'd1);
-  wire row_last = last_half && !more_copies;
-  wire lower_last = !walk_half_reg && last_run && !more_copies;
-  wire row_free = (rows_pending_reg == 2'd0) || (rows_pending_reg == 2'd1 && sum_take);
-  // Without combining the row leaves the cycle after it is done, so only the
-  // combining store can make the next lower half wait.
-  wire issue = walk_active_reg && !(combine && lower_last && !row_free);
+  wire half_last = last_run && !more_copies;
+  // A combined row holds its upper half in the accumulators until the store
+  // takes it, so the reads stop after the last read of the row.
+  wire issue = walk_active_reg && !busy_reg;
 
   reg [RW-1:0] target_row;
   reg target_half;
@@ -177,24 +172,27 @@ module ogc_rrec_gather #(
     end
   end
 
-  // Index of slot 0, and the slots this read fills
+  // Index of slot 0, and the slots this read fills. Slot low + q holds
+  // index start + q, which must lie in 0 to E - 1.
   wire        [   4:0] slot_low = {1'b0, walk_run_reg} << run_log2;
-  wire signed [SW-1:0] slot_base = walk_start_reg - $signed({{(SW - 5) {1'b0}}, slot_low});
+  wire        [BANK_AW+3:0] slot_base = walk_start_reg[BANK_AW+3:0] - {{(BANK_AW - 1) {1'b0}}, slot_low};
   wire        [   3:0] base_low = slot_base[3:0];
-  wire        [   4:0] slot_end = slot_low + run_len;
+  wire signed [SW-1:0] below_zero = -walk_start_reg;
+  wire signed [SW-1:0] below_end = e_signed - walk_start_reg;
+  wire        [   4:0] first_in = walk_start_reg[SW-1] ? ((below_zero > 16) ? 5'd16 : below_zero[4:0])
+                                                       : 5'd0;
+  wire        [   4:0] past_end = below_end[SW-1] ? 5'd0 : ((below_end > 16) ? 5'd16 : below_end[4:0]);
+  wire        [   4:0] run_end = (past_end < run_len) ? past_end : run_len;
+  wire        [   4:0] slot_first = slot_low + first_in;
+  wire        [   4:0] slot_end = slot_low + run_end;
   reg         [  15:0] slot_mask;
   reg         [  15:0] bank_mask;
-  reg         [   4:0] slot_number;
   reg         [   3:0] bank_slot;
   integer              slot_index;
   integer              bank;
-  reg signed  [SW-1:0] slot_k;
   always @(*) begin
     for (slot_index = 0; slot_index < 16; slot_index = slot_index + 1) begin
-      slot_number = slot_index[4:0];
-      slot_k = slot_base + $signed({{(SW - 5) {1'b0}}, slot_number});
-      slot_mask[slot_index] = (slot_number >= slot_low) && (slot_number < slot_end) &&
-                              (slot_k >= 0) && (slot_k < e_signed);
+      slot_mask[slot_index] = (slot_index[4:0] >= slot_first) && (slot_index[4:0] < slot_end);
     end
     for (bank = 0; bank < 16; bank = bank + 1) begin
       bank_slot = bank[3:0] - base_low;
@@ -202,264 +200,204 @@ module ogc_rrec_gather #(
     end
   end
 
-  // Address every bank that holds a slot of this read, from registers
-  wire [BANK_AW-1:0] addr_base = slot_base[BANK_AW+3:4];
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      bank_rd_en <= 16'd0;
-    end else begin
-      bank_rd_en <= issue ? bank_mask : 16'd0;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (bank = 0; bank < 16; bank = bank + 1) begin
-      if (bank[3:0] < base_low) begin
-        bank_rd_addr[bank*BANK_AW+:BANK_AW] <= addr_base + 1'b1;
-      end else begin
-        bank_rd_addr[bank*BANK_AW+:BANK_AW] <= addr_base;
-      end
-    end
-  end
-
-  // Request and read stages
-  reg          request_valid_reg;
-  reg [   3:0] request_low_reg;
-  reg [  15:0] request_mask_reg;
-  reg          request_half_reg;
-  reg          request_last_reg;
-  reg          request_lower_reg;
-  reg [RW-1:0] request_row_reg;
-  reg          read_valid_reg;
-  reg [   3:0] read_low_reg;
-  reg [  15:0] read_mask_reg;
-  reg          read_half_reg;
-  reg          read_last_reg;
-  reg          read_lower_reg;
-  reg [RW-1:0] read_row_reg;
+  // Request stage: enables and the address of slot 0 in registers
+  reg               request_valid_reg;
+  reg [BANK_AW-1:0] request_addr_reg;
+  reg [        3:0] request_low_reg;
+  reg [       15:0] request_mask_reg;
+  reg               request_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
+      bank_rd_en        <= 16'd0;
       request_valid_reg <= 1'b0;
-      read_valid_reg    <= 1'b0;
     end else begin
+      bank_rd_en        <= issue ? bank_mask : 16'd0;
       request_valid_reg <= issue;
-      read_valid_reg    <= request_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (issue) begin
-      request_low_reg   <= base_low;
-      request_mask_reg  <= slot_mask;
-      request_half_reg  <= walk_half_reg;
-      request_last_reg  <= row_last;
-      request_lower_reg <= lower_last;
-      request_row_reg   <= walk_row_reg;
+      request_addr_reg <= slot_base[BANK_AW+3:4];
+      request_low_reg  <= base_low;
+      request_mask_reg <= slot_mask;
+      request_last_reg <= half_last;
     end
+  end
+
+  // Banks below slot 0 hold the slots that wrap to the next address
+  wire [BANK_AW-1:0] request_addr_next = request_addr_reg + 1'b1;
+  always @(*) begin
+    for (bank = 0; bank < 16; bank = bank + 1) begin
+      if (bank[3:0] < request_low_reg) begin
+        bank_rd_addr[bank*BANK_AW+:BANK_AW] = request_addr_next;
+      end else begin
+        bank_rd_addr[bank*BANK_AW+:BANK_AW] = request_addr_reg;
+      end
+    end
+  end
+
+  // Read stage, in step with the bank data
+  reg        read_valid_reg;
+  reg [ 3:0] read_low_reg;
+  reg [15:0] read_mask_reg;
+  reg        read_last_reg;
+  reg        convert_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      read_valid_reg <= 1'b0;
+      convert_reg    <= 1'b0;
+    end else begin
+      read_valid_reg <= request_valid_reg;
+      convert_reg    <= read_valid_reg && read_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
     if (request_valid_reg) begin
-      read_low_reg   <= request_low_reg;
-      read_mask_reg  <= request_mask_reg;
-      read_half_reg  <= request_half_reg;
-      read_last_reg  <= request_last_reg;
-      read_lower_reg <= request_lower_reg;
-      read_row_reg   <= request_row_reg;
+      read_low_reg  <= request_low_reg;
+      read_mask_reg <= request_mask_reg;
+      read_last_reg <= request_last_reg;
     end
   end
 
   // Put bank (base + slot) in slot order
-  wire [ 255:0] read_twice = {bank_rd_data, bank_rd_data};
-  wire [ 127:0] read_slots = read_twice[{1'b0, read_low_reg, 3'b000}+:128];
+  wire [255:0] read_twice = {bank_rd_data, bank_rd_data};
+  wire [127:0] read_slots = read_twice[{1'b0, read_low_reg, 3'b000}+:128];
 
-  // Add stage
-  reg           add_valid_reg;
-  reg  [ 127:0] add_data_reg;
-  reg  [  15:0] add_mask_reg;
-  reg           add_half_reg;
-  reg           add_last_reg;
-  reg           add_lower_reg;
-  reg  [RW-1:0] add_row_reg;
+  // Sum every copy of a slot. A finished half leaves the accumulators in
+  // the cycle after its last read, or when the store takes the row, and the
+  // next half starts from zero.
+  reg                       hold_reg;
+  reg                       store_reg;
+  reg                       upper_reg;
+  wire                      comb_in_fire = comb_in_valid && comb_in_ready;
+  wire                      comb_out_fire = comb_out_valid && comb_out_ready;
+  wire                      lower_done = convert_reg && !upper_reg;
+  wire                      upper_done = convert_reg && upper_reg;
+  wire                      acc_clear = (convert_reg && !(upper_reg && combine)) ||
+                                        (hold_reg && comb_in_fire);
 
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      add_valid_reg <= 1'b0;
-    end else begin
-      add_valid_reg <= read_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (read_valid_reg) begin
-      add_data_reg  <= read_slots;
-      add_mask_reg  <= read_mask_reg;
-      add_half_reg  <= read_half_reg;
-      add_last_reg  <= read_last_reg;
-      add_lower_reg <= read_lower_reg;
-      add_row_reg   <= read_row_reg;
-    end
-  end
-
-  // Sum every copy of a position, saturating only after the shift
-  reg        [32*ACC_W-1:0] acc_reg;
-  reg        [        31:0] carried_reg;
-  reg        [32*ACC_W-1:0] acc_sum;
-  reg        [        31:0] carried_sum;
+  reg        [16*ACC_W-1:0] acc_reg;
+  reg        [        15:0] carried_reg;
+  reg        [16*ACC_W-1:0] acc_next;
+  reg        [        15:0] carried_next;
   reg        [       127:0] half_sums;
   reg signed [   ACC_W-1:0] shifted;
-  integer                   position;
+  reg        [   ACC_W-1:0] acc_kept;
   reg                       take;
-  reg        [         7:0] slot_llr;
+  reg        [         7:0] lane_llr;
+  integer                   lane;
   always @(*) begin
-    for (position = 0; position < 32; position = position + 1) begin
-      slot_llr = add_data_reg[(position%16)*8+:8];
-      take = add_valid_reg && add_mask_reg[position%16] && (add_half_reg == (position >= 16));
-      acc_sum[position*ACC_W+:ACC_W] = acc_reg[position*ACC_W+:ACC_W] +
-                                       (take ? {{(ACC_W - 8) {slot_llr[7]}}, slot_llr} : {ACC_W{1'b0}});
-      carried_sum[position] = carried_reg[position] || take;
-    end
+    for (lane = 0; lane < 16; lane = lane + 1) begin
+      lane_llr = read_slots[lane*8+:8];
+      take = read_valid_reg && read_mask_reg[lane];
+      acc_kept = acc_clear ? {ACC_W{1'b0}} : acc_reg[lane*ACC_W+:ACC_W];
+      acc_next[lane*ACC_W+:ACC_W] = acc_kept +
+                                    (take ? {{(ACC_W - 8) {lane_llr[7]}}, lane_llr} : {ACC_W{1'b0}});
+      carried_next[lane] = (carried_reg[lane] && !acc_clear) || take;
 
-    // Shift and saturate the half that the read completes
-    for (position = 0; position < 16; position = position + 1) begin
-      if (add_half_reg) begin
-        shifted = $signed(acc_sum[(position+16)*ACC_W+:ACC_W]) >>> scale;
-      end else begin
-        shifted = $signed(acc_sum[position*ACC_W+:ACC_W]) >>> scale;
-      end
+      // Shift and saturate the finished half
+      shifted = $signed(acc_reg[lane*ACC_W+:ACC_W]) >>> scale;
       if (shifted > 127) begin
-        half_sums[position*8+:8] = 8'sd127;
+        half_sums[lane*8+:8] = 8'sd127;
       end else if (shifted < -127) begin
-        half_sums[position*8+:8] = -8'sd127;
+        half_sums[lane*8+:8] = -8'sd127;
       end else begin
-        half_sums[position*8+:8] = shifted[7:0];
+        half_sums[lane*8+:8] = shifted[7:0];
       end
     end
   end
 
-  wire half_done = add_valid_reg && add_lower_reg;
-  wire row_done = add_valid_reg && add_last_reg;
-
   always @(posedge clk) begin
     if (!rst_n || flush || start) begin
-      acc_reg     <= {(32 * ACC_W) {1'b0}};
-      carried_reg <= 32'd0;
-    end else if (row_done) begin
-      acc_reg     <= {(32 * ACC_W) {1'b0}};
-      carried_reg <= 32'd0;
-    end else if (add_valid_reg) begin
-      acc_reg     <= acc_sum;
-      carried_reg <= carried_sum;
-    end
-  end
-
-  // Finished row of 8-bit sums
-  reg [ 255:0] sum_data_reg;
-  reg [  31:0] sum_carried_reg;
-  reg [RW-1:0] sum_row_reg;
-
-  assign sum_take = combine ? (comb_in_valid && comb_in_ready) : sum_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      sum_valid_reg <= 1'b0;
-    end else if (row_done) begin
-      sum_valid_reg <= 1'b1;
-    end else if (sum_take) begin
-      sum_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (half_done) begin
-      sum_data_reg[127:0]   <= half_sums;
-      sum_carried_reg[15:0] <= carried_sum[15:0];
-    end
-    if (row_done) begin
-      sum_data_reg[255:128]  <= half_sums;
-      sum_carried_reg[31:16] <= carried_sum[31:16];
-      sum_row_reg            <= add_row_reg;
-    end
-  end
-
-  // Allow one row between the last lower-half read and the combining hand-off
-  always @(posedge clk) begin
-    if (!rst_n || flush || start) begin
-      rows_pending_reg <= 2'd0;
+      acc_reg     <= {(16 * ACC_W) {1'b0}};
+      carried_reg <= 16'd0;
     end else begin
-      case ({
-        issue && lower_last, sum_take
-      })
-        2'b10:   rows_pending_reg <= rows_pending_reg + 2'd1;
-        2'b01:   rows_pending_reg <= rows_pending_reg - 2'd1;
-        default: rows_pending_reg <= rows_pending_reg;
-      endcase
+      acc_reg     <= acc_next;
+      carried_reg <= carried_next;
     end
   end
 
-  // Keep the flags of the rows inside the combining store
-  wire           flag_out_valid;
-  wire [RW+31:0] flag_out_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [    2:0] flag_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Lower half of the row, and the flags of a row inside the store
+  reg [ 127:0] lower_sums_reg;
+  reg [  15:0] lower_carried_reg;
+  reg [  31:0] store_carried_reg;
+  reg [RW-1:0] out_row_reg;
 
-  assign comb_in_valid  = combine && sum_valid_reg && flag_in_ready;
-  assign comb_in_data   = sum_data_reg;
-  assign comb_out_ready = flag_out_valid;
+  always @(posedge clk) begin
+    if (lower_done) begin
+      lower_sums_reg    <= half_sums;
+      lower_carried_reg <= carried_reg;
+    end
+    if (comb_in_fire) begin
+      store_carried_reg <= {carried_reg, lower_carried_reg};
+    end
+  end
 
-  ogc_fifo #(
-      .WIDTH(RW + 32),
-      .DEPTH(4)
-  ) u_flag_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n && !flush),
-      .in_valid (comb_in_valid && comb_in_ready),
-      .in_ready (flag_in_ready),
-      .in_data  ({sum_row_reg, sum_carried_reg}),
-      .out_valid(flag_out_valid),
-      .out_ready(comb_out_valid && comb_out_ready),
-      .out_data (flag_out_data),
-      .count    (flag_count)
-  );
+  // Send the row on when its upper half is done, through the combining
+  // store when the job combines. The store may hand the row straight back.
+  assign comb_in_valid  = hold_reg && !store_reg;
+  assign comb_in_data   = {half_sums, lower_sums_reg};
+  assign comb_out_ready = hold_reg || store_reg;
+  assign chan_wr_en     = combine ? comb_out_fire : upper_done;
+  assign chan_wr_slot   = slot;
+  assign chan_wr_row    = out_row_reg;
 
-  // Pick the path of the finished row
-  wire final_valid = combine ? (comb_out_valid && comb_out_ready) : sum_valid_reg;
-  wire [255:0] final_sums = combine ? comb_out_data : sum_data_reg;
-  wire [31:0] final_carried = combine ? flag_out_data[31:0] : sum_carried_reg;
-  wire [RW-1:0] final_row = combine ? flag_out_data[RW+31:32] : sum_row_reg;
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      hold_reg    <= 1'b0;
+      store_reg   <= 1'b0;
+      busy_reg    <= 1'b0;
+      upper_reg   <= 1'b0;
+      out_row_reg <= {RW{1'b0}};
+      done        <= 1'b0;
+    end else begin
+      if (convert_reg) begin
+        upper_reg <= !upper_reg;
+      end
+      if (upper_done && combine) begin
+        hold_reg <= 1'b1;
+      end else if (comb_in_fire) begin
+        hold_reg <= 1'b0;
+      end
+      if (comb_in_fire && !comb_out_fire) begin
+        store_reg <= 1'b1;
+      end else if (comb_out_fire && !comb_in_fire) begin
+        store_reg <= 1'b0;
+      end
+      if (issue && half_last && walk_half_reg && combine) begin
+        busy_reg <= 1'b1;
+      end else if (comb_in_fire) begin
+        busy_reg <= 1'b0;
+      end
+      if (chan_wr_en) begin
+        out_row_reg <= out_row_reg + 1'b1;
+      end
+      done <= chan_wr_en && (out_row_reg == row_count[RW-1:0] - 1'b1);
+    end
+  end
 
   // Saturate to the channel width and fill the positions no LLR carries
-  reg [`OGC_CHAN_ROW_W-1:0] final_data;
+  wire [ 255:0] final_sums = combine ? comb_out_data : comb_in_data;
+  wire [  31:0] final_carried = (combine && store_reg) ? store_carried_reg
+                                                       : {carried_reg, lower_carried_reg};
   reg signed [7:0] sum_value;
+  integer          position;
   always @(*) begin
     for (position = 0; position < 32; position = position + 1) begin
       sum_value = final_sums[position*8+:8];
       if (!final_carried[position]) begin
-        final_data[position*6+:6] = shorten_mode ? 6'sd31 : 6'sd0;
+        chan_wr_data[position*6+:6] = shorten_mode ? 6'sd31 : 6'sd0;
       end else if (sum_value > 31) begin
-        final_data[position*6+:6] = 6'sd31;
+        chan_wr_data[position*6+:6] = 6'sd31;
       end else if (sum_value < -31) begin
-        final_data[position*6+:6] = -6'sd31;
+        chan_wr_data[position*6+:6] = -6'sd31;
       end else begin
-        final_data[position*6+:6] = sum_value[5:0];
+        chan_wr_data[position*6+:6] = sum_value[5:0];
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      chan_wr_en <= 1'b0;
-      done       <= 1'b0;
-    end else begin
-      chan_wr_en <= final_valid;
-      done       <= chan_wr_en && (chan_wr_row == row_count[RW-1:0] - 1'b1);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (final_valid) begin
-      chan_wr_slot <= slot;
-      chan_wr_row  <= final_row;
-      chan_wr_data <= final_data;
     end
   end
 

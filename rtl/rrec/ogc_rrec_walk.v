@@ -20,16 +20,17 @@ module ogc_rrec_walk (
     output wire         s_beat_ready,
     input  wire [127:0] s_beat_data,
 
-    // Column pieces
-    output wire         m_piece_valid,
-    input  wire         m_piece_ready,
-    output wire [  4:0] m_piece_count,
-    output wire         m_piece_newcol,
-    output wire [  7:0] m_piece_col,
-    output wire [  7:0] m_piece_stride,
-    output wire [127:0] m_piece_data,
-    output wire         done
+    // Column pieces, taken every cycle
+    output wire        m_piece_valid,
+    output wire [ 3:0] m_piece_count,
+    output wire        m_piece_newcol,
+    output wire [ 7:0] m_piece_col,
+    output wire [ 7:0] m_piece_stride,
+    output wire [63:0] m_piece_data,
+    output wire        done
 );
+
+  localparam LANES = 8;
 
   reg                beat_valid_reg;
   reg [       127:0] beat_data_reg;
@@ -59,29 +60,53 @@ module ogc_rrec_walk (
     end
   endfunction
 
-  // Size the piece
+  // Size the piece. Lanes whose strides sum to a multiple of 16 share a
+  // bank, and the first such lane is lane (stride mod 16) + 1, so a piece
+  // with IBIL stops before it.
   wire [4:0] beat_room = 5'd16 - {1'b0, offset_reg};
-  wire [`OGC_E_W-1:0] room_wide = {{(`OGC_E_W - 5) {1'b0}}, beat_room};
-  wire [4:0] room_left = (left_reg < room_wide) ? left_reg[4:0] : beat_room;
-  wire [4:0] count = (ibil && (remain_reg < {3'd0, room_left})) ? remain_reg[4:0] : room_left;
-  wire col_end = ibil && ({3'd0, count} == remain_reg) && (remain_reg != 8'd0);
-  wire [4:0] offset_sum = {1'b0, offset_reg} + count;
-  wire beat_end = offset_sum[4] || ({{(`OGC_E_W - 5) {1'b0}}, count} == left_reg);
-  wire fire = m_piece_valid && m_piece_ready;
+  wire [4:0] lanes_seen = s_beat_valid ? 5'd16 : beat_room;
+  wire [4:0] bank_room = ibil ? ({1'b0, stride_reg[3:0]} + 5'd1) : 5'd16;
+  reg  [4:0] count_wide;
+  always @(*) begin
+    count_wide = LANES[4:0];
+    if (lanes_seen < count_wide) begin
+      count_wide = lanes_seen;
+    end
+    if (bank_room < count_wide) begin
+      count_wide = bank_room;
+    end
+    if (ibil && remain_reg < {3'd0, count_wide}) begin
+      count_wide = remain_reg[4:0];
+    end
+    if (left_reg < {{(`OGC_E_W - 5) {1'b0}}, count_wide}) begin
+      count_wide = left_reg[4:0];
+    end
+  end
+
+  wire [3:0] count = count_wide[3:0];
+  wire col_end = ibil && ({3'd0, count_wide} == remain_reg);
+  wire [4:0] offset_sum = {1'b0, offset_reg} + count_wide;
+  wire fire = m_piece_valid;
   wire [7:0] col_next = col_reg + 8'd1;
   wire [7:0] next_length = column_length(col_next, tri_size, null_rows, null_tail);
 
-  // Rotate so that lane 0 holds the first byte of the piece
-  wire [255:0] beat_twice = {beat_data_reg, beat_data_reg};
-  wire [127:0] beat_rotated = beat_twice[{1'b0, offset_reg, 3'b000}+:128];
+  // Take lanes from the held beat and, past its end, from the next one
+  wire [255:0] beat_pair = {s_beat_data, beat_data_reg};
 
-  assign s_beat_ready   = !beat_valid_reg || (fire && beat_end);
+  // Take the next beat when the piece would reach the end of the held one
+  // if that beat were there. This keeps the ready off the beat valid and
+  // off the count, because the DMA uses it deep in its own logic.
+  wire reach_end = (beat_room <= LANES[4:0]) && (beat_room <= bank_room) &&
+                   (!ibil || {3'd0, beat_room} <= remain_reg) &&
+                   ({{(`OGC_E_W - 5) {1'b0}}, beat_room} <= left_reg);
+
+  assign s_beat_ready   = !beat_valid_reg || reach_end;
   assign m_piece_valid  = beat_valid_reg && (left_reg != {`OGC_E_W{1'b0}});
   assign m_piece_count  = count;
   assign m_piece_newcol = newcol_reg;
   assign m_piece_col    = col_reg;
   assign m_piece_stride = stride_reg;
-  assign m_piece_data   = beat_rotated;
+  assign m_piece_data   = beat_pair[{1'b0, offset_reg, 3'b000}+:64];
   assign done           = (left_reg == {`OGC_E_W{1'b0}});
 
   always @(posedge clk) begin
@@ -102,16 +127,16 @@ module ogc_rrec_walk (
       left_reg       <= e_len;
       newcol_reg     <= 1'b1;
     end else begin
-      // Take a beat
+      // Hold a beat, and move on to the next one at its end
       if (s_beat_valid && s_beat_ready) begin
         beat_valid_reg <= 1'b1;
-      end else if (fire && beat_end) begin
+      end else if (fire && offset_sum[4]) begin
         beat_valid_reg <= 1'b0;
       end
 
       // Step down the column or on to the next one
       if (fire) begin
-        left_reg   <= left_reg - {{(`OGC_E_W - 5) {1'b0}}, count};
+        left_reg   <= left_reg - {{(`OGC_E_W - 4) {1'b0}}, count};
         offset_reg <= offset_sum[3:0];
         if (col_end) begin
           col_reg    <= col_next;
@@ -119,8 +144,8 @@ module ogc_rrec_walk (
           stride_reg <= tri_size;
           newcol_reg <= 1'b1;
         end else begin
-          remain_reg <= remain_reg - {3'd0, count};
-          stride_reg <= stride_reg - {3'd0, count};
+          remain_reg <= remain_reg - {4'd0, count};
+          stride_reg <= stride_reg - {4'd0, count};
           newcol_reg <= 1'b0;
         end
       end

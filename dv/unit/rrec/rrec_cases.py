@@ -186,7 +186,7 @@ def main():
     cases.add("abort in fetch", 4000, 10, 18, 1, 0, random_llrs(4000), abort_at=150,
               phase=FETCH)
     cases.add("after abort in fetch", 1500, 10, 18, 1, 1, random_llrs(1500))
-    cases.add("abort in gather", 1200, 10, 18, 0, 0, random_llrs(1200), abort_at=160,
+    cases.add("abort in gather", 1200, 10, 18, 0, 0, random_llrs(1200), abort_at=200,
               phase=GATHER)
     cases.add("after abort in gather", 1100, 10, 18, 0, 0, random_llrs(1100))
 
@@ -194,7 +194,7 @@ def main():
     cases.add("reset in fetch", 6000, 10, 18, 1, 0, random_llrs(6000), reset_at=200,
               phase=FETCH)
     cases.add("after reset in fetch", 1000, 9, 18, 1, 2, random_llrs(1000))
-    cases.add("reset in gather", 1100, 10, 18, 0, 0, random_llrs(1100), reset_at=150,
+    cases.add("reset in gather", 1100, 10, 18, 0, 0, random_llrs(1100), reset_at=185,
               phase=GATHER)
     cases.add("after reset in gather", 600, 10, k_for(SHORTEN, 600), 1, 3, random_llrs(600))
 
@@ -216,7 +216,7 @@ def main():
         cases.add("combine N=%d E=%d" % (N, E), E, n, K, 1, 1, random_llrs(E), stored=stored)
     stored = [rng.randint(-127, 127) for _ in range(1024)]
     cases.add("abort in combining gather", 1200, 10, 18, 0, 2, random_llrs(1200), stored=stored,
-              abort_at=170, phase=GATHER)
+              abort_at=230, phase=GATHER)
     stored = [rng.randint(-127, 127) for _ in range(512)]
     cases.add("after abort in combining gather", 700, 9, 18, 1, 0, random_llrs(700),
               stored=stored)
