@@ -3,17 +3,14 @@
 module ogc_rrec_stage_chk #(
     parameter BANK_AW = 9
 ) (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire                  flush,
-    input wire                  ibil,
-    input wire [           3:0] count_reg,
-    input wire [           7:0] stride_reg,
-    input wire [          15:0] bank_wr_en,
-    input wire                  s_piece_valid,
-    input wire [           3:0] s_piece_count,
-    input wire [           7:0] s_piece_stride,
-    input wire [BANK_AW+3:0]    base_reg
+    input wire               clk,
+    input wire               rst_n,
+    input wire               ibil,
+    input wire [       15:0] bank_wr_en,
+    input wire               s_piece_valid,
+    input wire [        3:0] s_piece_count,
+    input wire [        7:0] s_piece_stride,
+    input wire [BANK_AW+3:0] base
 );
 
   localparam KW = BANK_AW + 4;
@@ -22,24 +19,21 @@ module ogc_rrec_stage_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  // Find the banks of the lanes from their index, one lane at a time
-  reg     [15:0] banks_taken;
-  reg            bank_clash;
+  // Step the lane index one lane at a time and collect the banks
+  reg     [  15:0] banks_taken;
+  reg              bank_clash;
   reg     [KW-1:0] index;
-  integer        lane;
-  integer        lanes_on;
+  integer          lane;
   always @(*) begin
     banks_taken = 16'd0;
     bank_clash  = 1'b0;
-    index       = base_reg;
-    lanes_on    = 0;
+    index       = base;
     for (lane = 0; lane < 8; lane = lane + 1) begin
-      if (lane < count_reg) begin
+      if (s_piece_valid && lane < s_piece_count) begin
         if (banks_taken[index[3:0]]) bank_clash = 1'b1;
         banks_taken[index[3:0]] = 1'b1;
-        lanes_on = lanes_on + 1;
       end
-      index = ibil ? index + stride_reg - lane[KW-1:0] : index + 1'b1;
+      index = ibil ? index + s_piece_stride - lane[KW-1:0] : index + 1'b1;
     end
   end
 
@@ -48,8 +42,6 @@ module ogc_rrec_stage_chk #(
   assert property (!bank_clash);
   a_lanes_written :
   assert property (bank_wr_en == banks_taken);
-  a_count_written :
-  assert property ($countones(bank_wr_en) == lanes_on);
 
   // Pieces are 1 to 8 lanes, and with IBIL at most the stride mod 16 plus 1
   a_piece_count :

@@ -98,7 +98,6 @@ module ogc_rrec #(
 
   wire walk_beat_ready;
   wire walk_done;
-  wire stage_busy;
   wire gather_done;
 
   wire [7:0] null_rows_step = {4'd0, null_rows_reg} + 8'd1;
@@ -108,7 +107,7 @@ module ogc_rrec #(
   wire fetch_flush = (state_reg == ST_FETCH) && (abort_now || (last_fire && rd_data_err));
   wire stage_flush = fetch_flush || (abort_now && state_reg != ST_GATHER);
   wire gather_flush = abort_now && (state_reg == ST_GATHER);
-  wire fetch_end = (state_reg == ST_FETCH) && got_last_reg && walk_done && !stage_busy;
+  wire fetch_end = (state_reg == ST_FETCH) && got_last_reg && walk_done;
   wire drain_end = (state_reg == ST_DRAIN) && !cmd_pending_reg && (got_last_reg || last_fire);
 
   assign rr_start_ready = (state_reg == ST_IDLE);
@@ -287,8 +286,7 @@ module ogc_rrec #(
       .s_piece_data  (piece_data),
       .bank_wr_en    (bank_wr_en),
       .bank_wr_addr  (bank_wr_addr),
-      .bank_wr_data  (bank_wr_data),
-      .busy          (stage_busy)
+      .bank_wr_data  (bank_wr_data)
   );
 
   // Gather in mother-code order
@@ -325,13 +323,12 @@ module ogc_rrec #(
       .done          (gather_done)
   );
 
-  // Staging banks, written while fetching and read while gathering
+  // Staging banks, written while fetching and read while gathering. Both
+  // sides drive a zero address while idle.
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire write = bank_wr_en[bank];
-      wire [BANK_AW-1:0] addr = write ? bank_wr_addr[bank*BANK_AW+:BANK_AW]
-                                      : bank_rd_addr[bank*BANK_AW+:BANK_AW];
 
       ogc_ram_sp #(
           .DEPTH(BANK_DEPTH),
@@ -340,7 +337,7 @@ module ogc_rrec #(
           .clk  (clk),
           .en   (write || bank_rd_en[bank]),
           .we   (write),
-          .addr (addr),
+          .addr (bank_wr_addr[bank*BANK_AW+:BANK_AW] | bank_rd_addr[bank*BANK_AW+:BANK_AW]),
           .wdata(bank_wr_data[bank*8+:8]),
           .rdata(bank_rd_data[bank*8+:8])
       );

@@ -56,9 +56,6 @@ module ogc_rrec_gather #(
 
   reg [2:0] block_log2;
   reg [2:0] run_log2;
-  reg [4:0] run_len;
-  reg [4:0] run_last;
-  reg [5:0] row_count;
   reg repeat_mode;
   reg shorten_mode;
   reg signed [SW-1:0] punct_shift;
@@ -67,14 +64,15 @@ module ogc_rrec_gather #(
     if (start) begin
       block_log2   <= start_block_log2;
       run_log2     <= start_run_log2;
-      run_len      <= 5'd1 << start_run_log2;
-      run_last     <= (5'd16 >> start_run_log2) - 5'd1;
-      row_count    <= 6'd1 << start_block_log2;
       repeat_mode  <= (rm_mode == `OGC_RM_REPEAT);
       shorten_mode <= (rm_mode == `OGC_RM_SHORTEN);
       punct_shift  <= start_shift;
     end
   end
+
+  wire [4:0] run_len = 5'd1 << run_log2;
+  wire [4:0] run_last = (5'd16 >> run_log2) - 5'd1;
+  wire [5:0] row_count = 6'd1 << block_log2;
 
   // Walk state
   reg                 busy_reg;
@@ -217,13 +215,13 @@ module ogc_rrec_gather #(
     end
   end
 
+  // Clear the address between reads, because the bank address is the OR
+  // of the read and the write address
   always @(posedge clk) begin
-    if (issue) begin
-      request_addr_reg <= slot_base[BANK_AW+3:4];
-      request_low_reg  <= base_low;
-      request_mask_reg <= slot_mask;
-      request_last_reg <= half_last;
-    end
+    request_addr_reg <= issue ? slot_base[BANK_AW+3:4] : {BANK_AW{1'b0}};
+    request_low_reg  <= issue ? base_low : 4'd0;
+    request_mask_reg <= slot_mask;
+    request_last_reg <= half_last;
   end
 
   // Banks below slot 0 hold the slots that wrap to the next address
@@ -256,11 +254,9 @@ module ogc_rrec_gather #(
   end
 
   always @(posedge clk) begin
-    if (request_valid_reg) begin
-      read_low_reg  <= request_low_reg;
-      read_mask_reg <= request_mask_reg;
-      read_last_reg <= request_last_reg;
-    end
+    read_low_reg  <= request_low_reg;
+    read_mask_reg <= request_mask_reg;
+    read_last_reg <= request_last_reg;
   end
 
   // Put bank (base + slot) in slot order

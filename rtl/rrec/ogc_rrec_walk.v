@@ -32,8 +32,9 @@ module ogc_rrec_walk (
 
   localparam LANES = 8;
 
-  reg                beat_valid_reg;
-  reg [       127:0] beat_data_reg;
+  // The offset runs over the beat on the port. From lane 8 on, its upper
+  // half is held and the next beat is already on the port.
+  reg [        63:0] tail_data_reg;
   reg [         3:0] offset_reg;
   reg [         7:0] col_reg;
   reg [         7:0] remain_reg;
@@ -63,15 +64,13 @@ module ogc_rrec_walk (
   // Size the piece. Lanes whose strides sum to a multiple of 16 share a
   // bank, and the first such lane is lane (stride mod 16) + 1, so a piece
   // with IBIL stops before it.
-  wire [4:0] beat_room = 5'd16 - {1'b0, offset_reg};
-  wire [4:0] lanes_seen = s_beat_valid ? 5'd16 : beat_room;
+  wire       tail = offset_reg[3];
+  wire [4:0] tail_room = 5'd16 - {1'b0, offset_reg};
+  wire [4:0] lanes_seen = s_beat_valid ? LANES[4:0] : (tail ? tail_room : 5'd0);
   wire [4:0] bank_room = ibil ? ({1'b0, stride_reg[3:0]} + 5'd1) : 5'd16;
   reg  [4:0] count_wide;
   always @(*) begin
-    count_wide = LANES[4:0];
-    if (lanes_seen < count_wide) begin
-      count_wide = lanes_seen;
-    end
+    count_wide = lanes_seen;
     if (bank_room < count_wide) begin
       count_wide = bank_room;
     end
@@ -90,71 +89,66 @@ module ogc_rrec_walk (
   wire [7:0] col_next = col_reg + 8'd1;
   wire [7:0] next_length = column_length(col_next, tri_size, null_rows, null_tail);
 
-  // Take lanes from the held beat and, past its end, from the next one
-  wire [255:0] beat_pair = {s_beat_data, beat_data_reg};
+  // Take the beat when the piece would reach its upper half, or end the
+  // job in it. Compare each limit on its own, so that the ready stays off
+  // the beat valid and off the count, because the DMA uses it deep in its
+  // own logic.
+  wire [4:0] upper_room = 5'd8 - {1'b0, offset_reg};
+  wire       fits_upper = (upper_room <= bank_room) && (!ibil || {3'd0, upper_room} <= remain_reg) &&
+                          ({{(`OGC_E_W - 5) {1'b0}}, upper_room} <= left_reg);
+  wire       fits_left = (left_reg <= LANES[`OGC_E_W-1:0]) &&
+                         (left_reg <= {{(`OGC_E_W - 5) {1'b0}}, bank_room}) &&
+                         (!ibil || left_reg <= {{(`OGC_E_W - 8) {1'b0}}, remain_reg});
+  wire       past_tail = (left_reg > {{(`OGC_E_W - 5) {1'b0}}, tail_room});
 
-  // Take the next beat when the piece would reach the end of the held one
-  // if that beat were there. This keeps the ready off the beat valid and
-  // off the count, because the DMA uses it deep in its own logic.
-  wire reach_end = (beat_room <= LANES[4:0]) && (beat_room <= bank_room) &&
-                   (!ibil || {3'd0, beat_room} <= remain_reg) &&
-                   ({{(`OGC_E_W - 5) {1'b0}}, beat_room} <= left_reg);
+  assign s_beat_ready = tail ? (fits_left && past_tail) : (fits_upper || fits_left);
 
-  assign s_beat_ready   = !beat_valid_reg || reach_end;
-  assign m_piece_valid  = beat_valid_reg && (left_reg != {`OGC_E_W{1'b0}});
+  // Take lanes from the beat on the port, after the held half in the tail
+  wire [127:0] window_source = tail ? {s_beat_data[63:0], tail_data_reg} : s_beat_data;
+
+  assign m_piece_valid  = (left_reg != {`OGC_E_W{1'b0}}) && (s_beat_valid || tail);
   assign m_piece_count  = count;
   assign m_piece_newcol = newcol_reg;
   assign m_piece_col    = col_reg;
   assign m_piece_stride = stride_reg;
-  assign m_piece_data   = beat_pair[{1'b0, offset_reg, 3'b000}+:64];
+  assign m_piece_data   = window_source[{1'b0, offset_reg[2:0], 3'b000}+:64];
   assign done           = (left_reg == {`OGC_E_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      beat_valid_reg <= 1'b0;
-      offset_reg     <= 4'd0;
-      col_reg        <= 8'd0;
-      remain_reg     <= 8'd0;
-      stride_reg     <= 8'd0;
-      left_reg       <= {`OGC_E_W{1'b0}};
-      newcol_reg     <= 1'b0;
+      offset_reg <= 4'd0;
+      col_reg    <= 8'd0;
+      remain_reg <= 8'd0;
+      stride_reg <= 8'd0;
+      left_reg   <= {`OGC_E_W{1'b0}};
+      newcol_reg <= 1'b0;
     end else if (init) begin
-      beat_valid_reg <= 1'b0;
-      offset_reg     <= 4'd0;
-      col_reg        <= 8'd0;
-      remain_reg     <= column_length(8'd0, tri_size, null_rows, null_tail);
-      stride_reg     <= tri_size;
-      left_reg       <= e_len;
-      newcol_reg     <= 1'b1;
-    end else begin
-      // Hold a beat, and move on to the next one at its end
-      if (s_beat_valid && s_beat_ready) begin
-        beat_valid_reg <= 1'b1;
-      end else if (fire && offset_sum[4]) begin
-        beat_valid_reg <= 1'b0;
-      end
-
-      // Step down the column or on to the next one
-      if (fire) begin
-        left_reg   <= left_reg - {{(`OGC_E_W - 4) {1'b0}}, count};
-        offset_reg <= offset_sum[3:0];
-        if (col_end) begin
-          col_reg    <= col_next;
-          remain_reg <= next_length;
-          stride_reg <= tri_size;
-          newcol_reg <= 1'b1;
-        end else begin
-          remain_reg <= remain_reg - {4'd0, count};
-          stride_reg <= stride_reg - {4'd0, count};
-          newcol_reg <= 1'b0;
-        end
+      offset_reg <= 4'd0;
+      col_reg    <= 8'd0;
+      remain_reg <= column_length(8'd0, tri_size, null_rows, null_tail);
+      stride_reg <= tri_size;
+      left_reg   <= e_len;
+      newcol_reg <= 1'b1;
+    end else if (fire) begin
+      // Step over the beat, and down the column or on to the next one
+      left_reg   <= left_reg - {{(`OGC_E_W - 4) {1'b0}}, count};
+      offset_reg <= offset_sum[3:0];
+      if (col_end) begin
+        col_reg    <= col_next;
+        remain_reg <= next_length;
+        stride_reg <= tri_size;
+        newcol_reg <= 1'b1;
+      end else begin
+        remain_reg <= remain_reg - {4'd0, count};
+        stride_reg <= stride_reg - {4'd0, count};
+        newcol_reg <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
     if (s_beat_valid && s_beat_ready) begin
-      beat_data_reg <= s_beat_data;
+      tail_data_reg <= s_beat_data[127:64];
     end
   end
 
