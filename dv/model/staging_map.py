@@ -15,6 +15,7 @@ from ogcmodel.ratematch import channel_interleaver_pattern, channel_interleaver_
 
 BANKS = 16
 BANK_DEPTH = 512
+LANES = 8
 E_MAX = 8192
 
 
@@ -46,8 +47,38 @@ def column_length(j, size, rows, tail):
     return length
 
 
-def check(E, ibil, failures):
-    """Check one E; return the bank counts of every write piece."""
+def lane_step(d, stride):
+    """Index step from lane 0 to lane d of a piece that starts at stride s."""
+    return d * stride - d * (d - 1) // 2
+
+
+def piece_counts(stride, remain):
+    """Cut one column of the walk into pieces, as the walker does.
+
+    A piece has at most LANES lanes and, with IBIL, at most (stride mod 16)
+    + 1, and it ends with the column. Beats are assumed to arrive every
+    cycle, so the beat boundary never cuts a piece.
+    """
+    counts = []
+    while remain > 0:
+        count = min(LANES, stride % BANKS + 1, remain)
+        counts.append(count)
+        stride -= count
+        remain -= count
+    return counts
+
+
+def check_bank_rule(failures):
+    """Check that the piece rule keeps the lanes of a piece in different banks."""
+    for stride in range(1, 256):
+        for count in range(1, min(LANES, stride % BANKS + 1, stride) + 1):
+            banks = {lane_step(d, stride) % BANKS for d in range(count)}
+            if len(banks) != count:
+                failures.append("stride %d: %d lanes share a bank" % (stride, count))
+
+
+def check(E, ibil, failures, memo):
+    """Check one E; return the number of pieces, one write cycle each."""
     if ibil:
         size, nulls = triangle_size(E)
         if size != channel_interleaver_size(E):
@@ -66,11 +97,21 @@ def check(E, ibil, failures):
         same = col[1:] == col[:-1]
         if np.any(np.diff(col) < 0) or np.any(np.diff(row)[same] != 1):
             failures.append("E=%d: arrival order is not column order" % E)
+        # Piece starts, column by column
+        new_piece = np.zeros(E, dtype=bool)
+        head = 0
+        for length in expected:
+            key = (size, int(length))
+            if key not in memo:
+                memo[key] = np.cumsum([0] + piece_counts(size, int(length))[:-1])
+            new_piece[head + memo[key]] = True
+            head += length
     else:
         k = np.arange(E)
         row = np.zeros(E, dtype=np.int64)
         col = np.zeros(E, dtype=np.int64)
         size = 1
+        new_piece = (np.arange(E) % LANES) == 0
 
     # Bijection into 16 banks of BANK_DEPTH entries
     bank = k & (BANKS - 1)
@@ -79,27 +120,24 @@ def check(E, ibil, failures):
     if np.unique(slots).size != E or addr.max() >= BANK_DEPTH:
         failures.append("E=%d ibil=%d: mapping is not a bijection into the banks" % (E, ibil))
 
-    # Column pieces: a beat and a column at a time
+    # Lane indices: the piece start plus the stepped strides
     f = np.arange(E)
-    new_piece = np.ones(E, dtype=bool)
-    new_piece[1:] = ((f[1:] & 15) == 0) | (col[1:] != col[:-1])
     piece = np.cumsum(new_piece) - 1
     first = np.flatnonzero(new_piece)
     lane = f - first[piece]
+    if lane.max() >= LANES:
+        failures.append("E=%d ibil=%d: a piece has more than %d lanes" % (E, ibil, LANES))
     if ibil:
-        stride = size - row[first[piece]]
-        predicted = k[first[piece]] + lane * stride - lane * (lane - 1) // 2
+        predicted = k[first[piece]] + lane_step(lane, size - row[first[piece]])
     else:
         predicted = k[first[piece]] + lane
     if np.any(predicted != k):
         failures.append("E=%d ibil=%d: lane index formula differs" % (E, ibil))
 
-    # Each piece takes a bank at most twice, so it writes in one or two cycles
+    # A piece never takes one bank twice
     counts = np.bincount(piece * BANKS + bank, minlength=(piece[-1] + 1) * BANKS)
-    per_piece = counts.reshape(-1, BANKS).max(axis=1)
-    if per_piece.max() > 2:
-        failures.append("E=%d ibil=%d: a piece takes one bank %d times" % (
-            E, ibil, per_piece.max()))
+    if counts.max() > 1:
+        failures.append("E=%d ibil=%d: a piece takes one bank twice" % (E, ibil))
 
     # Row segments: any 16 consecutive indices sit in 16 different banks
     window = min(E, BANKS)
@@ -108,41 +146,27 @@ def check(E, ibil, failures):
     windows = np.sort(np.lib.stride_tricks.sliding_window_view(order, window), axis=1)
     if np.any(np.diff(windows, axis=1) == 0):
         failures.append("E=%d ibil=%d: a gather read repeats a bank" % (E, ibil))
-    return counts.reshape(-1, BANKS)
-
-
-def write_cycles(counts):
-    """Count the write cycles with one held write per bank.
-
-    A piece is taken when no bank has both a held write and two new lanes.
-    A bank then writes its held lane or its first new lane, and holds what
-    is left. A piece that is refused waits one cycle while the holds drain.
-    """
-    held = np.zeros(BANKS, dtype=np.int64)
-    cycles = 0
-    for lanes in counts:
-        cycles += 1
-        if np.any(held + lanes > 2):
-            held[:] = 0
-            cycles += 1
-        held = np.maximum(held + lanes - 1, 0)
-    return cycles + int(held.any())
+    return first.size
 
 
 def main():
     failures = []
-    worst = {}
+    check_bank_rule(failures)
+    print("staging map: piece rule checked for strides 1 to 255, %d failures" % len(failures),
+          flush=True)
+    cycles = {}
+    memo = {}
     for E in range(1, E_MAX + 1):
         for ibil in (1, 0):
-            counts = check(E, ibil, failures)
-            if E == E_MAX and counts is not None:
-                worst[ibil] = write_cycles(counts)
+            pieces = check(E, ibil, failures, memo)
+            if E == E_MAX and pieces is not None:
+                cycles[ibil] = pieces
         if E % 1024 == 0:
             print("staging map: E up to %d checked, %d failures" % (E, len(failures)), flush=True)
     for line in failures[:20]:
         print("FAIL: " + line)
     print("staging map: E=%d writes in %d cycles with IBIL and %d without" % (
-        E_MAX, worst.get(1, 0), worst.get(0, 0)))
+        E_MAX, cycles.get(1, 0), cycles.get(0, 0)))
     if failures:
         print("FAIL: %d failures" % len(failures))
         return 1
