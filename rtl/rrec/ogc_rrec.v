@@ -268,8 +268,11 @@ module ogc_rrec #(
 
   // Write the staging banks
   wire [        BANKS-1:0] bank_wr_en;
-  wire [BANKS*BANK_AW-1:0] bank_wr_addr;
+  wire [BANKS*BANK_AW-1:0] bank_addr;
   wire [      BANKS*8-1:0] bank_wr_data;
+  wire [        BANKS-1:0] bank_rd_en;
+  wire [BANKS*BANK_AW-1:0] bank_rd_addr;
+  wire [      BANKS*8-1:0] bank_rd_data;
 
   ogc_rrec_stage #(
       .BANK_AW(BANK_AW)
@@ -284,15 +287,13 @@ module ogc_rrec #(
       .s_piece_col   (piece_col),
       .s_piece_stride(piece_stride),
       .s_piece_data  (piece_data),
+      .bank_rd_addr  (bank_rd_addr),
       .bank_wr_en    (bank_wr_en),
-      .bank_wr_addr  (bank_wr_addr),
+      .bank_addr     (bank_addr),
       .bank_wr_data  (bank_wr_data)
   );
 
   // Gather in mother-code order
-  wire [        BANKS-1:0] bank_rd_en;
-  wire [BANKS*BANK_AW-1:0] bank_rd_addr;
-  wire [      BANKS*8-1:0] bank_rd_data;
 
   ogc_rrec_gather #(
       .BANK_AW(BANK_AW)
@@ -323,8 +324,7 @@ module ogc_rrec #(
       .done          (gather_done)
   );
 
-  // Staging banks, written while fetching and read while gathering. Both
-  // sides drive a zero address while idle.
+  // Staging banks, written while fetching and read while gathering
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
@@ -337,7 +337,7 @@ module ogc_rrec #(
           .clk  (clk),
           .en   (write || bank_rd_en[bank]),
           .we   (write),
-          .addr (bank_wr_addr[bank*BANK_AW+:BANK_AW] | bank_rd_addr[bank*BANK_AW+:BANK_AW]),
+          .addr (bank_addr[bank*BANK_AW+:BANK_AW]),
           .wdata(bank_wr_data[bank*8+:8]),
           .rdata(bank_rd_data[bank*8+:8])
       );

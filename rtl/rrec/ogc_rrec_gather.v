@@ -41,7 +41,7 @@ module ogc_rrec_gather #(
 
   `include "froz/ogc_sbi_table.vh"
 
-  localparam SW = 16;
+  localparam SW = 15;
   localparam ACC_W = 16;
   localparam RW = `OGC_CHAN_ROW_AW;
 

@@ -18,9 +18,10 @@ module ogc_rrec_stage #(
     input wire [ 7:0] s_piece_stride,
     input wire [63:0] s_piece_data,
 
-    // Bank writes
+    // Bank writes, and the read address to merge in
+    input  wire [16*BANK_AW-1:0] bank_rd_addr,
     output reg  [          15:0] bank_wr_en,
-    output reg  [16*BANK_AW-1:0] bank_wr_addr,
+    output reg  [16*BANK_AW-1:0] bank_addr,
     output reg  [         127:0] bank_wr_data
 );
 
@@ -30,8 +31,11 @@ module ogc_rrec_stage #(
   // Index where the last piece ended
   reg [KW-1:0] end_reg;
 
-  // Step from lane 0 to lane d: d strides, each one smaller than the last
-  wire [KW-1:0] stride_wide = {{(KW - 8) {1'b0}}, s_piece_stride};
+  // Step from lane 0 to lane d: d strides, each one smaller than the
+  // last. Without IBIL the lanes are consecutive, which is a stride of 1
+  // that does not shrink.
+  wire [   7:0] stride = ibil ? s_piece_stride : 8'd1;
+  wire [KW-1:0] stride_wide = {{(KW - 8) {1'b0}}, stride};
   reg  [KW-1:0] lane_step   [0:LANES];
   reg  [KW-1:0] multiple;
   integer       step;
@@ -50,8 +54,7 @@ module ogc_rrec_stage #(
         7:       multiple = (stride_wide << 3) - stride_wide;
         default: multiple = stride_wide << 3;
       endcase
-      // Without IBIL the lanes are consecutive
-      lane_step[step] = ibil ? (multiple - triangle) : step[KW-1:0];
+      lane_step[step] = multiple - (ibil ? triangle : {KW{1'b0}});
       triangle = triangle + step[KW-1:0];
     end
   end
@@ -68,21 +71,23 @@ module ogc_rrec_stage #(
   end
 
   // Write every lane to the bank its index names. The walker keeps the
-  // lanes of one piece in different banks.
+  // lanes of one piece in different banks. The gather drives a zero read
+  // address while the banks are written, and the lanes none while they
+  // are read, so the two addresses merge with an OR.
   reg     [KW-1:0] lane_index;
   integer          bank;
   integer          lane;
   always @(*) begin
     bank_wr_en   = 16'd0;
-    bank_wr_addr = {(16 * BANK_AW) {1'b0}};
+    bank_addr    = bank_rd_addr;
     bank_wr_data = 128'd0;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_index = base + lane_step[lane];
       for (bank = 0; bank < 16; bank = bank + 1) begin
         if (s_piece_valid && lane[3:0] < s_piece_count && lane_index[3:0] == bank[3:0]) begin
           bank_wr_en[bank] = 1'b1;
-          bank_wr_addr[bank*BANK_AW+:BANK_AW] = bank_wr_addr[bank*BANK_AW+:BANK_AW] |
-                                                lane_index[KW-1:4];
+          bank_addr[bank*BANK_AW+:BANK_AW] = bank_addr[bank*BANK_AW+:BANK_AW] |
+                                             lane_index[KW-1:4];
           bank_wr_data[bank*8+:8] = bank_wr_data[bank*8+:8] | s_piece_data[lane*8+:8];
         end
       end
