@@ -209,9 +209,9 @@ groups.
        arrives. Adding ``random_decode.jobs`` to its job file would reach
        these.
    * - rrec
-     - Abort while sizing or placing nulls (``ogc_rrec.v`` lines 131 to 139),
-       abort after the last read beat arrived (line 146), and a read error
-       seen before the fetch ends (line 150)
+     - Abort while sizing or placing nulls (``ogc_rrec.v`` lines 130 to 138),
+       abort after the last read beat arrived (line 145), and a read error
+       seen before the fetch ends (line 149)
      - The same abort test with decodes, and ``test-top-errors`` with decode
        jobs (it runs encodes and invalid jobs on the default build)
    * - enc

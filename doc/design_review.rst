@@ -97,8 +97,8 @@ names the test that the later work must add.
        diagonal skew, against 512.
      - Minor
      - The staging mapping is linear (bank k mod 16, address k / 16), so each
-       bank holds exactly 512 entries. A column write that meets one bank
-       twice is absorbed by a held write, checked for every E.
+       bank holds exactly 512 entries. A column write stops before the lane
+       that would meet a bank twice, checked for every E.
      - ``test-rrec-staging-map``, ``test-rrec`` at E = 8,192
    * - Counting and wording slips (30 LLRs per path at levels 1 to 4, the
        encoder staging array below the macro threshold).

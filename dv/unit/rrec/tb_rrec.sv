@@ -11,6 +11,7 @@ module tb_rrec;
   localparam MAX_ROWS = 8192;
   localparam MAX_COMB = 1024;
   localparam WATCHDOG = 40000;
+  localparam THROUGHPUT_BOUND = 2048;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -347,6 +348,7 @@ module tb_rrec;
 
   integer case_count;
   integer index;
+  integer throughput_checks = 0;
   initial begin
     $readmemh("build/rrec/cases.hex", case_mem);
     $readmemh("build/rrec/llrs.hex", llr_mem);
@@ -378,7 +380,24 @@ module tb_rrec;
     for (index = 0; index < case_count; index = index + 1) begin
       if (case_mem[1+index*CASE_WORDS] >= 8128) begin
         run_case(index, 0);
+
+        // Hold E = 8,192 at N = 1,024 to at least 4 LLRs a cycle
+        if (job_e == 8192 && job_log2n == 10) begin
+          throughput_checks = throughput_checks + 1;
+          checks = checks + 1;
+          $display("throughput: E %0d N %0d in %0d cycles, bound %0d", job_e, 1 << job_log2n,
+                   cycles, THROUGHPUT_BOUND);
+          if (cycles > THROUGHPUT_BOUND) begin
+            $display("ERROR: case %0d took %0d cycles, more than %0d", index, cycles,
+                     THROUGHPUT_BOUND);
+            errors = errors + 1;
+          end
+        end
       end
+    end
+    if (throughput_checks != 1) begin
+      $display("ERROR: %0d throughput runs at E 8192 N 1024, expected 1", throughput_checks);
+      errors = errors + 1;
     end
 
     if (dma_cmd_count != jobs_started) begin
