@@ -62,11 +62,21 @@ module ogc_rrec_stage #(
   // Start the piece at its column head or where the last one ended
   wire [KW-1:0] base = s_piece_newcol ? {{(KW - 8) {1'b0}}, s_piece_col} : end_reg;
 
+  // Index of every lane, and of the lane after the last, which the count
+  // picks late so that the adds run beside the sizing of the piece
+  reg     [KW-1:0] lane_index[0:LANES];
+  integer          lane;
+  always @(*) begin
+    for (lane = 0; lane <= LANES; lane = lane + 1) begin
+      lane_index[lane] = base + lane_step[lane];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       end_reg <= {KW{1'b0}};
     end else if (s_piece_valid) begin
-      end_reg <= base + lane_step[s_piece_count];
+      end_reg <= lane_index[s_piece_count];
     end
   end
 
@@ -74,20 +84,17 @@ module ogc_rrec_stage #(
   // lanes of one piece in different banks. The gather drives a zero read
   // address while the banks are written, and the lanes none while they
   // are read, so the two addresses merge with an OR.
-  reg     [KW-1:0] lane_index;
-  integer          bank;
-  integer          lane;
+  integer bank;
   always @(*) begin
     bank_wr_en   = 16'd0;
     bank_addr    = bank_rd_addr;
     bank_wr_data = 128'd0;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_index = base + lane_step[lane];
       for (bank = 0; bank < 16; bank = bank + 1) begin
-        if (s_piece_valid && lane[3:0] < s_piece_count && lane_index[3:0] == bank[3:0]) begin
+        if (s_piece_valid && lane[3:0] < s_piece_count && lane_index[lane][3:0] == bank[3:0]) begin
           bank_wr_en[bank] = 1'b1;
           bank_addr[bank*BANK_AW+:BANK_AW] = bank_addr[bank*BANK_AW+:BANK_AW] |
-                                             lane_index[KW-1:4];
+                                             lane_index[lane][KW-1:4];
           bank_wr_data[bank*8+:8] = bank_wr_data[bank*8+:8] | s_piece_data[lane*8+:8];
         end
       end

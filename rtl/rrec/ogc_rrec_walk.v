@@ -68,19 +68,13 @@ module ogc_rrec_walk (
   wire [4:0] tail_room = 5'd16 - {1'b0, offset_reg};
   wire [4:0] lanes_seen = s_beat_valid ? LANES[4:0] : (tail ? tail_room : 5'd0);
   wire [4:0] bank_room = ibil ? ({1'b0, stride_reg[3:0]} + 5'd1) : 5'd16;
-  reg  [4:0] count_wide;
-  always @(*) begin
-    count_wide = lanes_seen;
-    if (bank_room < count_wide) begin
-      count_wide = bank_room;
-    end
-    if (ibil && remain_reg < {3'd0, count_wide}) begin
-      count_wide = remain_reg[4:0];
-    end
-    if (left_reg < {{(`OGC_E_W - 5) {1'b0}}, count_wide}) begin
-      count_wide = left_reg[4:0];
-    end
-  end
+  // Take the smallest limit in two rounds of compares
+  wire [4:0] column_room = (!ibil || remain_reg[7:4] != 4'd0) ? 5'd16 : {1'b0, remain_reg[3:0]};
+  wire [4:0] left_room = (left_reg[`OGC_E_W-1:4] != {(`OGC_E_W - 4) {1'b0}}) ? 5'd16
+                                                                             : {1'b0, left_reg[3:0]};
+  wire [4:0] beat_limit = (bank_room < lanes_seen) ? bank_room : lanes_seen;
+  wire [4:0] job_limit = (left_room < column_room) ? left_room : column_room;
+  wire [4:0] count_wide = (job_limit < beat_limit) ? job_limit : beat_limit;
 
   wire [3:0] count = count_wide[3:0];
   wire col_end = ibil && ({3'd0, count_wide} == remain_reg);
