@@ -189,6 +189,10 @@ which is 4 LLRs a cycle.
    * - E = 8,192, N = 1,024, ``IBIL``
      - 1,747
      - 4.7
+   * - E = 8,192, N = 1,024, ``IBIL``, combining with a store that stalls
+       at random
+     - 1,891
+     - 4.3
    * - E = 8,128, N = 1,024, ``IBIL``
      - 1,611
      - 5.0
@@ -210,7 +214,8 @@ Area
 
 Standard cells of the unit and its modules, with the modules kept in the
 netlist (``make synth-small`` and ``make synth-default`` with
-``SYNTH_KEEP`` extended by ``ogc_rrec_walk ogc_rrec_stage ogc_rrec_gather``):
+``SYNTH_KEEP`` extended by ``ogc_rrec_walk ogc_rrec_stage ogc_rrec_gather``).
+Both builds meet the 3,125 ps clock at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -219,20 +224,20 @@ netlist (``make synth-small`` and ``make synth-default`` with
      - Small build
      - Default build
    * - ``ogc_rrec`` (job control and the 16 bank macros)
-     - 760
-     - 757
+     - 778
+     - 766
    * - ``ogc_rrec_walk``
-     - 896
-     - 897
+     - 913
+     - 907
    * - ``ogc_rrec_stage``
+     - 1,803
      - 1,802
-     - 1,801
    * - ``ogc_rrec_gather``
-     - 5,296
-     - 5,303
+     - 5,301
+     - 5,290
    * - Total
-     - 8,754
-     - 8,758
+     - 8,795
+     - 8,765
 
 Known limitations
 -----------------

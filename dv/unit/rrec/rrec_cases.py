@@ -169,6 +169,8 @@ def main():
     cases.add("E=8192 N=32", 8192, 5, 4, 0, 7, random_llrs(8192))
     cases.add("E=8191 N=512", 8191, 9, 60, 1, 4, random_llrs(8191))
     cases.add("E=8128 N=1024", 8128, 10, 60, 1, 2, random_llrs(8128))
+    cases.add("E=8192 N=1024 combining", 8192, 10, 100, 1, 3, random_llrs(8192),
+              stored=[rng.randint(-127, 127) for _ in range(1024)])
 
     # Random jobs
     for index in range(24):
