@@ -68,6 +68,7 @@ module ogc_rrec_walk (
   wire [4:0] tail_room = 5'd16 - {1'b0, offset_reg};
   wire [4:0] lanes_seen = s_beat_valid ? LANES[4:0] : (tail ? tail_room : 5'd0);
   wire [4:0] bank_room = ibil ? ({1'b0, stride_reg[3:0]} + 5'd1) : 5'd16;
+
   // Take the smallest limit in two rounds of compares
   wire [4:0] column_room = (!ibil || remain_reg[7:4] != 4'd0) ? 5'd16 : {1'b0, remain_reg[3:0]};
   wire [4:0] left_room = (left_reg[`OGC_E_W-1:4] != {(`OGC_E_W - 4) {1'b0}}) ? 5'd16
