@@ -113,6 +113,7 @@ module ogc_rrec_gather #(
   wire last_half = walk_half_reg && last_run;
   wire last_row = ({1'b0, walk_row_reg} == row_count - 6'd1);
   wire half_last = last_run && !more_copies;
+
   // A combined row holds its upper half in the accumulators until the store
   // takes it, so the reads stop after the last read of the row.
   wire issue = walk_active_reg && !busy_reg;
