@@ -65,10 +65,15 @@ module ogc_rrec_stage #(
   // Index of every lane, and of the lane after the last, which the count
   // picks late so that the adds run beside the sizing of the piece
   reg     [KW-1:0] lane_index[0:LANES];
+  reg     [KW-1:0] end_index;
   integer          lane;
   always @(*) begin
+    end_index = {KW{1'b0}};
     for (lane = 0; lane <= LANES; lane = lane + 1) begin
       lane_index[lane] = base + lane_step[lane];
+      if (s_piece_count == lane[3:0]) begin
+        end_index = lane_index[lane];
+      end
     end
   end
 
@@ -76,7 +81,7 @@ module ogc_rrec_stage #(
     if (!rst_n || flush) begin
       end_reg <= {KW{1'b0}};
     end else if (s_piece_valid) begin
-      end_reg <= lane_index[s_piece_count];
+      end_reg <= end_index;
     end
   end
 
