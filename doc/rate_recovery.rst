@@ -231,13 +231,13 @@ Both builds meet the 3,125 ps clock at the slow corner.
      - 907
    * - ``ogc_rrec_stage``
      - 1,803
-     - 1,802
+     - 1,803
    * - ``ogc_rrec_gather``
      - 5,301
-     - 5,290
+     - 5,292
    * - Total
      - 8,795
-     - 8,765
+     - 8,768
 
 Known limitations
 -----------------
