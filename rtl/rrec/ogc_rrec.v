@@ -98,7 +98,6 @@ module ogc_rrec #(
 
   wire walk_beat_ready;
   wire walk_done;
-  wire stage_busy;
   wire gather_done;
 
   wire [7:0] null_rows_step = {4'd0, null_rows_reg} + 8'd1;
@@ -108,7 +107,7 @@ module ogc_rrec #(
   wire fetch_flush = (state_reg == ST_FETCH) && (abort_now || (last_fire && rd_data_err));
   wire stage_flush = fetch_flush || (abort_now && state_reg != ST_GATHER);
   wire gather_flush = abort_now && (state_reg == ST_GATHER);
-  wire fetch_end = (state_reg == ST_FETCH) && got_last_reg && walk_done && !stage_busy;
+  wire fetch_end = (state_reg == ST_FETCH) && got_last_reg && walk_done;
   wire drain_end = (state_reg == ST_DRAIN) && !cmd_pending_reg && (got_last_reg || last_fire);
 
   assign rr_start_ready = (state_reg == ST_IDLE);
@@ -238,13 +237,12 @@ module ogc_rrec #(
   end
 
   // Walk the triangle columns
-  wire         piece_valid;
-  wire         piece_ready;
-  wire [  4:0] piece_count;
-  wire         piece_newcol;
-  wire [  7:0] piece_col;
-  wire [  7:0] piece_stride;
-  wire [127:0] piece_data;
+  wire        piece_valid;
+  wire [ 3:0] piece_count;
+  wire        piece_newcol;
+  wire [ 7:0] piece_col;
+  wire [ 7:0] piece_stride;
+  wire [63:0] piece_data;
 
   ogc_rrec_walk u_walk (
       .clk           (clk),
@@ -260,7 +258,6 @@ module ogc_rrec #(
       .s_beat_ready  (walk_beat_ready),
       .s_beat_data   (rd_data),
       .m_piece_valid (piece_valid),
-      .m_piece_ready (piece_ready),
       .m_piece_count (piece_count),
       .m_piece_newcol(piece_newcol),
       .m_piece_col   (piece_col),
@@ -271,8 +268,11 @@ module ogc_rrec #(
 
   // Write the staging banks
   wire [        BANKS-1:0] bank_wr_en;
-  wire [BANKS*BANK_AW-1:0] bank_wr_addr;
+  wire [BANKS*BANK_AW-1:0] bank_addr;
   wire [      BANKS*8-1:0] bank_wr_data;
+  wire [        BANKS-1:0] bank_rd_en;
+  wire [BANKS*BANK_AW-1:0] bank_rd_addr;
+  wire [      BANKS*8-1:0] bank_rd_data;
 
   ogc_rrec_stage #(
       .BANK_AW(BANK_AW)
@@ -282,22 +282,18 @@ module ogc_rrec #(
       .flush         (stage_flush),
       .ibil          (ibil_reg),
       .s_piece_valid (piece_valid),
-      .s_piece_ready (piece_ready),
       .s_piece_count (piece_count),
       .s_piece_newcol(piece_newcol),
       .s_piece_col   (piece_col),
       .s_piece_stride(piece_stride),
       .s_piece_data  (piece_data),
+      .bank_rd_addr  (bank_rd_addr),
       .bank_wr_en    (bank_wr_en),
-      .bank_wr_addr  (bank_wr_addr),
-      .bank_wr_data  (bank_wr_data),
-      .busy          (stage_busy)
+      .bank_addr     (bank_addr),
+      .bank_wr_data  (bank_wr_data)
   );
 
   // Gather in mother-code order
-  wire [        BANKS-1:0] bank_rd_en;
-  wire [BANKS*BANK_AW-1:0] bank_rd_addr;
-  wire [      BANKS*8-1:0] bank_rd_data;
 
   ogc_rrec_gather #(
       .BANK_AW(BANK_AW)
@@ -333,8 +329,6 @@ module ogc_rrec #(
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire write = bank_wr_en[bank];
-      wire [BANK_AW-1:0] addr = write ? bank_wr_addr[bank*BANK_AW+:BANK_AW]
-                                      : bank_rd_addr[bank*BANK_AW+:BANK_AW];
 
       ogc_ram_sp #(
           .DEPTH(BANK_DEPTH),
@@ -343,7 +337,7 @@ module ogc_rrec #(
           .clk  (clk),
           .en   (write || bank_rd_en[bank]),
           .we   (write),
-          .addr (addr),
+          .addr (bank_addr[bank*BANK_AW+:BANK_AW]),
           .wdata(bank_wr_data[bank*8+:8]),
           .rdata(bank_rd_data[bank*8+:8])
       );

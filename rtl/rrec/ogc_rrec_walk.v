@@ -20,19 +20,21 @@ module ogc_rrec_walk (
     output wire         s_beat_ready,
     input  wire [127:0] s_beat_data,
 
-    // Column pieces
-    output wire         m_piece_valid,
-    input  wire         m_piece_ready,
-    output wire [  4:0] m_piece_count,
-    output wire         m_piece_newcol,
-    output wire [  7:0] m_piece_col,
-    output wire [  7:0] m_piece_stride,
-    output wire [127:0] m_piece_data,
-    output wire         done
+    // Column pieces, taken every cycle
+    output wire        m_piece_valid,
+    output wire [ 3:0] m_piece_count,
+    output wire        m_piece_newcol,
+    output wire [ 7:0] m_piece_col,
+    output wire [ 7:0] m_piece_stride,
+    output wire [63:0] m_piece_data,
+    output wire        done
 );
 
-  reg                beat_valid_reg;
-  reg [       127:0] beat_data_reg;
+  localparam LANES = 8;
+
+  // The offset runs over the beat on the port. From lane 8 on, its upper
+  // half is held and the next beat is already on the port.
+  reg [        63:0] tail_data_reg;
   reg [         3:0] offset_reg;
   reg [         7:0] col_reg;
   reg [         7:0] remain_reg;
@@ -59,77 +61,89 @@ module ogc_rrec_walk (
     end
   endfunction
 
-  // Size the piece
-  wire [4:0] beat_room = 5'd16 - {1'b0, offset_reg};
-  wire [`OGC_E_W-1:0] room_wide = {{(`OGC_E_W - 5) {1'b0}}, beat_room};
-  wire [4:0] room_left = (left_reg < room_wide) ? left_reg[4:0] : beat_room;
-  wire [4:0] count = (ibil && (remain_reg < {3'd0, room_left})) ? remain_reg[4:0] : room_left;
-  wire col_end = ibil && ({3'd0, count} == remain_reg) && (remain_reg != 8'd0);
-  wire [4:0] offset_sum = {1'b0, offset_reg} + count;
-  wire beat_end = offset_sum[4] || ({{(`OGC_E_W - 5) {1'b0}}, count} == left_reg);
-  wire fire = m_piece_valid && m_piece_ready;
+  // Size the piece. Lanes whose strides sum to a multiple of 16 share a
+  // bank, and the first such lane is lane (stride mod 16) + 1, so a piece
+  // with IBIL stops before it.
+  wire       tail = offset_reg[3];
+  wire [4:0] tail_room = 5'd16 - {1'b0, offset_reg};
+  wire [4:0] lanes_seen = s_beat_valid ? LANES[4:0] : (tail ? tail_room : 5'd0);
+  wire [4:0] bank_room = ibil ? ({1'b0, stride_reg[3:0]} + 5'd1) : 5'd16;
+
+  // Take the smallest limit in two rounds of compares
+  wire [4:0] column_room = (!ibil || remain_reg[7:4] != 4'd0) ? 5'd16 : {1'b0, remain_reg[3:0]};
+  wire [4:0] left_room = (left_reg[`OGC_E_W-1:4] != {(`OGC_E_W - 4) {1'b0}}) ? 5'd16
+                                                                             : {1'b0, left_reg[3:0]};
+  wire [4:0] beat_limit = (bank_room < lanes_seen) ? bank_room : lanes_seen;
+  wire [4:0] job_limit = (left_room < column_room) ? left_room : column_room;
+  wire [4:0] count_wide = (job_limit < beat_limit) ? job_limit : beat_limit;
+
+  wire [3:0] count = count_wide[3:0];
+  wire col_end = ibil && ({3'd0, count_wide} == remain_reg);
+  wire [4:0] offset_sum = {1'b0, offset_reg} + count_wide;
+  wire fire = m_piece_valid;
   wire [7:0] col_next = col_reg + 8'd1;
   wire [7:0] next_length = column_length(col_next, tri_size, null_rows, null_tail);
 
-  // Rotate so that lane 0 holds the first byte of the piece
-  wire [255:0] beat_twice = {beat_data_reg, beat_data_reg};
-  wire [127:0] beat_rotated = beat_twice[{1'b0, offset_reg, 3'b000}+:128];
+  // Take the beat when the piece would reach its upper half, or end the
+  // job in it. Compare each limit on its own, so that the ready stays off
+  // the beat valid and off the count, because the DMA uses it deep in its
+  // own logic.
+  wire [4:0] upper_room = 5'd8 - {1'b0, offset_reg};
+  wire       fits_upper = (upper_room <= bank_room) && (!ibil || {3'd0, upper_room} <= remain_reg) &&
+                          ({{(`OGC_E_W - 5) {1'b0}}, upper_room} <= left_reg);
+  wire       fits_left = (left_reg <= LANES[`OGC_E_W-1:0]) &&
+                         (left_reg <= {{(`OGC_E_W - 5) {1'b0}}, bank_room}) &&
+                         (!ibil || left_reg <= {{(`OGC_E_W - 8) {1'b0}}, remain_reg});
+  wire       past_tail = (left_reg > {{(`OGC_E_W - 5) {1'b0}}, tail_room});
 
-  assign s_beat_ready   = !beat_valid_reg || (fire && beat_end);
-  assign m_piece_valid  = beat_valid_reg && (left_reg != {`OGC_E_W{1'b0}});
+  assign s_beat_ready = tail ? (fits_left && past_tail) : (fits_upper || fits_left);
+
+  // Take lanes from the beat on the port, after the held half in the tail
+  wire [127:0] window_source = tail ? {s_beat_data[63:0], tail_data_reg} : s_beat_data;
+
+  assign m_piece_valid  = (left_reg != {`OGC_E_W{1'b0}}) && (s_beat_valid || tail);
   assign m_piece_count  = count;
   assign m_piece_newcol = newcol_reg;
   assign m_piece_col    = col_reg;
   assign m_piece_stride = stride_reg;
-  assign m_piece_data   = beat_rotated;
+  assign m_piece_data   = window_source[{1'b0, offset_reg[2:0], 3'b000}+:64];
   assign done           = (left_reg == {`OGC_E_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      beat_valid_reg <= 1'b0;
-      offset_reg     <= 4'd0;
-      col_reg        <= 8'd0;
-      remain_reg     <= 8'd0;
-      stride_reg     <= 8'd0;
-      left_reg       <= {`OGC_E_W{1'b0}};
-      newcol_reg     <= 1'b0;
+      offset_reg <= 4'd0;
+      col_reg    <= 8'd0;
+      remain_reg <= 8'd0;
+      stride_reg <= 8'd0;
+      left_reg   <= {`OGC_E_W{1'b0}};
+      newcol_reg <= 1'b0;
     end else if (init) begin
-      beat_valid_reg <= 1'b0;
-      offset_reg     <= 4'd0;
-      col_reg        <= 8'd0;
-      remain_reg     <= column_length(8'd0, tri_size, null_rows, null_tail);
-      stride_reg     <= tri_size;
-      left_reg       <= e_len;
-      newcol_reg     <= 1'b1;
-    end else begin
-      // Take a beat
-      if (s_beat_valid && s_beat_ready) begin
-        beat_valid_reg <= 1'b1;
-      end else if (fire && beat_end) begin
-        beat_valid_reg <= 1'b0;
-      end
-
-      // Step down the column or on to the next one
-      if (fire) begin
-        left_reg   <= left_reg - {{(`OGC_E_W - 5) {1'b0}}, count};
-        offset_reg <= offset_sum[3:0];
-        if (col_end) begin
-          col_reg    <= col_next;
-          remain_reg <= next_length;
-          stride_reg <= tri_size;
-          newcol_reg <= 1'b1;
-        end else begin
-          remain_reg <= remain_reg - {3'd0, count};
-          stride_reg <= stride_reg - {3'd0, count};
-          newcol_reg <= 1'b0;
-        end
+      offset_reg <= 4'd0;
+      col_reg    <= 8'd0;
+      remain_reg <= column_length(8'd0, tri_size, null_rows, null_tail);
+      stride_reg <= tri_size;
+      left_reg   <= e_len;
+      newcol_reg <= 1'b1;
+    end else if (fire) begin
+      // Step over the beat, and down the column or on to the next one
+      left_reg   <= left_reg - {{(`OGC_E_W - 4) {1'b0}}, count};
+      offset_reg <= offset_sum[3:0];
+      if (col_end) begin
+        col_reg    <= col_next;
+        remain_reg <= next_length;
+        stride_reg <= tri_size;
+        newcol_reg <= 1'b1;
+      end else begin
+        remain_reg <= remain_reg - {4'd0, count};
+        stride_reg <= stride_reg - {4'd0, count};
+        newcol_reg <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
     if (s_beat_valid && s_beat_ready) begin
-      beat_data_reg <= s_beat_data;
+      tail_data_reg <= s_beat_data[127:64];
     end
   end
 

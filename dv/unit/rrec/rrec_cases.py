@@ -169,6 +169,8 @@ def main():
     cases.add("E=8192 N=32", 8192, 5, 4, 0, 7, random_llrs(8192))
     cases.add("E=8191 N=512", 8191, 9, 60, 1, 4, random_llrs(8191))
     cases.add("E=8128 N=1024", 8128, 10, 60, 1, 2, random_llrs(8128))
+    cases.add("E=8192 N=1024 combining", 8192, 10, 100, 1, 3, random_llrs(8192),
+              stored=[rng.randint(-127, 127) for _ in range(1024)])
 
     # Random jobs
     for index in range(24):
@@ -186,7 +188,7 @@ def main():
     cases.add("abort in fetch", 4000, 10, 18, 1, 0, random_llrs(4000), abort_at=150,
               phase=FETCH)
     cases.add("after abort in fetch", 1500, 10, 18, 1, 1, random_llrs(1500))
-    cases.add("abort in gather", 1200, 10, 18, 0, 0, random_llrs(1200), abort_at=160,
+    cases.add("abort in gather", 1200, 10, 18, 0, 0, random_llrs(1200), abort_at=200,
               phase=GATHER)
     cases.add("after abort in gather", 1100, 10, 18, 0, 0, random_llrs(1100))
 
@@ -194,7 +196,7 @@ def main():
     cases.add("reset in fetch", 6000, 10, 18, 1, 0, random_llrs(6000), reset_at=200,
               phase=FETCH)
     cases.add("after reset in fetch", 1000, 9, 18, 1, 2, random_llrs(1000))
-    cases.add("reset in gather", 1100, 10, 18, 0, 0, random_llrs(1100), reset_at=150,
+    cases.add("reset in gather", 1100, 10, 18, 0, 0, random_llrs(1100), reset_at=185,
               phase=GATHER)
     cases.add("after reset in gather", 600, 10, k_for(SHORTEN, 600), 1, 3, random_llrs(600))
 
@@ -216,7 +218,7 @@ def main():
         cases.add("combine N=%d E=%d" % (N, E), E, n, K, 1, 1, random_llrs(E), stored=stored)
     stored = [rng.randint(-127, 127) for _ in range(1024)]
     cases.add("abort in combining gather", 1200, 10, 18, 0, 2, random_llrs(1200), stored=stored,
-              abort_at=170, phase=GATHER)
+              abort_at=230, phase=GATHER)
     stored = [rng.randint(-127, 127) for _ in range(512)]
     cases.add("after abort in combining gather", 700, 9, 18, 1, 0, random_llrs(700),
               stored=stored)
