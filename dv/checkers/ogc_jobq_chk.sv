@@ -30,6 +30,9 @@ module ogc_jobq_chk #(
     input wire [          10:0] dec_job_a,
     input wire [          13:0] dec_job_e,
     input wire [ADDR_WIDTH-1:0] dec_job_in_addr,
+    input wire [           1:0] dec_job_comb_op,
+    input wire [           4:0] dec_job_comb_ctx,
+    input wire [          31:0] comb_busy,
     input wire                  dec_done_valid,
     input wire                  dec_done_ready,
     input wire [           3:0] dec_done_id,
@@ -165,6 +168,11 @@ module ogc_jobq_chk #(
   a_enc_valid_job :
   assert property (enc_job_valid |->
       entry_state_reg[enc_job_id] == ST_ISSUE && !entry_invalid_reg[enc_job_id] && entry_enc_reg[enc_job_id]);
+
+  // A combining decode is never offered on a busy context, including the
+  // cycle of its handshake
+  a_dec_ctx_free :
+  assert property (dec_job_valid && dec_job_comb_op != 2'd0 |-> !comb_busy[dec_job_comb_ctx]);
 
   // Engines return only jobs they run
   a_dec_done_running :

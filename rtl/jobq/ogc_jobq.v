@@ -82,6 +82,8 @@ module ogc_jobq #(
     input  wire [                         31:0] dec_done_cycles,
     output wire                                 dec_abort_valid,
     output wire [               `OGC_JOB_W-1:0] dec_abort_id,
+    // Combining contexts in use
+    input  wire [           `OGC_COMB_CTXS-1:0] comb_busy,
     // Encode jobs
     output wire                                 enc_job_valid,
     input  wire                                 enc_job_ready,
@@ -396,6 +398,19 @@ module ogc_jobq #(
     end
   endgenerate
 
+  // Rings whose head decode waits for a busy combining context
+  reg  [             RINGS-1:0] ring_held_reg;
+  reg  [`OGC_COMB_CTX_W-1:0] ring_held_ctx_reg[0:RINGS-1];
+  wire [             RINGS-1:0] ring_held;
+  wire [             RINGS-1:0] dec_ready_ring;
+
+  generate
+    for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_held
+      assign ring_held[ring] = ring_held_reg[ring] && comb_busy[ring_held_ctx_reg[ring]];
+      assign dec_ready_ring[ring] = dec_queue_valid[ring] && !ring_held[ring];
+    end
+  endgenerate
+
   // Highest ring with a waiting job, per engine
   reg [RING_W-1:0] dec_ring;
   reg [RING_W-1:0] enc_ring;
@@ -403,7 +418,7 @@ module ogc_jobq #(
     dec_ring = {RING_W{1'b0}};
     enc_ring = {RING_W{1'b0}};
     for (ring_index = RINGS - 1; ring_index >= 0; ring_index = ring_index - 1) begin
-      if (dec_queue_valid[ring_index]) begin
+      if (dec_ready_ring[ring_index]) begin
         dec_ring = ring_index[RING_W-1:0];
       end
       if (enc_queue_valid[ring_index]) begin
@@ -415,6 +430,7 @@ module ogc_jobq #(
   // Dispatch stages
   reg dec_read_reg;
   reg dec_valid_reg;
+  reg [RING_W-1:0] dec_read_ring_reg;
   reg [JOB_W-1:0] dec_id_reg;
   // Each engine takes its own fields of the shared descriptor layout
   /* verilator lint_off UNUSEDSIGNAL */
@@ -425,22 +441,50 @@ module ogc_jobq #(
   reg [DESC_W-1:0] enc_desc_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire dec_any = |dec_queue_valid;
+  // A decode head is read out first and popped only once its context is free
+  wire dec_idle = !dec_read_reg && !dec_valid_reg;
+  wire dec_any = |dec_ready_ring;
   wire enc_any = |enc_queue_valid;
   wire [JOB_W-1:0] dec_head = dec_queue_head[dec_ring];
   wire [JOB_W-1:0] enc_head = enc_queue_head[enc_ring];
-  wire dec_skip = dec_any && entry_abort_reg[dec_head];
+  wire dec_skip = dec_idle && dec_any && entry_abort_reg[dec_head];
   wire enc_skip = enc_any && entry_abort_reg[enc_head];
-  wire dec_take = dec_any && !entry_abort_reg[dec_head] && !dec_read_reg && !dec_valid_reg;
+  wire dec_take = dec_idle && dec_any && !entry_abort_reg[dec_head];
   wire             enc_take = enc_any && !entry_abort_reg[enc_head] && !enc_read_reg && !enc_valid_reg &&
       !dec_take;
   wire dec_accept = dec_valid_reg && dec_job_ready;
   wire enc_accept = enc_valid_reg && enc_job_ready;
 
+  // Check the context in the cycle the descriptor is read out. A context
+  // turns busy only after a dispatch, which cannot happen while this job
+  // is read or offered, so the bit stays valid until the handshake.
+  wire [1:0] read_comb_op = desc_rd_data[8:7];
+  wire [`OGC_COMB_CTX_W-1:0] read_comb_ctx = desc_rd_data[13:9];
+  wire dec_blocked = (ENABLE_COMB != 0) && dec_read_reg && read_comb_op != `OGC_COMB_NONE &&
+      comb_busy[read_comb_ctx];
+  wire dec_offer = dec_read_reg && !dec_blocked;
+
   generate
     for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_pop
-      assign dec_queue_pop[ring] = (dec_skip || dec_take) && dec_ring == ring;
+      assign dec_queue_pop[ring] = (dec_skip && dec_ring == ring) ||
+          (dec_offer && dec_read_ring_reg == ring);
       assign enc_queue_pop[ring] = (enc_skip || enc_take) && enc_ring == ring;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ring_held_reg[ring] <= 1'b0;
+        end else if (dec_queue_pop[ring]) begin
+          ring_held_reg[ring] <= 1'b0;
+        end else if (dec_blocked && dec_read_ring_reg == ring) begin
+          ring_held_reg[ring] <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (dec_blocked && dec_read_ring_reg == ring) begin
+          ring_held_ctx_reg[ring] <= read_comb_ctx;
+        end
+      end
     end
   endgenerate
 
@@ -458,7 +502,7 @@ module ogc_jobq #(
     end else begin
       dec_read_reg <= dec_take;
       enc_read_reg <= enc_take;
-      if (dec_read_reg) begin
+      if (dec_offer) begin
         dec_valid_reg <= 1'b1;
       end else if (dec_accept) begin
         dec_valid_reg <= 1'b0;
@@ -473,12 +517,13 @@ module ogc_jobq #(
 
   always @(posedge clk) begin
     if (dec_take) begin
-      dec_id_reg <= dec_head;
+      dec_id_reg        <= dec_head;
+      dec_read_ring_reg <= dec_ring;
     end
     if (enc_take) begin
       enc_id_reg <= enc_head;
     end
-    if (dec_read_reg) begin
+    if (dec_offer) begin
       dec_desc_reg <= desc_rd_data;
     end
     if (enc_read_reg) begin
@@ -681,8 +726,8 @@ module ogc_jobq #(
         entry_state_reg[enc_head]  <= ST_DONE;
         entry_status_reg[enc_head] <= `OGC_ST_ABORTED;
       end
-      if (dec_take) begin
-        entry_state_reg[dec_head] <= ST_ISSUE;
+      if (dec_offer) begin
+        entry_state_reg[dec_id_reg] <= ST_ISSUE;
       end
       if (enc_take) begin
         entry_state_reg[enc_head] <= ST_ISSUE;

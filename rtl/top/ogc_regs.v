@@ -61,6 +61,11 @@ module ogc_regs #(
     output wire [               ADDR_WIDTH-1:0] comb_base,
     output wire [                         15:0] comb_timeout,
     output wire                                 slot_tick,
+    // Combining context reads
+    output wire                                 stat_rd_en,
+    output wire [          `OGC_COMB_CTX_W-1:0] stat_rd_ctx,
+    output wire                                 stat_rd_word,
+    input  wire [                         31:0] stat_rd_data,
     output wire                                 irq
 );
 
@@ -88,6 +93,10 @@ module ogc_regs #(
 
   // Read channel state
   reg                            r_valid_reg;
+  reg                            stat_rd_reg;
+  reg                            stat_wait_reg;
+  reg     [ `OGC_COMB_CTX_W-1:0] stat_ctx_reg;
+  reg                            stat_word_reg;
   reg     [                 1:0] r_resp_reg;
   reg     [`OGC_AXIL_DATA_W-1:0] r_data_reg;
 
@@ -120,7 +129,7 @@ module ogc_regs #(
   assign s_axil_wready  = rst_n && !w_held_reg && !b_valid_reg;
   assign s_axil_bvalid  = rst_n && b_valid_reg;
   assign s_axil_bresp   = b_resp_reg;
-  assign s_axil_arready = rst_n && !r_valid_reg;
+  assign s_axil_arready = rst_n && !r_valid_reg && !stat_rd_reg && !stat_wait_reg;
   assign s_axil_rvalid  = rst_n && r_valid_reg;
   assign s_axil_rresp   = r_resp_reg;
   assign s_axil_rdata   = r_data_reg;
@@ -169,6 +178,7 @@ module ogc_regs #(
   localparam SEL_LAST_DEC = 6'd17;
   localparam SEL_RING = 6'd18;
   localparam SEL_COUNTER = 6'd19;
+  localparam SEL_COMB_CTX = 6'd20;
 
   // Address bits 1:0 are ignored
   /* verilator lint_off UNUSEDSIGNAL */
@@ -200,6 +210,8 @@ module ogc_regs #(
             decode_select = SEL_RING;
           end else if (word >= `OGC_REG_CNT_BASE && word <= `OGC_REG_CNT_WR_ERR) begin
             decode_select = SEL_COUNTER;
+          end else if (word >= `OGC_REG_COMB_CTX_BASE && word <= `OGC_REG_COMB_CTX_END) begin
+            decode_select = SEL_COMB_CTX;
           end else begin
             decode_select = SEL_NONE;
           end
@@ -304,13 +316,37 @@ module ogc_regs #(
     endcase
   end
 
+  // Context reads go to the combining store and answer two cycles later
+  wire stat_read = (ENABLE_COMB != 0) && ar_fire && (read_select == SEL_COMB_CTX);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_rd_reg   <= 1'b0;
+      stat_wait_reg <= 1'b0;
+    end else begin
+      stat_rd_reg   <= stat_read;
+      stat_wait_reg <= stat_rd_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stat_read) begin
+      stat_ctx_reg  <= s_axil_araddr[7:3];
+      stat_word_reg <= s_axil_araddr[2];
+    end
+  end
+
   // Read channel
   always @(posedge clk) begin
     if (!rst_n) begin
       r_valid_reg <= 1'b0;
       r_resp_reg  <= `OGC_RESP_OKAY;
       r_data_reg  <= 32'd0;
-    end else if (ar_fire) begin
+    end else if (stat_wait_reg) begin
+      r_valid_reg <= 1'b1;
+      r_resp_reg  <= `OGC_RESP_OKAY;
+      r_data_reg  <= stat_rd_data;
+    end else if (ar_fire && !stat_read) begin
       r_valid_reg <= 1'b1;
       r_resp_reg  <= (read_select == SEL_NONE) ? `OGC_RESP_SLVERR : `OGC_RESP_OKAY;
       r_data_reg  <= read_value;
@@ -327,9 +363,9 @@ module ogc_regs #(
   wire wr_cq_log2size = write_go && write_select == SEL_CQ_LOG2SIZE;
   wire wr_cq_cons = write_go && write_select == SEL_CQ_CONS;
   wire wr_abort_req = write_go && write_select == SEL_ABORT_REQ;
-  wire wr_comb_base_lo = write_go && write_select == SEL_COMB_BASE_LO;
-  wire wr_comb_base_hi = write_go && write_select == SEL_COMB_BASE_HI;
-  wire wr_comb_timeout = write_go && write_select == SEL_COMB_TIMEOUT;
+  wire wr_comb_base_lo = (ENABLE_COMB != 0) && write_go && write_select == SEL_COMB_BASE_LO;
+  wire wr_comb_base_hi = (ENABLE_COMB != 0) && write_go && write_select == SEL_COMB_BASE_HI;
+  wire wr_comb_timeout = (ENABLE_COMB != 0) && write_go && write_select == SEL_COMB_TIMEOUT;
   wire wr_slot_tick = write_go && write_select == SEL_SLOT_TICK;
   wire wr_ring = write_go && write_select == SEL_RING;
   wire wr_counter = write_go && write_select == SEL_COUNTER;
@@ -518,6 +554,9 @@ module ogc_regs #(
   assign abort_req_index = abort_index_reg;
   assign comb_timeout    = comb_timeout_reg;
   assign slot_tick       = slot_tick_reg;
+  assign stat_rd_en      = stat_rd_reg;
+  assign stat_rd_ctx     = stat_ctx_reg;
+  assign stat_rd_word    = stat_word_reg;
   assign irq             = irq_reg;
 
 endmodule

@@ -111,6 +111,11 @@ module ogc_top #(
   wire [               AW-1:0] comb_base;
   wire [                 15:0] comb_timeout;
   wire                         slot_tick;
+  wire [   `OGC_COMB_CTXS-1:0] comb_busy;
+  wire                         comb_stat_rd_en;
+  wire [  `OGC_COMB_CTX_W-1:0] comb_stat_rd_ctx;
+  wire                         comb_stat_rd_word;
+  wire [                 31:0] comb_stat_rd_data;
 
   // DMA client buses
   wire [               NC-1:0] rd_cmd_valid;
@@ -309,6 +314,10 @@ module ogc_top #(
       .comb_base       (comb_base),
       .comb_timeout    (comb_timeout),
       .slot_tick       (slot_tick),
+      .stat_rd_en      (comb_stat_rd_en),
+      .stat_rd_ctx     (comb_stat_rd_ctx),
+      .stat_rd_word    (comb_stat_rd_word),
+      .stat_rd_data    (comb_stat_rd_data),
       .irq             (irq)
   );
 
@@ -385,6 +394,7 @@ module ogc_top #(
       .dec_done_cycles (dec_done_cycles),
       .dec_abort_valid (dec_abort_valid),
       .dec_abort_id    (dec_abort_id),
+      .comb_busy       (comb_busy),
       .enc_job_valid   (enc_job_valid),
       .enc_job_ready   (enc_job_ready),
       .enc_job_id      (enc_job_id),
@@ -635,6 +645,11 @@ module ogc_top #(
       .comb_out_ready(comb_out_ready),
       .comb_out_data (comb_out_data)
   );
+
+  // Combining store outputs
+  assign comb_busy         = {`OGC_COMB_CTXS{1'b0}};
+  assign comb_stat_rd_data = 32'd0;
+  wire unused_comb_stat = &{1'b0, comb_stat_rd_en, comb_stat_rd_ctx, comb_stat_rd_word};
 
   // Combining store is not built, so sums pass straight back
   assign comb_out_valid = comb_in_valid;

@@ -118,6 +118,11 @@ module tb_jobq;
   logic [AW-1:0] comb_base;
   logic [15:0] comb_timeout;
   logic slot_tick;
+  logic stat_rd_en;
+  logic [4:0] stat_rd_ctx;
+  logic stat_rd_word;
+  logic [31:0] stat_rd_data = '0;
+  logic [31:0] comb_busy;
   logic irq;
 
   logic rd_cmd_valid, rd_cmd_ready, rd_data_valid, rd_data_ready, rd_data_last, rd_data_err;
@@ -225,6 +230,10 @@ module tb_jobq;
       .comb_base       (comb_base),
       .comb_timeout    (comb_timeout),
       .slot_tick       (slot_tick),
+      .stat_rd_en      (stat_rd_en),
+      .stat_rd_ctx     (stat_rd_ctx),
+      .stat_rd_word    (stat_rd_word),
+      .stat_rd_data    (stat_rd_data),
       .irq             (irq)
   );
 
@@ -301,6 +310,7 @@ module tb_jobq;
       .dec_done_cycles (dec_done_cycles),
       .dec_abort_valid (dec_abort_valid),
       .dec_abort_id    (dec_abort_id),
+      .comb_busy       (comb_busy),
       .enc_job_valid   (enc_job_valid),
       .enc_job_ready   (enc_job_ready),
       .enc_job_id      (enc_job_id),
@@ -433,6 +443,9 @@ module tb_jobq;
   logic [AW-1:0] a_comb_base;
   logic [15:0] a_comb_timeout;
   logic a_slot_tick;
+  logic a_stat_rd_en;
+  logic [4:0] a_stat_rd_ctx;
+  logic a_stat_rd_word;
   logic a_irq;
 
   ogc_regs #(
@@ -489,6 +502,10 @@ module tb_jobq;
       .comb_base       (a_comb_base),
       .comb_timeout    (a_comb_timeout),
       .slot_tick       (a_slot_tick),
+      .stat_rd_en      (a_stat_rd_en),
+      .stat_rd_ctx     (a_stat_rd_ctx),
+      .stat_rd_word    (a_stat_rd_word),
+      .stat_rd_data    (32'hDEAD_BEEF),
       .irq             (a_irq)
   );
 
@@ -662,8 +679,15 @@ module tb_jobq;
   longint unsigned dec_dispatch_order[$];
   longint unsigned enc_dispatch_order[$];
 
-  // Descriptor validation from the interface specification. Soft combining
-  // and segmentation are not in this landing, so such decodes are INVALID.
+  // Combining decodes pass validation once the store is built, or while a
+  // test forces the check open to reach the dispatcher
+  bit comb_forced = 0;
+  function automatic bit comb_accepted();
+    return ENABLE_COMB != 0 && (comb_forced || u_jobq.u_check.COMB_BUILT != 0);
+  endfunction
+
+  // Descriptor validation from the interface specification. Segmentation is
+  // not in this landing, so segmented decodes are INVALID.
   function automatic bit spec_valid(input job_t job);
     int crc_len;
     int npc;
@@ -673,7 +697,7 @@ module tb_jobq;
         if (job.a < 12 || job.a > 1706 || job.e < 1 || job.e > 8192) return 0;
         if ((1 << job.log2l) > MAX_L) return 0;
         if (job.comb_op == 3) return 0;
-        if (job.comb_op != 0) return 0;
+        if (job.comb_op != 0 && !comb_accepted()) return 0;
         segmented = (job.a >= 1013) || (job.a >= 360 && job.e >= 1088);
         if (segmented) return 0;
         crc_len = (job.a <= 19) ? 6 : 11;
@@ -699,6 +723,8 @@ module tb_jobq;
     return S_OK;
   endfunction
 
+  int ctx_override = -1;
+
   // Place one descriptor in a ring without ringing the doorbell
   task automatic post_job(input int ring, input int opcode, input int a, input int e,
                           input int log2l = 2, input int comb_op = 0, input int outcome = 0,
@@ -716,7 +742,7 @@ module tb_jobq;
     job.ibil = number & 1;
     job.scale = number % 8;
     job.comb_op = comb_op;
-    job.comb_ctx = number % 32;
+    job.comb_ctx = (ctx_override >= 0) ? ctx_override : number % 32;
     job.rnti = (number * 2654435761) & 16'hFFFF;
     job.in_addr = 64'h00_8000_0000 | (longint'(number) << 12) | (longint'(outcome) << 8) | 64'h3;
     job.out_addr = 64'h00_C000_0000 | (longint'(number) << 12) | 64'h5;
@@ -780,6 +806,8 @@ module tb_jobq;
     u_enc.run_max = 120;
     u_dec.capacity = 2;
     u_enc.capacity = 2;
+    busy_hold = '0;
+    ctx_override = -1;
     cq_size = 1 << cq_log2;
     cq_cons_sw = 0;
     completed_count = 0;
@@ -925,6 +953,69 @@ module tb_jobq;
     end
   end
 
+  // Combining store stand-in: context reads answer one cycle after the
+  // request with the context, word and cycle packed in
+  function automatic logic [31:0] stat_value(input int ctx, input bit word,
+                                             input longint unsigned at);
+    return {word, 2'b01, 5'(ctx), 24'(at)};
+  endfunction
+
+  longint unsigned last_ar_cycle = 0;
+  int stat_reads = 0;
+  logic [4:0] stat_expect_ctx;
+  logic stat_expect_word;
+  longint unsigned stat_expect_cycle = 0;
+
+  always @(posedge clk) begin
+    if (stat_rd_en) stat_rd_data <= stat_value(stat_rd_ctx, stat_rd_word, cycle);
+    if (rst_n && s_axil_arvalid && s_axil_arready) begin
+      last_ar_cycle <= cycle;
+      if (s_axil_araddr >= 16'h0400 && s_axil_araddr <= 16'h04FF) begin
+        stat_expect_ctx <= s_axil_araddr[7:3];
+        stat_expect_word <= s_axil_araddr[2];
+        stat_expect_cycle <= cycle + 1;
+      end
+    end
+    if (rst_n && stat_rd_en) begin
+      stat_reads <= stat_reads + 1;
+      if (cycle != stat_expect_cycle || stat_rd_ctx != stat_expect_ctx ||
+          stat_rd_word != stat_expect_word)
+        fail($sformatf("stat_rd_en for context %0d word %0d, expected context %0d word %0d one cycle after the read address",
+                       stat_rd_ctx, stat_rd_word, stat_expect_ctx, stat_expect_word));
+    end
+  end
+
+  // Busy bits: set the cycle after a combining decode is dispatched, cleared
+  // when the engine returns it. busy_hold stands for contexts held by jobs
+  // that the testbench does not model.
+  logic [31:0] busy_model = '0;
+  logic [31:0] busy_hold = '0;
+  logic [4:0] ctx_of_id[16];
+  logic [15:0] id_has_ctx = '0;
+  int busy_dispatches = 0;
+
+  assign comb_busy = ENABLE_COMB ? (busy_model | busy_hold) : 32'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_model <= '0;
+      id_has_ctx <= '0;
+    end else begin
+      if (dec_done_valid && dec_done_ready && id_has_ctx[dec_done_id]) begin
+        busy_model[ctx_of_id[dec_done_id]] <= 1'b0;
+        id_has_ctx[dec_done_id] <= 1'b0;
+      end
+      if (dec_job_valid && dec_job_ready && dec_job_comb_op != 0) begin
+        if (comb_busy[dec_job_comb_ctx])
+          fail($sformatf("decode dispatched on busy context %0d", dec_job_comb_ctx));
+        busy_model[dec_job_comb_ctx] <= 1'b1;
+        ctx_of_id[dec_job_id] <= dec_job_comb_ctx;
+        id_has_ctx[dec_job_id] <= 1'b1;
+        busy_dispatches <= busy_dispatches + 1;
+      end
+    end
+  end
+
   // Record commands after a failed completion write
   bit fatal_seen = 0;
   int writes_after_fatal = 0;
@@ -992,7 +1083,10 @@ module tb_jobq;
     alone_write(R_CQ_BASE_LO, 32'hFFFF_FFFF);
     alone_expect(R_CQ_BASE_LO, 32'hFFFF_FFF0, "CQ_BASE_LO low bits read 0");
     alone_write(R_COMB_BASE_LO, 32'hFFFF_FFFF);
-    alone_expect(R_COMB_BASE_LO, 32'hFFFF_F800, "COMB_BASE_LO low bits read 0");
+    alone_expect(R_COMB_BASE_LO, ENABLE_COMB ? 32'hFFFF_F800 : 32'h0,
+                 "COMB_BASE_LO low bits read 0, all of it without the store");
+    alone_write(R_COMB_BASE_HI, 32'h89AB_CDEF);
+    alone_expect(R_COMB_BASE_HI, ENABLE_COMB ? 32'h89AB_CDEF : 32'h0, "COMB_BASE_HI");
     alone_write(ring_reg(2, RING_BASE_LO), 32'h1234_5678);
     alone_expect(ring_reg(2, RING_BASE_LO), 32'h1234_5640, "RING_BASE_LO low bits read 0");
     alone_write(ring_reg(2, RING_BASE_HI), 32'h0000_00AB);
@@ -1006,7 +1100,7 @@ module tb_jobq;
     alone_write(R_CQ_BASE_HI, 32'hAABB_CCDD, 4'b1000);
     alone_expect(R_CQ_BASE_HI, 32'hAA22_0044, "CQ_BASE_HI under WSTRB 1000");
     alone_write(R_COMB_TIMEOUT, 32'hFFFF_FFFF);
-    alone_expect(R_COMB_TIMEOUT, 32'h0000_FFFF, "COMB_TIMEOUT");
+    alone_expect(R_COMB_TIMEOUT, ENABLE_COMB ? 32'h0000_FFFF : 32'h0, "COMB_TIMEOUT");
     alone_write(R_CQ_CONS, 32'hFFFF_FFFF);
     alone_expect(R_CQ_CONS, 32'h3FF, "CQ_CONS");
     alone_write(R_CQ_LOG2SIZE, 32'hFFFF_FFF7);
@@ -1157,7 +1251,8 @@ module tb_jobq;
       alone_expect(R_BUILD, {16'd1, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)},
                    "BUILD during a write");
     join
-    alone_expect(R_COMB_TIMEOUT, 32'h1234, "COMB_TIMEOUT after the overlapped write");
+    alone_expect(R_COMB_TIMEOUT, ENABLE_COMB ? 32'h1234 : 32'h0,
+                 "COMB_TIMEOUT after the overlapped write");
   endtask
 
   // Random jobs on all four rings with out-of-order engines
@@ -1631,6 +1726,125 @@ module tb_jobq;
     check_counters("random aborts");
   endtask
 
+  // Context registers read through the combining store port
+  task automatic test_comb_registers();
+    logic [31:0] value;
+    int reads_before;
+    int expected_reads = 0;
+    $display("[tb] combining registers: COMB_CTX_STATE and COMB_CTX_TICK through the store port");
+    system_reset();
+    reads_before = stat_reads;
+    for (int c = 0; c < 32; c += 5) begin
+      for (int w = 0; w < 2; w++) begin
+        reg_read(16'h0400 + 16'(8 * c + 4 * w), value);
+        check_eq($sformatf("context %0d word %0d", c, w), value,
+                 ENABLE_COMB ? stat_value(c, w, last_ar_cycle + 1) : 32'd0);
+        expected_reads++;
+      end
+    end
+    reg_read(16'h04FC, value);
+    check_eq("context 31 tick", value, ENABLE_COMB ? stat_value(31, 1, last_ar_cycle + 1) : 32'd0);
+    expected_reads++;
+    check_eq("store reads", stat_reads - reads_before, ENABLE_COMB ? expected_reads : 0);
+
+    // Other registers keep their one-cycle read between context reads
+    fork
+      reg_write(R_COMB_TIMEOUT, 32'h0000_0777);
+      reg_read(16'h0408, value);
+    join
+    reg_expect(R_COMB_TIMEOUT, ENABLE_COMB ? 32'h777 : 32'h0, "COMB_TIMEOUT");
+    reg_write(16'h0410, 32'hFFFF_FFFF);
+    reg_read(16'h0410, value);
+    check_eq("context 2 after a write", value, ENABLE_COMB ? stat_value(2, 0, last_ar_cycle + 1) : 32'd0);
+  endtask
+
+  // Decodes on busy contexts wait, other rings go ahead, one ring keeps
+  // index order, and one context never takes two jobs back to back
+  task automatic test_comb_busy();
+    int number;
+    int held[$];
+    int free_jobs[$];
+    int comb_jobs = 0;
+    int dispatches_before;
+    longint unsigned last_index_cycle[4];
+    if (!ENABLE_COMB) begin
+      $display("[tb] combining busy bits: no store in this build, comb_busy is 0 and combining decodes are INVALID (validation test)");
+      return;
+    end
+    $display("[tb] combining busy bits: a held context stops its ring only");
+    system_reset();
+    // Validation of combining decodes may still be off in this build, so
+    // the check is opened here to reach the dispatcher
+    force u_jobq.u_check.comb_bad = 1'b0;
+    comb_forced = 1;
+    busy_hold[5] = 1'b1;
+    ctx_override = 5;
+    post_job(0, 1, 40, 300, 1, 2, 0, number);
+    held.push_back(number);
+    ctx_override = 6;
+    post_job(0, 1, 40, 300, 1, 1, 0, number);
+    held.push_back(number);
+    ctx_override = -1;
+    post_job(0, 1, 40, 300, 1, 0, 0, number);
+    held.push_back(number);
+    ctx_override = 7;
+    post_job(1, 1, 40, 300, 1, 2, 0, number);
+    free_jobs.push_back(number);
+    ctx_override = -1;
+    post_job(1, 1, 40, 300, 1, 0, 0, number);
+    free_jobs.push_back(number);
+    post_job(2, 1, 40, 300, 1, 0, 0, number);
+    free_jobs.push_back(number);
+    doorbell(0);
+    doorbell(1);
+    doorbell(2);
+    run_until_complete(3, 4000, "combining, other rings while context 5 is held");
+    foreach (held[i]) if (jobs[held[i]].dispatched) fail($sformatf("job %0d behind busy context 5 was dispatched", held[i]));
+    foreach (free_jobs[i]) if (!jobs[free_jobs[i]].completed) fail($sformatf("job %0d of a free ring did not complete", free_jobs[i]));
+    busy_hold[5] = 1'b0;
+    run_until_complete(6, 4000, "combining, ring 0 after context 5 is freed");
+    if (!(jobs[held[0]].dispatch_cycle < jobs[held[1]].dispatch_cycle &&
+          jobs[held[1]].dispatch_cycle < jobs[held[2]].dispatch_cycle))
+      fail("ring 0 decodes did not start in index order");
+    check_counters("combining, held context");
+
+    $display("[tb] combining busy bits: jobs on two contexts from four rings, back to back");
+    system_reset();
+    comb_forced = 1;
+    u_dec.run_min = 3;
+    u_dec.run_max = 30;
+    dispatches_before = busy_dispatches;
+    for (int n = 0; n < 8; n++) begin
+      for (int r = 0; r < 4; r++) begin
+        if ((n + r) % 4 == 3) begin
+          ctx_override = -1;
+          post_job(r, 1, 40, 300, 1, 0, 0, number);
+        end else begin
+          ctx_override = 9 + (n % 2);
+          post_job(r, 1, 40, 300, 1, 1 + (n % 2), 0, number);
+          comb_jobs++;
+        end
+      end
+    end
+    ctx_override = -1;
+    for (int r = 0; r < 4; r++) doorbell(r);
+    run_until_complete(32, 20000, "combining, shared contexts");
+    check_eq("combining dispatches", busy_dispatches - dispatches_before, comb_jobs);
+    for (int r = 0; r < 4; r++) begin
+      last_index_cycle[r] = 0;
+      foreach (jobs[j]) begin
+        if (jobs[j].ring == r && jobs[j].dispatched) begin
+          if (jobs[j].dispatch_cycle < last_index_cycle[r])
+            fail($sformatf("ring %0d decodes started out of index order", r));
+          last_index_cycle[r] = jobs[j].dispatch_cycle;
+        end
+      end
+    end
+    check_counters("combining, shared contexts");
+    release u_jobq.u_check.comb_bad;
+    comb_forced = 0;
+  endtask
+
   // Reset in the middle of traffic
   task automatic test_reset_mid_traffic();
     int number;
@@ -1682,6 +1896,8 @@ module tb_jobq;
     test_abort();
     test_abort_random();
     test_reset_mid_traffic();
+    test_comb_registers();
+    test_comb_busy();
     if (errors == 0) $display("PASS: tb_jobq, every check passed");
     else $display("FAIL: tb_jobq, %0d errors", errors);
     $finish;
