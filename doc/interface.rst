@@ -21,7 +21,9 @@ The block has one clock, ``clk``, with a target of 320 MHz. ``rst_n`` is
 active low and sampled on the rising edge of ``clk``. While ``rst_n`` is low,
 every valid and ready output is low, so no port accepts or offers a
 transfer. The first cycle with ``rst_n`` high is an ordinary cycle, and a
-register access or an AXI response may arrive in it.
+register access or an AXI response may arrive in it. For 32 cycles after a
+reset the block clears its internal state of the rings, and descriptor reads
+and abort requests made in that time start once it has finished.
 
 A reset returns every register, ring and job to its reset state and forgets
 every AXI transaction in flight. Because an AXI interface has one reset for
@@ -625,7 +627,8 @@ running job stops at its next step, waits for its outstanding bursts, releases
 its combining context and completes ``ABORTED``. A job whose completion record
 is already being written completes normally, and the abort reports "not
 found", as does an index that no posted job has. Abort requests are queued,
-so several may be outstanding.
+so several may be outstanding. The queue holds four, and while it is full the
+write response of a further ``ABORT_REQ`` write waits.
 
 Soft combining
 ~~~~~~~~~~~~~~

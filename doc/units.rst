@@ -221,6 +221,10 @@ Registers and job queues
    * - ``abort_status``, ``abort_done_event``
      - 2, 1
      - ``ABORT_STATUS`` and its completion pulse
+   * - ``abort_req_ready``
+     - 1
+     - The abort queue has room. ``ogc_regs`` holds a write to
+       ``ABORT_REQ`` while it is low.
 
 ``ogc_regs`` also takes ``dec_cycles_valid`` (pulse) and ``dec_cycles`` (32)
 from ``ogc_seq``, ``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and
@@ -266,6 +270,14 @@ Dispatch and completion
 
 Only validated jobs are dispatched. ``ogc_jobq`` completes invalid
 descriptors itself.
+
+``ogc_jobq`` keeps the abort bits of jobs still in the rings (one per ring
+index, 1,024 in all) in a 32 × 32 RAM. Because the RAM has no reset, the
+bits are cleared by a sweep of 32 cycles after every reset, and no
+descriptor read is issued and no abort request is acted on before it ends.
+An abort and the clearing read of a fetched descriptor update the RAM by
+read, modify and write over two cycles, and the bit written in one cycle is
+forwarded to a read of the same word issued in that cycle.
 
 ``ogc_uci_code`` holds the UCI rule (segmentation, CRC length, K and n_PC)
 once. ``ogc_jobq_check`` uses it to validate a fetched descriptor and

@@ -70,7 +70,15 @@ module ogc_jobq_chk #(
     input wire [           1:0] desc_reg,
     input wire [           2:0] head_count,
     input wire                  head_valid,
-    input wire                  abort_queue_ready
+    input wire                  abort_queue_ready,
+    // Abort-bit RAM
+    input wire                  bits_ready,
+    input wire                  bits_set_en,
+    input wire [           9:0] bits_set_addr,
+    input wire                  bits_clear_en,
+    input wire [           9:0] bits_clear_addr,
+    input wire                  bits_read_valid,
+    input wire                  bits_read_bit
 );
 
   localparam [2:0] ST_FREE = 3'd0;
@@ -274,6 +282,31 @@ module ogc_jobq_chk #(
       assert property (waiting_flat[3*entry+:3] <= 4);
     end
   endgenerate
+
+  // Abort bits: nothing reads or writes the RAM before the sweep ends, one
+  // update a cycle, and every read returns the bit that a flop array would
+  a_bits_after_sweep :
+  assert property ((bits_set_en || bits_clear_en || rd_cmd_valid) |-> bits_ready);
+  a_bits_one_update :
+  assert property (!(bits_set_en && bits_clear_en));
+
+  reg [1023:0] bits_shadow_reg;
+  reg          bits_expect_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bits_shadow_reg <= {1024{1'b0}};
+    end else begin
+      if (bits_clear_en) begin
+        bits_expect_reg <= bits_shadow_reg[bits_clear_addr];
+        bits_shadow_reg[bits_clear_addr] <= 1'b0;
+      end
+      if (bits_set_en) begin
+        bits_shadow_reg[bits_set_addr] <= 1'b1;
+      end
+    end
+  end
+  a_bits_read :
+  assert property (bits_read_valid |-> bits_read_bit == bits_expect_reg);
 
   // Abort requests are never lost
   a_abort_room :

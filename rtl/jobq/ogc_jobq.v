@@ -22,6 +22,7 @@ module ogc_jobq #(
     input  wire                                 abort_req_valid,
     input  wire [              `OGC_RING_W-1:0] abort_req_ring,
     input  wire [          `OGC_RING_IDX_W-1:0] abort_req_index,
+    output wire                                 abort_req_ready,
     output wire [                         31:0] ring_cons,
     output wire [           `OGC_NUM_RINGS-1:0] ring_halted,
     output wire                                 ring_fatal,
@@ -154,8 +155,9 @@ module ogc_jobq #(
     end
   endfunction
 
-  // Fetch issue
+  // Fetch issue, held off until the abort bits are cleared
   wire              fatal;
+  wire              bits_ready;
   wire              issue_valid;
   wire [RING_W-1:0] issue_ring;
   wire [       2:0] issue_count;
@@ -190,6 +192,7 @@ module ogc_jobq #(
       .ring_enable   (ring_enable),
       .ring_halted   (halted_reg),
       .fatal         (fatal),
+      .start         (bits_ready),
       .ring_occupancy(occupancy_flat),
       .ring_waiting  (waiting_flat),
       .rd_cmd_valid  (rd_cmd_valid),
@@ -639,12 +642,18 @@ module ogc_jobq #(
   // Abort requests
   wire abort_flag;
   wire [JOB_W-1:0] abort_flag_id;
+  wire commit_abort_valid;
   wire commit_abort;
+  reg [JOB_W-1:0] commit_id_reg;
 
-  // Room for a request is asserted by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The abort bit of a committed descriptor arrives in the next cycle
+  always @(posedge clk) begin
+    if (commit) begin
+      commit_id_reg <= free_pick;
+    end
+  end
+
   wire abort_queue_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Act only in a cycle in which nothing else moves a job between states
   wire abort_stall = rd_fire || release_reg || (|dec_queue_pop) || (|enc_queue_pop) || dec_accept ||
@@ -673,7 +682,9 @@ module ogc_jobq #(
       .commit           (commit),
       .commit_ring      (head_ring),
       .commit_index     (commit_index),
+      .commit_abort_valid(commit_abort_valid),
       .commit_abort     (commit_abort),
+      .bits_ready       (bits_ready),
       .dec_accept       (dec_accept),
       .dec_id           (dec_id_reg),
       .enc_accept       (enc_accept),
@@ -708,7 +719,7 @@ module ogc_jobq #(
         entry_crc_reg[free_pick]     <= 2'd0;
         entry_enc_reg[free_pick]     <= check_enc_reg;
         entry_invalid_reg[free_pick] <= !check_valid_reg;
-        entry_abort_reg[free_pick]   <= commit_abort;
+        entry_abort_reg[free_pick]   <= 1'b0;
         entry_seg_reg[free_pick]     <= 1'b0;
         entry_decoded_reg[free_pick] <= 1'b0;
       end
@@ -748,6 +759,9 @@ module ogc_jobq #(
       if (enc_done_fire) begin
         entry_state_reg[enc_done_id] <= ST_DONE;
         entry_status_reg[enc_done_id] <= entry_abort_reg[enc_done_id] ? `OGC_ST_ABORTED : enc_done_status;
+      end
+      if (commit_abort_valid && commit_abort) begin
+        entry_abort_reg[commit_id_reg] <= 1'b1;
       end
       if (abort_flag) begin
         entry_abort_reg[abort_flag_id] <= 1'b1;
@@ -802,6 +816,7 @@ module ogc_jobq #(
     end
   end
 
+  assign abort_req_ready = abort_queue_ready;
   assign ring_halted     = halted_reg;
   assign ring_fatal      = fatal;
   assign halt_event      = halt_event_reg;

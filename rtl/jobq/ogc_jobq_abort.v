@@ -29,7 +29,9 @@ module ogc_jobq_abort (
     input  wire                                 commit,
     input  wire [              `OGC_RING_W-1:0] commit_ring,
     input  wire [          `OGC_RING_IDX_W-1:0] commit_index,
+    output wire                                 commit_abort_valid,
     output wire                                 commit_abort,
+    output wire                                 bits_ready,
     // Dispatch handshakes
     input  wire                                 dec_accept,
     input  wire [               `OGC_JOB_W-1:0] dec_id,
@@ -134,8 +136,8 @@ module ogc_jobq_abort (
   wire              abort_in_ring = (((abort_index_reg - abort_commit) & abort_mask) <
       ((abort_prod - abort_commit) & abort_mask)) && (abort_index_reg == (abort_index_reg & abort_mask));
 
-  // Act only while the table is quiet
-  wire abort_act = abort_busy_reg && !stall;
+  // Act only while the table is quiet and the abort bits are cleared
+  wire abort_act = abort_busy_reg && !stall && bits_ready;
   // A running job is flagged too, so that it completes ABORTED even when
   // its engine finishes before the engine abort arrives
   wire abort_flag = abort_act && abort_hit &&
@@ -174,14 +176,14 @@ module ogc_jobq_abort (
   ogc_jobq_abort_bits u_abort_bits (
       .clk        (clk),
       .rst_n      (rst_n),
+      .ready      (bits_ready),
       .set_en     (abort_ring_set),
       .set_ring   (abort_ring_reg),
       .set_index  (abort_index_reg),
       .clear_en   (commit),
       .clear_ring (commit_ring),
       .clear_index(commit_index),
-      .read_ring  (commit_ring),
-      .read_index (commit_index),
+      .read_valid (commit_abort_valid),
       .read_bit   (commit_abort)
   );
 

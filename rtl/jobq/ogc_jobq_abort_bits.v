@@ -5,41 +5,118 @@
 module ogc_jobq_abort_bits (
     input  wire                       clk,
     input  wire                       rst_n,
+    output wire                       ready,
+    // Set one bit
     input  wire                       set_en,
     input  wire [    `OGC_RING_W-1:0] set_ring,
     input  wire [`OGC_RING_IDX_W-1:0] set_index,
+    // Read one bit and clear it
     input  wire                       clear_en,
     input  wire [    `OGC_RING_W-1:0] clear_ring,
     input  wire [`OGC_RING_IDX_W-1:0] clear_index,
-    input  wire [    `OGC_RING_W-1:0] read_ring,
-    input  wire [`OGC_RING_IDX_W-1:0] read_index,
+    output wire                       read_valid,
     output wire                       read_bit
 );
 
-  localparam BITS = `OGC_NUM_RINGS << `OGC_RING_IDX_W;
-
-  reg [BITS-1:0] bits_reg;
-
-  wire [`OGC_RING_W+`OGC_RING_IDX_W-1:0] set_addr = {set_ring, set_index};
-  wire [`OGC_RING_W+`OGC_RING_IDX_W-1:0] clear_addr = {clear_ring, clear_index};
-
-  assign read_bit = bits_reg[{read_ring, read_index}];
-
-  // Clear wins, because a clear consumes the bit in the same cycle
-  integer bit_index;
   localparam ADDR_W = `OGC_RING_W + `OGC_RING_IDX_W;
+  localparam BIT_W = 5;
+  localparam WORD_W = 1 << BIT_W;
+  localparam WORD_AW = ADDR_W - BIT_W;
+  localparam WORDS = 1 << WORD_AW;
+
+  // Clear sweep after reset
+  reg               sweep_reg;
+  reg [WORD_AW-1:0] sweep_word_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      bits_reg <= {BITS{1'b0}};
-    end else begin
-      for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
-        if (clear_en && clear_addr == bit_index[ADDR_W-1:0]) begin
-          bits_reg[bit_index] <= 1'b0;
-        end else if (set_en && set_addr == bit_index[ADDR_W-1:0]) begin
-          bits_reg[bit_index] <= 1'b1;
-        end
+      sweep_reg      <= 1'b1;
+      sweep_word_reg <= {WORD_AW{1'b0}};
+    end else if (sweep_reg) begin
+      sweep_word_reg <= sweep_word_reg + 1'b1;
+      if (sweep_word_reg == WORDS[WORD_AW-1:0] - 1'b1) begin
+        sweep_reg <= 1'b0;
       end
     end
   end
+
+  // Read stage
+  wire [ADDR_W-1:0] request_addr = set_en ? {set_ring, set_index} : {clear_ring, clear_index};
+  wire              request = set_en || clear_en;
+
+  reg               op_reg;
+  reg               op_set_reg;
+  reg [WORD_AW-1:0] op_word_reg;
+  reg [  BIT_W-1:0] op_bit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_reg <= 1'b0;
+    end else begin
+      op_reg <= request;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (request) begin
+      op_set_reg  <= set_en;
+      op_word_reg <= request_addr[ADDR_W-1:BIT_W];
+      op_bit_reg  <= request_addr[BIT_W-1:0];
+    end
+  end
+
+  // Write stage. The RAM read of a word written back in the same cycle
+  // returns the word before that write, which differs from it in the one
+  // bit just updated, so that bit is forwarded.
+  reg               forward_reg;
+  reg [WORD_AW-1:0] forward_word_reg;
+  reg [  BIT_W-1:0] forward_bit_reg;
+  reg               forward_value_reg;
+
+  wire [WORD_W-1:0] ram_word;
+  reg  [WORD_W-1:0] old_word;
+  reg  [WORD_W-1:0] new_word;
+
+  always @(*) begin
+    old_word = ram_word;
+    if (forward_reg && forward_word_reg == op_word_reg) begin
+      old_word[forward_bit_reg] = forward_value_reg;
+    end
+    new_word = old_word;
+    new_word[op_bit_reg] = op_set_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      forward_reg <= 1'b0;
+    end else begin
+      forward_reg <= op_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_reg) begin
+      forward_word_reg  <= op_word_reg;
+      forward_bit_reg   <= op_bit_reg;
+      forward_value_reg <= op_set_reg;
+    end
+  end
+
+  ogc_ram_1r1w #(
+      .DEPTH(WORDS),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (sweep_reg || op_reg),
+      .wr_addr(sweep_reg ? sweep_word_reg : op_word_reg),
+      .wr_data(sweep_reg ? {WORD_W{1'b0}} : new_word),
+      .rd_en  (request),
+      .rd_addr(request_addr[ADDR_W-1:BIT_W]),
+      .rd_data(ram_word)
+  );
+
+  assign ready      = !sweep_reg;
+  assign read_valid = op_reg && !op_set_reg;
+  assign read_bit   = old_word[op_bit_reg];
 
 endmodule

@@ -14,6 +14,7 @@ module ogc_jobq_fetch #(
     input  wire [           `OGC_NUM_RINGS-1:0] ring_enable,
     input  wire [           `OGC_NUM_RINGS-1:0] ring_halted,
     input  wire                                 fatal,
+    input  wire                                 start,
     // Table places held and jobs waiting, per ring
     input  wire [                         15:0] ring_occupancy,
     input  wire [                         11:0] ring_waiting,
@@ -132,7 +133,7 @@ module ogc_jobq_fetch #(
     end
   end
 
-  assign issue_valid = !cmd_valid_reg && cmd_fifo_ready && (|eligible);
+  assign issue_valid = start && !cmd_valid_reg && cmd_fifo_ready && (|eligible);
   assign issue_ring  = grant_ring;
   assign issue_count = count_reg[grant_ring];
 

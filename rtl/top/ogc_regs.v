@@ -40,6 +40,7 @@ module ogc_regs #(
     output wire                                 abort_req_valid,
     output wire [              `OGC_RING_W-1:0] abort_req_ring,
     output wire [          `OGC_RING_IDX_W-1:0] abort_req_index,
+    input  wire                                 abort_req_ready,
     // Job queue status
     input  wire [                         31:0] ring_cons,
     input  wire [           `OGC_NUM_RINGS-1:0] ring_halted,
@@ -139,7 +140,6 @@ module ogc_regs #(
   wire ar_fire = s_axil_arvalid && s_axil_arready;
 
   // Write takes effect from the held address and data, so no port reaches a register in one cycle
-  wire write_go = aw_held_reg && w_held_reg;
   wire [`OGC_AXIL_ADDR_W-1:0] write_addr = aw_addr_reg;
   wire [`OGC_AXIL_DATA_W-1:0] write_data = w_data_reg;
   wire [3:0] write_strb = w_strb_reg;
@@ -222,6 +222,9 @@ module ogc_regs #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [            5:0] write_select = decode_select(write_addr);
+
+  // An abort request waits while the abort queue is full
+  wire write_go = aw_held_reg && w_held_reg && (write_select != SEL_ABORT_REQ || abort_req_ready);
   wire [`OGC_RING_W-1:0] write_ring = write_addr[6:5];
   wire [            4:0] write_field = write_addr[4:0];
   wire [            3:0] write_counter = write_addr[5:2];

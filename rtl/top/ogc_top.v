@@ -93,6 +93,7 @@ module ogc_top #(
   wire                         abort_req_valid;
   wire [      `OGC_RING_W-1:0] abort_req_ring;
   wire [  `OGC_RING_IDX_W-1:0] abort_req_index;
+  wire                         abort_req_ready;
   wire [                 31:0] ring_cons;
   wire [   `OGC_NUM_RINGS-1:0] ring_halted;
   wire                         ring_fatal;
@@ -296,6 +297,7 @@ module ogc_top #(
       .abort_req_valid (abort_req_valid),
       .abort_req_ring  (abort_req_ring),
       .abort_req_index (abort_req_index),
+      .abort_req_ready (abort_req_ready),
       .ring_cons       (ring_cons),
       .ring_halted     (ring_halted),
       .ring_fatal      (ring_fatal),
@@ -340,6 +342,7 @@ module ogc_top #(
       .abort_req_valid (abort_req_valid),
       .abort_req_ring  (abort_req_ring),
       .abort_req_index (abort_req_index),
+      .abort_req_ready (abort_req_ready),
       .ring_cons       (ring_cons),
       .ring_halted     (ring_halted),
       .ring_fatal      (ring_fatal),

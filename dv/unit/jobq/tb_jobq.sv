@@ -104,6 +104,7 @@ module tb_jobq;
   logic abort_req_valid;
   logic [1:0] abort_req_ring;
   logic [7:0] abort_req_index;
+  logic abort_req_ready;
   logic [31:0] ring_cons;
   logic [3:0] ring_halted;
   logic ring_fatal;
@@ -212,6 +213,7 @@ module tb_jobq;
       .abort_req_valid (abort_req_valid),
       .abort_req_ring  (abort_req_ring),
       .abort_req_index (abort_req_index),
+      .abort_req_ready (abort_req_ready),
       .ring_cons       (ring_cons),
       .ring_halted     (ring_halted),
       .ring_fatal      (ring_fatal),
@@ -256,6 +258,7 @@ module tb_jobq;
       .abort_req_valid (abort_req_valid),
       .abort_req_ring  (abort_req_ring),
       .abort_req_index (abort_req_index),
+      .abort_req_ready (abort_req_ready),
       .ring_cons       (ring_cons),
       .ring_halted     (ring_halted),
       .ring_fatal      (ring_fatal),
@@ -440,6 +443,7 @@ module tb_jobq;
   logic a_abort_req_valid;
   logic [1:0] a_abort_req_ring;
   logic [7:0] a_abort_req_index;
+  logic a_abort_req_ready = 1'b1;
   logic [AW-1:0] a_comb_base;
   logic [15:0] a_comb_timeout;
   logic a_slot_tick;
@@ -484,6 +488,7 @@ module tb_jobq;
       .abort_req_valid (a_abort_req_valid),
       .abort_req_ring  (a_abort_req_ring),
       .abort_req_index (a_abort_req_index),
+      .abort_req_ready (a_abort_req_ready),
       .ring_cons       (a_ring_cons),
       .ring_halted     (a_ring_halted),
       .ring_fatal      (a_ring_fatal),
@@ -1016,6 +1021,33 @@ module tb_jobq;
     end
   end
 
+  // Abort-bit RAM: updates of one word in consecutive cycles, counted so
+  // that the tests can show they reached both orders
+  int abort_set_after_clear = 0;
+  int abort_clear_after_set = 0;
+  longint unsigned reset_end_cycle = 0;
+  longint unsigned first_fetch_cycle = 0;
+  bit fetch_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_seen <= 0;
+      reset_end_cycle <= cycle + 1;
+    end else begin
+      if (rd_cmd_valid && rd_cmd_ready && !fetch_seen) begin
+        fetch_seen <= 1;
+        first_fetch_cycle <= cycle;
+      end
+      if (u_jobq.u_abort.u_abort_bits.op_reg && u_jobq.u_abort.u_abort_bits.forward_reg &&
+          u_jobq.u_abort.u_abort_bits.forward_word_reg == u_jobq.u_abort.u_abort_bits.op_word_reg) begin
+        if (u_jobq.u_abort.u_abort_bits.op_set_reg && !u_jobq.u_abort.u_abort_bits.forward_value_reg)
+          abort_set_after_clear <= abort_set_after_clear + 1;
+        if (!u_jobq.u_abort.u_abort_bits.op_set_reg && u_jobq.u_abort.u_abort_bits.forward_value_reg)
+          abort_clear_after_set <= abort_clear_after_set + 1;
+      end
+    end
+  end
+
   // Record commands after a failed completion write
   bit fatal_seen = 0;
   int writes_after_fatal = 0;
@@ -1038,6 +1070,7 @@ module tb_jobq;
   // Tests
   task automatic test_regs_alone();
     logic [31:0] value;
+    bit held_seen;
     $display("[tb] register file: reset values, access in the first cycle after reset");
     alone_rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -1152,6 +1185,29 @@ module tb_jobq;
           end
         end
         if (!seen) fail("abort_req_valid pulse missing");
+      end
+    join
+    // An abort request waits while the job queue cannot take it
+    held_seen = 0;
+    a_abort_req_ready = 1'b0;
+    fork
+      alone_write(R_ABORT_REQ, 32'h0000_0107);
+      begin
+        repeat (12) begin
+          @(negedge clk);
+          if (a_abort_req_valid) fail("abort request passed while the abort queue was full");
+          if (a_bvalid) fail("abort write answered while the abort queue was full");
+        end
+        a_abort_req_ready = 1'b1;
+        repeat (4) begin
+          @(negedge clk);
+          if (a_abort_req_valid) begin
+            held_seen = 1;
+            check_eq("held abort ring", a_abort_req_ring, 1);
+            check_eq("held abort index", a_abort_req_index, 8'h07);
+          end
+        end
+        if (!held_seen) fail("held abort request never passed");
       end
     join
     fork
@@ -1845,6 +1901,92 @@ module tb_jobq;
     comb_forced = 0;
   endtask
 
+  // Abort bits in RAM: aborts of ring jobs while descriptors of the same
+  // RAM word are committed, in both orders and in consecutive cycles
+  task automatic test_abort_shared_word();
+    int number;
+    int rounds = 0;
+    int set_after_clear_before;
+    int clear_after_set_before;
+    $display("[tb] abort bits: back-to-back aborts and fetches on indices of one RAM word");
+    set_after_clear_before = abort_set_after_clear;
+    clear_after_set_before = abort_clear_after_set;
+    for (int round = 0; round < 12; round++) begin
+      int ring;
+      int parity;
+      ring = round % 4;
+      parity = (round / 4) % 2;
+      system_reset();
+      u_mem.stall_pct = 10 + 10 * (round % 4);
+      u_dec.hold = 1;
+      u_enc.hold = 1;
+      for (int n = 0; n < 40; n++) post_job(ring, (n % 3 == 2) ? 2 : 1, 40, 300, 1, 0, 0, number);
+      doorbell(ring);
+      // Every job is still queued or held, so every abort is found
+      for (int n = parity; n < 40; n += 2) begin
+        reg_write(R_ABORT_REQ, (ring << 8) | n);
+        jobs[n].expect_status = S_ABORTED;
+        repeat ($urandom_range(3)) @(negedge clk);
+      end
+      repeat (200) @(posedge clk);
+      u_dec.hold = 0;
+      u_enc.hold = 0;
+      run_until_complete(40, 20000, $sformatf("shared word, ring %0d, round %0d", ring, round));
+      check_counters("shared word");
+      rounds++;
+    end
+    u_mem.stall_pct = 20;
+    $display("[tb] abort bits: %0d sets right after a clear of the same word, %0d clears right after a set",
+             abort_set_after_clear - set_after_clear_before,
+             abort_clear_after_set - clear_after_set_before);
+    if (abort_set_after_clear == set_after_clear_before || abort_clear_after_set == clear_after_set_before)
+      fail("shared-word test did not reach updates of one word in consecutive cycles in both orders");
+  endtask
+
+  // Abort bits in RAM start from garbage: fill them with ones, then post,
+  // fetch and abort in the first cycles after reset
+  task automatic test_abort_sweep();
+    int number;
+    logic [31:0] value;
+    $display("[tb] abort bits: RAM full of ones before reset, posts, fetches and an abort right after it");
+    system_reset();
+    for (int n = 0; n < 6; n++) begin
+      post_job(3, 1, 40, 300, 1, 0, 0, number);
+    end
+    for (int n = 0; n < 4; n++) post_job(1, 1, 40, 300, 1, 0, 0, number);
+    jobs[number - 1].expect_status = S_ABORTED;
+    for (int w = 0; w < 32; w++)
+      u_jobq.u_abort.u_abort_bits.u_ram.g_macro.g_row[0].g_col[0].g_m.u_ram.u_model.mem[w] = '1;
+
+    // Reset, then program with the fetch enabled within the sweep
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    // Ring 3 sits in the last words of the RAM, which the sweep clears last
+    reg_write(ring_reg(3, RING_BASE_LO), RING_BASE0[31:0] + 3 * RING_STRIDE[31:0]);
+    reg_write(ring_reg(3, RING_LOG2SIZE), 8);
+    reg_write(ring_reg(3, RING_PROD), ring_prod_sw[3]);
+    reg_write(ring_reg(3, RING_CTRL), 1);
+    $display("[tb] abort bits: ring 3 enabled %0d cycles after reset", cycle - reset_end_cycle);
+    reg_write(ring_reg(1, RING_LOG2SIZE), 8);
+    reg_write(ring_reg(1, RING_PROD), ring_prod_sw[1]);
+    reg_write(R_ABORT_REQ, (1 << 8) | 2);
+    reg_write(ring_reg(1, RING_BASE_LO), RING_BASE0[31:0] + RING_STRIDE[31:0]);
+    reg_write(R_CQ_BASE_LO, CQ_BASE[31:0]);
+    reg_write(R_CQ_LOG2SIZE, 6);
+    reg_write(ring_reg(1, RING_CTRL), 1);
+    reg_expect(R_ABORT_STATUS, 2, "abort of ring 1 index 2 issued during the sweep");
+    run_until_complete(10, 20000, "sweep");
+    if (first_fetch_cycle - reset_end_cycle < 32)
+      fail($sformatf("first descriptor read %0d cycles after reset, before the sweep ends",
+                     first_fetch_cycle - reset_end_cycle));
+    else
+      $display("[tb] abort bits: first descriptor read %0d cycles after reset",
+               first_fetch_cycle - reset_end_cycle);
+    check_counters("sweep");
+  endtask
+
   // Reset in the middle of traffic
   task automatic test_reset_mid_traffic();
     int number;
@@ -1895,6 +2037,8 @@ module tb_jobq;
     test_fatal();
     test_abort();
     test_abort_random();
+    test_abort_shared_word();
+    test_abort_sweep();
     test_reset_mid_traffic();
     test_comb_registers();
     test_comb_busy();
