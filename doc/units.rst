@@ -316,7 +316,10 @@ that names it (``claim_valid``, ``claim_ctx``, driven in ``ogc_top`` from
 The encoder has the same pair of interfaces with the prefixes ``enc_job_``
 and ``enc_done_``: ``enc_job_id``, ``enc_job_bch`` (1 for broadcast),
 ``enc_job_a``, ``enc_job_e``, ``enc_job_rnti`` (16), ``enc_job_in_addr``,
-``enc_job_out_addr``, and ``enc_done_id``, ``enc_done_status``.
+``enc_job_out_addr``, and ``enc_done_id``, ``enc_done_status``. ``ogc_jobq``
+holds ``dec_done_ready`` high outside reset, and holds ``enc_done_ready`` low
+in a cycle where ``dec_done_valid`` is high, because both results are written
+into one store.
 
 Abort of a running job: ``ogc_jobq`` gives ``dec_abort_valid`` with
 ``dec_abort_id``, and ``enc_abort_valid`` with ``enc_abort_id``. The engine

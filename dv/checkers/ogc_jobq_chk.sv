@@ -55,13 +55,13 @@ module ogc_jobq_chk #(
     // Internal state
     input wire [           2:0] entry_state_reg  [0:15],
     input wire [           1:0] entry_ring_reg   [0:15],
-    input wire [           7:0] entry_index_reg  [0:15],
+    input wire [           3:0] entry_index_reg  [0:15],
     input wire [          15:0] entry_enc_reg,
     input wire [          15:0] entry_invalid_reg,
     input wire [          15:0] occupancy_flat,
     input wire [          11:0] waiting_flat,
     input wire                  commit,
-    input wire [           3:0] free_pick,
+    input wire [           3:0] desc_id_reg,
     input wire                  take_valid,
     input wire [           3:0] take_id,
     input wire                  free_valid,
@@ -193,7 +193,7 @@ module ogc_jobq_chk #(
   // Exactly one record per job: a record starts only from a finished job and
   // a place is freed only by its own record's response
   a_commit_free :
-  assert property (commit |-> entry_state_reg[free_pick] == ST_FREE);
+  assert property (commit |-> entry_state_reg[desc_id_reg] == ST_FREE);
   a_take_done :
   assert property (take_valid |-> entry_state_reg[take_id] == ST_DONE);
   a_free_cpl :
@@ -245,7 +245,7 @@ module ogc_jobq_chk #(
     end
   end
   a_record_order :
-  assert property (take_valid |-> entry_index_reg[take_id] == next_record_reg[entry_ring_reg[take_id]]);
+  assert property (take_valid |-> entry_index_reg[take_id] == next_record_reg[entry_ring_reg[take_id]][3:0]);
 
   // Table occupancy limits
   function automatic integer shared_used(input [15:0] occupancy);

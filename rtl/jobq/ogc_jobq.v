@@ -108,11 +108,7 @@ module ogc_jobq #(
   localparam RINGS = `OGC_NUM_RINGS;
   localparam RING_W = `OGC_RING_W;
   localparam IDX_W = `OGC_RING_IDX_W;
-  localparam ST_W = `OGC_STATUS_W;
   localparam AW = ADDR_WIDTH;
-
-  // Descriptor store layout
-  localparam DESC_W = 1 + 2 + 1 + 3 + 2 + 5 + `OGC_A_W + `OGC_E_W + 16 + 2 * AW;
 
   // Entry states
   localparam [2:0] ST_FREE = 3'd0;
@@ -124,21 +120,19 @@ module ogc_jobq #(
   localparam [2:0] ST_CPL = 3'd6;
 
   integer job_index;
-  integer ring_index;
   genvar ring;
   genvar entry;
 
-  // Job table state
+  // Job table state. An entry keeps the low bits of its ring index, which
+  // name it among the jobs of its ring in the table.
   reg [       2:0] entry_state_reg     [ 0:JOBS-1];
   reg [RING_W-1:0] entry_ring_reg      [ 0:JOBS-1];
-  reg [ IDX_W-1:0] entry_index_reg     [ 0:JOBS-1];
-  reg [  ST_W-1:0] entry_status_reg    [ 0:JOBS-1];
-  reg [       1:0] entry_crc_reg       [ 0:JOBS-1];
+  reg [ JOB_W-1:0] entry_index_reg     [ 0:JOBS-1];
   reg [  JOBS-1:0] entry_enc_reg;
   reg [  JOBS-1:0] entry_invalid_reg;
   reg [  JOBS-1:0] entry_abort_reg;
-  reg [  JOBS-1:0] entry_seg_reg;
-  reg [  JOBS-1:0] entry_decoded_reg;
+  reg [  JOBS-1:0] entry_fetch_err_reg;
+  reg [  JOBS-1:0] entry_ran_reg;
 
   // Ring state
   reg [ IDX_W-1:0] commit_index_reg    [0:RINGS-1];
@@ -215,12 +209,8 @@ module ogc_jobq #(
   reg [      1:0] release_last_reg;
   reg [      1:0] beat_reg;
   reg [      1:0] desc_reg;
-  // Reserved descriptor bits are kept here and pruned by synthesis
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [    111:0] beat0_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [   AW-1:0] in_addr_reg;
-  reg [   AW-1:0] out_addr_reg;
+  reg [JOB_W-1:0] desc_id_reg;
+  reg [      8:0] desc_flags_reg;
   reg             check_valid_reg;
   reg             check_enc_reg;
   reg [JOB_W-1:0] pend_id_reg      [0:3];
@@ -228,10 +218,13 @@ module ogc_jobq #(
   assign rd_data_ready = rst_n && !release_reg;
 
   wire rd_fire = rd_data_valid && rd_data_ready;
+  wire desc_first = rd_fire && (beat_reg == 2'd0);
+  wire desc_addr = rd_fire && (beat_reg == 2'd1);
   wire commit = rd_fire && (beat_reg == 2'd2);
   wire command_end = rd_fire && (beat_reg == 2'd3) && rd_data_last;
   assign head_pop = command_end;
 
+  // Check the descriptor as its first beat arrives
   wire check_valid;
   wire check_enc;
 
@@ -240,11 +233,11 @@ module ogc_jobq #(
       .ENABLE_COMB(ENABLE_COMB),
       .MAX_L      (MAX_L)
   ) u_check (
-      .opcode    (beat0_reg[`OGC_D0_OPCODE]),
-      .log2l     (beat0_reg[`OGC_D0_LOG2L]),
-      .comb_op   (beat0_reg[`OGC_D0_COMB_OP]),
-      .a         (beat0_reg[64+:`OGC_A_W]),
-      .e         (beat0_reg[64+16+:`OGC_E_W]),
+      .opcode    (rd_data[`OGC_D0_OPCODE]),
+      .log2l     (rd_data[`OGC_D0_LOG2L]),
+      .comb_op   (rd_data[`OGC_D0_COMB_OP]),
+      .a         (rd_data[64+:`OGC_A_W]),
+      .e         (rd_data[64+16+:`OGC_E_W]),
       .desc_valid(check_valid),
       .desc_enc  (check_enc)
   );
@@ -293,52 +286,31 @@ module ogc_jobq #(
     end
   end
 
+  // The entry is picked on the first beat, because an entry freed before
+  // the commit would change the lowest free one
   always @(posedge clk) begin
-    if (rd_fire && beat_reg == 2'd0) begin
-      beat0_reg <= rd_data[111:0];
-    end
-    if (rd_fire && beat_reg == 2'd1) begin
-      in_addr_reg     <= rd_data[AW-1:0];
-      out_addr_reg    <= rd_data[64+:AW];
+    if (desc_first) begin
+      desc_id_reg     <= free_pick;
+      desc_flags_reg  <= {
+        rd_data[`OGC_D0_COMB_CTX],
+        rd_data[`OGC_D0_COMB_OP],
+        rd_data[`OGC_D0_IBIL],
+        rd_data[`OGC_D0_OPCODE] == `OGC_OP_ENC_BCH
+      };
       check_valid_reg <= check_valid;
       check_enc_reg   <= check_enc;
     end
     if (commit) begin
-      pend_id_reg[desc_reg] <= free_pick;
+      pend_id_reg[desc_reg] <= desc_id_reg;
     end
   end
 
-  // Store the committed descriptor
-  wire [DESC_W-1:0] desc_wr_data = {
-    out_addr_reg,
-    in_addr_reg,
-    beat0_reg[96+:16],
-    beat0_reg[64+16+:`OGC_E_W],
-    beat0_reg[64+:`OGC_A_W],
-    beat0_reg[20:16],
-    beat0_reg[13:12],
-    beat0_reg[10:8],
-    beat0_reg[6],
-    beat0_reg[5:4],
-    beat0_reg[3:0] == `OGC_OP_ENC_BCH
+  // Descriptor fields go to the store beat by beat
+  wire [45:0] desc_low = {
+    rd_data[96+:16], rd_data[64+16+:`OGC_E_W], rd_data[64+:`OGC_A_W], rd_data[`OGC_D0_SCALE],
+    rd_data[`OGC_D0_LOG2L]
   };
-
-  reg desc_rd_en;
-  reg [JOB_W-1:0] desc_rd_id;
-  wire [DESC_W-1:0] desc_rd_data;
-
-  ogc_ram_1r1w #(
-      .DEPTH(JOBS),
-      .WIDTH(DESC_W)
-  ) u_desc_ram (
-      .clk    (clk),
-      .wr_en  (commit),
-      .wr_addr(free_pick),
-      .wr_data(desc_wr_data),
-      .rd_en  (desc_rd_en),
-      .rd_addr(desc_rd_id),
-      .rd_data(desc_rd_data)
-  );
+  wire [2*AW+8:0] desc_high = {rd_data[64+:AW], rd_data[AW-1:0], desc_flags_reg};
 
   // Release of one committed descriptor per cycle
   wire [JOB_W-1:0] release_id = pend_id_reg[release_ptr_reg];
@@ -348,235 +320,94 @@ module ogc_jobq #(
   wire release_drop = release_reg && !release_run;
   wire release_dec = release_run && !entry_enc_reg[release_id];
   wire release_enc = release_run && entry_enc_reg[release_id];
-  wire [ST_W-1:0] release_status = release_err_reg ? `OGC_ST_FETCH_ERR :
-      entry_abort_reg[release_id] ? `OGC_ST_ABORTED : `OGC_ST_INVALID;
 
-  // Waiting queues per ring and engine
-  wire [RINGS-1:0] dec_queue_valid;
-  wire [RINGS-1:0] enc_queue_valid;
-  wire [RINGS-1:0] dec_queue_pop;
-  wire [RINGS-1:0] enc_queue_pop;
-  wire [JOB_W-1:0] dec_queue_head[0:RINGS-1];
-  wire [JOB_W-1:0] enc_queue_head[0:RINGS-1];
+  // Dispatch
+  wire             dec_drop;
+  wire [JOB_W-1:0] dec_drop_id;
+  wire             enc_drop;
+  wire [JOB_W-1:0] enc_drop_id;
+  wire             dec_issue;
+  wire [JOB_W-1:0] dec_issue_id;
+  wire             enc_issue;
+  wire [JOB_W-1:0] enc_issue_id;
+  wire             dec_accept;
+  wire             enc_accept;
+  wire [RINGS-1:0] dec_pop;
+  wire [RINGS-1:0] enc_pop;
 
-  generate
-    for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_queue
-      // At most four jobs of a ring wait, so a queue is never full on a push
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire       dec_ready;
-      wire       enc_ready;
-      wire [2:0] dec_count;
-      wire [2:0] enc_count;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      ogc_fifo #(
-          .WIDTH(JOB_W),
-          .DEPTH(`OGC_RING_MAX_WAITING)
-      ) u_dec_queue (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (release_dec && release_ring == ring),
-          .in_ready (dec_ready),
-          .in_data  (release_id),
-          .out_valid(dec_queue_valid[ring]),
-          .out_ready(dec_queue_pop[ring]),
-          .out_data (dec_queue_head[ring]),
-          .count    (dec_count)
-      );
-
-      ogc_fifo #(
-          .WIDTH(JOB_W),
-          .DEPTH(`OGC_RING_MAX_WAITING)
-      ) u_enc_queue (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (release_enc && release_ring == ring),
-          .in_ready (enc_ready),
-          .in_data  (release_id),
-          .out_valid(enc_queue_valid[ring]),
-          .out_ready(enc_queue_pop[ring]),
-          .out_data (enc_queue_head[ring]),
-          .count    (enc_count)
-      );
-    end
-  endgenerate
-
-  // Rings whose head decode waits for a busy combining context
-  reg  [             RINGS-1:0] ring_held_reg;
-  reg  [`OGC_COMB_CTX_W-1:0] ring_held_ctx_reg[0:RINGS-1];
-  wire [             RINGS-1:0] ring_held;
-  wire [             RINGS-1:0] dec_ready_ring;
-
-  generate
-    for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_held
-      assign ring_held[ring] = ring_held_reg[ring] && comb_busy[ring_held_ctx_reg[ring]];
-      assign dec_ready_ring[ring] = dec_queue_valid[ring] && !ring_held[ring];
-    end
-  endgenerate
-
-  // Highest ring with a waiting job, per engine
-  reg [RING_W-1:0] dec_ring;
-  reg [RING_W-1:0] enc_ring;
-  always @(*) begin
-    dec_ring = {RING_W{1'b0}};
-    enc_ring = {RING_W{1'b0}};
-    for (ring_index = RINGS - 1; ring_index >= 0; ring_index = ring_index - 1) begin
-      if (dec_ready_ring[ring_index]) begin
-        dec_ring = ring_index[RING_W-1:0];
-      end
-      if (enc_queue_valid[ring_index]) begin
-        enc_ring = ring_index[RING_W-1:0];
-      end
-    end
-  end
-
-  // Dispatch stages
-  reg dec_read_reg;
-  reg dec_valid_reg;
-  reg [RING_W-1:0] dec_read_ring_reg;
-  reg [JOB_W-1:0] dec_id_reg;
-  // Each engine takes its own fields of the shared descriptor layout
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [DESC_W-1:0] dec_desc_reg;
-  reg enc_read_reg;
-  reg enc_valid_reg;
-  reg [JOB_W-1:0] enc_id_reg;
-  reg [DESC_W-1:0] enc_desc_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // A decode head is read out first and popped only once its context is free
-  wire dec_idle = !dec_read_reg && !dec_valid_reg;
-  wire dec_any = |dec_ready_ring;
-  wire enc_any = |enc_queue_valid;
-  wire [JOB_W-1:0] dec_head = dec_queue_head[dec_ring];
-  wire [JOB_W-1:0] enc_head = enc_queue_head[enc_ring];
-  wire dec_skip = dec_idle && dec_any && entry_abort_reg[dec_head];
-  wire enc_skip = enc_any && entry_abort_reg[enc_head];
-  wire dec_take = dec_idle && dec_any && !entry_abort_reg[dec_head];
-  wire             enc_take = enc_any && !entry_abort_reg[enc_head] && !enc_read_reg && !enc_valid_reg &&
-      !dec_take;
-  wire dec_accept = dec_valid_reg && dec_job_ready;
-  wire enc_accept = enc_valid_reg && enc_job_ready;
-
-  // Check the context in the cycle the descriptor is read out. A context
-  // turns busy only after a dispatch, which cannot happen while this job
-  // is read or offered, so the bit stays valid until the handshake.
-  wire [1:0] read_comb_op = desc_rd_data[8:7];
-  wire [`OGC_COMB_CTX_W-1:0] read_comb_ctx = desc_rd_data[13:9];
-  wire dec_blocked = (ENABLE_COMB != 0) && dec_read_reg && read_comb_op != `OGC_COMB_NONE &&
-      comb_busy[read_comb_ctx];
-  wire dec_offer = dec_read_reg && !dec_blocked;
-
-  generate
-    for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_pop
-      assign dec_queue_pop[ring] = (dec_skip && dec_ring == ring) ||
-          (dec_offer && dec_read_ring_reg == ring);
-      assign enc_queue_pop[ring] = (enc_skip || enc_take) && enc_ring == ring;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          ring_held_reg[ring] <= 1'b0;
-        end else if (dec_queue_pop[ring]) begin
-          ring_held_reg[ring] <= 1'b0;
-        end else if (dec_blocked && dec_read_ring_reg == ring) begin
-          ring_held_reg[ring] <= 1'b1;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (dec_blocked && dec_read_ring_reg == ring) begin
-          ring_held_ctx_reg[ring] <= read_comb_ctx;
-        end
-      end
-    end
-  endgenerate
-
-  always @(*) begin
-    desc_rd_en = dec_take || enc_take;
-    desc_rd_id = dec_take ? dec_head : enc_head;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dec_read_reg  <= 1'b0;
-      dec_valid_reg <= 1'b0;
-      enc_read_reg  <= 1'b0;
-      enc_valid_reg <= 1'b0;
-    end else begin
-      dec_read_reg <= dec_take;
-      enc_read_reg <= enc_take;
-      if (dec_offer) begin
-        dec_valid_reg <= 1'b1;
-      end else if (dec_accept) begin
-        dec_valid_reg <= 1'b0;
-      end
-      if (enc_read_reg) begin
-        enc_valid_reg <= 1'b1;
-      end else if (enc_accept) begin
-        enc_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dec_take) begin
-      dec_id_reg        <= dec_head;
-      dec_read_ring_reg <= dec_ring;
-    end
-    if (enc_take) begin
-      enc_id_reg <= enc_head;
-    end
-    if (dec_offer) begin
-      dec_desc_reg <= desc_rd_data;
-    end
-    if (enc_read_reg) begin
-      enc_desc_reg <= desc_rd_data;
-    end
-  end
-
-  assign dec_job_valid    = rst_n && dec_valid_reg;
-  assign dec_job_id       = dec_id_reg;
-  assign dec_job_log2l    = dec_desc_reg[2:1];
-  assign dec_job_ibil     = dec_desc_reg[3];
-  assign dec_job_scale    = dec_desc_reg[6:4];
-  assign dec_job_comb_op  = dec_desc_reg[8:7];
-  assign dec_job_comb_ctx = dec_desc_reg[13:9];
-  assign dec_job_a        = dec_desc_reg[14+:`OGC_A_W];
-  assign dec_job_e        = dec_desc_reg[14+`OGC_A_W+:`OGC_E_W];
-  assign dec_job_in_addr  = dec_desc_reg[DESC_W-2*AW+:AW];
-  assign dec_job_out_addr = dec_desc_reg[DESC_W-AW+:AW];
-
-  // Code parameters of the dispatched decode
-  ogc_uci_code u_dec_code (
-      .a  (dec_job_a),
-      .e  (dec_job_e),
-      .seg(dec_job_seg),
-      .k  (dec_job_k),
-      .npc(dec_job_npc)
+  ogc_jobq_dispatch #(
+      .ADDR_WIDTH (ADDR_WIDTH),
+      .ENABLE_COMB(ENABLE_COMB)
+  ) u_dispatch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .low_wr_en       (desc_first),
+      .low_wr_id       (free_pick),
+      .low_wr_data     (desc_low),
+      .high_wr_en      (desc_addr),
+      .high_wr_id      (desc_id_reg),
+      .high_wr_data    (desc_high),
+      .release_dec     (release_dec),
+      .release_enc     (release_enc),
+      .release_ring    (release_ring),
+      .release_id      (release_id),
+      .entry_abort     (entry_abort_reg),
+      .comb_busy       (comb_busy),
+      .dec_drop        (dec_drop),
+      .dec_drop_id     (dec_drop_id),
+      .enc_drop        (enc_drop),
+      .enc_drop_id     (enc_drop_id),
+      .dec_issue       (dec_issue),
+      .dec_issue_id    (dec_issue_id),
+      .enc_issue       (enc_issue),
+      .enc_issue_id    (enc_issue_id),
+      .dec_accept      (dec_accept),
+      .enc_accept      (enc_accept),
+      .dec_pop         (dec_pop),
+      .enc_pop         (enc_pop),
+      .dec_job_valid   (dec_job_valid),
+      .dec_job_ready   (dec_job_ready),
+      .dec_job_id      (dec_job_id),
+      .dec_job_a       (dec_job_a),
+      .dec_job_e       (dec_job_e),
+      .dec_job_seg     (dec_job_seg),
+      .dec_job_k       (dec_job_k),
+      .dec_job_npc     (dec_job_npc),
+      .dec_job_log2l   (dec_job_log2l),
+      .dec_job_ibil    (dec_job_ibil),
+      .dec_job_scale   (dec_job_scale),
+      .dec_job_comb_op (dec_job_comb_op),
+      .dec_job_comb_ctx(dec_job_comb_ctx),
+      .dec_job_in_addr (dec_job_in_addr),
+      .dec_job_out_addr(dec_job_out_addr),
+      .enc_job_valid   (enc_job_valid),
+      .enc_job_ready   (enc_job_ready),
+      .enc_job_id      (enc_job_id),
+      .enc_job_bch     (enc_job_bch),
+      .enc_job_a       (enc_job_a),
+      .enc_job_e       (enc_job_e),
+      .enc_job_rnti    (enc_job_rnti),
+      .enc_job_in_addr (enc_job_in_addr),
+      .enc_job_out_addr(enc_job_out_addr)
   );
 
-  assign enc_job_valid    = rst_n && enc_valid_reg;
-  assign enc_job_id       = enc_id_reg;
-  assign enc_job_bch      = enc_desc_reg[0];
-  assign enc_job_a        = enc_desc_reg[14+:`OGC_A_W];
-  assign enc_job_e        = enc_desc_reg[14+`OGC_A_W+:`OGC_E_W];
-  assign enc_job_rnti     = enc_desc_reg[14+`OGC_A_W+`OGC_E_W+:16];
-  assign enc_job_in_addr  = enc_desc_reg[DESC_W-2*AW+:AW];
-  assign enc_job_out_addr = enc_desc_reg[DESC_W-AW+:AW];
+  // Engine results share one store port, so an encode result waits for a
+  // decode result in the same cycle
+  assign dec_done_ready = rst_n;
+  assign enc_done_ready = rst_n && !dec_done_valid;
 
-  assign dec_done_ready   = rst_n;
-  assign enc_done_ready   = rst_n;
-
-  wire                   dec_done_fire = dec_done_valid && dec_done_ready;
-  wire                   enc_done_fire = enc_done_valid && enc_done_ready;
+  wire dec_done_fire = dec_done_valid && dec_done_ready;
+  wire enc_done_fire = enc_done_valid && enc_done_ready;
+  wire [JOB_W-1:0] done_id = dec_done_fire ? dec_done_id : enc_done_id;
+  wire [38:0] done_result = dec_done_fire ?
+      {dec_done_seg, dec_done_crc, dec_done_status, dec_done_cycles} :
+      {3'd0, enc_done_status, 32'd0};
 
   // Completion writer
   wire [     3*JOBS-1:0] entry_state_flat;
   wire [       JOBS-1:0] entry_done_flat;
   wire [JOBS*RING_W-1:0] entry_ring_flat;
-  wire [ JOBS*IDX_W-1:0] entry_index_flat;
-  wire [  JOBS*ST_W-1:0] entry_status_flat;
-  wire [     2*JOBS-1:0] entry_crc_flat;
+  wire [ JOBS*JOB_W-1:0] entry_index_flat;
   wire                   take_valid;
   wire [      JOB_W-1:0] take_id;
   wire                   free_valid;
@@ -588,180 +419,157 @@ module ogc_jobq #(
       assign entry_state_flat[3*entry+:3]          = entry_state_reg[entry];
       assign entry_done_flat[entry]                = (entry_state_reg[entry] == ST_DONE);
       assign entry_ring_flat[entry*RING_W+:RING_W] = entry_ring_reg[entry];
-      assign entry_index_flat[entry*IDX_W+:IDX_W]  = entry_index_reg[entry];
-      assign entry_status_flat[entry*ST_W+:ST_W]   = entry_status_reg[entry];
-      assign entry_crc_flat[entry*2+:2]            = entry_crc_reg[entry];
+      assign entry_index_flat[entry*JOB_W+:JOB_W]  = entry_index_reg[entry];
     end
   endgenerate
 
   ogc_jobq_cpl #(
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_cpl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .entry_done    (entry_done_flat),
-      .entry_ring    (entry_ring_flat),
-      .entry_index   (entry_index_flat),
-      .entry_status  (entry_status_flat),
-      .entry_crc     (entry_crc_flat),
-      .entry_seg     (entry_seg_reg),
-      .entry_decoded (entry_decoded_reg),
-      .ring_log2size (ring_log2size),
-      .tag_wr_en     (commit),
-      .tag_wr_id     (free_pick),
-      .tag_wr_data   (beat0_reg[63:32]),
-      .cycles_wr_en  (dec_done_fire),
-      .cycles_wr_id  (dec_done_id),
-      .cycles_wr_data(dec_done_cycles),
-      .cq_base       (cq_base),
-      .cq_log2size   (cq_log2size),
-      .cq_cons       (cq_cons),
-      .cq_prod       (cq_prod),
-      .ring_cons     (ring_cons),
-      .take_valid    (take_valid),
-      .take_id       (take_id),
-      .free_valid    (free_valid),
-      .free_id       (free_id),
-      .free_ring     (free_ring),
-      .wr_cmd_valid  (wr_cmd_valid),
-      .wr_cmd_ready  (wr_cmd_ready),
-      .wr_cmd_addr   (wr_cmd_addr),
-      .wr_cmd_len    (wr_cmd_len),
-      .wr_data_valid (wr_data_valid),
-      .wr_data_ready (wr_data_ready),
-      .wr_data       (wr_data),
-      .wr_data_last  (wr_data_last),
-      .wr_done_valid (wr_done_valid),
-      .wr_done_err   (wr_done_err),
-      .fatal         (fatal),
-      .fatal_event   (fatal_event),
-      .cpl_event     (cpl_event),
-      .cpl_status    (cpl_status)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .entry_done     (entry_done_flat),
+      .entry_ring     (entry_ring_flat),
+      .entry_tag      (entry_index_flat),
+      .entry_fetch_err(entry_fetch_err_reg),
+      .entry_invalid  (entry_invalid_reg),
+      .entry_abort    (entry_abort_reg),
+      .entry_ran      (entry_ran_reg),
+      .ring_log2size  (ring_log2size),
+      .tag_wr_en      (desc_first),
+      .tag_wr_id      (free_pick),
+      .tag_wr_data    (rd_data[63:32]),
+      .result_wr_en   (dec_done_fire || enc_done_fire),
+      .result_wr_id   (done_id),
+      .result_wr_data (done_result),
+      .cq_base        (cq_base),
+      .cq_log2size    (cq_log2size),
+      .cq_cons        (cq_cons),
+      .cq_prod        (cq_prod),
+      .ring_cons      (ring_cons),
+      .take_valid     (take_valid),
+      .take_id        (take_id),
+      .free_valid     (free_valid),
+      .free_id        (free_id),
+      .free_ring      (free_ring),
+      .wr_cmd_valid   (wr_cmd_valid),
+      .wr_cmd_ready   (wr_cmd_ready),
+      .wr_cmd_addr    (wr_cmd_addr),
+      .wr_cmd_len     (wr_cmd_len),
+      .wr_data_valid  (wr_data_valid),
+      .wr_data_ready  (wr_data_ready),
+      .wr_data        (wr_data),
+      .wr_data_last   (wr_data_last),
+      .wr_done_valid  (wr_done_valid),
+      .wr_done_err    (wr_done_err),
+      .fatal          (fatal),
+      .fatal_event    (fatal_event),
+      .cpl_event      (cpl_event),
+      .cpl_status     (cpl_status)
   );
 
   // Abort requests
-  wire abort_flag;
+  wire             abort_flag;
   wire [JOB_W-1:0] abort_flag_id;
-  wire commit_abort_valid;
-  wire commit_abort;
-  reg [JOB_W-1:0] commit_id_reg;
-
-  // The abort bit of a committed descriptor arrives in the next cycle
-  always @(posedge clk) begin
-    if (commit) begin
-      commit_id_reg <= free_pick;
-    end
-  end
-
-  wire abort_queue_ready;
+  wire             commit_abort_valid;
+  wire             commit_abort;
+  wire             abort_queue_ready;
 
   // Act only in a cycle in which nothing else moves a job between states
-  wire abort_stall = rd_fire || release_reg || (|dec_queue_pop) || (|enc_queue_pop) || dec_accept ||
+  wire abort_stall = rd_fire || release_reg || (|dec_pop) || (|enc_pop) || dec_accept ||
       enc_accept || dec_done_fire || enc_done_fire || take_valid;
 
   ogc_jobq_abort u_abort (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .abort_req_valid  (abort_req_valid),
-      .abort_req_ring   (abort_req_ring),
-      .abort_req_index  (abort_req_index),
-      .abort_queue_ready(abort_queue_ready),
-      .abort_status     (abort_status),
-      .abort_done_event (abort_done_event),
-      .ring_prod        (ring_prod),
-      .ring_log2size    (ring_log2size),
-      .commit_index_flat(commit_index_flat),
-      .entry_state_flat (entry_state_flat),
-      .entry_ring_flat  (entry_ring_flat),
-      .entry_index_flat (entry_index_flat),
-      .entry_enc        (entry_enc_reg),
-      .entry_abort      (entry_abort_reg),
-      .stall            (abort_stall),
-      .flag_valid       (abort_flag),
-      .flag_id          (abort_flag_id),
-      .commit           (commit),
-      .commit_ring      (head_ring),
-      .commit_index     (commit_index),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .abort_req_valid   (abort_req_valid),
+      .abort_req_ring    (abort_req_ring),
+      .abort_req_index   (abort_req_index),
+      .abort_queue_ready (abort_queue_ready),
+      .abort_status      (abort_status),
+      .abort_done_event  (abort_done_event),
+      .ring_prod         (ring_prod),
+      .ring_log2size     (ring_log2size),
+      .commit_index_flat (commit_index_flat),
+      .ring_cons         (ring_cons),
+      .entry_state_flat  (entry_state_flat),
+      .entry_ring_flat   (entry_ring_flat),
+      .entry_tag_flat    (entry_index_flat),
+      .entry_enc         (entry_enc_reg),
+      .entry_abort       (entry_abort_reg),
+      .stall             (abort_stall),
+      .flag_valid        (abort_flag),
+      .flag_id           (abort_flag_id),
+      .commit            (commit),
+      .commit_ring       (head_ring),
+      .commit_index      (commit_index),
       .commit_abort_valid(commit_abort_valid),
-      .commit_abort     (commit_abort),
-      .bits_ready       (bits_ready),
-      .dec_accept       (dec_accept),
-      .dec_id           (dec_id_reg),
-      .enc_accept       (enc_accept),
-      .enc_id           (enc_id_reg),
-      .dec_abort_valid  (dec_abort_valid),
-      .dec_abort_id     (dec_abort_id),
-      .enc_abort_valid  (enc_abort_valid),
-      .enc_abort_id     (enc_abort_id)
+      .commit_abort      (commit_abort),
+      .bits_ready        (bits_ready),
+      .dec_accept        (dec_accept),
+      .dec_id            (dec_job_id),
+      .enc_accept        (enc_accept),
+      .enc_id            (enc_job_id),
+      .dec_abort_valid   (dec_abort_valid),
+      .dec_abort_id      (dec_abort_id),
+      .enc_abort_valid   (enc_abort_valid),
+      .enc_abort_id      (enc_abort_id)
   );
 
   // Job table updates
   always @(posedge clk) begin
     if (!rst_n) begin
       for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
-        entry_state_reg[job_index]  <= ST_FREE;
-        entry_ring_reg[job_index]   <= {RING_W{1'b0}};
-        entry_index_reg[job_index]  <= {IDX_W{1'b0}};
-        entry_status_reg[job_index] <= `OGC_ST_OK;
-        entry_crc_reg[job_index]    <= 2'd0;
+        entry_state_reg[job_index] <= ST_FREE;
+        entry_ring_reg[job_index]  <= {RING_W{1'b0}};
+        entry_index_reg[job_index] <= {JOB_W{1'b0}};
       end
-      entry_enc_reg     <= {JOBS{1'b0}};
-      entry_invalid_reg <= {JOBS{1'b0}};
-      entry_abort_reg   <= {JOBS{1'b0}};
-      entry_seg_reg     <= {JOBS{1'b0}};
-      entry_decoded_reg <= {JOBS{1'b0}};
+      entry_enc_reg       <= {JOBS{1'b0}};
+      entry_invalid_reg   <= {JOBS{1'b0}};
+      entry_abort_reg     <= {JOBS{1'b0}};
+      entry_fetch_err_reg <= {JOBS{1'b0}};
+      entry_ran_reg       <= {JOBS{1'b0}};
     end else begin
       if (commit) begin
-        entry_state_reg[free_pick]   <= ST_PEND;
-        entry_ring_reg[free_pick]    <= head_ring;
-        entry_index_reg[free_pick]   <= commit_index;
-        entry_status_reg[free_pick]  <= `OGC_ST_OK;
-        entry_crc_reg[free_pick]     <= 2'd0;
-        entry_enc_reg[free_pick]     <= check_enc_reg;
-        entry_invalid_reg[free_pick] <= !check_valid_reg;
-        entry_abort_reg[free_pick]   <= 1'b0;
-        entry_seg_reg[free_pick]     <= 1'b0;
-        entry_decoded_reg[free_pick] <= 1'b0;
+        entry_state_reg[desc_id_reg]     <= ST_PEND;
+        entry_ring_reg[desc_id_reg]      <= head_ring;
+        entry_index_reg[desc_id_reg]     <= commit_index[JOB_W-1:0];
+        entry_enc_reg[desc_id_reg]       <= check_enc_reg;
+        entry_invalid_reg[desc_id_reg]   <= !check_valid_reg;
+        entry_abort_reg[desc_id_reg]     <= 1'b0;
+        entry_fetch_err_reg[desc_id_reg] <= 1'b0;
+        entry_ran_reg[desc_id_reg]       <= 1'b0;
       end
       if (release_reg) begin
         entry_state_reg[release_id] <= release_run ? ST_WAIT : ST_DONE;
-        if (release_drop) begin
-          entry_status_reg[release_id] <= release_status;
+        if (release_err_reg) begin
+          entry_fetch_err_reg[release_id] <= 1'b1;
         end
       end
-      if (dec_skip) begin
-        entry_state_reg[dec_head]  <= ST_DONE;
-        entry_status_reg[dec_head] <= `OGC_ST_ABORTED;
+      if (dec_drop) begin
+        entry_state_reg[dec_drop_id] <= ST_DONE;
       end
-      if (enc_skip) begin
-        entry_state_reg[enc_head]  <= ST_DONE;
-        entry_status_reg[enc_head] <= `OGC_ST_ABORTED;
+      if (enc_drop) begin
+        entry_state_reg[enc_drop_id] <= ST_DONE;
       end
-      if (dec_offer) begin
-        entry_state_reg[dec_id_reg] <= ST_ISSUE;
+      if (dec_issue) begin
+        entry_state_reg[dec_issue_id] <= ST_ISSUE;
       end
-      if (enc_take) begin
-        entry_state_reg[enc_head] <= ST_ISSUE;
+      if (enc_issue) begin
+        entry_state_reg[enc_issue_id] <= ST_ISSUE;
       end
       if (dec_accept) begin
-        entry_state_reg[dec_id_reg] <= ST_RUN;
+        entry_state_reg[dec_job_id] <= ST_RUN;
       end
       if (enc_accept) begin
-        entry_state_reg[enc_id_reg] <= ST_RUN;
+        entry_state_reg[enc_job_id] <= ST_RUN;
       end
-      if (dec_done_fire) begin
-        entry_state_reg[dec_done_id] <= ST_DONE;
-        entry_status_reg[dec_done_id]  <= entry_abort_reg[dec_done_id] ? `OGC_ST_ABORTED : dec_done_status;
-        entry_crc_reg[dec_done_id] <= entry_abort_reg[dec_done_id] ? 2'd0 : dec_done_crc;
-        entry_seg_reg[dec_done_id] <= dec_done_seg;
-        entry_decoded_reg[dec_done_id] <= 1'b1;
-      end
-      if (enc_done_fire) begin
-        entry_state_reg[enc_done_id] <= ST_DONE;
-        entry_status_reg[enc_done_id] <= entry_abort_reg[enc_done_id] ? `OGC_ST_ABORTED : enc_done_status;
+      if (dec_done_fire || enc_done_fire) begin
+        entry_state_reg[done_id] <= ST_DONE;
+        entry_ran_reg[done_id]   <= 1'b1;
       end
       if (commit_abort_valid && commit_abort) begin
-        entry_abort_reg[commit_id_reg] <= 1'b1;
+        entry_abort_reg[desc_id_reg] <= 1'b1;
       end
       if (abort_flag) begin
         entry_abort_reg[abort_flag_id] <= 1'b1;
@@ -779,7 +587,7 @@ module ogc_jobq #(
   generate
     for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_ring
       wire issued = issue_valid && issue_ring == ring;
-      wire [2:0] popped = {2'd0, dec_queue_pop[ring]} + {2'd0, enc_queue_pop[ring]} +
+      wire [2:0] popped = {2'd0, dec_pop[ring]} + {2'd0, enc_pop[ring]} +
           {2'd0, release_drop && release_ring == ring};
       wire halt_now = command_end && rd_data_err && head_ring == ring;
 

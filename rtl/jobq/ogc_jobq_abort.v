@@ -16,10 +16,11 @@ module ogc_jobq_abort (
     input  wire [                         31:0] ring_prod,
     input  wire [                         15:0] ring_log2size,
     input  wire [                         31:0] commit_index_flat,
-    // Job table
+    input  wire [                         31:0] ring_cons,
+    // Job table, each entry with the low bits of its ring index
     input  wire [              3*`OGC_JOBS-1:0] entry_state_flat,
     input  wire [    `OGC_JOBS*`OGC_RING_W-1:0] entry_ring_flat,
-    input  wire [`OGC_JOBS*`OGC_RING_IDX_W-1:0] entry_index_flat,
+    input  wire [     `OGC_JOBS*`OGC_JOB_W-1:0] entry_tag_flat,
     input  wire [                `OGC_JOBS-1:0] entry_enc,
     input  wire [                `OGC_JOBS-1:0] entry_abort,
     input  wire                                 stall,
@@ -74,14 +75,14 @@ module ogc_jobq_abort (
   // Unpack the table
   wire [       2:0] entry_state[0:JOBS-1];
   wire [RING_W-1:0] entry_ring [0:JOBS-1];
-  wire [ IDX_W-1:0] entry_index[0:JOBS-1];
+  wire [ JOB_W-1:0] entry_tag  [0:JOBS-1];
 
   genvar entry;
   generate
     for (entry = 0; entry < JOBS; entry = entry + 1) begin : g_entry
       assign entry_state[entry] = entry_state_flat[3*entry+:3];
       assign entry_ring[entry]  = entry_ring_flat[RING_W*entry+:RING_W];
-      assign entry_index[entry] = entry_index_flat[IDX_W*entry+:IDX_W];
+      assign entry_tag[entry]   = entry_tag_flat[JOB_W*entry+:JOB_W];
     end
   endgenerate
 
@@ -114,6 +115,19 @@ module ogc_jobq_abort (
       .count    (abort_queue_count)
   );
 
+  // Ring window of the request. The jobs of a ring in the table hold the
+  // indices from its consumer index up to its commit index, fewer than
+  // JOBS of them, so the low index bits name one entry within the window.
+  wire [IDX_W-1:0] abort_mask = ring_mask(ring_log2size[4*abort_ring_reg+:4]);
+  wire [IDX_W-1:0] abort_prod = ring_prod[IDX_W*abort_ring_reg+:IDX_W];
+  wire [IDX_W-1:0] abort_commit = commit_index_flat[IDX_W*abort_ring_reg+:IDX_W] & abort_mask;
+  wire [IDX_W-1:0] abort_cons = ring_cons[IDX_W*abort_ring_reg+:IDX_W];
+  wire abort_index_ok = (abort_index_reg == (abort_index_reg & abort_mask));
+  wire              abort_in_ring = (((abort_index_reg - abort_commit) & abort_mask) <
+      ((abort_prod - abort_commit) & abort_mask)) && abort_index_ok;
+  wire abort_in_table = (((abort_index_reg - abort_cons) & abort_mask) <
+      ((abort_commit - abort_cons) & abort_mask)) && abort_index_ok;
+
   // Find the aborted job in the table
   reg             abort_hit;
   reg [JOB_W-1:0] abort_hit_id;
@@ -122,7 +136,7 @@ module ogc_jobq_abort (
     abort_hit_id = {JOB_W{1'b0}};
     for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
       if (entry_state[job_index] != ST_FREE && entry_ring[job_index] == abort_ring_reg &&
-          entry_index[job_index] == abort_index_reg) begin
+          entry_tag[job_index] == abort_index_reg[JOB_W-1:0] && abort_in_table) begin
         abort_hit    = 1'b1;
         abort_hit_id = job_index[JOB_W-1:0];
       end
@@ -130,11 +144,6 @@ module ogc_jobq_abort (
   end
 
   wire [2:0] abort_hit_state = entry_state[abort_hit_id];
-  wire [IDX_W-1:0] abort_mask = ring_mask(ring_log2size[4*abort_ring_reg+:4]);
-  wire [IDX_W-1:0] abort_prod = ring_prod[IDX_W*abort_ring_reg+:IDX_W];
-  wire [IDX_W-1:0] abort_commit = commit_index_flat[IDX_W*abort_ring_reg+:IDX_W] & abort_mask;
-  wire              abort_in_ring = (((abort_index_reg - abort_commit) & abort_mask) <
-      ((abort_prod - abort_commit) & abort_mask)) && (abort_index_reg == (abort_index_reg & abort_mask));
 
   // Act only while the table is quiet and the abort bits are cleared
   wire abort_act = abort_busy_reg && !stall && bits_ready;

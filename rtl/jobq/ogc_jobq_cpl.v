@@ -7,22 +7,22 @@ module ogc_jobq_cpl #(
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
-    // Finished jobs in the table
+    // Finished jobs in the table, each with the low bits of its ring index
     input  wire [                `OGC_JOBS-1:0] entry_done,
     input  wire [    `OGC_JOBS*`OGC_RING_W-1:0] entry_ring,
-    input  wire [`OGC_JOBS*`OGC_RING_IDX_W-1:0] entry_index,
-    input  wire [  `OGC_JOBS*`OGC_STATUS_W-1:0] entry_status,
-    input  wire [              2*`OGC_JOBS-1:0] entry_crc,
-    input  wire [                `OGC_JOBS-1:0] entry_seg,
-    input  wire [                `OGC_JOBS-1:0] entry_decoded,
+    input  wire [     `OGC_JOBS*`OGC_JOB_W-1:0] entry_tag,
+    input  wire [                `OGC_JOBS-1:0] entry_fetch_err,
+    input  wire [                `OGC_JOBS-1:0] entry_invalid,
+    input  wire [                `OGC_JOBS-1:0] entry_abort,
+    input  wire [                `OGC_JOBS-1:0] entry_ran,
     input  wire [                         15:0] ring_log2size,
-    // Tag and cycle stores
+    // Tag and engine result stores
     input  wire                                 tag_wr_en,
     input  wire [               `OGC_JOB_W-1:0] tag_wr_id,
     input  wire [                         31:0] tag_wr_data,
-    input  wire                                 cycles_wr_en,
-    input  wire [               `OGC_JOB_W-1:0] cycles_wr_id,
-    input  wire [                         31:0] cycles_wr_data,
+    input  wire                                 result_wr_en,
+    input  wire [               `OGC_JOB_W-1:0] result_wr_id,
+    input  wire [                         38:0] result_wr_data,
     // Completion ring
     input  wire [               ADDR_WIDTH-1:0] cq_base,
     input  wire [                          3:0] cq_log2size,
@@ -60,6 +60,7 @@ module ogc_jobq_cpl #(
   localparam CQ_W = `OGC_CQ_IDX_W;
   localparam MAX_INFLIGHT = 4;
   localparam FLIGHT_W = JOB_W + `OGC_RING_W + `OGC_STATUS_W;
+  localparam RESULT_W = 39;
 
   reg     [        IDX_W-1:0] next_index_reg    [0:RINGS-1];
   reg     [        IDX_W-1:0] cons_index_reg    [0:RINGS-1];
@@ -79,13 +80,11 @@ module ogc_jobq_cpl #(
   reg     [        JOB_W-1:0] stage_id_reg;
   reg     [  `OGC_RING_W-1:0] stage_ring_reg;
   reg     [        IDX_W-1:0] stage_index_reg;
-  reg     [`OGC_STATUS_W-1:0] stage_status_reg;
-  reg     [              1:0] stage_crc_reg;
-  reg                         stage_seg_reg;
-  reg                         stage_decoded_reg;
+  reg                         stage_fetch_err_reg;
+  reg                         stage_invalid_reg;
+  reg                         stage_abort_reg;
+  reg                         stage_ran_reg;
   reg     [   ADDR_WIDTH-1:0] stage_addr_reg;
-  reg     [             31:0] record_word0_reg;
-  reg     [             31:0] record_word2_reg;
 
   integer                     ring_index;
   integer                     job_index;
@@ -121,8 +120,8 @@ module ogc_jobq_cpl #(
       match_reg <= {JOBS{1'b0}};
     end else begin
       for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
-        match_reg[job_index] <= entry_done[job_index] &&
-            (entry_index[job_index*IDX_W+:IDX_W] == next_index[entry_ring[job_index*`OGC_RING_W+:`OGC_RING_W]]);
+        match_reg[job_index] <= entry_done[job_index] && (entry_tag[job_index*JOB_W+:JOB_W] ==
+            next_index[entry_ring[job_index*`OGC_RING_W+:`OGC_RING_W]][JOB_W-1:0]);
       end
     end
   end
@@ -180,9 +179,9 @@ module ogc_jobq_cpl #(
   assign take_valid = issue;
   assign take_id    = pick_id;
 
-  // Tag and cycle stores
-  wire [31:0] tag_rd_data;
-  wire [31:0] cycles_rd_data;
+  // Tag and engine result stores, whose read data holds until the next issue
+  wire [        31:0] tag_rd_data;
+  wire [RESULT_W-1:0] result_rd_data;
 
   ogc_ram_1r1w #(
       .DEPTH(JOBS),
@@ -199,15 +198,15 @@ module ogc_jobq_cpl #(
 
   ogc_ram_1r1w #(
       .DEPTH(JOBS),
-      .WIDTH(32)
-  ) u_cycles_ram (
+      .WIDTH(RESULT_W)
+  ) u_result_ram (
       .clk    (clk),
-      .wr_en  (cycles_wr_en),
-      .wr_addr(cycles_wr_id),
-      .wr_data(cycles_wr_data),
+      .wr_en  (result_wr_en),
+      .wr_addr(result_wr_id),
+      .wr_data(result_wr_data),
       .rd_en  (issue),
       .rd_addr(pick_id),
-      .rd_data(cycles_rd_data)
+      .rd_data(result_rd_data)
   );
 
   // Record stage
@@ -251,27 +250,32 @@ module ogc_jobq_cpl #(
 
   always @(posedge clk) begin
     if (issue) begin
-      stage_id_reg      <= pick_id;
-      stage_ring_reg    <= pick_ring;
-      stage_index_reg   <= entry_index[pick_id*IDX_W+:IDX_W];
-      stage_status_reg  <= entry_status[pick_id*`OGC_STATUS_W+:`OGC_STATUS_W];
-      stage_crc_reg     <= entry_crc[pick_id*2+:2];
-      stage_seg_reg     <= entry_seg[pick_id];
-      stage_decoded_reg <= entry_decoded[pick_id];
-      stage_addr_reg    <= cq_base + {{(ADDR_WIDTH - CQ_W - 4) {1'b0}}, cq_write, 4'd0};
-    end
-    if (read_reg) begin
-      record_word0_reg <= (stage_status_reg == `OGC_ST_FETCH_ERR) ? 32'd0 : tag_rd_data;
-      record_word2_reg <= stage_decoded_reg ? cycles_rd_data : 32'd0;
+      stage_id_reg        <= pick_id;
+      stage_ring_reg      <= pick_ring;
+      stage_index_reg     <= next_index[pick_ring];
+      stage_fetch_err_reg <= entry_fetch_err[pick_id];
+      stage_invalid_reg   <= entry_invalid[pick_id];
+      stage_abort_reg     <= entry_abort[pick_id];
+      stage_ran_reg       <= entry_ran[pick_id];
+      stage_addr_reg      <= cq_base + {{(ADDR_WIDTH - CQ_W - 4) {1'b0}}, cq_write, 4'd0};
     end
   end
 
+  // Record fields
+  wire [`OGC_STATUS_W-1:0] stage_status = stage_fetch_err_reg ? `OGC_ST_FETCH_ERR :
+      stage_abort_reg ? `OGC_ST_ABORTED : stage_invalid_reg ? `OGC_ST_INVALID :
+      result_rd_data[32+:`OGC_STATUS_W];
+  wire [1:0] stage_crc = (stage_ran_reg && !stage_abort_reg) ? result_rd_data[36+:2] : 2'd0;
+  wire stage_seg = stage_ran_reg && result_rd_data[38];
+  wire [31:0] record_word0 = stage_fetch_err_reg ? 32'd0 : tag_rd_data;
+  wire [31:0] record_word2 = stage_ran_reg ? result_rd_data[31:0] : 32'd0;
+
   wire [31:0] record_word1 = {
     5'd0,
-    stage_seg_reg,
-    stage_crc_reg,
+    stage_seg,
+    stage_crc,
     4'd0,
-    stage_status_reg,
+    stage_status,
     6'd0,
     stage_ring_reg,
     stage_index_reg
@@ -281,7 +285,7 @@ module ogc_jobq_cpl #(
   assign wr_cmd_addr   = stage_addr_reg;
   assign wr_cmd_len    = `OGC_CPL_BYTES;
   assign wr_data_valid = rst_n && stage_valid_reg && !data_sent_reg;
-  assign wr_data       = {32'd0, record_word2_reg, record_word1, record_word0_reg};
+  assign wr_data       = {32'd0, record_word2, record_word1, record_word0};
   assign wr_data_last  = 1'b1;
 
   // Records whose write response is due
@@ -295,7 +299,7 @@ module ogc_jobq_cpl #(
       .rst_n    (rst_n),
       .in_valid (cmd_fire),
       .in_ready (flight_ready),
-      .in_data  ({stage_id_reg, stage_ring_reg, stage_status_reg}),
+      .in_data  ({stage_id_reg, stage_ring_reg, stage_status}),
       .out_valid(flight_valid),
       .out_ready(wr_done_valid),
       .out_data (flight_data),

@@ -23,7 +23,7 @@ module ogc_jobq_fetch #(
     input  wire                                 rd_cmd_ready,
     output wire [               ADDR_WIDTH-1:0] rd_cmd_addr,
     output wire [           `OGC_DMA_LEN_W-1:0] rd_cmd_len,
-    // Issued read
+    // Issued read, one cycle after its command is registered
     output wire                                 issue_valid,
     output wire [              `OGC_RING_W-1:0] issue_ring,
     output wire [                          2:0] issue_count,
@@ -35,19 +35,23 @@ module ogc_jobq_fetch #(
 );
 
   localparam RINGS = `OGC_NUM_RINGS;
+  localparam RING_W = `OGC_RING_W;
   localparam IDX_W = `OGC_RING_IDX_W;
   localparam [3:0] SHARED_PLACES = 4'(`OGC_JOBS - RINGS * `OGC_RING_RESERVED);
   localparam [3:0] RESERVED = `OGC_RING_RESERVED;
   localparam [2:0] MAX_WAITING = `OGC_RING_MAX_WAITING;
   localparam [3:0] MAX_PER_READ = 4'd4;
-  localparam CMD_W = `OGC_RING_W + 3;
+  localparam CMD_W = RING_W + 3;
 
   reg     [     IDX_W-1:0] fetch_index_reg[0:RINGS-1];
   wire    [     IDX_W-1:0] fetch_index    [0:RINGS-1];
-  reg     [           2:0] count_reg      [0:RINGS-1];
+  wire    [     IDX_W-1:0] ring_mask      [0:RINGS-1];
   reg                      cmd_valid_reg;
   reg     [ADDR_WIDTH-1:0] cmd_addr_reg;
   reg     [           2:0] cmd_count_reg;
+  reg                      issued_reg;
+  reg     [    RING_W-1:0] issued_ring_reg;
+  wire                     issue;
 
   // Shared places in use
   reg     [           3:0] shared_used;
@@ -61,7 +65,7 @@ module ogc_jobq_fetch #(
     end
   end
 
-  wire [      3:0] shared_free = SHARED_PLACES - shared_used;
+  wire             shared_free = (shared_used != SHARED_PLACES);
 
   wire             cmd_fifo_ready;
   wire [RINGS-1:0] eligible;
@@ -70,46 +74,27 @@ module ogc_jobq_fetch #(
   genvar ring;
   generate
     for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_ring
-      wire [      3:0] log2size = ring_log2size[4*ring+:4];
-      wire [IDX_W-1:0] mask = (log2size >= IDX_W) ? {IDX_W{1'b1}} : ~({IDX_W{1'b1}} << log2size);
+      wire [3:0] log2size = ring_log2size[4*ring+:4];
+
+      assign ring_mask[ring] = (log2size >= IDX_W) ? {IDX_W{1'b1}} : ~({IDX_W{1'b1}} << log2size);
 
       // An index left over from a larger ring size is read modulo the new size
-      assign fetch_index[ring] = fetch_index_reg[ring] & mask;
+      assign fetch_index[ring] = fetch_index_reg[ring] & ring_mask[ring];
 
-      wire [IDX_W-1:0] prod = ring_prod[IDX_W*ring+:IDX_W];
-      wire [IDX_W-1:0] unfetched = (prod - fetch_index[ring]) & mask;
-      wire [IDX_W:0] to_wrap = {1'b0, ~fetch_index[ring] & mask} + 1'b1;
-      wire [3:0] occupancy = ring_occupancy[4*ring+:4];
-      wire [2:0] waiting = ring_waiting[3*ring+:3];
-      wire [      4:0] room = ((occupancy < RESERVED) ? {1'b0, RESERVED - occupancy} : 5'd0) + {1'b0, shared_free};
-      wire [2:0] wait_room = (waiting < MAX_WAITING) ? MAX_WAITING - waiting : 3'd0;
+      // A ring with work, a place it may use and room among its waiting jobs
+      wire unfetched = (ring_prod[IDX_W*ring+:IDX_W] & ring_mask[ring]) != fetch_index[ring];
+      wire placed = (ring_occupancy[4*ring+:4] < RESERVED) || shared_free;
+      wire wait_room = (ring_waiting[3*ring+:3] < MAX_WAITING);
 
-      // Smallest of the five limits
-      reg [3:0] count;
-      always @(*) begin
-        count = MAX_PER_READ;
-        if (unfetched < {4'd0, count}) count = unfetched[3:0];
-        if (to_wrap < {5'd0, count}) count = to_wrap[3:0];
-        if (room < {1'b0, count}) count = room[3:0];
-        if ({1'b0, wait_room} < count) count = {1'b0, wait_room};
-      end
+      assign eligible[ring] = ring_enable[ring] && !ring_halted[ring] && !fatal && unfetched &&
+          placed && wait_room;
 
-      // Limits are registered, so a read may issue only every other cycle
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          count_reg[ring] <= 3'd0;
-        end else begin
-          count_reg[ring] <= count[2:0];
-        end
-      end
-
-      assign eligible[ring] = ring_enable[ring] && !ring_halted[ring] && !fatal && (count_reg[ring] != 3'd0);
-
+      // Advance the index a cycle after the issue, which blocks the next one
       always @(posedge clk) begin
         if (!rst_n) begin
           fetch_index_reg[ring] <= {IDX_W{1'b0}};
-        end else if (issue_valid && grant[ring]) begin
-          fetch_index_reg[ring] <= (fetch_index[ring] + {5'd0, count_reg[ring]}) & mask;
+        end else if (issued_reg && issued_ring_reg == ring) begin
+          fetch_index_reg[ring] <= (fetch_index[ring] + {5'd0, cmd_count_reg}) & ring_mask[ring];
         end
       end
     end
@@ -123,38 +108,81 @@ module ogc_jobq_fetch #(
   );
 
   // Encode the granted ring
-  reg [`OGC_RING_W-1:0] grant_ring;
+  reg [RING_W-1:0] grant_ring;
   always @(*) begin
-    grant_ring = {`OGC_RING_W{1'b0}};
+    grant_ring = {RING_W{1'b0}};
     for (ring_index = RINGS - 1; ring_index >= 0; ring_index = ring_index - 1) begin
       if (grant[ring_index]) begin
-        grant_ring = ring_index[`OGC_RING_W-1:0];
+        grant_ring = ring_index[RING_W-1:0];
       end
     end
   end
 
-  assign issue_valid = start && !cmd_valid_reg && cmd_fifo_ready && (|eligible);
-  assign issue_ring  = grant_ring;
-  assign issue_count = count_reg[grant_ring];
+  // The ring is chosen a cycle ahead and checked again when its read issues
+  reg              pick_valid_reg;
+  reg [RING_W-1:0] pick_ring_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+    end else begin
+      pick_valid_reg <= |eligible;
+    end
+  end
+
+  always @(posedge clk) begin
+    pick_ring_reg <= grant_ring;
+  end
+
+  // Size the read for the picked ring only: the smallest of the five limits
+  wire [IDX_W-1:0] grant_mask = ring_mask[pick_ring_reg];
+  wire [IDX_W-1:0] grant_index = fetch_index[pick_ring_reg];
+  wire [IDX_W-1:0] grant_unfetched = (ring_prod[IDX_W*pick_ring_reg+:IDX_W] - grant_index) & grant_mask;
+  wire [IDX_W:0] grant_to_wrap = {1'b0, ~grant_index & grant_mask} + 1'b1;
+  wire [3:0] grant_occupancy = ring_occupancy[4*pick_ring_reg+:4];
+  wire [2:0] grant_waiting = ring_waiting[3*pick_ring_reg+:3];
+  wire [4:0] grant_room = ((grant_occupancy < RESERVED) ? {1'b0, RESERVED - grant_occupancy} : 5'd0) +
+      {1'b0, SHARED_PLACES - shared_used};
+  wire [2:0] grant_wait_room = MAX_WAITING - grant_waiting;
+
+  reg [3:0] count;
+  always @(*) begin
+    count = MAX_PER_READ;
+    if (grant_unfetched < {4'd0, count}) count = grant_unfetched[3:0];
+    if (grant_to_wrap < {5'd0, count}) count = grant_to_wrap[3:0];
+    if (grant_room < {1'b0, count}) count = grant_room[3:0];
+    if ({1'b0, grant_wait_room} < count) count = {1'b0, grant_wait_room};
+  end
+
+  assign issue = start && !cmd_valid_reg && cmd_fifo_ready && pick_valid_reg && eligible[pick_ring_reg];
 
   // Command register
   always @(posedge clk) begin
     if (!rst_n) begin
       cmd_valid_reg <= 1'b0;
-    end else if (issue_valid) begin
-      cmd_valid_reg <= 1'b1;
-    end else if (rd_cmd_ready) begin
-      cmd_valid_reg <= 1'b0;
+      issued_reg    <= 1'b0;
+    end else begin
+      issued_reg <= issue;
+      if (issue) begin
+        cmd_valid_reg <= 1'b1;
+      end else if (rd_cmd_ready) begin
+        cmd_valid_reg <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (issue_valid) begin
-      cmd_addr_reg  <= ring_base[grant_ring*ADDR_WIDTH+:ADDR_WIDTH] +
-          {{(ADDR_WIDTH - IDX_W - 6) {1'b0}}, fetch_index[grant_ring], 6'd0};
-      cmd_count_reg <= count_reg[grant_ring];
+    if (issue) begin
+      cmd_addr_reg    <= ring_base[pick_ring_reg*ADDR_WIDTH+:ADDR_WIDTH] +
+          {{(ADDR_WIDTH - IDX_W - 6) {1'b0}}, grant_index, 6'd0};
+      cmd_count_reg   <= count[2:0];
+      issued_ring_reg <= pick_ring_reg;
     end
   end
+
+  assign issue_valid  = issued_reg;
+  assign issue_ring   = issued_ring_reg;
+  assign issue_count  = cmd_count_reg;
 
   assign rd_cmd_valid = rst_n && cmd_valid_reg;
   assign rd_cmd_addr  = cmd_addr_reg;
@@ -173,9 +201,9 @@ module ogc_jobq_fetch #(
   ) u_cmd_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (issue_valid),
+      .in_valid (issue),
       .in_ready (cmd_fifo_ready),
-      .in_data  ({grant_ring, count_reg[grant_ring]}),
+      .in_data  ({pick_ring_reg, count[2:0]}),
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head_data),
