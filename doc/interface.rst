@@ -626,9 +626,10 @@ in the ring or waiting in the block completes ``ABORTED`` without running. A
 running job stops at its next step, waits for its outstanding bursts, releases
 its combining context and completes ``ABORTED``. A job whose completion record
 is already being written completes normally, and the abort reports "not
-found", as does an index that no posted job has. Abort requests are queued,
-so several may be outstanding. The queue holds four, and while it is full the
-write response of a further ``ABORT_REQ`` write waits.
+found", as does an index that no posted job has. The block works on one
+abort request at a time. A further write to ``ABORT_REQ`` takes effect, and
+gets its write response, once the previous request has finished
+(``ABORT_STATUS`` is 2 or 3).
 
 Soft combining
 ~~~~~~~~~~~~~~

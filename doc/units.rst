@@ -223,12 +223,20 @@ Registers and job queues
      - ``ABORT_STATUS`` and its completion pulse
    * - ``abort_req_ready``
      - 1
-     - The abort queue has room. ``ogc_regs`` holds a write to
-       ``ABORT_REQ`` while it is low.
+     - ``ogc_jobq`` can take an abort request. ``ogc_regs`` holds a write
+       to ``ABORT_REQ`` while it is low.
 
 ``ogc_regs`` also takes ``dec_cycles_valid`` (pulse) and ``dec_cycles`` (32)
 from ``ogc_seq``, ``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and
 gives ``comb_base``, ``comb_timeout`` and ``slot_tick`` to ``ogc_comb``.
+
+The eight completion counters (``CNT_STATUS``) sit in a 16 × 32 RAM, cleared
+by a sweep of 8 cycles after reset. Each ``cpl_event`` reads its status
+counter and writes it back incremented in the next cycle, so the counters share
+one incrementer, which is safe because a completion has one status. A
+register read waits while a counter is updated, and a clear of a completion
+counter waits while an increment is written. The three error counters can
+count in the same cycle and keep their own incrementers.
 
 Context registers are read from ``ogc_comb`` through ``stat_rd_en``
 (pulse), ``stat_rd_ctx`` (5) and ``stat_rd_word`` (1, 0 for

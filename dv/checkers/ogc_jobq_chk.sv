@@ -70,7 +70,7 @@ module ogc_jobq_chk #(
     input wire [           1:0] desc_reg,
     input wire [           2:0] head_count,
     input wire                  head_valid,
-    input wire                  abort_queue_ready,
+    input wire                  abort_busy,
     // Abort-bit RAM
     input wire                  bits_ready,
     input wire                  bits_set_en,
@@ -310,6 +310,6 @@ module ogc_jobq_chk #(
 
   // Abort requests are never lost
   a_abort_room :
-  assert property (abort_req_valid |-> abort_queue_ready);
+  assert property (abort_req_valid |-> !abort_busy);
 
 endmodule

@@ -473,7 +473,6 @@ module ogc_jobq #(
   wire [JOB_W-1:0] abort_flag_id;
   wire             commit_abort_valid;
   wire             commit_abort;
-  wire             abort_queue_ready;
 
   // Act only in a cycle in which nothing else moves a job between states
   wire abort_stall = rd_fire || release_reg || (|dec_pop) || (|enc_pop) || dec_accept ||
@@ -485,7 +484,7 @@ module ogc_jobq #(
       .abort_req_valid   (abort_req_valid),
       .abort_req_ring    (abort_req_ring),
       .abort_req_index   (abort_req_index),
-      .abort_queue_ready (abort_queue_ready),
+      .abort_req_ready   (abort_req_ready),
       .abort_status      (abort_status),
       .abort_done_event  (abort_done_event),
       .ring_prod         (ring_prod),
@@ -624,7 +623,6 @@ module ogc_jobq #(
     end
   end
 
-  assign abort_req_ready = abort_queue_ready;
   assign ring_halted     = halted_reg;
   assign ring_fatal      = fatal;
   assign halt_event      = halt_event_reg;

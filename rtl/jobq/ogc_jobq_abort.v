@@ -9,7 +9,7 @@ module ogc_jobq_abort (
     input  wire                                 abort_req_valid,
     input  wire [              `OGC_RING_W-1:0] abort_req_ring,
     input  wire [          `OGC_RING_IDX_W-1:0] abort_req_index,
-    output wire                                 abort_queue_ready,
+    output wire                                 abort_req_ready,
     output wire [                          1:0] abort_status,
     output wire                                 abort_done_event,
     // Rings
@@ -86,34 +86,15 @@ module ogc_jobq_abort (
     end
   endgenerate
 
-  // Request queue
+  // Request held while it is worked on. ogc_regs holds the next request
+  // until this one is done.
   reg  [             1:0] abort_status_reg;
   reg                     abort_done_reg;
   reg                     abort_busy_reg;
   reg  [      RING_W-1:0] abort_ring_reg;
   reg  [       IDX_W-1:0] abort_index_reg;
-  wire                    abort_queue_valid;
-  wire [RING_W+IDX_W-1:0] abort_queue_data;
 
-  // The count is not needed, because room is checked by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [             2:0] abort_queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ogc_fifo #(
-      .WIDTH(RING_W + IDX_W),
-      .DEPTH(4)
-  ) u_abort_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (abort_req_valid),
-      .in_ready (abort_queue_ready),
-      .in_data  ({abort_req_ring, abort_req_index}),
-      .out_valid(abort_queue_valid),
-      .out_ready(!abort_busy_reg),
-      .out_data (abort_queue_data),
-      .count    (abort_queue_count)
-  );
+  assign abort_req_ready = !abort_busy_reg && !abort_req_valid;
 
   // Ring window of the request. The jobs of a ring in the table hold the
   // indices from its consumer index up to its commit index, fewer than
@@ -165,16 +146,16 @@ module ogc_jobq_abort (
       abort_index_reg  <= {IDX_W{1'b0}};
     end else begin
       abort_done_reg <= abort_act;
-      if (!abort_busy_reg && abort_queue_valid) begin
+      if (abort_req_valid) begin
         abort_busy_reg  <= 1'b1;
-        abort_ring_reg  <= abort_queue_data[RING_W+IDX_W-1:IDX_W];
-        abort_index_reg <= abort_queue_data[IDX_W-1:0];
+        abort_ring_reg  <= abort_req_ring;
+        abort_index_reg <= abort_req_index;
       end else if (abort_act) begin
         abort_busy_reg <= 1'b0;
       end
 
-      // Show the latest result, or in progress while any request is queued
-      if (abort_req_valid || (abort_act && abort_queue_valid)) begin
+      // Show the latest result, or in progress while a request is held
+      if (abort_req_valid) begin
         abort_status_reg <= ABORT_BUSY;
       end else if (abort_act) begin
         abort_status_reg <= abort_found ? ABORT_FOUND : ABORT_NOT_FOUND;

@@ -70,10 +70,11 @@ module ogc_regs #(
     output wire                                 irq
 );
 
-  localparam NUM_COUNTERS = `OGC_NUM_STATUS + 3;
-  localparam CNT_FETCH = `OGC_NUM_STATUS;
-  localparam CNT_RD = `OGC_NUM_STATUS + 1;
-  localparam CNT_WR = `OGC_NUM_STATUS + 2;
+  localparam NUM_ERROR_COUNTERS = 3;
+  localparam CNT_FETCH = 0;
+  localparam CNT_RD = 1;
+  localparam CNT_WR = 2;
+  localparam COUNT_AW = 4;
   localparam [15:0] MAP_VERSION = 16'd1;
   localparam [31:0] BUILD_VALUE = {
     MAP_VERSION, 8'd0, MAX_L[3:0], 2'b00, ENABLE_COMB[0], ENABLE_ENC[0]
@@ -123,14 +124,27 @@ module ogc_regs #(
   reg     [ `OGC_RING_IDX_W-1:0] ring_prod_reg       [0:`OGC_NUM_RINGS-1];
   reg     [  `OGC_NUM_RINGS-1:0] ring_enable_reg;
   reg     [  `OGC_NUM_RINGS-1:0] ring_enable_set_reg;
-  reg     [                31:0] counter_reg         [  0:NUM_COUNTERS-1];
+  reg     [                31:0] error_count_reg     [0:NUM_ERROR_COUNTERS-1];
+
+  // Completion counters, one RAM word per status
+  reg                            count_sweep_reg;
+  reg     [                 2:0] count_sweep_addr_reg;
+  reg                            count_write_reg;
+  reg     [ `OGC_STATUS_W-1:0] count_write_addr_reg;
+  reg                            count_missed_reg;
+  reg                            count_cleared_reg;
+  reg                            count_read_reg;
+  reg                            count_read_zero_reg;
+  wire    [                31:0] count_rd_data;
 
   // Handshakes, all low in reset
   assign s_axil_awready = rst_n && !aw_held_reg && !b_valid_reg;
   assign s_axil_wready  = rst_n && !w_held_reg && !b_valid_reg;
   assign s_axil_bvalid  = rst_n && b_valid_reg;
   assign s_axil_bresp   = b_resp_reg;
-  assign s_axil_arready = rst_n && !r_valid_reg && !stat_rd_reg && !stat_wait_reg;
+  // A read waits while a completion counter is updated, so that it returns the counter as it stands
+  assign s_axil_arready = rst_n && !r_valid_reg && !stat_rd_reg && !stat_wait_reg && !count_read_reg &&
+      !cpl_event && !count_write_reg;
   assign s_axil_rvalid  = rst_n && r_valid_reg;
   assign s_axil_rresp   = r_resp_reg;
   assign s_axil_rdata   = r_data_reg;
@@ -223,11 +237,14 @@ module ogc_regs #(
 
   wire [            5:0] write_select = decode_select(write_addr);
 
-  // An abort request waits while the abort queue is full
-  wire write_go = aw_held_reg && w_held_reg && (write_select != SEL_ABORT_REQ || abort_req_ready);
+  // An abort request waits until the job queue can take it, and a completion
+  // counter clear waits while the counter RAM writes an increment
+  wire [3:0] write_counter = write_addr[5:2];
+  wire write_status_counter = (write_select == SEL_COUNTER) && !write_counter[3];
+  wire write_go = aw_held_reg && w_held_reg && (write_select != SEL_ABORT_REQ || abort_req_ready) &&
+      !(write_status_counter && count_write_reg);
   wire [`OGC_RING_W-1:0] write_ring = write_addr[6:5];
   wire [            4:0] write_field = write_addr[4:0];
-  wire [            3:0] write_counter = write_addr[5:2];
   wire                   write_ok = (write_select != SEL_NONE);
 
   wire [            5:0] read_select = decode_select(s_axil_araddr);
@@ -272,13 +289,13 @@ module ogc_regs #(
     end
   end
 
-  // Counter select, without reading past the last counter
+  // Error counter select, without reading past the last counter
   reg [31:0] counter_value;
   always @(*) begin
     counter_value = 32'd0;
-    for (index = 0; index < NUM_COUNTERS; index = index + 1) begin
-      if (read_counter == index[3:0]) begin
-        counter_value = counter_reg[index];
+    for (index = 0; index < NUM_ERROR_COUNTERS; index = index + 1) begin
+      if (read_counter == index[3:0] + 4'd8) begin
+        counter_value = error_count_reg[index];
       end
     end
   end
@@ -319,6 +336,9 @@ module ogc_regs #(
     endcase
   end
 
+  // Completion counters are read from their RAM and answer a cycle later
+  wire count_read = ar_fire && (read_select == SEL_COUNTER) && !read_counter[3];
+
   // Context reads go to the combining store and answer two cycles later
   wire stat_read = (ENABLE_COMB != 0) && ar_fire && (read_select == SEL_COMB_CTX);
 
@@ -349,7 +369,11 @@ module ogc_regs #(
       r_valid_reg <= 1'b1;
       r_resp_reg  <= `OGC_RESP_OKAY;
       r_data_reg  <= stat_rd_data;
-    end else if (ar_fire && !stat_read) begin
+    end else if (count_read_reg) begin
+      r_valid_reg <= 1'b1;
+      r_resp_reg  <= `OGC_RESP_OKAY;
+      r_data_reg  <= count_read_zero_reg ? 32'd0 : count_rd_data;
+    end else if (ar_fire && !stat_read && !count_read) begin
       r_valid_reg <= 1'b1;
       r_resp_reg  <= (read_select == SEL_NONE) ? `OGC_RESP_SLVERR : `OGC_RESP_OKAY;
       r_data_reg  <= read_value;
@@ -509,33 +533,86 @@ module ogc_regs #(
     end
   endgenerate
 
-  // Saturating counters, a write clears before the increment
-  reg [NUM_COUNTERS-1:0] counter_inc;
+  // Error counters, saturating, a write clears before the increment
+  reg [NUM_ERROR_COUNTERS-1:0] counter_inc;
   always @(*) begin
-    for (index = 0; index < `OGC_NUM_STATUS; index = index + 1) begin
-      counter_inc[index] = cpl_event && (cpl_status == index[`OGC_STATUS_W-1:0]);
-    end
     counter_inc[CNT_FETCH] = fetch_err_event;
     counter_inc[CNT_RD]    = rd_err_event;
     counter_inc[CNT_WR]    = wr_err_event;
   end
 
   generate
-    for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin : g_counter
-      wire        counter_clear = wr_counter && (write_counter == counter);
-      wire [31:0] counter_base = counter_clear ? 32'd0 : counter_reg[counter];
+    for (counter = 0; counter < NUM_ERROR_COUNTERS; counter = counter + 1) begin : g_counter
+      wire        counter_clear = wr_counter && (write_counter == counter + 8);
+      wire [31:0] counter_base = counter_clear ? 32'd0 : error_count_reg[counter];
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          counter_reg[counter] <= 32'd0;
+          error_count_reg[counter] <= 32'd0;
         end else if (counter_inc[counter] && counter_base != 32'hFFFF_FFFF) begin
-          counter_reg[counter] <= counter_base + 32'd1;
+          error_count_reg[counter] <= counter_base + 32'd1;
         end else begin
-          counter_reg[counter] <= counter_base;
+          error_count_reg[counter] <= counter_base;
         end
       end
     end
   endgenerate
+
+  // Completion counters. A completion reads its status counter and writes it
+  // back a cycle later through one incrementer, which is enough because a
+  // record has one status. A read issued while the same counter is written
+  // returns the word before that write: the write is an increment, so 2 is
+  // added, or a clear, so the result is 1.
+  wire count_clear = wr_counter && !write_counter[3] && !count_sweep_reg;
+  wire count_missed = count_write_reg && count_write_addr_reg == cpl_status;
+  wire count_cleared = count_clear && write_counter == cpl_status;
+  wire [32:0] count_sum = {1'b0, count_rd_data} + (count_missed_reg ? 33'd2 : 33'd1);
+  wire [31:0] count_next = count_cleared_reg ? 32'd1 : count_sum[32] ? 32'hFFFF_FFFF : count_sum[31:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_sweep_reg      <= 1'b1;
+      count_sweep_addr_reg <= 3'd0;
+      count_write_reg      <= 1'b0;
+      count_read_reg       <= 1'b0;
+    end else begin
+      if (count_sweep_reg) begin
+        count_sweep_addr_reg <= count_sweep_addr_reg + 1'b1;
+        if (count_sweep_addr_reg == 3'd7) begin
+          count_sweep_reg <= 1'b0;
+        end
+      end
+      count_write_reg <= cpl_event;
+      count_read_reg  <= count_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cpl_event) begin
+      count_write_addr_reg <= cpl_status;
+      count_missed_reg     <= count_missed;
+      count_cleared_reg    <= count_cleared;
+    end
+    if (count_read) begin
+      count_read_zero_reg <= count_sweep_reg;
+    end
+  end
+
+  // The RAM has no reset, so its words are cleared after reset, and a read in
+  // that time returns 0
+  ogc_ram_1r1w #(
+      .DEPTH(1 << COUNT_AW),
+      .WIDTH(32)
+  ) u_count_ram (
+      .clk    (clk),
+      .wr_en  (count_sweep_reg || count_write_reg || count_clear),
+      .wr_addr(count_sweep_reg ? {1'b0, count_sweep_addr_reg} :
+               count_write_reg ? count_write_addr_reg : write_counter),
+      .wr_data(count_write_reg ? count_next : 32'd0),
+      .rd_en  (cpl_event || (count_read && !count_sweep_reg)),
+      .rd_addr(cpl_event ? cpl_status : read_counter),
+      .rd_data(count_rd_data)
+  );
 
   // Outputs
   generate

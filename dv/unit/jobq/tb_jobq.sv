@@ -1048,6 +1048,14 @@ module tb_jobq;
     end
   end
 
+  // Completion events in consecutive cycles
+  int cpl_back_to_back = 0;
+  logic last_cpl_event = 1'b0;
+  always @(posedge clk) begin
+    last_cpl_event <= rst_n && cpl_event;
+    if (rst_n && cpl_event && last_cpl_event) cpl_back_to_back <= cpl_back_to_back + 1;
+  end
+
   // Record commands after a failed completion write
   bit fatal_seen = 0;
   int writes_after_fatal = 0;
@@ -1276,7 +1284,7 @@ module tb_jobq;
     alone_expect(R_CNT_FETCH_ERR, 1, "clear with increment in the same cycle reads 1");
     // Preset the counter near its limit rather than run 2^32 events
     @(negedge clk);
-    u_regs_alone.counter_reg[5] = 32'hFFFF_FFFD;
+    u_regs_alone.u_count_ram.g_macro.g_row[0].g_col[0].g_m.u_ram.u_model.mem[5] = 46'hFFFF_FFFD;
     @(negedge clk);
     repeat (4) begin
       a_cpl_event  = 1'b1;
@@ -1287,6 +1295,7 @@ module tb_jobq;
     alone_expect(R_CNT_STATUS + 16'd20, 32'hFFFF_FFFF, "counter saturates");
     alone_write(R_CNT_STATUS + 16'd20, 32'h0);
     alone_expect(R_CNT_STATUS + 16'd20, 0, "saturated counter clears");
+    test_regs_counter_burst();
     a_dec_cycles = 32'hCAFE_F00D;
     a_dec_cycles_valid = 1'b1;
     @(negedge clk);
@@ -1309,6 +1318,63 @@ module tb_jobq;
     join
     alone_expect(R_COMB_TIMEOUT, ENABLE_COMB ? 32'h1234 : 32'h0,
                  "COMB_TIMEOUT after the overlapped write");
+  endtask
+
+  // Completion counters share one incrementer: events on every cycle, on one
+  // counter and on alternating ones, with the error counters ticking too
+  task automatic test_regs_counter_burst();
+    int expected[8];
+    int expected_fetch;
+    logic [31:0] value;
+    $display("[tb] register file: completion counters under a completion every cycle");
+    for (int c = 0; c < 8; c++) begin
+      alone_write(R_CNT_STATUS + 16'(4 * c), 32'h0);
+      expected[c] = 0;
+    end
+    alone_write(R_CNT_FETCH_ERR, 32'h0);
+    expected_fetch = 0;
+    @(negedge clk);
+    for (int n = 0; n < 60; n++) begin
+      int status;
+      if (n < 16) status = 6;
+      else if (n < 24) status = (n % 2) ? 1 : 6;
+      else if (n < 32) status = 1;
+      else status = $urandom_range(7);
+      a_cpl_event = 1'b1;
+      a_cpl_status = 4'(status);
+      a_fetch_err_event = (n % 3 == 0);
+      expected[status]++;
+      if (n % 3 == 0) expected_fetch++;
+      @(negedge clk);
+    end
+    a_cpl_event = 1'b0;
+    a_fetch_err_event = 1'b0;
+    for (int c = 0; c < 8; c++)
+      alone_expect(R_CNT_STATUS + 16'(4 * c), expected[c], $sformatf("CNT_STATUS[%0d] after the burst", c));
+    alone_expect(R_CNT_FETCH_ERR, expected_fetch, "CNT_FETCH_ERR after the burst");
+
+    // A read waits while the counters are updated and returns a count between
+    // the ones before and after its own cycle
+    fork
+      begin
+        repeat (10) begin
+          a_cpl_event = 1'b1;
+          a_cpl_status = 4'd2;
+          @(negedge clk);
+        end
+        a_cpl_event = 1'b0;
+      end
+      alone_read(R_CNT_STATUS + 16'd8, value);
+    join
+    if (value < expected[2] || value > expected[2] + 10)
+      fail($sformatf("CNT_STATUS[2] read during events: 0x%0h", value));
+    expected[2] += 10;
+    alone_expect(R_CNT_STATUS + 16'd8, expected[2], "CNT_STATUS[2] after the events");
+
+    // Clear with an event of the same counter in the cycle the write takes effect
+    a_cpl_status = 4'd6;
+    alone_write_with_event(R_CNT_STATUS + 16'd24, 32'h0, 0);
+    alone_expect(R_CNT_STATUS + 16'd24, 1, "completion counter clear with an increment reads 1");
   endtask
 
   // Random jobs on all four rings with out-of-order engines
@@ -1987,6 +2053,49 @@ module tb_jobq;
     check_counters("sweep");
   endtask
 
+  // Counters after a burst of aborted completions and of CRC failures, against
+  // the statuses the testbench expects of its jobs
+  task automatic test_counter_burst();
+    int number;
+    int expected[8];
+    int aborted = 0;
+    int back_to_back_before;
+    $display("[tb] counters: back-to-back aborts of table jobs, then a burst of CRC failures");
+    system_reset();
+    u_dec.run_min = 20000;
+    u_dec.run_max = 20000;
+    u_enc.run_min = 20000;
+    u_enc.run_max = 20000;
+    u_dec.honour_abort = 1;
+    for (int r = 0; r < 2; r++) begin
+      for (int n = 0; n < 8; n++) post_job(r, 1, 40 + n, 300, 1, 0, 0, number);
+      doorbell(r);
+    end
+    repeat (600) @(posedge clk);
+    // Abort every job, running, waiting in the table or still in its ring
+    foreach (jobs[j]) begin
+      reg_write(R_ABORT_REQ, (jobs[j].ring << 8) | jobs[j].index);
+      jobs[j].expect_status = S_ABORTED;
+      aborted++;
+    end
+    back_to_back_before = cpl_back_to_back;
+    run_until_complete(16, 40000, "aborted burst");
+    u_dec.run_min = 1;
+    u_dec.run_max = 3;
+    u_dec.capacity = 2;
+    for (int n = 0; n < 24; n++) post_job(n % 4, 1, 40, 300, 1, 0, (n % 5 == 4) ? 0 : 3, number);
+    for (int r = 0; r < 4; r++) doorbell(r);
+    run_until_complete(40, 40000, "CRC failure burst");
+    $display("[tb] counters: %0d completions in the cycle after another",
+             cpl_back_to_back - back_to_back_before);
+    if (cpl_back_to_back == back_to_back_before) fail("no completions in consecutive cycles");
+    for (int c = 0; c < 8; c++) expected[c] = 0;
+    foreach (jobs[j]) expected[jobs[j].expect_status]++;
+    check_eq("aborted jobs expected", expected[S_ABORTED], aborted);
+    for (int c = 0; c < 8; c++)
+      reg_expect(R_CNT_STATUS + 16'(4 * c), expected[c], $sformatf("CNT_STATUS[%0d] after the bursts", c));
+  endtask
+
   // Reset in the middle of traffic
   task automatic test_reset_mid_traffic();
     int number;
@@ -1994,7 +2103,7 @@ module tb_jobq;
     $display("[tb] reset in mid-traffic, then a clean run");
     system_reset();
     for (int r = 0; r < 4; r++) begin
-      for (int n = 0; n < 8; n++) post_job(r, (n % 2) ? 2 : 1, 40, 300, 1, 0, 0, number);
+      for (int n = 0; n < 8; n++) post_job(r, 1, 40 + n, 300, 1, 0, 0, number);
       doorbell(r);
     end
     repeat (700) @(posedge clk);
@@ -2039,6 +2148,7 @@ module tb_jobq;
     test_abort_random();
     test_abort_shared_word();
     test_abort_sweep();
+    test_counter_burst();
     test_reset_mid_traffic();
     test_comb_registers();
     test_comb_busy();
