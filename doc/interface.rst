@@ -118,8 +118,10 @@ Ports
      - Level interrupt, high while ``IRQ_STATUS & IRQ_MASK`` is nonzero
 
 The register slave accepts one read and one write at a time. A read and a
-write may be in progress together, and their order is free. A write takes
-effect in the cycle before its write response is given. A read returns the
+write may be in progress together, and their order is free. The slave takes
+a write's address and data in the same cycle, once both are offered, and the
+write takes effect in that cycle, the one before its write response is
+given. A read returns the
 register as it stands in the cycle its address is accepted.
 
 Master port rules
@@ -371,8 +373,8 @@ Registers are 32 bits wide. Unlisted addresses inside 0x0000 to 0x0FFF and
 every address above answer ``SLVERR``; writes to them have no effect.
 Reserved bits read as 0. Read-only registers ignore writes and answer
 ``OKAY``, and write-only registers read as 0 with ``OKAY``. The high halves
-of the base registers keep all 32 bits, and address bits above
-``ADDR_WIDTH`` are ignored.
+of the base registers keep the address bits below ``ADDR_WIDTH`` (bits 7:0
+in the shipped builds), and their other bits read as 0.
 
 .. list-table::
    :header-rows: 1

@@ -75,6 +75,9 @@ module ogc_regs #(
   localparam CNT_RD = 1;
   localparam CNT_WR = 2;
   localparam COUNT_AW = 4;
+  // High base bits kept, those below ADDR_WIDTH
+  localparam [31:0] HIGH_MASK = (ADDR_WIDTH >= 64) ? 32'hFFFF_FFFF : (ADDR_WIDTH <= 32) ? 32'd0 :
+      ~(32'hFFFF_FFFF << (ADDR_WIDTH - 32));
   localparam [15:0] MAP_VERSION = 16'd1;
   localparam [31:0] BUILD_VALUE = {
     MAP_VERSION, 8'd0, MAX_L[3:0], 2'b00, ENABLE_COMB[0], ENABLE_ENC[0]
@@ -85,11 +88,6 @@ module ogc_regs #(
   integer                        index;
 
   // Write channel state
-  reg                            aw_held_reg;
-  reg     [`OGC_AXIL_ADDR_W-1:0] aw_addr_reg;
-  reg                            w_held_reg;
-  reg     [`OGC_AXIL_DATA_W-1:0] w_data_reg;
-  reg     [                 3:0] w_strb_reg;
   reg                            b_valid_reg;
   reg     [                 1:0] b_resp_reg;
 
@@ -138,8 +136,6 @@ module ogc_regs #(
   wire    [                31:0] count_rd_data;
 
   // Handshakes, all low in reset
-  assign s_axil_awready = rst_n && !aw_held_reg && !b_valid_reg;
-  assign s_axil_wready  = rst_n && !w_held_reg && !b_valid_reg;
   assign s_axil_bvalid  = rst_n && b_valid_reg;
   assign s_axil_bresp   = b_resp_reg;
   // A read waits while a completion counter is updated, so that it returns the counter as it stands
@@ -149,14 +145,12 @@ module ogc_regs #(
   assign s_axil_rresp   = r_resp_reg;
   assign s_axil_rdata   = r_data_reg;
 
-  wire aw_fire = s_axil_awvalid && s_axil_awready;
-  wire w_fire = s_axil_wvalid && s_axil_wready;
   wire ar_fire = s_axil_arvalid && s_axil_arready;
 
-  // Write takes effect from the held address and data, so no port reaches a register in one cycle
-  wire [`OGC_AXIL_ADDR_W-1:0] write_addr = aw_addr_reg;
-  wire [`OGC_AXIL_DATA_W-1:0] write_data = w_data_reg;
-  wire [3:0] write_strb = w_strb_reg;
+  // A write is taken once both its address and data are offered, and takes effect in that cycle
+  wire [`OGC_AXIL_ADDR_W-1:0] write_addr = s_axil_awaddr;
+  wire [`OGC_AXIL_DATA_W-1:0] write_data = s_axil_wdata;
+  wire [3:0] write_strb = s_axil_wstrb;
   wire [31:0] strb_mask = {
     {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
   };
@@ -241,8 +235,11 @@ module ogc_regs #(
   // counter clear waits while the counter RAM writes an increment
   wire [3:0] write_counter = write_addr[5:2];
   wire write_status_counter = (write_select == SEL_COUNTER) && !write_counter[3];
-  wire write_go = aw_held_reg && w_held_reg && (write_select != SEL_ABORT_REQ || abort_req_ready) &&
-      !(write_status_counter && count_write_reg);
+  wire write_go = rst_n && s_axil_awvalid && s_axil_wvalid && !b_valid_reg &&
+      (write_select != SEL_ABORT_REQ || abort_req_ready) && !(write_status_counter && count_write_reg);
+
+  assign s_axil_awready = write_go;
+  assign s_axil_wready  = write_go;
   wire [`OGC_RING_W-1:0] write_ring = write_addr[6:5];
   wire [            4:0] write_field = write_addr[4:0];
   wire                   write_ok = (write_select != SEL_NONE);
@@ -252,40 +249,16 @@ module ogc_regs #(
   wire [            4:0] read_field = s_axil_araddr[4:0];
   wire [            3:0] read_counter = s_axil_araddr[5:2];
 
-  // Write channel handshakes
+  // Write response
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_held_reg <= 1'b0;
-      w_held_reg  <= 1'b0;
       b_valid_reg <= 1'b0;
       b_resp_reg  <= `OGC_RESP_OKAY;
-    end else begin
-      if (write_go) begin
-        aw_held_reg <= 1'b0;
-        w_held_reg  <= 1'b0;
-        b_valid_reg <= 1'b1;
-        b_resp_reg  <= write_ok ? `OGC_RESP_OKAY : `OGC_RESP_SLVERR;
-      end else begin
-        if (aw_fire) begin
-          aw_held_reg <= 1'b1;
-        end
-        if (w_fire) begin
-          w_held_reg <= 1'b1;
-        end
-        if (b_valid_reg && s_axil_bready) begin
-          b_valid_reg <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (aw_fire) begin
-      aw_addr_reg <= s_axil_awaddr;
-    end
-    if (w_fire) begin
-      w_data_reg <= s_axil_wdata;
-      w_strb_reg <= s_axil_wstrb;
+    end else if (write_go) begin
+      b_valid_reg <= 1'b1;
+      b_resp_reg  <= write_ok ? `OGC_RESP_OKAY : `OGC_RESP_SLVERR;
+    end else if (b_valid_reg && s_axil_bready) begin
+      b_valid_reg <= 1'b0;
     end
   end
 
@@ -452,7 +425,7 @@ module ogc_regs #(
         cq_base_lo_reg <= cq_base_lo_new[31:4];
       end
       if (wr_cq_base_hi) begin
-        cq_base_hi_reg <= merge(cq_base_hi_reg, write_data, strb_mask);
+        cq_base_hi_reg <= merge(cq_base_hi_reg, write_data, strb_mask) & HIGH_MASK;
       end
       if (wr_cq_log2size) begin
         cq_log2size_reg <= cq_log2size_new[3:0];
@@ -464,7 +437,7 @@ module ogc_regs #(
         comb_base_lo_reg <= comb_base_lo_new[31:11];
       end
       if (wr_comb_base_hi) begin
-        comb_base_hi_reg <= merge(comb_base_hi_reg, write_data, strb_mask);
+        comb_base_hi_reg <= merge(comb_base_hi_reg, write_data, strb_mask) & HIGH_MASK;
       end
       if (wr_comb_timeout) begin
         comb_timeout_reg <= comb_timeout_new[15:0];
@@ -505,7 +478,7 @@ module ogc_regs #(
             ring_base_lo_reg[ring] <= base_lo_new[31:6];
           end
           if (ring_hit && write_field == `OGC_RING_BASE_HI) begin
-            ring_base_hi_reg[ring] <= merge(ring_base_hi_reg[ring], write_data, strb_mask);
+            ring_base_hi_reg[ring] <= merge(ring_base_hi_reg[ring], write_data, strb_mask) & HIGH_MASK;
           end
           if (ring_hit && write_field == `OGC_RING_LOG2SIZE) begin
             ring_log2size_reg[ring] <= log2size_new[3:0];

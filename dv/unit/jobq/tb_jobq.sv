@@ -528,6 +528,8 @@ module tb_jobq;
     s_axil_wvalid  = 1'b1;
     s_axil_bready  = 1'b1;
     while (s_axil_awvalid || s_axil_wvalid) begin
+      // Ready may follow valid in the same cycle
+      #1;
       aw_take = s_axil_awvalid && s_axil_awready;
       w_take  = s_axil_wvalid && s_axil_wready;
       @(negedge clk);
@@ -580,6 +582,7 @@ module tb_jobq;
     a_wvalid  = 1'b1;
     a_bready  = 1'b1;
     while (a_awvalid || a_wvalid) begin
+      #1;
       aw_take = a_awvalid && a_awready;
       w_take  = a_wvalid && a_wready;
       @(negedge clk);
@@ -621,6 +624,8 @@ module tb_jobq;
   // Write in the same cycle as a status event, with both channels idle
   task automatic alone_write_with_event(input logic [15:0] addr, input logic [31:0] data,
                                         input int which);
+    // Raise the event in the cycle the write takes effect, the handshake
+    // cycle, which is the one before BVALID
     @(negedge clk);
     a_awaddr  = addr;
     a_awvalid = 1'b1;
@@ -628,24 +633,20 @@ module tb_jobq;
     a_wstrb   = 4'hF;
     a_wvalid  = 1'b1;
     a_bready  = 1'b1;
-    #1;
-    if (!(a_awready && a_wready)) fail("alone write with event: channels were not ready");
-
-    // Raise the event in the cycle the write takes effect, the one before BVALID
-    @(negedge clk);
-    a_awvalid = 1'b0;
-    a_wvalid = 1'b0;
     case (which)
       0: a_cpl_event = 1'b1;
       1: a_halt_event = 4'b0001;
       default: a_fetch_err_event = 1'b1;
     endcase
+    #1;
+    if (!(a_awready && a_wready)) fail("alone write with event: channels were not ready");
     @(negedge clk);
-    if (!a_bvalid) fail("alone write with event: no write response after the write cycle");
+    a_awvalid = 1'b0;
+    a_wvalid = 1'b0;
     a_cpl_event = 1'b0;
     a_halt_event = 4'b0000;
     a_fetch_err_event = 1'b0;
-    while (!a_bvalid) @(negedge clk);
+    if (!a_bvalid) fail("alone write with event: no write response after the write cycle");
     @(negedge clk);
     a_bready = 1'b0;
   endtask
@@ -1127,7 +1128,8 @@ module tb_jobq;
     alone_expect(R_COMB_BASE_LO, ENABLE_COMB ? 32'hFFFF_F800 : 32'h0,
                  "COMB_BASE_LO low bits read 0, all of it without the store");
     alone_write(R_COMB_BASE_HI, 32'h89AB_CDEF);
-    alone_expect(R_COMB_BASE_HI, ENABLE_COMB ? 32'h89AB_CDEF : 32'h0, "COMB_BASE_HI");
+    alone_expect(R_COMB_BASE_HI, ENABLE_COMB ? 32'h0000_00EF : 32'h0,
+                 "COMB_BASE_HI keeps the bits below ADDR_WIDTH");
     alone_write(ring_reg(2, RING_BASE_LO), 32'h1234_5678);
     alone_expect(ring_reg(2, RING_BASE_LO), 32'h1234_5640, "RING_BASE_LO low bits read 0");
     alone_write(ring_reg(2, RING_BASE_HI), 32'h0000_00AB);
@@ -1136,10 +1138,14 @@ module tb_jobq;
     alone_expect(ring_reg(1, RING_PROD), 32'h37, "RING_PROD");
     alone_write(ring_reg(1, RING_PROD), 32'hFFFF_FF99, 4'b0010);
     alone_expect(ring_reg(1, RING_PROD), 32'h37, "RING_PROD after a write of byte 1 only");
+    // The high half keeps address bits 39:32 only
     alone_write(R_CQ_BASE_HI, 32'h1122_3344, 4'b0101);
-    alone_expect(R_CQ_BASE_HI, 32'h0022_0044, "CQ_BASE_HI under WSTRB 0101");
-    alone_write(R_CQ_BASE_HI, 32'hAABB_CCDD, 4'b1000);
-    alone_expect(R_CQ_BASE_HI, 32'hAA22_0044, "CQ_BASE_HI under WSTRB 1000");
+    alone_expect(R_CQ_BASE_HI, 32'h0000_0044, "CQ_BASE_HI under WSTRB 0101");
+    alone_write(R_CQ_BASE_HI, 32'hAABB_CCDD, 4'b1110);
+    alone_expect(R_CQ_BASE_HI, 32'h0000_0044, "CQ_BASE_HI under WSTRB 1110");
+    alone_write(R_CQ_BASE_HI, 32'hAABB_CCDD, 4'b0001);
+    alone_expect(R_CQ_BASE_HI, 32'h0000_00DD, "CQ_BASE_HI under WSTRB 0001");
+    check_eq("completion ring base output", a_cq_base, 40'hDD_0000_0000 | a_cq_base[31:0]);
     alone_write(R_COMB_TIMEOUT, 32'hFFFF_FFFF);
     alone_expect(R_COMB_TIMEOUT, ENABLE_COMB ? 32'h0000_FFFF : 32'h0, "COMB_TIMEOUT");
     alone_write(R_CQ_CONS, 32'hFFFF_FFFF);
