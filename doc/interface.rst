@@ -593,7 +593,8 @@ A completion record is written only after every write of its job has been
 answered. ``CQ_PROD`` advances, and interrupt bit 0 is set, after the record's
 own write response. The completion ring is full when ``(CQ_PROD + 1) mod
 size`` equals ``CQ_CONS``. While it is full, completions wait and none is
-dropped. Software frees records by writing ``CQ_CONS``, and the block sees the
+dropped. You program ``CQ_BASE`` and ``CQ_LOG2SIZE`` while no job is in the
+block. Software frees records by writing ``CQ_CONS``, and the block sees the
 new value from the next cycle.
 
 Errors

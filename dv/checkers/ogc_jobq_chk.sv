@@ -82,9 +82,7 @@ module ogc_jobq_chk #(
 );
 
   localparam [2:0] ST_FREE = 3'd0;
-  localparam [2:0] ST_PEND = 3'd1;
-  localparam [2:0] ST_WAIT = 3'd2;
-  localparam [2:0] ST_ISSUE = 3'd3;
+  localparam [2:0] ST_QUEUED = 3'd1;
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_DONE = 3'd5;
   localparam [2:0] ST_CPL = 3'd6;
@@ -169,13 +167,13 @@ module ogc_jobq_chk #(
   a_command_end :
   assert property (command_end |-> {1'b0, desc_reg} == head_count - 3'd1);
 
-  // Only validated jobs of the right type are offered, from the offered state
+  // Only validated jobs of the right type are offered, from the queued state
   a_dec_valid_job :
   assert property (dec_job_valid |->
-      entry_state_reg[dec_job_id] == ST_ISSUE && !entry_invalid_reg[dec_job_id] && !entry_enc_reg[dec_job_id]);
+      entry_state_reg[dec_job_id] == ST_QUEUED && !entry_invalid_reg[dec_job_id] && !entry_enc_reg[dec_job_id]);
   a_enc_valid_job :
   assert property (enc_job_valid |->
-      entry_state_reg[enc_job_id] == ST_ISSUE && !entry_invalid_reg[enc_job_id] && entry_enc_reg[enc_job_id]);
+      entry_state_reg[enc_job_id] == ST_QUEUED && !entry_invalid_reg[enc_job_id] && entry_enc_reg[enc_job_id]);
 
   // A combining decode is never offered on a busy context, including the
   // cycle of its handshake
@@ -221,7 +219,8 @@ module ogc_jobq_chk #(
       end
 
       a_state_legal :
-      assert property (state <= ST_CPL);
+      assert property (state == ST_FREE || state == ST_QUEUED || state == ST_RUN || state == ST_DONE ||
+          state == ST_CPL);
       a_enter_free :
       assert property (state == ST_FREE && last_state_reg != ST_FREE |-> last_freed_reg);
       a_enter_cpl :

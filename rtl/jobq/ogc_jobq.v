@@ -110,11 +110,9 @@ module ogc_jobq #(
   localparam IDX_W = `OGC_RING_IDX_W;
   localparam AW = ADDR_WIDTH;
 
-  // Entry states
+  // Entry states. A job is queued from its commit until an engine takes it.
   localparam [2:0] ST_FREE = 3'd0;
-  localparam [2:0] ST_PEND = 3'd1;
-  localparam [2:0] ST_WAIT = 3'd2;
-  localparam [2:0] ST_ISSUE = 3'd3;
+  localparam [2:0] ST_QUEUED = 3'd1;
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_DONE = 3'd5;
   localparam [2:0] ST_CPL = 3'd6;
@@ -326,10 +324,6 @@ module ogc_jobq #(
   wire [JOB_W-1:0] dec_drop_id;
   wire             enc_drop;
   wire [JOB_W-1:0] enc_drop_id;
-  wire             dec_issue;
-  wire [JOB_W-1:0] dec_issue_id;
-  wire             enc_issue;
-  wire [JOB_W-1:0] enc_issue_id;
   wire             dec_accept;
   wire             enc_accept;
   wire [RINGS-1:0] dec_pop;
@@ -357,10 +351,6 @@ module ogc_jobq #(
       .dec_drop_id     (dec_drop_id),
       .enc_drop        (enc_drop),
       .enc_drop_id     (enc_drop_id),
-      .dec_issue       (dec_issue),
-      .dec_issue_id    (dec_issue_id),
-      .enc_issue       (enc_issue),
-      .enc_issue_id    (enc_issue_id),
       .dec_accept      (dec_accept),
       .enc_accept      (enc_accept),
       .dec_pop         (dec_pop),
@@ -530,7 +520,7 @@ module ogc_jobq #(
       entry_ran_reg       <= {JOBS{1'b0}};
     end else begin
       if (commit) begin
-        entry_state_reg[desc_id_reg]     <= ST_PEND;
+        entry_state_reg[desc_id_reg]     <= ST_QUEUED;
         entry_ring_reg[desc_id_reg]      <= head_ring;
         entry_index_reg[desc_id_reg]     <= commit_index[JOB_W-1:0];
         entry_enc_reg[desc_id_reg]       <= check_enc_reg;
@@ -539,8 +529,8 @@ module ogc_jobq #(
         entry_fetch_err_reg[desc_id_reg] <= 1'b0;
         entry_ran_reg[desc_id_reg]       <= 1'b0;
       end
-      if (release_reg) begin
-        entry_state_reg[release_id] <= release_run ? ST_WAIT : ST_DONE;
+      if (release_drop) begin
+        entry_state_reg[release_id] <= ST_DONE;
         if (release_err_reg) begin
           entry_fetch_err_reg[release_id] <= 1'b1;
         end
@@ -550,12 +540,6 @@ module ogc_jobq #(
       end
       if (enc_drop) begin
         entry_state_reg[enc_drop_id] <= ST_DONE;
-      end
-      if (dec_issue) begin
-        entry_state_reg[dec_issue_id] <= ST_ISSUE;
-      end
-      if (enc_issue) begin
-        entry_state_reg[enc_issue_id] <= ST_ISSUE;
       end
       if (dec_accept) begin
         entry_state_reg[dec_job_id] <= ST_RUN;

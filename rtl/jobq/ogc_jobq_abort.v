@@ -52,9 +52,7 @@ module ogc_jobq_abort (
 
   // Entry states, as in the job table
   localparam [2:0] ST_FREE = 3'd0;
-  localparam [2:0] ST_PEND = 3'd1;
-  localparam [2:0] ST_WAIT = 3'd2;
-  localparam [2:0] ST_ISSUE = 3'd3;
+  localparam [2:0] ST_QUEUED = 3'd1;
   localparam [2:0] ST_RUN = 3'd4;
 
   // Abort results
@@ -131,8 +129,7 @@ module ogc_jobq_abort (
   // A running job is flagged too, so that it completes ABORTED even when
   // its engine finishes before the engine abort arrives
   wire abort_flag = abort_act && abort_hit &&
-      (abort_hit_state == ST_PEND || abort_hit_state == ST_WAIT || abort_hit_state == ST_ISSUE ||
-       abort_hit_state == ST_RUN);
+      (abort_hit_state == ST_QUEUED || abort_hit_state == ST_RUN);
   wire abort_running = abort_act && abort_hit && abort_hit_state == ST_RUN;
   wire abort_ring_set = abort_act && !abort_hit && abort_in_ring;
   wire abort_found = abort_flag || abort_ring_set;

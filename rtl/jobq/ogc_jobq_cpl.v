@@ -59,12 +59,11 @@ module ogc_jobq_cpl #(
   localparam IDX_W = `OGC_RING_IDX_W;
   localparam CQ_W = `OGC_CQ_IDX_W;
   localparam MAX_INFLIGHT = 4;
-  localparam FLIGHT_W = JOB_W + `OGC_RING_W + `OGC_STATUS_W;
+  localparam FLIGHT_W = JOB_W + `OGC_STATUS_W;
   localparam RESULT_W = 39;
 
   reg     [        IDX_W-1:0] next_index_reg    [0:RINGS-1];
   reg     [        IDX_W-1:0] cons_index_reg    [0:RINGS-1];
-  reg     [         JOBS-1:0] match_reg;
   reg     [         CQ_W-1:0] cq_write_reg;
   reg     [         CQ_W-1:0] cq_prod_reg;
   reg                         fatal_reg;
@@ -84,7 +83,7 @@ module ogc_jobq_cpl #(
   reg                         stage_invalid_reg;
   reg                         stage_abort_reg;
   reg                         stage_ran_reg;
-  reg     [   ADDR_WIDTH-1:0] stage_addr_reg;
+  reg     [         CQ_W-1:0] stage_cq_reg;
 
   integer                     ring_index;
   integer                     job_index;
@@ -114,15 +113,12 @@ module ogc_jobq_cpl #(
     end
   endgenerate
 
-  // Entries that are next in their ring, registered for timing
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      match_reg <= {JOBS{1'b0}};
-    end else begin
-      for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
-        match_reg[job_index] <= entry_done[job_index] && (entry_tag[job_index*JOB_W+:JOB_W] ==
-            next_index[entry_ring[job_index*`OGC_RING_W+:`OGC_RING_W]][JOB_W-1:0]);
-      end
+  // Entries that are next in their ring
+  reg [JOBS-1:0] match;
+  always @(*) begin
+    for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
+      match[job_index] = entry_done[job_index] && (entry_tag[job_index*JOB_W+:JOB_W] ==
+          next_index[entry_ring[job_index*`OGC_RING_W+:`OGC_RING_W]][JOB_W-1:0]);
     end
   end
 
@@ -130,7 +126,7 @@ module ogc_jobq_cpl #(
   always @(*) begin
     ring_request = {RINGS{1'b0}};
     for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
-      if (match_reg[job_index]) begin
+      if (match[job_index]) begin
         ring_request[entry_ring[job_index*`OGC_RING_W+:`OGC_RING_W]] = 1'b1;
       end
     end
@@ -170,7 +166,7 @@ module ogc_jobq_cpl #(
       end
     end
     for (job_index = 0; job_index < JOBS; job_index = job_index + 1) begin
-      if (match_reg[job_index] && entry_ring[job_index*`OGC_RING_W+:`OGC_RING_W] == pick_ring) begin
+      if (match[job_index] && entry_ring[job_index*`OGC_RING_W+:`OGC_RING_W] == pick_ring) begin
         pick_id = job_index[JOB_W-1:0];
       end
     end
@@ -257,7 +253,7 @@ module ogc_jobq_cpl #(
       stage_invalid_reg   <= entry_invalid[pick_id];
       stage_abort_reg     <= entry_abort[pick_id];
       stage_ran_reg       <= entry_ran[pick_id];
-      stage_addr_reg      <= cq_base + {{(ADDR_WIDTH - CQ_W - 4) {1'b0}}, cq_write, 4'd0};
+      stage_cq_reg        <= cq_write;
     end
   end
 
@@ -282,7 +278,8 @@ module ogc_jobq_cpl #(
   };
 
   assign wr_cmd_valid  = rst_n && stage_valid_reg && !cmd_sent_reg;
-  assign wr_cmd_addr   = stage_addr_reg;
+  // The completion ring is set up while no job is in the block, so its base holds
+  assign wr_cmd_addr   = cq_base + {{(ADDR_WIDTH - CQ_W - 4) {1'b0}}, stage_cq_reg, 4'd0};
   assign wr_cmd_len    = `OGC_CPL_BYTES;
   assign wr_data_valid = rst_n && stage_valid_reg && !data_sent_reg;
   assign wr_data       = {32'd0, record_word2, record_word1, record_word0};
@@ -299,7 +296,7 @@ module ogc_jobq_cpl #(
       .rst_n    (rst_n),
       .in_valid (cmd_fire),
       .in_ready (flight_ready),
-      .in_data  ({stage_id_reg, stage_ring_reg, stage_status}),
+      .in_data  ({stage_id_reg, stage_status}),
       .out_valid(flight_valid),
       .out_ready(wr_done_valid),
       .out_data (flight_data),
@@ -307,7 +304,7 @@ module ogc_jobq_cpl #(
   );
 
   wire [        JOB_W-1:0] done_id = flight_data[FLIGHT_W-1-:JOB_W];
-  wire [  `OGC_RING_W-1:0] done_ring = flight_data[`OGC_STATUS_W+:`OGC_RING_W];
+  wire [  `OGC_RING_W-1:0] done_ring = entry_ring[done_id*`OGC_RING_W+:`OGC_RING_W];
   wire [`OGC_STATUS_W-1:0] done_status = flight_data[`OGC_STATUS_W-1:0];
   wire                     done_ok = wr_done_valid && !wr_done_err && !fatal_reg;
 

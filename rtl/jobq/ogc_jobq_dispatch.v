@@ -27,10 +27,6 @@ module ogc_jobq_dispatch #(
     output wire [           `OGC_JOB_W-1:0] dec_drop_id,
     output wire                             enc_drop,
     output wire [           `OGC_JOB_W-1:0] enc_drop_id,
-    output wire                             dec_issue,
-    output wire [           `OGC_JOB_W-1:0] dec_issue_id,
-    output wire                             enc_issue,
-    output wire [           `OGC_JOB_W-1:0] enc_issue_id,
     output wire                             dec_accept,
     output wire                             enc_accept,
     output wire [       `OGC_NUM_RINGS-1:0] dec_pop,
@@ -306,10 +302,6 @@ module ogc_jobq_dispatch #(
   assign dec_drop_id      = dec_head;
   assign enc_drop         = enc_skip;
   assign enc_drop_id      = enc_head;
-  assign dec_issue        = dec_offer;
-  assign dec_issue_id     = dec_id_reg;
-  assign enc_issue        = enc_take;
-  assign enc_issue_id     = enc_head;
 
   assign dec_job_valid    = rst_n && dec_valid_reg;
   assign dec_job_id       = dec_id_reg;

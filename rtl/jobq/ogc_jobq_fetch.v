@@ -47,7 +47,7 @@ module ogc_jobq_fetch #(
   wire    [     IDX_W-1:0] fetch_index    [0:RINGS-1];
   wire    [     IDX_W-1:0] ring_mask      [0:RINGS-1];
   reg                      cmd_valid_reg;
-  reg     [ADDR_WIDTH-1:0] cmd_addr_reg;
+  reg     [     IDX_W-1:0] cmd_index_reg;
   reg     [           2:0] cmd_count_reg;
   reg                      issued_reg;
   reg     [    RING_W-1:0] issued_ring_reg;
@@ -173,8 +173,7 @@ module ogc_jobq_fetch #(
 
   always @(posedge clk) begin
     if (issue) begin
-      cmd_addr_reg    <= ring_base[pick_ring_reg*ADDR_WIDTH+:ADDR_WIDTH] +
-          {{(ADDR_WIDTH - IDX_W - 6) {1'b0}}, grant_index, 6'd0};
+      cmd_index_reg   <= grant_index;
       cmd_count_reg   <= count[2:0];
       issued_ring_reg <= pick_ring_reg;
     end
@@ -185,7 +184,9 @@ module ogc_jobq_fetch #(
   assign issue_count  = cmd_count_reg;
 
   assign rd_cmd_valid = rst_n && cmd_valid_reg;
-  assign rd_cmd_addr  = cmd_addr_reg;
+  // A ring's base changes only while the ring is empty, so no read of it is pending
+  assign rd_cmd_addr  = ring_base[issued_ring_reg*ADDR_WIDTH+:ADDR_WIDTH] +
+      {{(ADDR_WIDTH - IDX_W - 6) {1'b0}}, cmd_index_reg, 6'd0};
   assign rd_cmd_len   = {9'd0, cmd_count_reg, 4'd0} << 2;
 
   // Reads whose data is due
