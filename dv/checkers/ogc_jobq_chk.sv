@@ -288,6 +288,8 @@ module ogc_jobq_chk #(
   assert property ((bits_set_en || bits_clear_en || rd_cmd_valid) |-> bits_ready);
   a_bits_one_update :
   assert property (!(bits_set_en && bits_clear_en));
+  a_bits_spacing :
+  assert property (bits_set_en || bits_clear_en |=> !bits_set_en && !bits_clear_en);
 
   reg [1023:0] bits_shadow_reg;
   reg          bits_expect_reg;

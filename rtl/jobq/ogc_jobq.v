@@ -129,7 +129,8 @@ module ogc_jobq #(
   reg [  JOBS-1:0] entry_enc_reg;
   reg [  JOBS-1:0] entry_invalid_reg;
   reg [  JOBS-1:0] entry_abort_reg;
-  reg [  JOBS-1:0] entry_fetch_err_reg;
+  // An entry that never ran is marked ran and invalid when its descriptor
+  // read failed
   reg [  JOBS-1:0] entry_ran_reg;
 
   // Ring state
@@ -421,7 +422,6 @@ module ogc_jobq #(
       .entry_done     (entry_done_flat),
       .entry_ring     (entry_ring_flat),
       .entry_tag      (entry_index_flat),
-      .entry_fetch_err(entry_fetch_err_reg),
       .entry_invalid  (entry_invalid_reg),
       .entry_abort    (entry_abort_reg),
       .entry_ran      (entry_ran_reg),
@@ -464,9 +464,21 @@ module ogc_jobq #(
   wire             commit_abort_valid;
   wire             commit_abort;
 
-  // Act only in a cycle in which nothing else moves a job between states
+  // Act only in a cycle in which nothing else moves a job between states,
+  // and not next to a commit, so that abort-bit updates are two cycles apart
+  reg commit_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_last_reg <= 1'b0;
+    end else begin
+      commit_last_reg <= commit;
+    end
+  end
+
   wire abort_stall = rd_fire || release_reg || (|dec_pop) || (|enc_pop) || dec_accept ||
-      enc_accept || dec_done_fire || enc_done_fire || take_valid;
+      enc_accept || dec_done_fire || enc_done_fire || take_valid || beat_reg == 2'd2 ||
+      commit_last_reg;
 
   ogc_jobq_abort u_abort (
       .clk               (clk),
@@ -516,7 +528,6 @@ module ogc_jobq #(
       entry_enc_reg       <= {JOBS{1'b0}};
       entry_invalid_reg   <= {JOBS{1'b0}};
       entry_abort_reg     <= {JOBS{1'b0}};
-      entry_fetch_err_reg <= {JOBS{1'b0}};
       entry_ran_reg       <= {JOBS{1'b0}};
     end else begin
       if (commit) begin
@@ -526,13 +537,13 @@ module ogc_jobq #(
         entry_enc_reg[desc_id_reg]       <= check_enc_reg;
         entry_invalid_reg[desc_id_reg]   <= !check_valid_reg;
         entry_abort_reg[desc_id_reg]     <= 1'b0;
-        entry_fetch_err_reg[desc_id_reg] <= 1'b0;
         entry_ran_reg[desc_id_reg]       <= 1'b0;
       end
       if (release_drop) begin
         entry_state_reg[release_id] <= ST_DONE;
         if (release_err_reg) begin
-          entry_fetch_err_reg[release_id] <= 1'b1;
+          entry_invalid_reg[release_id] <= 1'b1;
+          entry_ran_reg[release_id]     <= 1'b1;
         end
       end
       if (dec_drop) begin

@@ -65,41 +65,14 @@ module ogc_jobq_abort_bits (
     end
   end
 
-  // Write stage. The RAM read of a word written back in the same cycle
-  // returns the word before that write, which differs from it in the one
-  // bit just updated, so that bit is forwarded.
-  reg               forward_reg;
-  reg [WORD_AW-1:0] forward_word_reg;
-  reg [  BIT_W-1:0] forward_bit_reg;
-  reg               forward_value_reg;
-
+  // Write stage. Updates come at least two cycles apart (the abort unit
+  // waits around a commit), so a read never misses the write before it.
   wire [WORD_W-1:0] ram_word;
-  reg  [WORD_W-1:0] old_word;
   reg  [WORD_W-1:0] new_word;
 
   always @(*) begin
-    old_word = ram_word;
-    if (forward_reg && forward_word_reg == op_word_reg) begin
-      old_word[forward_bit_reg] = forward_value_reg;
-    end
-    new_word = old_word;
+    new_word = ram_word;
     new_word[op_bit_reg] = op_set_reg;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      forward_reg <= 1'b0;
-    end else begin
-      forward_reg <= op_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (op_reg) begin
-      forward_word_reg  <= op_word_reg;
-      forward_bit_reg   <= op_bit_reg;
-      forward_value_reg <= op_set_reg;
-    end
   end
 
   ogc_ram_1r1w #(
@@ -117,6 +90,6 @@ module ogc_jobq_abort_bits (
 
   assign ready      = !sweep_reg;
   assign read_valid = op_reg && !op_set_reg;
-  assign read_bit   = old_word[op_bit_reg];
+  assign read_bit   = ram_word[op_bit_reg];
 
 endmodule

@@ -7,11 +7,11 @@ module ogc_jobq_cpl #(
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
-    // Finished jobs in the table, each with the low bits of its ring index
+    // Finished jobs in the table, each with the low bits of its ring index.
+    // A job marked both ran and invalid had its descriptor read fail.
     input  wire [                `OGC_JOBS-1:0] entry_done,
     input  wire [    `OGC_JOBS*`OGC_RING_W-1:0] entry_ring,
     input  wire [     `OGC_JOBS*`OGC_JOB_W-1:0] entry_tag,
-    input  wire [                `OGC_JOBS-1:0] entry_fetch_err,
     input  wire [                `OGC_JOBS-1:0] entry_invalid,
     input  wire [                `OGC_JOBS-1:0] entry_abort,
     input  wire [                `OGC_JOBS-1:0] entry_ran,
@@ -249,10 +249,10 @@ module ogc_jobq_cpl #(
       stage_id_reg        <= pick_id;
       stage_ring_reg      <= pick_ring;
       stage_index_reg     <= next_index[pick_ring];
-      stage_fetch_err_reg <= entry_fetch_err[pick_id];
+      stage_fetch_err_reg <= entry_ran[pick_id] && entry_invalid[pick_id];
       stage_invalid_reg   <= entry_invalid[pick_id];
       stage_abort_reg     <= entry_abort[pick_id];
-      stage_ran_reg       <= entry_ran[pick_id];
+      stage_ran_reg       <= entry_ran[pick_id] && !entry_invalid[pick_id];
       stage_cq_reg        <= cq_write;
     end
   end

@@ -1022,29 +1022,42 @@ module tb_jobq;
     end
   end
 
-  // Abort-bit RAM: updates of one word in consecutive cycles, counted so
-  // that the tests can show they reached both orders
+  // Abort-bit RAM: updates of one word close together, counted so that the
+  // tests can show they reached both orders at the closest spacing
   int abort_set_after_clear = 0;
   int abort_clear_after_set = 0;
   longint unsigned reset_end_cycle = 0;
   longint unsigned first_fetch_cycle = 0;
   bit fetch_seen = 0;
+  longint unsigned bits_last_cycle = 0;
+  logic [4:0] bits_last_word;
+  bit bits_last_set;
+  bit bits_seen = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fetch_seen <= 0;
+      bits_seen <= 0;
       reset_end_cycle <= cycle + 1;
     end else begin
       if (rd_cmd_valid && rd_cmd_ready && !fetch_seen) begin
         fetch_seen <= 1;
         first_fetch_cycle <= cycle;
       end
-      if (u_jobq.u_abort.u_abort_bits.op_reg && u_jobq.u_abort.u_abort_bits.forward_reg &&
-          u_jobq.u_abort.u_abort_bits.forward_word_reg == u_jobq.u_abort.u_abort_bits.op_word_reg) begin
-        if (u_jobq.u_abort.u_abort_bits.op_set_reg && !u_jobq.u_abort.u_abort_bits.forward_value_reg)
-          abort_set_after_clear <= abort_set_after_clear + 1;
-        if (!u_jobq.u_abort.u_abort_bits.op_set_reg && u_jobq.u_abort.u_abort_bits.forward_value_reg)
-          abort_clear_after_set <= abort_clear_after_set + 1;
+      if (u_jobq.u_abort.u_abort_bits.set_en || u_jobq.u_abort.u_abort_bits.clear_en) begin
+        logic [4:0] word;
+        bit is_set;
+        is_set = u_jobq.u_abort.u_abort_bits.set_en;
+        word = is_set ? {u_jobq.u_abort.u_abort_bits.set_ring, u_jobq.u_abort.u_abort_bits.set_index[7:5]} :
+            {u_jobq.u_abort.u_abort_bits.clear_ring, u_jobq.u_abort.u_abort_bits.clear_index[7:5]};
+        if (bits_seen && cycle - bits_last_cycle <= 2 && word == bits_last_word) begin
+          if (is_set && !bits_last_set) abort_set_after_clear <= abort_set_after_clear + 1;
+          if (!is_set && bits_last_set) abort_clear_after_set <= abort_clear_after_set + 1;
+        end
+        bits_seen <= 1;
+        bits_last_cycle <= cycle;
+        bits_last_word <= word;
+        bits_last_set <= is_set;
       end
     end
   end
@@ -2008,11 +2021,11 @@ module tb_jobq;
       rounds++;
     end
     u_mem.stall_pct = 20;
-    $display("[tb] abort bits: %0d sets right after a clear of the same word, %0d clears right after a set",
+    $display("[tb] abort bits: %0d sets two cycles after a clear of the same word, %0d clears two cycles after a set",
              abort_set_after_clear - set_after_clear_before,
              abort_clear_after_set - clear_after_set_before);
     if (abort_set_after_clear == set_after_clear_before || abort_clear_after_set == clear_after_set_before)
-      fail("shared-word test did not reach updates of one word in consecutive cycles in both orders");
+      fail("shared-word test did not reach updates of one word two cycles apart in both orders");
   endtask
 
   // Abort bits in RAM start from garbage: fill them with ones, then post,
