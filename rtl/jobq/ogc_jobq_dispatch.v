@@ -165,17 +165,22 @@ module ogc_jobq_dispatch #(
     end
   endgenerate
 
-  // Rings whose head decode waits for a busy combining context
+  // Rings whose head decode waits for a busy combining context. One held
+  // ring a cycle is checked against its context's busy bit and let go once
+  // the bit is low; the head is checked again when it is read out.
   reg  [RINGS-1:0] ring_held_reg;
   reg  [CTX_W-1:0] ring_held_ctx_reg [0:RINGS-1];
-  wire [RINGS-1:0] dec_ready_ring;
+  reg  [RING_W-1:0] held_check_reg;
+  wire [RINGS-1:0] dec_ready_ring = dec_queue_valid & ~ring_held_reg;
+  wire held_free = !comb_busy[ring_held_ctx_reg[held_check_reg]];
 
-  generate
-    for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_ready
-      assign dec_ready_ring[ring] = dec_queue_valid[ring] &&
-          !(ring_held_reg[ring] && comb_busy[ring_held_ctx_reg[ring]]);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_check_reg <= {RING_W{1'b0}};
+    end else begin
+      held_check_reg <= held_check_reg + 1'b1;
     end
-  endgenerate
+  end
 
   // Highest ring with a waiting job, per engine
   reg [RING_W-1:0] dec_ring;
@@ -238,10 +243,10 @@ module ogc_jobq_dispatch #(
       always @(posedge clk) begin
         if (!rst_n) begin
           ring_held_reg[ring] <= 1'b0;
-        end else if (dec_pop[ring]) begin
-          ring_held_reg[ring] <= 1'b0;
         end else if (dec_blocked && dec_read_ring_reg == ring) begin
           ring_held_reg[ring] <= 1'b1;
+        end else if (held_check_reg == ring && held_free) begin
+          ring_held_reg[ring] <= 1'b0;
         end
       end
 
