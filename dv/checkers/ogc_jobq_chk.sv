@@ -53,7 +53,7 @@ module ogc_jobq_chk #(
     input wire [          15:0] ring_log2size,
     input wire                  ring_fatal,
     // Internal state
-    input wire [           2:0] entry_state_reg  [0:15],
+    input wire [           1:0] entry_state_reg  [0:15],
     input wire [           1:0] entry_ring_reg   [0:15],
     input wire [           3:0] entry_index_reg  [0:15],
     input wire [          15:0] entry_enc_reg,
@@ -81,11 +81,23 @@ module ogc_jobq_chk #(
     input wire                  bits_read_bit
 );
 
-  localparam [2:0] ST_FREE = 3'd0;
-  localparam [2:0] ST_QUEUED = 3'd1;
-  localparam [2:0] ST_RUN = 3'd4;
-  localparam [2:0] ST_DONE = 3'd5;
-  localparam [2:0] ST_CPL = 3'd6;
+  localparam [1:0] ST_FREE = 2'd0;
+  localparam [1:0] ST_ACTIVE = 2'd1;
+  localparam [1:0] ST_DONE = 2'd2;
+  localparam [1:0] ST_CPL = 2'd3;
+
+  // Jobs an engine holds, from its dispatch handshake to its result
+  reg [15:0] running_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running_reg <= 16'd0;
+    end else begin
+      if (dec_done_valid && dec_done_ready) running_reg[dec_done_id] <= 1'b0;
+      if (enc_done_valid && enc_done_ready) running_reg[enc_done_id] <= 1'b0;
+      if (dec_job_valid && dec_job_ready) running_reg[dec_job_id] <= 1'b1;
+      if (enc_job_valid && enc_job_ready) running_reg[enc_job_id] <= 1'b1;
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -170,10 +182,12 @@ module ogc_jobq_chk #(
   // Only validated jobs of the right type are offered, from the queued state
   a_dec_valid_job :
   assert property (dec_job_valid |->
-      entry_state_reg[dec_job_id] == ST_QUEUED && !entry_invalid_reg[dec_job_id] && !entry_enc_reg[dec_job_id]);
+      entry_state_reg[dec_job_id] == ST_ACTIVE && !running_reg[dec_job_id] &&
+      !entry_invalid_reg[dec_job_id] && !entry_enc_reg[dec_job_id]);
   a_enc_valid_job :
   assert property (enc_job_valid |->
-      entry_state_reg[enc_job_id] == ST_QUEUED && !entry_invalid_reg[enc_job_id] && entry_enc_reg[enc_job_id]);
+      entry_state_reg[enc_job_id] == ST_ACTIVE && !running_reg[enc_job_id] &&
+      !entry_invalid_reg[enc_job_id] && entry_enc_reg[enc_job_id]);
 
   // A combining decode is never offered on a busy context, including the
   // cycle of its handshake
@@ -183,10 +197,10 @@ module ogc_jobq_chk #(
   // Engines return only jobs they run
   a_dec_done_running :
   assert property (dec_done_valid && dec_done_ready |->
-      entry_state_reg[dec_done_id] == ST_RUN && !entry_enc_reg[dec_done_id]);
+      entry_state_reg[dec_done_id] == ST_ACTIVE && running_reg[dec_done_id] && !entry_enc_reg[dec_done_id]);
   a_enc_done_running :
   assert property (enc_done_valid && enc_done_ready |->
-      entry_state_reg[enc_done_id] == ST_RUN && entry_enc_reg[enc_done_id]);
+      entry_state_reg[enc_done_id] == ST_ACTIVE && running_reg[enc_done_id] && entry_enc_reg[enc_done_id]);
 
   // Exactly one record per job: a record starts only from a finished job and
   // a place is freed only by its own record's response
@@ -202,11 +216,11 @@ module ogc_jobq_chk #(
   genvar entry;
   generate
     for (entry = 0; entry < 16; entry = entry + 1) begin : g_entry
-      wire [2:0] state = entry_state_reg[entry];
+      wire [1:0] state = entry_state_reg[entry];
       wire       freed = free_valid && free_id == entry;
       wire       taken = take_valid && take_id == entry;
 
-      reg  [2:0] last_state_reg;
+      reg  [1:0] last_state_reg;
       reg        last_freed_reg;
       reg        last_taken_reg;
 
@@ -218,9 +232,6 @@ module ogc_jobq_chk #(
         last_taken_reg <= taken;
       end
 
-      a_state_legal :
-      assert property (state == ST_FREE || state == ST_QUEUED || state == ST_RUN || state == ST_DONE ||
-          state == ST_CPL);
       a_enter_free :
       assert property (state == ST_FREE && last_state_reg != ST_FREE |-> last_freed_reg);
       a_enter_cpl :

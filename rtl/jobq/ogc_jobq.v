@@ -110,12 +110,12 @@ module ogc_jobq #(
   localparam IDX_W = `OGC_RING_IDX_W;
   localparam AW = ADDR_WIDTH;
 
-  // Entry states. A job is queued from its commit until an engine takes it.
-  localparam [2:0] ST_FREE = 3'd0;
-  localparam [2:0] ST_QUEUED = 3'd1;
-  localparam [2:0] ST_RUN = 3'd4;
-  localparam [2:0] ST_DONE = 3'd5;
-  localparam [2:0] ST_CPL = 3'd6;
+  // Entry states. A job is active from its commit until its engine or the
+  // release returns it.
+  localparam [1:0] ST_FREE = 2'd0;
+  localparam [1:0] ST_ACTIVE = 2'd1;
+  localparam [1:0] ST_DONE = 2'd2;
+  localparam [1:0] ST_CPL = 2'd3;
 
   integer job_index;
   genvar ring;
@@ -123,7 +123,7 @@ module ogc_jobq #(
 
   // Job table state. An entry keeps the low bits of its ring index, which
   // name it among the jobs of its ring in the table.
-  reg [       2:0] entry_state_reg     [ 0:JOBS-1];
+  reg [       1:0] entry_state_reg     [ 0:JOBS-1];
   reg [RING_W-1:0] entry_ring_reg      [ 0:JOBS-1];
   reg [ JOB_W-1:0] entry_index_reg     [ 0:JOBS-1];
   reg [  JOBS-1:0] entry_enc_reg;
@@ -206,6 +206,7 @@ module ogc_jobq #(
   reg             release_err_reg;
   reg [      1:0] release_ptr_reg;
   reg [      1:0] release_last_reg;
+  reg [RING_W-1:0] release_ring_reg;
   reg [      1:0] beat_reg;
   reg [      1:0] desc_reg;
   reg [JOB_W-1:0] desc_id_reg;
@@ -276,6 +277,7 @@ module ogc_jobq #(
         release_err_reg  <= rd_data_err;
         release_ptr_reg  <= 2'd0;
         release_last_reg <= desc_reg;
+        release_ring_reg <= head_ring;
       end else if (release_reg) begin
         release_ptr_reg <= release_ptr_reg + 1'b1;
         if (release_ptr_reg == release_last_reg) begin
@@ -313,7 +315,7 @@ module ogc_jobq #(
 
   // Release of one committed descriptor per cycle
   wire [JOB_W-1:0] release_id = pend_id_reg[release_ptr_reg];
-  wire [RING_W-1:0] release_ring = entry_ring_reg[release_id];
+  wire [RING_W-1:0] release_ring = release_ring_reg;
   wire release_run = release_reg && !release_err_reg && !entry_abort_reg[release_id] &&
       !entry_invalid_reg[release_id];
   wire release_drop = release_reg && !release_run;
@@ -395,7 +397,7 @@ module ogc_jobq #(
       {3'd0, enc_done_status, 32'd0};
 
   // Completion writer
-  wire [     3*JOBS-1:0] entry_state_flat;
+  wire [     2*JOBS-1:0] entry_state_flat;
   wire [       JOBS-1:0] entry_done_flat;
   wire [JOBS*RING_W-1:0] entry_ring_flat;
   wire [ JOBS*JOB_W-1:0] entry_index_flat;
@@ -407,7 +409,7 @@ module ogc_jobq #(
 
   generate
     for (entry = 0; entry < JOBS; entry = entry + 1) begin : g_entry_flat
-      assign entry_state_flat[3*entry+:3]          = entry_state_reg[entry];
+      assign entry_state_flat[2*entry+:2]          = entry_state_reg[entry];
       assign entry_done_flat[entry]                = (entry_state_reg[entry] == ST_DONE);
       assign entry_ring_flat[entry*RING_W+:RING_W] = entry_ring_reg[entry];
       assign entry_index_flat[entry*JOB_W+:JOB_W]  = entry_index_reg[entry];
@@ -531,7 +533,7 @@ module ogc_jobq #(
       entry_ran_reg       <= {JOBS{1'b0}};
     end else begin
       if (commit) begin
-        entry_state_reg[desc_id_reg]     <= ST_QUEUED;
+        entry_state_reg[desc_id_reg]     <= ST_ACTIVE;
         entry_ring_reg[desc_id_reg]      <= head_ring;
         entry_index_reg[desc_id_reg]     <= commit_index[JOB_W-1:0];
         entry_enc_reg[desc_id_reg]       <= check_enc_reg;
@@ -551,12 +553,6 @@ module ogc_jobq #(
       end
       if (enc_drop) begin
         entry_state_reg[enc_drop_id] <= ST_DONE;
-      end
-      if (dec_accept) begin
-        entry_state_reg[dec_job_id] <= ST_RUN;
-      end
-      if (enc_accept) begin
-        entry_state_reg[enc_job_id] <= ST_RUN;
       end
       if (dec_done_fire || enc_done_fire) begin
         entry_state_reg[done_id] <= ST_DONE;

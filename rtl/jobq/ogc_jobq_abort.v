@@ -18,7 +18,7 @@ module ogc_jobq_abort (
     input  wire [                         31:0] commit_index_flat,
     input  wire [                         31:0] ring_cons,
     // Job table, each entry with the low bits of its ring index
-    input  wire [              3*`OGC_JOBS-1:0] entry_state_flat,
+    input  wire [              2*`OGC_JOBS-1:0] entry_state_flat,
     input  wire [    `OGC_JOBS*`OGC_RING_W-1:0] entry_ring_flat,
     input  wire [     `OGC_JOBS*`OGC_JOB_W-1:0] entry_tag_flat,
     input  wire [                `OGC_JOBS-1:0] entry_enc,
@@ -51,9 +51,8 @@ module ogc_jobq_abort (
   localparam IDX_W = `OGC_RING_IDX_W;
 
   // Entry states, as in the job table
-  localparam [2:0] ST_FREE = 3'd0;
-  localparam [2:0] ST_QUEUED = 3'd1;
-  localparam [2:0] ST_RUN = 3'd4;
+  localparam [1:0] ST_FREE = 2'd0;
+  localparam [1:0] ST_ACTIVE = 2'd1;
 
   // Abort results
   localparam [1:0] ABORT_IDLE = 2'd0;
@@ -71,14 +70,14 @@ module ogc_jobq_abort (
   endfunction
 
   // Unpack the table
-  wire [       2:0] entry_state[0:JOBS-1];
+  wire [       1:0] entry_state[0:JOBS-1];
   wire [RING_W-1:0] entry_ring [0:JOBS-1];
   wire [ JOB_W-1:0] entry_tag  [0:JOBS-1];
 
   genvar entry;
   generate
     for (entry = 0; entry < JOBS; entry = entry + 1) begin : g_entry
-      assign entry_state[entry] = entry_state_flat[3*entry+:3];
+      assign entry_state[entry] = entry_state_flat[2*entry+:2];
       assign entry_ring[entry]  = entry_ring_flat[RING_W*entry+:RING_W];
       assign entry_tag[entry]   = entry_tag_flat[JOB_W*entry+:JOB_W];
     end
@@ -122,15 +121,15 @@ module ogc_jobq_abort (
     end
   end
 
-  wire [2:0] abort_hit_state = entry_state[abort_hit_id];
+  wire [1:0] abort_hit_state = entry_state[abort_hit_id];
 
   // Act only while the table is quiet and the abort bits are cleared
   wire abort_act = abort_busy_reg && !stall && bits_ready;
-  // A running job is flagged too, so that it completes ABORTED even when
-  // its engine finishes before the engine abort arrives
-  wire abort_flag = abort_act && abort_hit &&
-      (abort_hit_state == ST_QUEUED || abort_hit_state == ST_RUN);
-  wire abort_running = abort_act && abort_hit && abort_hit_state == ST_RUN;
+  // An active job is flagged, so that it completes ABORTED even when its
+  // engine finishes before the engine abort arrives. The engine abort goes
+  // out for every active job, and an engine that does not hold it ignores it.
+  wire abort_flag = abort_act && abort_hit && abort_hit_state == ST_ACTIVE;
+  wire abort_running = abort_flag;
   wire abort_ring_set = abort_act && !abort_hit && abort_in_ring;
   wire abort_found = abort_flag || abort_ring_set;
 

@@ -68,6 +68,7 @@ module ogc_jobq_fetch #(
   wire             shared_free = (shared_used != SHARED_PLACES);
 
   wire             cmd_fifo_ready;
+  wire [IDX_W-1:0] issued_next;
   wire [RINGS-1:0] eligible;
   wire [RINGS-1:0] grant;
 
@@ -94,7 +95,7 @@ module ogc_jobq_fetch #(
         if (!rst_n) begin
           fetch_index_reg[ring] <= {IDX_W{1'b0}};
         end else if (issued_reg && issued_ring_reg == ring) begin
-          fetch_index_reg[ring] <= (fetch_index[ring] + {5'd0, cmd_count_reg}) & ring_mask[ring];
+          fetch_index_reg[ring] <= issued_next;
         end
       end
     end
@@ -179,6 +180,7 @@ module ogc_jobq_fetch #(
     end
   end
 
+  assign issued_next  = (cmd_index_reg + {5'd0, cmd_count_reg}) & ring_mask[issued_ring_reg];
   assign issue_valid  = issued_reg;
   assign issue_ring   = issued_ring_reg;
   assign issue_count  = cmd_count_reg;
