@@ -138,8 +138,6 @@ module ogc_jobq #(
   reg [       3:0] occupancy_reg       [0:RINGS-1];
   reg [       2:0] waiting_reg         [0:RINGS-1];
   reg [ RINGS-1:0] halted_reg;
-  reg [ RINGS-1:0] halt_event_reg;
-  reg              fetch_err_event_reg;
 
   function [IDX_W-1:0] ring_mask;
     input [3:0] log2size;
@@ -581,13 +579,14 @@ module ogc_jobq #(
           {2'd0, release_drop && release_ring == ring};
       wire halt_now = command_end && rd_data_err && head_ring == ring;
 
+      assign halt_event[ring] = halt_now;
+
       always @(posedge clk) begin
         if (!rst_n) begin
           commit_index_reg[ring] <= {IDX_W{1'b0}};
           occupancy_reg[ring]    <= 4'd0;
           waiting_reg[ring]      <= 3'd0;
           halted_reg[ring]       <= 1'b0;
-          halt_event_reg[ring]   <= 1'b0;
         end else begin
           if (commit && head_ring == ring) begin
             commit_index_reg[ring] <= (commit_index + 1'b1) & ring_mask(ring_log2size[4*ring+:4]);
@@ -595,7 +594,6 @@ module ogc_jobq #(
           occupancy_reg[ring] <= occupancy_reg[ring] + (issued ? {1'b0, issue_count} : 4'd0) -
               ((free_valid && free_ring == ring) ? 4'd1 : 4'd0);
           waiting_reg[ring] <= waiting_reg[ring] + (issued ? issue_count : 3'd0) - popped;
-          halt_event_reg[ring] <= halt_now;
           if (halt_now) begin
             halted_reg[ring] <= 1'b1;
           end else if (ring_enable_set[ring]) begin
@@ -606,17 +604,8 @@ module ogc_jobq #(
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_err_event_reg <= 1'b0;
-    end else begin
-      fetch_err_event_reg <= command_end && rd_data_err;
-    end
-  end
-
   assign ring_halted     = halted_reg;
   assign ring_fatal      = fatal;
-  assign halt_event      = halt_event_reg;
-  assign fetch_err_event = fetch_err_event_reg;
+  assign fetch_err_event = command_end && rd_data_err;
 
 endmodule

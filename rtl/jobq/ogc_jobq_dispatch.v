@@ -165,20 +165,19 @@ module ogc_jobq_dispatch #(
     end
   endgenerate
 
-  // Rings whose head decode waits for a busy combining context. One held
-  // ring a cycle is checked against its context's busy bit and let go once
-  // the bit is low; the head is checked again when it is read out.
+  // Rings whose head decode waits for a busy combining context. Every 16
+  // cycles the held rings are let go and their heads read out again, which
+  // checks the context once more, so a held ring costs one read in 16 cycles.
   reg  [RINGS-1:0] ring_held_reg;
-  reg  [CTX_W-1:0] ring_held_ctx_reg [0:RINGS-1];
-  reg  [RING_W-1:0] held_check_reg;
+  reg  [      3:0] retry_count_reg;
   wire [RINGS-1:0] dec_ready_ring = dec_queue_valid & ~ring_held_reg;
-  wire held_free = !comb_busy[ring_held_ctx_reg[held_check_reg]];
+  wire retry = (retry_count_reg == 4'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      held_check_reg <= {RING_W{1'b0}};
+      retry_count_reg <= 4'd0;
     end else begin
-      held_check_reg <= held_check_reg + 1'b1;
+      retry_count_reg <= retry_count_reg + 1'b1;
     end
   end
 
@@ -245,14 +244,8 @@ module ogc_jobq_dispatch #(
           ring_held_reg[ring] <= 1'b0;
         end else if (dec_blocked && dec_read_ring_reg == ring) begin
           ring_held_reg[ring] <= 1'b1;
-        end else if (held_check_reg == ring && held_free) begin
+        end else if (retry) begin
           ring_held_reg[ring] <= 1'b0;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (dec_blocked && dec_read_ring_reg == ring) begin
-          ring_held_ctx_reg[ring] <= read_comb_ctx;
         end
       end
     end
@@ -332,7 +325,8 @@ module ogc_jobq_dispatch #(
   assign enc_job_valid    = rst_n && enc_valid_reg;
   assign enc_job_id       = enc_id_reg;
   assign enc_job_bch      = enc_high_reg[HIGH_BCH];
-  assign enc_job_a        = enc_low_reg[LOW_A+:`OGC_A_W];
+  // A valid encode has A of at most 140, which fits in 8 bits
+  assign enc_job_a        = {3'd0, enc_low_reg[LOW_A+:8]};
   assign enc_job_e        = enc_low_reg[LOW_E+:`OGC_E_W];
   assign enc_job_rnti     = enc_low_reg[LOW_RNTI+:16];
   assign enc_job_in_addr  = enc_high_reg[HIGH_IN+:AW];

@@ -518,12 +518,14 @@ module ogc_regs #(
     for (counter = 0; counter < NUM_ERROR_COUNTERS; counter = counter + 1) begin : g_counter
       wire        counter_clear = wr_counter && (write_counter == counter + 8);
       wire [31:0] counter_base = counter_clear ? 32'd0 : error_count_reg[counter];
+      wire [32:0] counter_sum = {1'b0, counter_base} + 33'd1;
 
+      // Saturate where the increment carries out
       always @(posedge clk) begin
         if (!rst_n) begin
           error_count_reg[counter] <= 32'd0;
-        end else if (counter_inc[counter] && counter_base != 32'hFFFF_FFFF) begin
-          error_count_reg[counter] <= counter_base + 32'd1;
+        end else if (counter_inc[counter] && !counter_sum[32]) begin
+          error_count_reg[counter] <= counter_sum[31:0];
         end else begin
           error_count_reg[counter] <= counter_base;
         end
