@@ -300,8 +300,7 @@ that names it (``claim_valid``, ``claim_ctx``, driven in ``ogc_top`` from
 ``dec_job_comb_ctx``). In the small build ``comb_busy`` is 0.
 ``ogc_jobq`` checks the busy bit in the cycle it reads the decode out of its
 descriptor store, and offers the decode only if the bit is low. A ring held
-behind a busy context is tried again every 16 cycles, so a decode starts at
-most about 20 cycles after its context is freed.
+behind a busy context is tried again every 16 cycles.
 
 .. list-table:: Decode completion, ogc_seq to ogc_jobq
    :header-rows: 1
