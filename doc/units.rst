@@ -189,7 +189,7 @@ Registers and job queues
      - Completion ring
    * - ``abort_req_valid``, ``abort_req_ring``, ``abort_req_index``
      - 1, 2, 8
-     - Pulse on a write to ``ABORT_REQ``
+     - Pulse on a write to ``ABORT_REQ``, in the cycle the write takes effect
 
 .. list-table:: ogc_jobq to ogc_regs
    :header-rows: 1

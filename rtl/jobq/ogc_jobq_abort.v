@@ -91,7 +91,7 @@ module ogc_jobq_abort (
   reg  [      RING_W-1:0] abort_ring_reg;
   reg  [       IDX_W-1:0] abort_index_reg;
 
-  assign abort_req_ready = !abort_busy_reg && !abort_req_valid;
+  assign abort_req_ready = !abort_busy_reg;
 
   // Ring window of the request. The jobs of a ring in the table hold the
   // indices from its consumer index up to its commit index, fewer than

@@ -111,17 +111,12 @@ module ogc_regs #(
   reg     [               31:11] comb_base_lo_reg;
   reg     [                31:0] comb_base_hi_reg;
   reg     [                15:0] comb_timeout_reg;
-  reg                            slot_tick_reg;
-  reg                            abort_valid_reg;
-  reg     [     `OGC_RING_W-1:0] abort_ring_reg;
-  reg     [ `OGC_RING_IDX_W-1:0] abort_index_reg;
   reg     [                31:0] last_dec_cycles_reg;
   reg     [                31:6] ring_base_lo_reg    [0:`OGC_NUM_RINGS-1];
   reg     [                31:0] ring_base_hi_reg    [0:`OGC_NUM_RINGS-1];
   reg     [                 3:0] ring_log2size_reg   [0:`OGC_NUM_RINGS-1];
   reg     [ `OGC_RING_IDX_W-1:0] ring_prod_reg       [0:`OGC_NUM_RINGS-1];
   reg     [  `OGC_NUM_RINGS-1:0] ring_enable_reg;
-  reg     [  `OGC_NUM_RINGS-1:0] ring_enable_set_reg;
   reg     [                31:0] error_count_reg     [0:NUM_ERROR_COUNTERS-1];
 
   // Completion counters, one RAM word per status
@@ -415,10 +410,6 @@ module ogc_regs #(
       comb_base_lo_reg    <= 21'd0;
       comb_base_hi_reg    <= 32'd0;
       comb_timeout_reg    <= 16'd0;
-      slot_tick_reg       <= 1'b0;
-      abort_valid_reg     <= 1'b0;
-      abort_ring_reg      <= {`OGC_RING_W{1'b0}};
-      abort_index_reg     <= {`OGC_RING_IDX_W{1'b0}};
       last_dec_cycles_reg <= 32'd0;
     end else begin
       if (wr_cq_base_lo) begin
@@ -442,12 +433,6 @@ module ogc_regs #(
       if (wr_comb_timeout) begin
         comb_timeout_reg <= comb_timeout_new[15:0];
       end
-      slot_tick_reg   <= wr_slot_tick;
-      abort_valid_reg <= wr_abort_req;
-      if (wr_abort_req) begin
-        abort_index_reg <= abort_word[7:0];
-        abort_ring_reg  <= abort_word[9:8];
-      end
       if (dec_cycles_valid) begin
         last_dec_cycles_reg <= dec_cycles;
       end
@@ -455,9 +440,14 @@ module ogc_regs #(
   end
 
   // Per-ring settings
+  wire [`OGC_NUM_RINGS-1:0] ring_enable_set_pulse;
+
   generate
     for (ring = 0; ring < `OGC_NUM_RINGS; ring = ring + 1) begin : g_ring
       wire ring_hit = wr_ring && (write_ring == ring);
+      wire ctrl_write = ring_hit && write_field == `OGC_RING_CTRL && strb_mask[0];
+
+      assign ring_enable_set_pulse[ring] = ctrl_write && write_data[0];
       /* verilator lint_off UNUSEDSIGNAL */
       wire [31:0] base_lo_new = merge({ring_base_lo_reg[ring], 6'd0}, write_data, strb_mask);
       wire [31:0] log2size_new = merge({28'd0, ring_log2size_reg[ring]}, write_data, strb_mask);
@@ -471,9 +461,7 @@ module ogc_regs #(
           ring_log2size_reg[ring]   <= 4'd0;
           ring_prod_reg[ring]       <= {`OGC_RING_IDX_W{1'b0}};
           ring_enable_reg[ring]     <= 1'b0;
-          ring_enable_set_reg[ring] <= 1'b0;
         end else begin
-          ring_enable_set_reg[ring] <= 1'b0;
           if (ring_hit && write_field == `OGC_RING_BASE_LO) begin
             ring_base_lo_reg[ring] <= base_lo_new[31:6];
           end
@@ -486,9 +474,8 @@ module ogc_regs #(
           if (ring_hit && write_field == `OGC_RING_PROD) begin
             ring_prod_reg[ring] <= prod_new[`OGC_RING_IDX_W-1:0];
           end
-          if (ring_hit && write_field == `OGC_RING_CTRL && strb_mask[0]) begin
-            ring_enable_reg[ring]     <= write_data[0];
-            ring_enable_set_reg[ring] <= write_data[0];
+          if (ctrl_write) begin
+            ring_enable_reg[ring] <= write_data[0];
           end
         end
       end
@@ -517,17 +504,17 @@ module ogc_regs #(
   generate
     for (counter = 0; counter < NUM_ERROR_COUNTERS; counter = counter + 1) begin : g_counter
       wire        counter_clear = wr_counter && (write_counter == counter + 8);
-      wire [31:0] counter_base = counter_clear ? 32'd0 : error_count_reg[counter];
-      wire [32:0] counter_sum = {1'b0, counter_base} + 33'd1;
+      wire [32:0] counter_sum = {1'b0, error_count_reg[counter]} + 33'd1;
 
-      // Saturate where the increment carries out
+      // Saturate where the increment carries out. The clear is applied last,
+      // off the adder path, and an increment with it counts 1.
       always @(posedge clk) begin
         if (!rst_n) begin
           error_count_reg[counter] <= 32'd0;
+        end else if (counter_clear) begin
+          error_count_reg[counter] <= {31'd0, counter_inc[counter]};
         end else if (counter_inc[counter] && !counter_sum[32]) begin
           error_count_reg[counter] <= counter_sum[31:0];
-        end else begin
-          error_count_reg[counter] <= counter_base;
         end
       end
     end
@@ -601,14 +588,15 @@ module ogc_regs #(
   endgenerate
 
   assign ring_enable     = ring_enable_reg;
-  assign ring_enable_set = ring_enable_set_reg;
+  assign ring_enable_set = ring_enable_set_pulse;
   assign cq_log2size     = cq_log2size_reg;
   assign cq_cons         = cq_cons_reg;
-  assign abort_req_valid = abort_valid_reg;
-  assign abort_req_ring  = abort_ring_reg;
-  assign abort_req_index = abort_index_reg;
+  // Pulses and the abort request leave in the cycle the write takes effect
+  assign abort_req_valid = wr_abort_req;
+  assign abort_req_ring  = abort_word[9:8];
+  assign abort_req_index = abort_word[7:0];
   assign comb_timeout    = comb_timeout_reg;
-  assign slot_tick       = slot_tick_reg;
+  assign slot_tick       = wr_slot_tick;
   assign stat_rd_en      = stat_rd_reg;
   assign stat_rd_ctx     = stat_ctx_reg;
   assign stat_rd_word    = stat_word_reg;

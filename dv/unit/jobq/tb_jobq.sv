@@ -1070,6 +1070,23 @@ module tb_jobq;
     if (rst_n && cpl_event && last_cpl_event) cpl_back_to_back <= cpl_back_to_back + 1;
   end
 
+  // Pulses of the register file alone, counted at the clock
+  int alone_enable_set_pulses[4] = '{0, 0, 0, 0};
+  int alone_abort_pulses = 0;
+  logic [9:0] alone_abort_last = '0;
+  int alone_tick_pulses = 0;
+  always @(posedge clk) begin
+    if (alone_rst_n) begin
+      for (int r = 0; r < 4; r++)
+        if (a_ring_enable_set[r]) alone_enable_set_pulses[r] <= alone_enable_set_pulses[r] + 1;
+      if (a_abort_req_valid) begin
+        alone_abort_pulses <= alone_abort_pulses + 1;
+        alone_abort_last <= {a_abort_req_ring, a_abort_req_index};
+      end
+      if (a_slot_tick) alone_tick_pulses <= alone_tick_pulses + 1;
+    end
+  end
+
   // Record commands after a failed completion write
   bit fatal_seen = 0;
   int writes_after_fatal = 0;
@@ -1092,7 +1109,6 @@ module tb_jobq;
   // Tests
   task automatic test_regs_alone();
     logic [31:0] value;
-    bit held_seen;
     $display("[tb] register file: reset values, access in the first cycle after reset");
     alone_rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -1185,69 +1201,43 @@ module tb_jobq;
     check_eq("address bits 1:0 ignored", value, 0);
 
     $display("[tb] register file: ring enable pulses, abort request, slot tick");
-    fork
-      begin
-        alone_write(ring_reg(2, RING_CTRL), 32'h1);
-      end
-      begin
-        bit seen = 0;
-        repeat (8) begin
-          @(negedge clk);
-          if (a_ring_enable_set == 4'b0100) seen = 1;
-        end
-        if (!seen) fail("ring_enable_set pulse missing");
-      end
-    join
-    check_eq("ring_enable", a_ring_enable, 4'b0100);
-    fork
+    begin
+      int pulses_before;
+      pulses_before = alone_enable_set_pulses[2];
+      alone_write(ring_reg(2, RING_CTRL), 32'h1);
+      repeat (2) @(negedge clk);
+      check_eq("ring_enable_set pulses", alone_enable_set_pulses[2] - pulses_before, 1);
+      check_eq("ring_enable", a_ring_enable, 4'b0100);
+
+      pulses_before = alone_abort_pulses;
       alone_write(R_ABORT_REQ, 32'h0000_0325);
-      begin
-        bit seen = 0;
-        repeat (8) begin
-          @(negedge clk);
-          if (a_abort_req_valid) begin
-            seen = 1;
-            check_eq("abort ring", a_abort_req_ring, 3);
-            check_eq("abort index", a_abort_req_index, 8'h25);
+      repeat (2) @(negedge clk);
+      check_eq("abort_req_valid pulses", alone_abort_pulses - pulses_before, 1);
+      check_eq("abort request", alone_abort_last, 10'h325);
+
+      // An abort request waits while the job queue cannot take it
+      pulses_before = alone_abort_pulses;
+      a_abort_req_ready = 1'b0;
+      fork
+        alone_write(R_ABORT_REQ, 32'h0000_0107);
+        begin
+          repeat (12) begin
+            @(negedge clk);
+            if (a_bvalid) fail("abort write answered while the abort queue was full");
           end
+          check_eq("abort requests passed while the queue was full", alone_abort_pulses - pulses_before, 0);
+          a_abort_req_ready = 1'b1;
         end
-        if (!seen) fail("abort_req_valid pulse missing");
-      end
-    join
-    // An abort request waits while the job queue cannot take it
-    held_seen = 0;
-    a_abort_req_ready = 1'b0;
-    fork
-      alone_write(R_ABORT_REQ, 32'h0000_0107);
-      begin
-        repeat (12) begin
-          @(negedge clk);
-          if (a_abort_req_valid) fail("abort request passed while the abort queue was full");
-          if (a_bvalid) fail("abort write answered while the abort queue was full");
-        end
-        a_abort_req_ready = 1'b1;
-        repeat (4) begin
-          @(negedge clk);
-          if (a_abort_req_valid) begin
-            held_seen = 1;
-            check_eq("held abort ring", a_abort_req_ring, 1);
-            check_eq("held abort index", a_abort_req_index, 8'h07);
-          end
-        end
-        if (!held_seen) fail("held abort request never passed");
-      end
-    join
-    fork
+      join
+      repeat (2) @(negedge clk);
+      check_eq("held abort request pulses", alone_abort_pulses - pulses_before, 1);
+      check_eq("held abort request", alone_abort_last, 10'h107);
+
+      pulses_before = alone_tick_pulses;
       alone_write(R_SLOT_TICK, 32'h0);
-      begin
-        int pulses = 0;
-        repeat (8) begin
-          @(negedge clk);
-          if (a_slot_tick) pulses++;
-        end
-        check_eq("slot tick pulses", pulses, 1);
-      end
-    join
+      repeat (2) @(negedge clk);
+      check_eq("slot tick pulses", alone_tick_pulses - pulses_before, 1);
+    end
 
     $display("[tb] register file: IRQ_STATUS write-1-to-clear, set wins, mask and irq");
     a_halt_event  = 4'b1010;
