@@ -123,9 +123,9 @@ module ogc_jobq #(
 
   // Job table state. An entry keeps the low bits of its ring index, which
   // name it among the jobs of its ring in the table.
-  reg [       1:0] entry_state_reg     [ 0:JOBS-1];
-  reg [RING_W-1:0] entry_ring_reg      [ 0:JOBS-1];
-  reg [ JOB_W-1:0] entry_index_reg     [ 0:JOBS-1];
+  reg [       1:0] entry_state_reg   [ 0:JOBS-1];
+  reg [RING_W-1:0] entry_ring_reg    [ 0:JOBS-1];
+  reg [ JOB_W-1:0] entry_index_reg   [ 0:JOBS-1];
   reg [  JOBS-1:0] entry_enc_reg;
   reg [  JOBS-1:0] entry_invalid_reg;
   reg [  JOBS-1:0] entry_abort_reg;
@@ -134,9 +134,9 @@ module ogc_jobq #(
   reg [  JOBS-1:0] entry_ran_reg;
 
   // Ring state
-  reg [ IDX_W-1:0] commit_index_reg    [0:RINGS-1];
-  reg [       3:0] occupancy_reg       [0:RINGS-1];
-  reg [       2:0] waiting_reg         [0:RINGS-1];
+  reg [ IDX_W-1:0] commit_index_reg  [0:RINGS-1];
+  reg [       3:0] occupancy_reg     [0:RINGS-1];
+  reg [       2:0] waiting_reg       [0:RINGS-1];
   reg [ RINGS-1:0] halted_reg;
 
   function [IDX_W-1:0] ring_mask;
@@ -200,18 +200,18 @@ module ogc_jobq #(
   );
 
   // Descriptor beats
-  reg             release_reg;
-  reg             release_err_reg;
-  reg [      1:0] release_ptr_reg;
-  reg [      1:0] release_last_reg;
+  reg              release_reg;
+  reg              release_err_reg;
+  reg [       1:0] release_ptr_reg;
+  reg [       1:0] release_last_reg;
   reg [RING_W-1:0] release_ring_reg;
-  reg [      1:0] beat_reg;
-  reg [      1:0] desc_reg;
-  reg [JOB_W-1:0] desc_id_reg;
-  reg [      8:0] desc_flags_reg;
-  reg             check_valid_reg;
-  reg             check_enc_reg;
-  reg [JOB_W-1:0] pend_id_reg      [0:3];
+  reg [       1:0] beat_reg;
+  reg [       1:0] desc_reg;
+  reg [ JOB_W-1:0] desc_id_reg;
+  reg [       8:0] desc_flags_reg;
+  reg              check_valid_reg;
+  reg              check_enc_reg;
+  reg [ JOB_W-1:0] pend_id_reg      [0:3];
 
   assign rd_data_ready = rst_n && !release_reg;
 
@@ -289,15 +289,15 @@ module ogc_jobq #(
   // the commit would change the lowest free one
   always @(posedge clk) begin
     if (desc_first) begin
-      desc_id_reg     <= free_pick;
-      desc_flags_reg  <= {
+      desc_id_reg <= free_pick;
+      desc_flags_reg <= {
         rd_data[`OGC_D0_COMB_CTX],
         rd_data[`OGC_D0_COMB_OP],
         rd_data[`OGC_D0_IBIL],
         rd_data[`OGC_D0_OPCODE] == `OGC_OP_ENC_BCH
       };
       check_valid_reg <= check_valid;
-      check_enc_reg   <= check_enc;
+      check_enc_reg <= check_enc;
     end
     if (commit) begin
       pend_id_reg[desc_reg] <= desc_id_reg;
@@ -306,7 +306,10 @@ module ogc_jobq #(
 
   // Descriptor fields go to the store beat by beat
   wire [45:0] desc_low = {
-    rd_data[96+:16], rd_data[64+16+:`OGC_E_W], rd_data[64+:`OGC_A_W], rd_data[`OGC_D0_SCALE],
+    rd_data[96+:16],
+    rd_data[64+16+:`OGC_E_W],
+    rd_data[64+:`OGC_A_W],
+    rd_data[`OGC_D0_SCALE],
     rd_data[`OGC_D0_LOG2L]
   };
   wire [2*AW+8:0] desc_high = {rd_data[64+:AW], rd_data[AW-1:0], desc_flags_reg};
@@ -321,12 +324,12 @@ module ogc_jobq #(
   wire release_enc = release_run && entry_enc_reg[release_id];
 
   // Dispatch
-  wire             dec_drop;
+  wire dec_drop;
   wire [JOB_W-1:0] dec_drop_id;
-  wire             enc_drop;
+  wire enc_drop;
   wire [JOB_W-1:0] enc_drop_id;
-  wire             dec_accept;
-  wire             enc_accept;
+  wire dec_accept;
+  wire enc_accept;
   wire [RINGS-1:0] dec_pop;
   wire [RINGS-1:0] enc_pop;
 
@@ -395,15 +398,15 @@ module ogc_jobq #(
       {3'd0, enc_done_status, 32'd0};
 
   // Completion writer
-  wire [     2*JOBS-1:0] entry_state_flat;
-  wire [       JOBS-1:0] entry_done_flat;
+  wire [2*JOBS-1:0] entry_state_flat;
+  wire [JOBS-1:0] entry_done_flat;
   wire [JOBS*RING_W-1:0] entry_ring_flat;
-  wire [ JOBS*JOB_W-1:0] entry_index_flat;
-  wire                   take_valid;
-  wire [      JOB_W-1:0] take_id;
-  wire                   free_valid;
-  wire [      JOB_W-1:0] free_id;
-  wire [     RING_W-1:0] free_ring;
+  wire [JOBS*JOB_W-1:0] entry_index_flat;
+  wire take_valid;
+  wire [JOB_W-1:0] take_id;
+  wire free_valid;
+  wire [JOB_W-1:0] free_id;
+  wire [RING_W-1:0] free_ring;
 
   generate
     for (entry = 0; entry < JOBS; entry = entry + 1) begin : g_entry_flat
@@ -417,45 +420,45 @@ module ogc_jobq #(
   ogc_jobq_cpl #(
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_cpl (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .entry_done     (entry_done_flat),
-      .entry_ring     (entry_ring_flat),
-      .entry_tag      (entry_index_flat),
-      .entry_invalid  (entry_invalid_reg),
-      .entry_abort    (entry_abort_reg),
-      .entry_ran      (entry_ran_reg),
-      .ring_log2size  (ring_log2size),
-      .tag_wr_en      (desc_first),
-      .tag_wr_id      (free_pick),
-      .tag_wr_data    (rd_data[63:32]),
-      .result_wr_en   (dec_done_fire || enc_done_fire),
-      .result_wr_id   (done_id),
-      .result_wr_data (done_result),
-      .cq_base        (cq_base),
-      .cq_log2size    (cq_log2size),
-      .cq_cons        (cq_cons),
-      .cq_prod        (cq_prod),
-      .ring_cons      (ring_cons),
-      .take_valid     (take_valid),
-      .take_id        (take_id),
-      .free_valid     (free_valid),
-      .free_id        (free_id),
-      .free_ring      (free_ring),
-      .wr_cmd_valid   (wr_cmd_valid),
-      .wr_cmd_ready   (wr_cmd_ready),
-      .wr_cmd_addr    (wr_cmd_addr),
-      .wr_cmd_len     (wr_cmd_len),
-      .wr_data_valid  (wr_data_valid),
-      .wr_data_ready  (wr_data_ready),
-      .wr_data        (wr_data),
-      .wr_data_last   (wr_data_last),
-      .wr_done_valid  (wr_done_valid),
-      .wr_done_err    (wr_done_err),
-      .fatal          (fatal),
-      .fatal_event    (fatal_event),
-      .cpl_event      (cpl_event),
-      .cpl_status     (cpl_status)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .entry_done    (entry_done_flat),
+      .entry_ring    (entry_ring_flat),
+      .entry_tag     (entry_index_flat),
+      .entry_invalid (entry_invalid_reg),
+      .entry_abort   (entry_abort_reg),
+      .entry_ran     (entry_ran_reg),
+      .ring_log2size (ring_log2size),
+      .tag_wr_en     (desc_first),
+      .tag_wr_id     (free_pick),
+      .tag_wr_data   (rd_data[63:32]),
+      .result_wr_en  (dec_done_fire || enc_done_fire),
+      .result_wr_id  (done_id),
+      .result_wr_data(done_result),
+      .cq_base       (cq_base),
+      .cq_log2size   (cq_log2size),
+      .cq_cons       (cq_cons),
+      .cq_prod       (cq_prod),
+      .ring_cons     (ring_cons),
+      .take_valid    (take_valid),
+      .take_id       (take_id),
+      .free_valid    (free_valid),
+      .free_id       (free_id),
+      .free_ring     (free_ring),
+      .wr_cmd_valid  (wr_cmd_valid),
+      .wr_cmd_ready  (wr_cmd_ready),
+      .wr_cmd_addr   (wr_cmd_addr),
+      .wr_cmd_len    (wr_cmd_len),
+      .wr_data_valid (wr_data_valid),
+      .wr_data_ready (wr_data_ready),
+      .wr_data       (wr_data),
+      .wr_data_last  (wr_data_last),
+      .wr_done_valid (wr_done_valid),
+      .wr_done_err   (wr_done_err),
+      .fatal         (fatal),
+      .fatal_event   (fatal_event),
+      .cpl_event     (cpl_event),
+      .cpl_status    (cpl_status)
   );
 
   // Abort requests
@@ -466,7 +469,7 @@ module ogc_jobq #(
 
   // Act only in a cycle in which nothing else moves a job between states,
   // and not next to a commit, so that abort-bit updates are two cycles apart
-  reg commit_last_reg;
+  reg              commit_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -525,19 +528,19 @@ module ogc_jobq #(
         entry_ring_reg[job_index]  <= {RING_W{1'b0}};
         entry_index_reg[job_index] <= {JOB_W{1'b0}};
       end
-      entry_enc_reg       <= {JOBS{1'b0}};
-      entry_invalid_reg   <= {JOBS{1'b0}};
-      entry_abort_reg     <= {JOBS{1'b0}};
-      entry_ran_reg       <= {JOBS{1'b0}};
+      entry_enc_reg     <= {JOBS{1'b0}};
+      entry_invalid_reg <= {JOBS{1'b0}};
+      entry_abort_reg   <= {JOBS{1'b0}};
+      entry_ran_reg     <= {JOBS{1'b0}};
     end else begin
       if (commit) begin
-        entry_state_reg[desc_id_reg]     <= ST_ACTIVE;
-        entry_ring_reg[desc_id_reg]      <= head_ring;
-        entry_index_reg[desc_id_reg]     <= commit_index[JOB_W-1:0];
-        entry_enc_reg[desc_id_reg]       <= check_enc_reg;
-        entry_invalid_reg[desc_id_reg]   <= !check_valid_reg;
-        entry_abort_reg[desc_id_reg]     <= 1'b0;
-        entry_ran_reg[desc_id_reg]       <= 1'b0;
+        entry_state_reg[desc_id_reg]   <= ST_ACTIVE;
+        entry_ring_reg[desc_id_reg]    <= head_ring;
+        entry_index_reg[desc_id_reg]   <= commit_index[JOB_W-1:0];
+        entry_enc_reg[desc_id_reg]     <= check_enc_reg;
+        entry_invalid_reg[desc_id_reg] <= !check_valid_reg;
+        entry_abort_reg[desc_id_reg]   <= 1'b0;
+        entry_ran_reg[desc_id_reg]     <= 1'b0;
       end
       if (release_drop) begin
         entry_state_reg[release_id] <= ST_DONE;

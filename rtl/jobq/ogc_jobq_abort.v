@@ -3,46 +3,46 @@
 `include "ogc_defines.vh"
 
 module ogc_jobq_abort (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
+    input  wire                             clk,
+    input  wire                             rst_n,
     // Requests from the registers
-    input  wire                                 abort_req_valid,
-    input  wire [              `OGC_RING_W-1:0] abort_req_ring,
-    input  wire [          `OGC_RING_IDX_W-1:0] abort_req_index,
-    output wire                                 abort_req_ready,
-    output wire [                          1:0] abort_status,
-    output wire                                 abort_done_event,
+    input  wire                             abort_req_valid,
+    input  wire [          `OGC_RING_W-1:0] abort_req_ring,
+    input  wire [      `OGC_RING_IDX_W-1:0] abort_req_index,
+    output wire                             abort_req_ready,
+    output wire [                      1:0] abort_status,
+    output wire                             abort_done_event,
     // Rings
-    input  wire [                         31:0] ring_prod,
-    input  wire [                         15:0] ring_log2size,
-    input  wire [                         31:0] commit_index_flat,
-    input  wire [                         31:0] ring_cons,
+    input  wire [                     31:0] ring_prod,
+    input  wire [                     15:0] ring_log2size,
+    input  wire [                     31:0] commit_index_flat,
+    input  wire [                     31:0] ring_cons,
     // Job table, each entry with the low bits of its ring index
-    input  wire [              2*`OGC_JOBS-1:0] entry_state_flat,
-    input  wire [    `OGC_JOBS*`OGC_RING_W-1:0] entry_ring_flat,
-    input  wire [     `OGC_JOBS*`OGC_JOB_W-1:0] entry_tag_flat,
-    input  wire [                `OGC_JOBS-1:0] entry_enc,
-    input  wire [                `OGC_JOBS-1:0] entry_abort,
-    input  wire                                 stall,
-    output wire                                 flag_valid,
-    output wire [               `OGC_JOB_W-1:0] flag_id,
+    input  wire [          2*`OGC_JOBS-1:0] entry_state_flat,
+    input  wire [`OGC_JOBS*`OGC_RING_W-1:0] entry_ring_flat,
+    input  wire [ `OGC_JOBS*`OGC_JOB_W-1:0] entry_tag_flat,
+    input  wire [            `OGC_JOBS-1:0] entry_enc,
+    input  wire [            `OGC_JOBS-1:0] entry_abort,
+    input  wire                             stall,
+    output wire                             flag_valid,
+    output wire [           `OGC_JOB_W-1:0] flag_id,
     // Descriptor commit
-    input  wire                                 commit,
-    input  wire [              `OGC_RING_W-1:0] commit_ring,
-    input  wire [          `OGC_RING_IDX_W-1:0] commit_index,
-    output wire                                 commit_abort_valid,
-    output wire                                 commit_abort,
-    output wire                                 bits_ready,
+    input  wire                             commit,
+    input  wire [          `OGC_RING_W-1:0] commit_ring,
+    input  wire [      `OGC_RING_IDX_W-1:0] commit_index,
+    output wire                             commit_abort_valid,
+    output wire                             commit_abort,
+    output wire                             bits_ready,
     // Dispatch handshakes
-    input  wire                                 dec_accept,
-    input  wire [               `OGC_JOB_W-1:0] dec_id,
-    input  wire                                 enc_accept,
-    input  wire [               `OGC_JOB_W-1:0] enc_id,
+    input  wire                             dec_accept,
+    input  wire [           `OGC_JOB_W-1:0] dec_id,
+    input  wire                             enc_accept,
+    input  wire [           `OGC_JOB_W-1:0] enc_id,
     // Engine aborts
-    output wire                                 dec_abort_valid,
-    output wire [               `OGC_JOB_W-1:0] dec_abort_id,
-    output wire                                 enc_abort_valid,
-    output wire [               `OGC_JOB_W-1:0] enc_abort_id
+    output wire                             dec_abort_valid,
+    output wire [           `OGC_JOB_W-1:0] dec_abort_id,
+    output wire                             enc_abort_valid,
+    output wire [           `OGC_JOB_W-1:0] enc_abort_id
 );
 
   localparam JOBS = `OGC_JOBS;
@@ -85,11 +85,11 @@ module ogc_jobq_abort (
 
   // Request held while it is worked on. ogc_regs holds the next request
   // until this one is done.
-  reg  [             1:0] abort_status_reg;
-  reg                     abort_done_reg;
-  reg                     abort_busy_reg;
-  reg  [      RING_W-1:0] abort_ring_reg;
-  reg  [       IDX_W-1:0] abort_index_reg;
+  reg [       1:0] abort_status_reg;
+  reg              abort_done_reg;
+  reg              abort_busy_reg;
+  reg [RING_W-1:0] abort_ring_reg;
+  reg [ IDX_W-1:0] abort_index_reg;
 
   assign abort_req_ready = !abort_busy_reg;
 
@@ -107,7 +107,7 @@ module ogc_jobq_abort (
       ((abort_commit - abort_cons) & abort_mask)) && abort_index_ok;
 
   // Find the aborted job in the table
-  reg             abort_hit;
+  reg abort_hit;
   reg [JOB_W-1:0] abort_hit_id;
   always @(*) begin
     abort_hit    = 1'b0;

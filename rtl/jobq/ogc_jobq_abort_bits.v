@@ -41,13 +41,13 @@ module ogc_jobq_abort_bits (
   end
 
   // Read stage
-  wire [ADDR_W-1:0] request_addr = set_en ? {set_ring, set_index} : {clear_ring, clear_index};
-  wire              request = set_en || clear_en;
+  wire [ ADDR_W-1:0] request_addr = set_en ? {set_ring, set_index} : {clear_ring, clear_index};
+  wire               request = set_en || clear_en;
 
-  reg               op_reg;
-  reg               op_set_reg;
-  reg [WORD_AW-1:0] op_word_reg;
-  reg [  BIT_W-1:0] op_bit_reg;
+  reg                op_reg;
+  reg                op_set_reg;
+  reg  [WORD_AW-1:0] op_word_reg;
+  reg  [  BIT_W-1:0] op_bit_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

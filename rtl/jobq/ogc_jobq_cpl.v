@@ -5,52 +5,52 @@
 module ogc_jobq_cpl #(
     parameter ADDR_WIDTH = 40
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
+    input  wire                             clk,
+    input  wire                             rst_n,
     // Finished jobs in the table, each with the low bits of its ring index.
     // A job marked both ran and invalid had its descriptor read fail.
-    input  wire [                `OGC_JOBS-1:0] entry_done,
-    input  wire [    `OGC_JOBS*`OGC_RING_W-1:0] entry_ring,
-    input  wire [     `OGC_JOBS*`OGC_JOB_W-1:0] entry_tag,
-    input  wire [                `OGC_JOBS-1:0] entry_invalid,
-    input  wire [                `OGC_JOBS-1:0] entry_abort,
-    input  wire [                `OGC_JOBS-1:0] entry_ran,
-    input  wire [                         15:0] ring_log2size,
+    input  wire [            `OGC_JOBS-1:0] entry_done,
+    input  wire [`OGC_JOBS*`OGC_RING_W-1:0] entry_ring,
+    input  wire [ `OGC_JOBS*`OGC_JOB_W-1:0] entry_tag,
+    input  wire [            `OGC_JOBS-1:0] entry_invalid,
+    input  wire [            `OGC_JOBS-1:0] entry_abort,
+    input  wire [            `OGC_JOBS-1:0] entry_ran,
+    input  wire [                     15:0] ring_log2size,
     // Tag and engine result stores
-    input  wire                                 tag_wr_en,
-    input  wire [               `OGC_JOB_W-1:0] tag_wr_id,
-    input  wire [                         31:0] tag_wr_data,
-    input  wire                                 result_wr_en,
-    input  wire [               `OGC_JOB_W-1:0] result_wr_id,
-    input  wire [                         38:0] result_wr_data,
+    input  wire                             tag_wr_en,
+    input  wire [           `OGC_JOB_W-1:0] tag_wr_id,
+    input  wire [                     31:0] tag_wr_data,
+    input  wire                             result_wr_en,
+    input  wire [           `OGC_JOB_W-1:0] result_wr_id,
+    input  wire [                     38:0] result_wr_data,
     // Completion ring
-    input  wire [               ADDR_WIDTH-1:0] cq_base,
-    input  wire [                          3:0] cq_log2size,
-    input  wire [            `OGC_CQ_IDX_W-1:0] cq_cons,
-    output wire [            `OGC_CQ_IDX_W-1:0] cq_prod,
-    output wire [                         31:0] ring_cons,
+    input  wire [           ADDR_WIDTH-1:0] cq_base,
+    input  wire [                      3:0] cq_log2size,
+    input  wire [        `OGC_CQ_IDX_W-1:0] cq_cons,
+    output wire [        `OGC_CQ_IDX_W-1:0] cq_prod,
+    output wire [                     31:0] ring_cons,
     // Table updates
-    output wire                                 take_valid,
-    output wire [               `OGC_JOB_W-1:0] take_id,
-    output wire                                 free_valid,
-    output wire [               `OGC_JOB_W-1:0] free_id,
-    output wire [              `OGC_RING_W-1:0] free_ring,
+    output wire                             take_valid,
+    output wire [           `OGC_JOB_W-1:0] take_id,
+    output wire                             free_valid,
+    output wire [           `OGC_JOB_W-1:0] free_id,
+    output wire [          `OGC_RING_W-1:0] free_ring,
     // Write port
-    output wire                                 wr_cmd_valid,
-    input  wire                                 wr_cmd_ready,
-    output wire [               ADDR_WIDTH-1:0] wr_cmd_addr,
-    output wire [           `OGC_DMA_LEN_W-1:0] wr_cmd_len,
-    output wire                                 wr_data_valid,
-    input  wire                                 wr_data_ready,
-    output wire [          `OGC_AXI_DATA_W-1:0] wr_data,
-    output wire                                 wr_data_last,
-    input  wire                                 wr_done_valid,
-    input  wire                                 wr_done_err,
+    output wire                             wr_cmd_valid,
+    input  wire                             wr_cmd_ready,
+    output wire [           ADDR_WIDTH-1:0] wr_cmd_addr,
+    output wire [       `OGC_DMA_LEN_W-1:0] wr_cmd_len,
+    output wire                             wr_data_valid,
+    input  wire                             wr_data_ready,
+    output wire [      `OGC_AXI_DATA_W-1:0] wr_data,
+    output wire                             wr_data_last,
+    input  wire                             wr_done_valid,
+    input  wire                             wr_done_err,
     // Events
-    output wire                                 fatal,
-    output wire                                 fatal_event,
-    output wire                                 cpl_event,
-    output wire [            `OGC_STATUS_W-1:0] cpl_status
+    output wire                             fatal,
+    output wire                             fatal_event,
+    output wire                             cpl_event,
+    output wire [        `OGC_STATUS_W-1:0] cpl_status
 );
 
   localparam JOBS = `OGC_JOBS;
@@ -62,8 +62,8 @@ module ogc_jobq_cpl #(
   localparam FLIGHT_W = JOB_W + `OGC_STATUS_W;
   localparam RESULT_W = 39;
 
-  reg     [        IDX_W-1:0] next_index_reg    [0:RINGS-1];
-  reg     [        IDX_W-1:0] cons_index_reg    [0:RINGS-1];
+  reg     [        IDX_W-1:0] next_index_reg      [0:RINGS-1];
+  reg     [        IDX_W-1:0] cons_index_reg      [0:RINGS-1];
   reg     [         CQ_W-1:0] cq_write_reg;
   reg     [         CQ_W-1:0] cq_prod_reg;
   reg                         fatal_reg;
@@ -267,14 +267,7 @@ module ogc_jobq_cpl #(
   wire [31:0] record_word2 = stage_ran_reg ? result_rd_data[31:0] : 32'd0;
 
   wire [31:0] record_word1 = {
-    5'd0,
-    stage_seg,
-    stage_crc,
-    4'd0,
-    stage_status,
-    6'd0,
-    stage_ring_reg,
-    stage_index_reg
+    5'd0, stage_seg, stage_crc, 4'd0, stage_status, 6'd0, stage_ring_reg, stage_index_reg
   };
 
   assign wr_cmd_valid  = rst_n && stage_valid_reg && !cmd_sent_reg;

@@ -6,57 +6,57 @@ module ogc_jobq_dispatch #(
     parameter ADDR_WIDTH  = 40,
     parameter ENABLE_COMB = 1
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // Descriptor store, written as the beats arrive
-    input  wire                             low_wr_en,
-    input  wire [           `OGC_JOB_W-1:0] low_wr_id,
-    input  wire [                     45:0] low_wr_data,
-    input  wire                             high_wr_en,
-    input  wire [           `OGC_JOB_W-1:0] high_wr_id,
-    input  wire [         2*ADDR_WIDTH+8:0] high_wr_data,
+    input  wire                       low_wr_en,
+    input  wire [     `OGC_JOB_W-1:0] low_wr_id,
+    input  wire [               45:0] low_wr_data,
+    input  wire                       high_wr_en,
+    input  wire [     `OGC_JOB_W-1:0] high_wr_id,
+    input  wire [   2*ADDR_WIDTH+8:0] high_wr_data,
     // Released jobs
-    input  wire                             release_dec,
-    input  wire                             release_enc,
-    input  wire [          `OGC_RING_W-1:0] release_ring,
-    input  wire [           `OGC_JOB_W-1:0] release_id,
-    input  wire [            `OGC_JOBS-1:0] entry_abort,
-    input  wire [       `OGC_COMB_CTXS-1:0] comb_busy,
+    input  wire                       release_dec,
+    input  wire                       release_enc,
+    input  wire [    `OGC_RING_W-1:0] release_ring,
+    input  wire [     `OGC_JOB_W-1:0] release_id,
+    input  wire [      `OGC_JOBS-1:0] entry_abort,
+    input  wire [ `OGC_COMB_CTXS-1:0] comb_busy,
     // Table updates
-    output wire                             dec_drop,
-    output wire [           `OGC_JOB_W-1:0] dec_drop_id,
-    output wire                             enc_drop,
-    output wire [           `OGC_JOB_W-1:0] enc_drop_id,
-    output wire                             dec_accept,
-    output wire                             enc_accept,
-    output wire [       `OGC_NUM_RINGS-1:0] dec_pop,
-    output wire [       `OGC_NUM_RINGS-1:0] enc_pop,
+    output wire                       dec_drop,
+    output wire [     `OGC_JOB_W-1:0] dec_drop_id,
+    output wire                       enc_drop,
+    output wire [     `OGC_JOB_W-1:0] enc_drop_id,
+    output wire                       dec_accept,
+    output wire                       enc_accept,
+    output wire [ `OGC_NUM_RINGS-1:0] dec_pop,
+    output wire [ `OGC_NUM_RINGS-1:0] enc_pop,
     // Decode jobs
-    output wire                             dec_job_valid,
-    input  wire                             dec_job_ready,
-    output wire [           `OGC_JOB_W-1:0] dec_job_id,
-    output wire [             `OGC_A_W-1:0] dec_job_a,
-    output wire [             `OGC_E_W-1:0] dec_job_e,
-    output wire                             dec_job_seg,
-    output wire [             `OGC_K_W-1:0] dec_job_k,
-    output wire [                      1:0] dec_job_npc,
-    output wire [                      1:0] dec_job_log2l,
-    output wire                             dec_job_ibil,
-    output wire [                      2:0] dec_job_scale,
-    output wire [                      1:0] dec_job_comb_op,
-    output wire [      `OGC_COMB_CTX_W-1:0] dec_job_comb_ctx,
-    output wire [           ADDR_WIDTH-1:0] dec_job_in_addr,
-    output wire [           ADDR_WIDTH-1:0] dec_job_out_addr,
+    output wire                       dec_job_valid,
+    input  wire                       dec_job_ready,
+    output wire [     `OGC_JOB_W-1:0] dec_job_id,
+    output wire [       `OGC_A_W-1:0] dec_job_a,
+    output wire [       `OGC_E_W-1:0] dec_job_e,
+    output wire                       dec_job_seg,
+    output wire [       `OGC_K_W-1:0] dec_job_k,
+    output wire [                1:0] dec_job_npc,
+    output wire [                1:0] dec_job_log2l,
+    output wire                       dec_job_ibil,
+    output wire [                2:0] dec_job_scale,
+    output wire [                1:0] dec_job_comb_op,
+    output wire [`OGC_COMB_CTX_W-1:0] dec_job_comb_ctx,
+    output wire [     ADDR_WIDTH-1:0] dec_job_in_addr,
+    output wire [     ADDR_WIDTH-1:0] dec_job_out_addr,
     // Encode jobs
-    output wire                             enc_job_valid,
-    input  wire                             enc_job_ready,
-    output wire [           `OGC_JOB_W-1:0] enc_job_id,
-    output wire                             enc_job_bch,
-    output wire [             `OGC_A_W-1:0] enc_job_a,
-    output wire [             `OGC_E_W-1:0] enc_job_e,
-    output wire [                     15:0] enc_job_rnti,
-    output wire [           ADDR_WIDTH-1:0] enc_job_in_addr,
-    output wire [           ADDR_WIDTH-1:0] enc_job_out_addr
+    output wire                       enc_job_valid,
+    input  wire                       enc_job_ready,
+    output wire [     `OGC_JOB_W-1:0] enc_job_id,
+    output wire                       enc_job_bch,
+    output wire [       `OGC_A_W-1:0] enc_job_a,
+    output wire [       `OGC_E_W-1:0] enc_job_e,
+    output wire [               15:0] enc_job_rnti,
+    output wire [     ADDR_WIDTH-1:0] enc_job_in_addr,
+    output wire [     ADDR_WIDTH-1:0] enc_job_out_addr
 );
 
   localparam JOB_W = `OGC_JOB_W;
@@ -83,13 +83,13 @@ module ogc_jobq_dispatch #(
   localparam HIGH_OUT = 9 + AW;
 
   genvar ring;
-  integer ring_index;
+  integer              ring_index;
 
   // Descriptor store
-  wire             read_en;
-  wire [JOB_W-1:0] read_id;
-  wire [LOW_W-1:0] low_rd_data;
-  wire [HIGH_W-1:0] high_rd_data;
+  wire                 read_en;
+  wire    [ JOB_W-1:0] read_id;
+  wire    [ LOW_W-1:0] low_rd_data;
+  wire    [HIGH_W-1:0] high_rd_data;
 
   ogc_ram_1r1w #(
       .DEPTH(`OGC_JOBS),
@@ -120,8 +120,8 @@ module ogc_jobq_dispatch #(
   // Waiting queues per ring and engine
   wire [RINGS-1:0] dec_queue_valid;
   wire [RINGS-1:0] enc_queue_valid;
-  wire [JOB_W-1:0] dec_queue_head[0:RINGS-1];
-  wire [JOB_W-1:0] enc_queue_head[0:RINGS-1];
+  wire [JOB_W-1:0] dec_queue_head  [0:RINGS-1];
+  wire [JOB_W-1:0] enc_queue_head  [0:RINGS-1];
 
   generate
     for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_queue
@@ -171,7 +171,7 @@ module ogc_jobq_dispatch #(
   reg  [RINGS-1:0] ring_held_reg;
   reg  [      3:0] retry_count_reg;
   wire [RINGS-1:0] dec_ready_ring = dec_queue_valid & ~ring_held_reg;
-  wire retry = (retry_count_reg == 4'd0);
+  wire             retry = (retry_count_reg == 4'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -198,19 +198,19 @@ module ogc_jobq_dispatch #(
   end
 
   // Dispatch stages
-  reg              dec_read_reg;
-  reg              dec_valid_reg;
+  reg dec_read_reg;
+  reg dec_valid_reg;
   reg [RING_W-1:0] dec_read_ring_reg;
-  reg [ JOB_W-1:0] dec_id_reg;
-  reg              enc_read_reg;
-  reg              enc_valid_reg;
-  reg [ JOB_W-1:0] enc_id_reg;
+  reg [JOB_W-1:0] dec_id_reg;
+  reg enc_read_reg;
+  reg enc_valid_reg;
+  reg [JOB_W-1:0] enc_id_reg;
 
   // Each engine takes its own fields of the shared descriptor layout
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [ LOW_W-1:0] dec_low_reg;
+  reg [LOW_W-1:0] dec_low_reg;
   reg [HIGH_W-1:0] dec_high_reg;
-  reg [ LOW_W-1:0] enc_low_reg;
+  reg [LOW_W-1:0] enc_low_reg;
   reg [HIGH_W-1:0] enc_high_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 

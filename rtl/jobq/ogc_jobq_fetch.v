@@ -43,19 +43,19 @@ module ogc_jobq_fetch #(
   localparam [3:0] MAX_PER_READ = 4'd4;
   localparam CMD_W = RING_W + 3;
 
-  reg     [     IDX_W-1:0] fetch_index_reg[0:RINGS-1];
-  wire    [     IDX_W-1:0] fetch_index    [0:RINGS-1];
-  wire    [     IDX_W-1:0] ring_mask      [0:RINGS-1];
-  reg                      cmd_valid_reg;
-  reg     [     IDX_W-1:0] cmd_index_reg;
-  reg     [           2:0] cmd_count_reg;
-  reg                      issued_reg;
-  reg     [    RING_W-1:0] issued_ring_reg;
-  wire                     issue;
+  reg     [ IDX_W-1:0] fetch_index_reg [0:RINGS-1];
+  wire    [ IDX_W-1:0] fetch_index     [0:RINGS-1];
+  wire    [ IDX_W-1:0] ring_mask       [0:RINGS-1];
+  reg                  cmd_valid_reg;
+  reg     [ IDX_W-1:0] cmd_index_reg;
+  reg     [       2:0] cmd_count_reg;
+  reg                  issued_reg;
+  reg     [RING_W-1:0] issued_ring_reg;
+  wire                 issue;
 
   // Shared places in use
-  reg     [           3:0] shared_used;
-  integer                  ring_index;
+  reg     [       3:0] shared_used;
+  integer              ring_index;
   always @(*) begin
     shared_used = 4'd0;
     for (ring_index = 0; ring_index < RINGS; ring_index = ring_index + 1) begin
@@ -77,7 +77,7 @@ module ogc_jobq_fetch #(
     for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_ring
       wire [3:0] log2size = ring_log2size[4*ring+:4];
 
-      assign ring_mask[ring] = (log2size >= IDX_W) ? {IDX_W{1'b1}} : ~({IDX_W{1'b1}} << log2size);
+      assign ring_mask[ring]   = (log2size >= IDX_W) ? {IDX_W{1'b1}} : ~({IDX_W{1'b1}} << log2size);
 
       // An index left over from a larger ring size is read modulo the new size
       assign fetch_index[ring] = fetch_index_reg[ring] & ring_mask[ring];
@@ -180,16 +180,16 @@ module ogc_jobq_fetch #(
     end
   end
 
-  assign issued_next  = (cmd_index_reg + {5'd0, cmd_count_reg}) & ring_mask[issued_ring_reg];
-  assign issue_valid  = issued_reg;
-  assign issue_ring   = issued_ring_reg;
-  assign issue_count  = cmd_count_reg;
+  assign issued_next = (cmd_index_reg + {5'd0, cmd_count_reg}) & ring_mask[issued_ring_reg];
+  assign issue_valid = issued_reg;
+  assign issue_ring = issued_ring_reg;
+  assign issue_count = cmd_count_reg;
 
   assign rd_cmd_valid = rst_n && cmd_valid_reg;
   // A ring's base changes only while the ring is empty, so no read of it is pending
   assign rd_cmd_addr  = ring_base[issued_ring_reg*ADDR_WIDTH+:ADDR_WIDTH] +
       {{(ADDR_WIDTH - IDX_W - 6) {1'b0}}, cmd_index_reg, 6'd0};
-  assign rd_cmd_len   = {9'd0, cmd_count_reg, 4'd0} << 2;
+  assign rd_cmd_len = {9'd0, cmd_count_reg, 4'd0} << 2;
 
   // Reads whose data is due
   wire [CMD_W-1:0] head_data;

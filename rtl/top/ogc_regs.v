@@ -112,18 +112,18 @@ module ogc_regs #(
   reg     [                31:0] comb_base_hi_reg;
   reg     [                15:0] comb_timeout_reg;
   reg     [                31:0] last_dec_cycles_reg;
-  reg     [                31:6] ring_base_lo_reg    [0:`OGC_NUM_RINGS-1];
-  reg     [                31:0] ring_base_hi_reg    [0:`OGC_NUM_RINGS-1];
-  reg     [                 3:0] ring_log2size_reg   [0:`OGC_NUM_RINGS-1];
-  reg     [ `OGC_RING_IDX_W-1:0] ring_prod_reg       [0:`OGC_NUM_RINGS-1];
+  reg     [                31:6] ring_base_lo_reg     [    0:`OGC_NUM_RINGS-1];
+  reg     [                31:0] ring_base_hi_reg     [    0:`OGC_NUM_RINGS-1];
+  reg     [                 3:0] ring_log2size_reg    [    0:`OGC_NUM_RINGS-1];
+  reg     [ `OGC_RING_IDX_W-1:0] ring_prod_reg        [    0:`OGC_NUM_RINGS-1];
   reg     [  `OGC_NUM_RINGS-1:0] ring_enable_reg;
-  reg     [                31:0] error_count_reg     [0:NUM_ERROR_COUNTERS-1];
+  reg     [                31:0] error_count_reg      [0:NUM_ERROR_COUNTERS-1];
 
   // Completion counters, one RAM word per status
   reg                            count_sweep_reg;
   reg     [                 2:0] count_sweep_addr_reg;
   reg                            count_write_reg;
-  reg     [ `OGC_STATUS_W-1:0] count_write_addr_reg;
+  reg     [   `OGC_STATUS_W-1:0] count_write_addr_reg;
   reg                            count_missed_reg;
   reg                            count_cleared_reg;
   reg                            count_read_reg;
@@ -131,14 +131,14 @@ module ogc_regs #(
   wire    [                31:0] count_rd_data;
 
   // Handshakes, all low in reset
-  assign s_axil_bvalid  = rst_n && b_valid_reg;
-  assign s_axil_bresp   = b_resp_reg;
+  assign s_axil_bvalid = rst_n && b_valid_reg;
+  assign s_axil_bresp = b_resp_reg;
   // A read waits while a completion counter is updated, so that it returns the counter as it stands
   assign s_axil_arready = rst_n && !r_valid_reg && !stat_rd_reg && !stat_wait_reg && !count_read_reg &&
       !cpl_event && !count_write_reg;
-  assign s_axil_rvalid  = rst_n && r_valid_reg;
-  assign s_axil_rresp   = r_resp_reg;
-  assign s_axil_rdata   = r_data_reg;
+  assign s_axil_rvalid = rst_n && r_valid_reg;
+  assign s_axil_rresp = r_resp_reg;
+  assign s_axil_rdata = r_data_reg;
 
   wire ar_fire = s_axil_arvalid && s_axil_arready;
 
@@ -224,7 +224,7 @@ module ogc_regs #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [            5:0] write_select = decode_select(write_addr);
+  wire [5:0] write_select = decode_select(write_addr);
 
   // An abort request waits until the job queue can take it, and a completion
   // counter clear waits while the counter RAM writes an increment
@@ -456,17 +456,18 @@ module ogc_regs #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          ring_base_lo_reg[ring]    <= 26'd0;
-          ring_base_hi_reg[ring]    <= 32'd0;
-          ring_log2size_reg[ring]   <= 4'd0;
-          ring_prod_reg[ring]       <= {`OGC_RING_IDX_W{1'b0}};
-          ring_enable_reg[ring]     <= 1'b0;
+          ring_base_lo_reg[ring]  <= 26'd0;
+          ring_base_hi_reg[ring]  <= 32'd0;
+          ring_log2size_reg[ring] <= 4'd0;
+          ring_prod_reg[ring]     <= {`OGC_RING_IDX_W{1'b0}};
+          ring_enable_reg[ring]   <= 1'b0;
         end else begin
           if (ring_hit && write_field == `OGC_RING_BASE_LO) begin
             ring_base_lo_reg[ring] <= base_lo_new[31:6];
           end
           if (ring_hit && write_field == `OGC_RING_BASE_HI) begin
-            ring_base_hi_reg[ring] <= merge(ring_base_hi_reg[ring], write_data, strb_mask) & HIGH_MASK;
+            ring_base_hi_reg[ring] <= merge(ring_base_hi_reg[ring], write_data, strb_mask) &
+                HIGH_MASK;
           end
           if (ring_hit && write_field == `OGC_RING_LOG2SIZE) begin
             ring_log2size_reg[ring] <= log2size_new[3:0];
@@ -566,12 +567,12 @@ module ogc_regs #(
       .DEPTH(1 << COUNT_AW),
       .WIDTH(32)
   ) u_count_ram (
-      .clk    (clk),
-      .wr_en  (count_sweep_reg || count_write_reg || count_clear),
+      .clk(clk),
+      .wr_en(count_sweep_reg || count_write_reg || count_clear),
       .wr_addr(count_sweep_reg ? {1'b0, count_sweep_addr_reg} :
                count_write_reg ? count_write_addr_reg : write_counter),
       .wr_data(count_write_reg ? count_next : 32'd0),
-      .rd_en  (cpl_event || (count_read && !count_sweep_reg)),
+      .rd_en(cpl_event || (count_read && !count_sweep_reg)),
       .rd_addr(cpl_event ? cpl_status : read_counter),
       .rd_data(count_rd_data)
   );
