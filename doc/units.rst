@@ -279,17 +279,26 @@ Dispatch and completion
 Only validated jobs are dispatched. ``ogc_jobq`` completes invalid
 descriptors itself.
 
+``ogc_jobq`` holds the job table and the ring counters. Its parts are
+``ogc_jobq_fetch`` (descriptor reads), ``ogc_jobq_check`` (validation),
+``ogc_jobq_dispatch`` (descriptor store, waiting queues per ring and engine,
+and the offers to the engines), ``ogc_jobq_abort`` with
+``ogc_jobq_abort_bits``, and ``ogc_jobq_cpl`` (completion records, with the
+tag and engine-result stores).
+
 ``ogc_jobq`` keeps the abort bits of jobs still in the rings (one per ring
 index, 1,024 in all) in a 32 × 32 RAM. Because the RAM has no reset, the
 bits are cleared by a sweep of 32 cycles after every reset, and no
 descriptor read is issued and no abort request is acted on before it ends.
 An abort and the clearing read of a fetched descriptor update the RAM by
-read, modify and write over two cycles, and the bit written in one cycle is
-forwarded to a read of the same word issued in that cycle.
+read, modify and write over two cycles. The abort unit does not act while a
+descriptor waits for its third beat (the one that commits it) or in the
+cycle after a commit, so two updates are at least two cycles apart and each
+read sees the write before it.
 
 ``ogc_uci_code`` holds the UCI rule (segmentation, CRC length, K and n_PC)
 once. ``ogc_jobq_check`` uses it to validate a fetched descriptor and
-``ogc_jobq`` uses it on the dispatched job.
+``ogc_jobq_dispatch`` uses it on the dispatched job.
 
 ``ogc_comb`` gives ``comb_busy`` (32, one bit per context) to ``ogc_jobq``.
 A decode with ``COMB_OP`` not 0 whose context bit is set is not dispatched,
