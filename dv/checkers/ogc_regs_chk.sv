@@ -19,7 +19,12 @@ module ogc_regs_chk (
     input wire [ 6:0] irq_status_reg,
     input wire [ 6:0] irq_mask_reg,
     input wire [ 6:0] irq_set,
-    input wire        irq
+    input wire        irq,
+    // Completion counter RAM
+    input wire        cpl_event,
+    input wire        count_sweep_reg,
+    input wire        count_write_reg,
+    input wire        count_clear
 );
 
   default clocking cb @(posedge clk);
@@ -62,6 +67,13 @@ module ogc_regs_chk (
   // A set wins over a clear in the same cycle
   a_set_wins :
   assert property (last_rst_n_reg |-> (irq_status_reg & last_set_reg) == last_set_reg);
+
+  // The counter RAM is cleared before the first completion, and a clear
+  // never meets an increment on its write port
+  a_count_after_sweep :
+  assert property (cpl_event |-> !count_sweep_reg);
+  a_count_one_write :
+  assert property (!(count_clear && count_write_reg));
 
   // The interrupt is the registered masked status
   a_irq_level :
