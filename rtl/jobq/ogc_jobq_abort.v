@@ -173,7 +173,7 @@ module ogc_jobq_abort (
       .read_bit   (commit_abort)
   );
 
-  // Engine aborts of running jobs
+  // Engine aborts
   reg             dec_abort_reg;
   reg [JOB_W-1:0] dec_abort_id_reg;
   reg             enc_abort_reg;
