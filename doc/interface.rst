@@ -21,7 +21,9 @@ The block has one clock, ``clk``, with a target of 320 MHz. ``rst_n`` is
 active low and sampled on the rising edge of ``clk``. While ``rst_n`` is low,
 every valid and ready output is low, so no port accepts or offers a
 transfer. The first cycle with ``rst_n`` high is an ordinary cycle, and a
-register access or an AXI response may arrive in it.
+register access or an AXI response may arrive in it. For 32 cycles after a
+reset the block clears its internal state of the rings, and descriptor reads
+and abort requests made in that time start once it has finished.
 
 A reset returns every register, ring and job to its reset state and forgets
 every AXI transaction in flight. Because an AXI interface has one reset for
@@ -116,8 +118,10 @@ Ports
      - Level interrupt, high while ``IRQ_STATUS & IRQ_MASK`` is nonzero
 
 The register slave accepts one read and one write at a time. A read and a
-write may be in progress together, and their order is free. A write takes
-effect in the cycle before its write response is given. A read returns the
+write may be in progress together, and their order is free. The slave takes
+a write's address and data in the same cycle, once both are offered, and the
+write takes effect in that cycle, the one before its write response is
+given. A read returns the
 register as it stands in the cycle its address is accepted.
 
 Master port rules
@@ -369,8 +373,8 @@ Registers are 32 bits wide. Unlisted addresses inside 0x0000 to 0x0FFF and
 every address above answer ``SLVERR``; writes to them have no effect.
 Reserved bits read as 0. Read-only registers ignore writes and answer
 ``OKAY``, and write-only registers read as 0 with ``OKAY``. The high halves
-of the base registers keep all 32 bits, and address bits above
-``ADDR_WIDTH`` are ignored.
+of the base registers keep the address bits below ``ADDR_WIDTH`` (bits 7:0
+in the shipped builds), and their other bits read as 0.
 
 .. list-table::
    :header-rows: 1
@@ -589,7 +593,8 @@ A completion record is written only after every write of its job has been
 answered. ``CQ_PROD`` advances, and interrupt bit 0 is set, after the record's
 own write response. The completion ring is full when ``(CQ_PROD + 1) mod
 size`` equals ``CQ_CONS``. While it is full, completions wait and none is
-dropped. Software frees records by writing ``CQ_CONS``, and the block sees the
+dropped. You program ``CQ_BASE`` and ``CQ_LOG2SIZE`` while no job is in the
+block. Software frees records by writing ``CQ_CONS``, and the block sees the
 new value from the next cycle.
 
 Errors
@@ -624,8 +629,10 @@ in the ring or waiting in the block completes ``ABORTED`` without running. A
 running job stops at its next step, waits for its outstanding bursts, releases
 its combining context and completes ``ABORTED``. A job whose completion record
 is already being written completes normally, and the abort reports "not
-found", as does an index that no posted job has. Abort requests are queued,
-so several may be outstanding.
+found", as does an index that no posted job has. The block works on one
+abort request at a time. A further write to ``ABORT_REQ`` takes effect, and
+gets its write response, once the previous request has finished
+(``ABORT_STATUS`` is 2 or 3).
 
 Soft combining
 ~~~~~~~~~~~~~~

@@ -214,7 +214,7 @@ Registers and job queues
      - Completion ring
    * - ``abort_req_valid``, ``abort_req_ring``, ``abort_req_index``
      - 1, 2, 8
-     - Pulse on a write to ``ABORT_REQ``
+     - Pulse on a write to ``ABORT_REQ``, in the cycle the write takes effect
 
 .. list-table:: ogc_jobq to ogc_regs
    :header-rows: 1
@@ -246,10 +246,22 @@ Registers and job queues
    * - ``abort_status``, ``abort_done_event``
      - 2, 1
      - ``ABORT_STATUS`` and its completion pulse
+   * - ``abort_req_ready``
+     - 1
+     - ``ogc_jobq`` can take an abort request. ``ogc_regs`` holds a write
+       to ``ABORT_REQ`` while it is low.
 
 ``ogc_regs`` also takes ``dec_cycles_valid`` (pulse) and ``dec_cycles`` (32)
 from ``ogc_seq``, ``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and
 gives ``comb_base``, ``comb_timeout`` and ``slot_tick`` to ``ogc_comb``.
+
+The eight completion counters (``CNT_STATUS``) sit in a 16 × 32 RAM, cleared
+by a sweep of 8 cycles after reset. Each ``cpl_event`` reads its status
+counter and writes it back incremented in the next cycle, so the counters share
+one incrementer, which is safe because a completion has one status. A
+register read waits while a counter is updated, and a clear of a completion
+counter waits while an increment is written. The three error counters can
+count in the same cycle and keep their own incrementers.
 
 Context registers are read from ``ogc_comb`` through ``stat_rd_en``
 (pulse), ``stat_rd_ctx`` (5) and ``stat_rd_word`` (1, 0 for
@@ -292,9 +304,26 @@ Dispatch and completion
 Only validated jobs are dispatched. ``ogc_jobq`` completes invalid
 descriptors itself.
 
+``ogc_jobq`` holds the job table and the ring counters. Its parts are
+``ogc_jobq_fetch`` (descriptor reads), ``ogc_jobq_check`` (validation),
+``ogc_jobq_dispatch`` (descriptor store, waiting queues per ring and engine,
+and the offers to the engines), ``ogc_jobq_abort`` with
+``ogc_jobq_abort_bits``, and ``ogc_jobq_cpl`` (completion records, with the
+tag and engine-result stores).
+
+``ogc_jobq`` keeps the abort bits of jobs still in the rings (one per ring
+index, 1,024 in all) in a 32 × 32 RAM. Because the RAM has no reset, the
+bits are cleared by a sweep of 32 cycles after every reset, and no
+descriptor read is issued and no abort request is acted on before it ends.
+An abort and the clearing read of a fetched descriptor update the RAM by
+read, modify and write over two cycles. The abort unit does not act while a
+descriptor waits for its third beat (the one that commits it) or in the
+cycle after a commit, so two updates are at least two cycles apart and each
+read sees the write before it.
+
 ``ogc_uci_code`` holds the UCI rule (segmentation, CRC length, K and n_PC)
 once. ``ogc_jobq_check`` uses it to validate a fetched descriptor and
-``ogc_jobq`` uses it on the dispatched job.
+``ogc_jobq_dispatch`` uses it on the dispatched job.
 
 ``ogc_comb`` gives ``comb_busy`` (32, one bit per context) to ``ogc_jobq``.
 A decode with ``COMB_OP`` not 0 whose context bit is set is not dispatched,
@@ -303,6 +332,9 @@ sets a context's busy bit in the cycle after the dispatch handshake of a job
 that names it (``claim_valid``, ``claim_ctx``, driven in ``ogc_top`` from
 ``dec_job_valid``, ``dec_job_ready``, ``dec_job_comb_op`` and
 ``dec_job_comb_ctx``). In the small build ``comb_busy`` is 0.
+``ogc_jobq`` checks the busy bit in the cycle it reads the decode out of its
+descriptor store, and offers the decode only if the bit is low. A ring held
+behind a busy context is tried again every 16 cycles.
 
 .. list-table:: Decode completion, ogc_seq to ogc_jobq
    :header-rows: 1
@@ -329,7 +361,10 @@ that names it (``claim_valid``, ``claim_ctx``, driven in ``ogc_top`` from
 The encoder has the same pair of interfaces with the prefixes ``enc_job_``
 and ``enc_done_``: ``enc_job_id``, ``enc_job_bch`` (1 for broadcast),
 ``enc_job_a``, ``enc_job_e``, ``enc_job_rnti`` (16), ``enc_job_in_addr``,
-``enc_job_out_addr``, and ``enc_done_id``, ``enc_done_status``.
+``enc_job_out_addr``, and ``enc_done_id``, ``enc_done_status``. ``ogc_jobq``
+holds ``dec_done_ready`` high outside reset, and holds ``enc_done_ready`` low
+in a cycle where ``dec_done_valid`` is high, because both results are written
+into one store.
 
 Abort of a running job: ``ogc_jobq`` gives ``dec_abort_valid`` with
 ``dec_abort_id``, and ``enc_abort_valid`` with ``enc_abort_id``. The engine

@@ -30,6 +30,9 @@ module ogc_jobq_chk #(
     input wire [          10:0] dec_job_a,
     input wire [          13:0] dec_job_e,
     input wire [ADDR_WIDTH-1:0] dec_job_in_addr,
+    input wire [           1:0] dec_job_comb_op,
+    input wire [           4:0] dec_job_comb_ctx,
+    input wire [          31:0] comb_busy,
     input wire                  dec_done_valid,
     input wire                  dec_done_ready,
     input wire [           3:0] dec_done_id,
@@ -50,15 +53,15 @@ module ogc_jobq_chk #(
     input wire [          15:0] ring_log2size,
     input wire                  ring_fatal,
     // Internal state
-    input wire [           2:0] entry_state_reg  [0:15],
+    input wire [           1:0] entry_state_reg  [0:15],
     input wire [           1:0] entry_ring_reg   [0:15],
-    input wire [           7:0] entry_index_reg  [0:15],
+    input wire [           3:0] entry_index_reg  [0:15],
     input wire [          15:0] entry_enc_reg,
     input wire [          15:0] entry_invalid_reg,
     input wire [          15:0] occupancy_flat,
     input wire [          11:0] waiting_flat,
     input wire                  commit,
-    input wire [           3:0] free_pick,
+    input wire [           3:0] desc_id_reg,
     input wire                  take_valid,
     input wire [           3:0] take_id,
     input wire                  free_valid,
@@ -67,16 +70,34 @@ module ogc_jobq_chk #(
     input wire [           1:0] desc_reg,
     input wire [           2:0] head_count,
     input wire                  head_valid,
-    input wire                  abort_queue_ready
+    input wire                  abort_busy,
+    // Abort-bit RAM
+    input wire                  bits_ready,
+    input wire                  bits_set_en,
+    input wire [           9:0] bits_set_addr,
+    input wire                  bits_clear_en,
+    input wire [           9:0] bits_clear_addr,
+    input wire                  bits_read_valid,
+    input wire                  bits_read_bit
 );
 
-  localparam [2:0] ST_FREE = 3'd0;
-  localparam [2:0] ST_PEND = 3'd1;
-  localparam [2:0] ST_WAIT = 3'd2;
-  localparam [2:0] ST_ISSUE = 3'd3;
-  localparam [2:0] ST_RUN = 3'd4;
-  localparam [2:0] ST_DONE = 3'd5;
-  localparam [2:0] ST_CPL = 3'd6;
+  localparam [1:0] ST_FREE = 2'd0;
+  localparam [1:0] ST_ACTIVE = 2'd1;
+  localparam [1:0] ST_DONE = 2'd2;
+  localparam [1:0] ST_CPL = 2'd3;
+
+  // Jobs an engine holds, from its dispatch handshake to its result
+  reg [15:0] running_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running_reg <= 16'd0;
+    end else begin
+      if (dec_done_valid && dec_done_ready) running_reg[dec_done_id] <= 1'b0;
+      if (enc_done_valid && enc_done_ready) running_reg[enc_done_id] <= 1'b0;
+      if (dec_job_valid && dec_job_ready) running_reg[dec_job_id] <= 1'b1;
+      if (enc_job_valid && enc_job_ready) running_reg[enc_job_id] <= 1'b1;
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -158,26 +179,33 @@ module ogc_jobq_chk #(
   a_command_end :
   assert property (command_end |-> {1'b0, desc_reg} == head_count - 3'd1);
 
-  // Only validated jobs of the right type are offered, from the offered state
+  // Only validated jobs of the right type are offered, from the queued state
   a_dec_valid_job :
   assert property (dec_job_valid |->
-      entry_state_reg[dec_job_id] == ST_ISSUE && !entry_invalid_reg[dec_job_id] && !entry_enc_reg[dec_job_id]);
+      entry_state_reg[dec_job_id] == ST_ACTIVE && !running_reg[dec_job_id] &&
+      !entry_invalid_reg[dec_job_id] && !entry_enc_reg[dec_job_id]);
   a_enc_valid_job :
   assert property (enc_job_valid |->
-      entry_state_reg[enc_job_id] == ST_ISSUE && !entry_invalid_reg[enc_job_id] && entry_enc_reg[enc_job_id]);
+      entry_state_reg[enc_job_id] == ST_ACTIVE && !running_reg[enc_job_id] &&
+      !entry_invalid_reg[enc_job_id] && entry_enc_reg[enc_job_id]);
+
+  // A combining decode is never offered on a busy context, including the
+  // cycle of its handshake
+  a_dec_ctx_free :
+  assert property (dec_job_valid && dec_job_comb_op != 2'd0 |-> !comb_busy[dec_job_comb_ctx]);
 
   // Engines return only jobs they run
   a_dec_done_running :
   assert property (dec_done_valid && dec_done_ready |->
-      entry_state_reg[dec_done_id] == ST_RUN && !entry_enc_reg[dec_done_id]);
+      entry_state_reg[dec_done_id] == ST_ACTIVE && running_reg[dec_done_id] && !entry_enc_reg[dec_done_id]);
   a_enc_done_running :
   assert property (enc_done_valid && enc_done_ready |->
-      entry_state_reg[enc_done_id] == ST_RUN && entry_enc_reg[enc_done_id]);
+      entry_state_reg[enc_done_id] == ST_ACTIVE && running_reg[enc_done_id] && entry_enc_reg[enc_done_id]);
 
   // Exactly one record per job: a record starts only from a finished job and
   // a place is freed only by its own record's response
   a_commit_free :
-  assert property (commit |-> entry_state_reg[free_pick] == ST_FREE);
+  assert property (commit |-> entry_state_reg[desc_id_reg] == ST_FREE);
   a_take_done :
   assert property (take_valid |-> entry_state_reg[take_id] == ST_DONE);
   a_free_cpl :
@@ -188,11 +216,11 @@ module ogc_jobq_chk #(
   genvar entry;
   generate
     for (entry = 0; entry < 16; entry = entry + 1) begin : g_entry
-      wire [2:0] state = entry_state_reg[entry];
+      wire [1:0] state = entry_state_reg[entry];
       wire       freed = free_valid && free_id == entry;
       wire       taken = take_valid && take_id == entry;
 
-      reg  [2:0] last_state_reg;
+      reg  [1:0] last_state_reg;
       reg        last_freed_reg;
       reg        last_taken_reg;
 
@@ -204,8 +232,6 @@ module ogc_jobq_chk #(
         last_taken_reg <= taken;
       end
 
-      a_state_legal :
-      assert property (state <= ST_CPL);
       a_enter_free :
       assert property (state == ST_FREE && last_state_reg != ST_FREE |-> last_freed_reg);
       a_enter_cpl :
@@ -229,7 +255,7 @@ module ogc_jobq_chk #(
     end
   end
   a_record_order :
-  assert property (take_valid |-> entry_index_reg[take_id] == next_record_reg[entry_ring_reg[take_id]]);
+  assert property (take_valid |-> entry_index_reg[take_id] == next_record_reg[entry_ring_reg[take_id]][3:0]);
 
   // Table occupancy limits
   function automatic integer shared_used(input [15:0] occupancy);
@@ -267,8 +293,35 @@ module ogc_jobq_chk #(
     end
   endgenerate
 
+  // Abort bits: nothing reads or writes the RAM before the sweep ends, one
+  // update a cycle, and every read returns the bit that a flop array would
+  a_bits_after_sweep :
+  assert property ((bits_set_en || bits_clear_en || rd_cmd_valid) |-> bits_ready);
+  a_bits_one_update :
+  assert property (!(bits_set_en && bits_clear_en));
+  a_bits_spacing :
+  assert property (bits_set_en || bits_clear_en |=> !bits_set_en && !bits_clear_en);
+
+  reg [1023:0] bits_shadow_reg;
+  reg          bits_expect_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bits_shadow_reg <= {1024{1'b0}};
+    end else begin
+      if (bits_clear_en) begin
+        bits_expect_reg <= bits_shadow_reg[bits_clear_addr];
+        bits_shadow_reg[bits_clear_addr] <= 1'b0;
+      end
+      if (bits_set_en) begin
+        bits_shadow_reg[bits_set_addr] <= 1'b1;
+      end
+    end
+  end
+  a_bits_read :
+  assert property (bits_read_valid |-> bits_read_bit == bits_expect_reg);
+
   // Abort requests are never lost
   a_abort_room :
-  assert property (abort_req_valid |-> abort_queue_ready);
+  assert property (abort_req_valid |-> !abort_busy);
 
 endmodule

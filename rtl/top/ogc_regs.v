@@ -40,6 +40,7 @@ module ogc_regs #(
     output wire                                 abort_req_valid,
     output wire [              `OGC_RING_W-1:0] abort_req_ring,
     output wire [          `OGC_RING_IDX_W-1:0] abort_req_index,
+    input  wire                                 abort_req_ready,
     // Job queue status
     input  wire [                         31:0] ring_cons,
     input  wire [           `OGC_NUM_RINGS-1:0] ring_halted,
@@ -61,13 +62,22 @@ module ogc_regs #(
     output wire [               ADDR_WIDTH-1:0] comb_base,
     output wire [                         15:0] comb_timeout,
     output wire                                 slot_tick,
+    // Combining context reads
+    output wire                                 stat_rd_en,
+    output wire [          `OGC_COMB_CTX_W-1:0] stat_rd_ctx,
+    output wire                                 stat_rd_word,
+    input  wire [                         31:0] stat_rd_data,
     output wire                                 irq
 );
 
-  localparam NUM_COUNTERS = `OGC_NUM_STATUS + 3;
-  localparam CNT_FETCH = `OGC_NUM_STATUS;
-  localparam CNT_RD = `OGC_NUM_STATUS + 1;
-  localparam CNT_WR = `OGC_NUM_STATUS + 2;
+  localparam NUM_ERROR_COUNTERS = 3;
+  localparam CNT_FETCH = 0;
+  localparam CNT_RD = 1;
+  localparam CNT_WR = 2;
+  localparam COUNT_AW = 4;
+  // High base bits kept, those below ADDR_WIDTH
+  localparam [31:0] HIGH_MASK = (ADDR_WIDTH >= 64) ? 32'hFFFF_FFFF : (ADDR_WIDTH <= 32) ? 32'd0 :
+      ~(32'hFFFF_FFFF << (ADDR_WIDTH - 32));
   localparam [15:0] MAP_VERSION = 16'd1;
   localparam [31:0] BUILD_VALUE = {
     MAP_VERSION, 8'd0, MAX_L[3:0], 2'b00, ENABLE_COMB[0], ENABLE_ENC[0]
@@ -78,16 +88,15 @@ module ogc_regs #(
   integer                        index;
 
   // Write channel state
-  reg                            aw_held_reg;
-  reg     [`OGC_AXIL_ADDR_W-1:0] aw_addr_reg;
-  reg                            w_held_reg;
-  reg     [`OGC_AXIL_DATA_W-1:0] w_data_reg;
-  reg     [                 3:0] w_strb_reg;
   reg                            b_valid_reg;
   reg     [                 1:0] b_resp_reg;
 
   // Read channel state
   reg                            r_valid_reg;
+  reg                            stat_rd_reg;
+  reg                            stat_wait_reg;
+  reg     [ `OGC_COMB_CTX_W-1:0] stat_ctx_reg;
+  reg                            stat_word_reg;
   reg     [                 1:0] r_resp_reg;
   reg     [`OGC_AXIL_DATA_W-1:0] r_data_reg;
 
@@ -102,38 +111,41 @@ module ogc_regs #(
   reg     [               31:11] comb_base_lo_reg;
   reg     [                31:0] comb_base_hi_reg;
   reg     [                15:0] comb_timeout_reg;
-  reg                            slot_tick_reg;
-  reg                            abort_valid_reg;
-  reg     [     `OGC_RING_W-1:0] abort_ring_reg;
-  reg     [ `OGC_RING_IDX_W-1:0] abort_index_reg;
   reg     [                31:0] last_dec_cycles_reg;
-  reg     [                31:6] ring_base_lo_reg    [0:`OGC_NUM_RINGS-1];
-  reg     [                31:0] ring_base_hi_reg    [0:`OGC_NUM_RINGS-1];
-  reg     [                 3:0] ring_log2size_reg   [0:`OGC_NUM_RINGS-1];
-  reg     [ `OGC_RING_IDX_W-1:0] ring_prod_reg       [0:`OGC_NUM_RINGS-1];
+  reg     [                31:6] ring_base_lo_reg     [    0:`OGC_NUM_RINGS-1];
+  reg     [                31:0] ring_base_hi_reg     [    0:`OGC_NUM_RINGS-1];
+  reg     [                 3:0] ring_log2size_reg    [    0:`OGC_NUM_RINGS-1];
+  reg     [ `OGC_RING_IDX_W-1:0] ring_prod_reg        [    0:`OGC_NUM_RINGS-1];
   reg     [  `OGC_NUM_RINGS-1:0] ring_enable_reg;
-  reg     [  `OGC_NUM_RINGS-1:0] ring_enable_set_reg;
-  reg     [                31:0] counter_reg         [  0:NUM_COUNTERS-1];
+  reg     [                31:0] error_count_reg      [0:NUM_ERROR_COUNTERS-1];
+
+  // Completion counters, one RAM word per status
+  reg                            count_sweep_reg;
+  reg     [                 2:0] count_sweep_addr_reg;
+  reg                            count_write_reg;
+  reg     [   `OGC_STATUS_W-1:0] count_write_addr_reg;
+  reg                            count_missed_reg;
+  reg                            count_cleared_reg;
+  reg                            count_read_reg;
+  reg                            count_read_zero_reg;
+  wire    [                31:0] count_rd_data;
 
   // Handshakes, all low in reset
-  assign s_axil_awready = rst_n && !aw_held_reg && !b_valid_reg;
-  assign s_axil_wready  = rst_n && !w_held_reg && !b_valid_reg;
-  assign s_axil_bvalid  = rst_n && b_valid_reg;
-  assign s_axil_bresp   = b_resp_reg;
-  assign s_axil_arready = rst_n && !r_valid_reg;
-  assign s_axil_rvalid  = rst_n && r_valid_reg;
-  assign s_axil_rresp   = r_resp_reg;
-  assign s_axil_rdata   = r_data_reg;
+  assign s_axil_bvalid = rst_n && b_valid_reg;
+  assign s_axil_bresp = b_resp_reg;
+  // A read waits while a completion counter is updated, so that it returns the counter as it stands
+  assign s_axil_arready = rst_n && !r_valid_reg && !stat_rd_reg && !stat_wait_reg && !count_read_reg &&
+      !cpl_event && !count_write_reg;
+  assign s_axil_rvalid = rst_n && r_valid_reg;
+  assign s_axil_rresp = r_resp_reg;
+  assign s_axil_rdata = r_data_reg;
 
-  wire aw_fire = s_axil_awvalid && s_axil_awready;
-  wire w_fire = s_axil_wvalid && s_axil_wready;
   wire ar_fire = s_axil_arvalid && s_axil_arready;
 
-  // Write takes effect from the held address and data, so no port reaches a register in one cycle
-  wire write_go = aw_held_reg && w_held_reg;
-  wire [`OGC_AXIL_ADDR_W-1:0] write_addr = aw_addr_reg;
-  wire [`OGC_AXIL_DATA_W-1:0] write_data = w_data_reg;
-  wire [3:0] write_strb = w_strb_reg;
+  // A write is taken once both its address and data are offered, and takes effect in that cycle
+  wire [`OGC_AXIL_ADDR_W-1:0] write_addr = s_axil_awaddr;
+  wire [`OGC_AXIL_DATA_W-1:0] write_data = s_axil_wdata;
+  wire [3:0] write_strb = s_axil_wstrb;
   wire [31:0] strb_mask = {
     {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
   };
@@ -169,6 +181,7 @@ module ogc_regs #(
   localparam SEL_LAST_DEC = 6'd17;
   localparam SEL_RING = 6'd18;
   localparam SEL_COUNTER = 6'd19;
+  localparam SEL_COMB_CTX = 6'd20;
 
   // Address bits 1:0 are ignored
   /* verilator lint_off UNUSEDSIGNAL */
@@ -200,6 +213,8 @@ module ogc_regs #(
             decode_select = SEL_RING;
           end else if (word >= `OGC_REG_CNT_BASE && word <= `OGC_REG_CNT_WR_ERR) begin
             decode_select = SEL_COUNTER;
+          end else if (word >= `OGC_REG_COMB_CTX_BASE && word <= `OGC_REG_COMB_CTX_END) begin
+            decode_select = SEL_COMB_CTX;
           end else begin
             decode_select = SEL_NONE;
           end
@@ -209,10 +224,19 @@ module ogc_regs #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [            5:0] write_select = decode_select(write_addr);
+  wire [5:0] write_select = decode_select(write_addr);
+
+  // An abort request waits until the job queue can take it, and a completion
+  // counter clear waits while the counter RAM writes an increment
+  wire [3:0] write_counter = write_addr[5:2];
+  wire write_status_counter = (write_select == SEL_COUNTER) && !write_counter[3];
+  wire write_go = rst_n && s_axil_awvalid && s_axil_wvalid && !b_valid_reg &&
+      (write_select != SEL_ABORT_REQ || abort_req_ready) && !(write_status_counter && count_write_reg);
+
+  assign s_axil_awready = write_go;
+  assign s_axil_wready  = write_go;
   wire [`OGC_RING_W-1:0] write_ring = write_addr[6:5];
   wire [            4:0] write_field = write_addr[4:0];
-  wire [            3:0] write_counter = write_addr[5:2];
   wire                   write_ok = (write_select != SEL_NONE);
 
   wire [            5:0] read_select = decode_select(s_axil_araddr);
@@ -220,50 +244,26 @@ module ogc_regs #(
   wire [            4:0] read_field = s_axil_araddr[4:0];
   wire [            3:0] read_counter = s_axil_araddr[5:2];
 
-  // Write channel handshakes
+  // Write response
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_held_reg <= 1'b0;
-      w_held_reg  <= 1'b0;
       b_valid_reg <= 1'b0;
       b_resp_reg  <= `OGC_RESP_OKAY;
-    end else begin
-      if (write_go) begin
-        aw_held_reg <= 1'b0;
-        w_held_reg  <= 1'b0;
-        b_valid_reg <= 1'b1;
-        b_resp_reg  <= write_ok ? `OGC_RESP_OKAY : `OGC_RESP_SLVERR;
-      end else begin
-        if (aw_fire) begin
-          aw_held_reg <= 1'b1;
-        end
-        if (w_fire) begin
-          w_held_reg <= 1'b1;
-        end
-        if (b_valid_reg && s_axil_bready) begin
-          b_valid_reg <= 1'b0;
-        end
-      end
+    end else if (write_go) begin
+      b_valid_reg <= 1'b1;
+      b_resp_reg  <= write_ok ? `OGC_RESP_OKAY : `OGC_RESP_SLVERR;
+    end else if (b_valid_reg && s_axil_bready) begin
+      b_valid_reg <= 1'b0;
     end
   end
 
-  always @(posedge clk) begin
-    if (aw_fire) begin
-      aw_addr_reg <= s_axil_awaddr;
-    end
-    if (w_fire) begin
-      w_data_reg <= s_axil_wdata;
-      w_strb_reg <= s_axil_wstrb;
-    end
-  end
-
-  // Counter select, without reading past the last counter
+  // Error counter select, without reading past the last counter
   reg [31:0] counter_value;
   always @(*) begin
     counter_value = 32'd0;
-    for (index = 0; index < NUM_COUNTERS; index = index + 1) begin
-      if (read_counter == index[3:0]) begin
-        counter_value = counter_reg[index];
+    for (index = 0; index < NUM_ERROR_COUNTERS; index = index + 1) begin
+      if (read_counter == index[3:0] + 4'd8) begin
+        counter_value = error_count_reg[index];
       end
     end
   end
@@ -304,13 +304,44 @@ module ogc_regs #(
     endcase
   end
 
+  // Completion counters are read from their RAM and answer a cycle later
+  wire count_read = ar_fire && (read_select == SEL_COUNTER) && !read_counter[3];
+
+  // Context reads go to the combining store and answer two cycles later
+  wire stat_read = (ENABLE_COMB != 0) && ar_fire && (read_select == SEL_COMB_CTX);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_rd_reg   <= 1'b0;
+      stat_wait_reg <= 1'b0;
+    end else begin
+      stat_rd_reg   <= stat_read;
+      stat_wait_reg <= stat_rd_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stat_read) begin
+      stat_ctx_reg  <= s_axil_araddr[7:3];
+      stat_word_reg <= s_axil_araddr[2];
+    end
+  end
+
   // Read channel
   always @(posedge clk) begin
     if (!rst_n) begin
       r_valid_reg <= 1'b0;
       r_resp_reg  <= `OGC_RESP_OKAY;
       r_data_reg  <= 32'd0;
-    end else if (ar_fire) begin
+    end else if (stat_wait_reg) begin
+      r_valid_reg <= 1'b1;
+      r_resp_reg  <= `OGC_RESP_OKAY;
+      r_data_reg  <= stat_rd_data;
+    end else if (count_read_reg) begin
+      r_valid_reg <= 1'b1;
+      r_resp_reg  <= `OGC_RESP_OKAY;
+      r_data_reg  <= count_read_zero_reg ? 32'd0 : count_rd_data;
+    end else if (ar_fire && !stat_read && !count_read) begin
       r_valid_reg <= 1'b1;
       r_resp_reg  <= (read_select == SEL_NONE) ? `OGC_RESP_SLVERR : `OGC_RESP_OKAY;
       r_data_reg  <= read_value;
@@ -327,9 +358,9 @@ module ogc_regs #(
   wire wr_cq_log2size = write_go && write_select == SEL_CQ_LOG2SIZE;
   wire wr_cq_cons = write_go && write_select == SEL_CQ_CONS;
   wire wr_abort_req = write_go && write_select == SEL_ABORT_REQ;
-  wire wr_comb_base_lo = write_go && write_select == SEL_COMB_BASE_LO;
-  wire wr_comb_base_hi = write_go && write_select == SEL_COMB_BASE_HI;
-  wire wr_comb_timeout = write_go && write_select == SEL_COMB_TIMEOUT;
+  wire wr_comb_base_lo = (ENABLE_COMB != 0) && write_go && write_select == SEL_COMB_BASE_LO;
+  wire wr_comb_base_hi = (ENABLE_COMB != 0) && write_go && write_select == SEL_COMB_BASE_HI;
+  wire wr_comb_timeout = (ENABLE_COMB != 0) && write_go && write_select == SEL_COMB_TIMEOUT;
   wire wr_slot_tick = write_go && write_select == SEL_SLOT_TICK;
   wire wr_ring = write_go && write_select == SEL_RING;
   wire wr_counter = write_go && write_select == SEL_COUNTER;
@@ -379,17 +410,13 @@ module ogc_regs #(
       comb_base_lo_reg    <= 21'd0;
       comb_base_hi_reg    <= 32'd0;
       comb_timeout_reg    <= 16'd0;
-      slot_tick_reg       <= 1'b0;
-      abort_valid_reg     <= 1'b0;
-      abort_ring_reg      <= {`OGC_RING_W{1'b0}};
-      abort_index_reg     <= {`OGC_RING_IDX_W{1'b0}};
       last_dec_cycles_reg <= 32'd0;
     end else begin
       if (wr_cq_base_lo) begin
         cq_base_lo_reg <= cq_base_lo_new[31:4];
       end
       if (wr_cq_base_hi) begin
-        cq_base_hi_reg <= merge(cq_base_hi_reg, write_data, strb_mask);
+        cq_base_hi_reg <= merge(cq_base_hi_reg, write_data, strb_mask) & HIGH_MASK;
       end
       if (wr_cq_log2size) begin
         cq_log2size_reg <= cq_log2size_new[3:0];
@@ -401,16 +428,10 @@ module ogc_regs #(
         comb_base_lo_reg <= comb_base_lo_new[31:11];
       end
       if (wr_comb_base_hi) begin
-        comb_base_hi_reg <= merge(comb_base_hi_reg, write_data, strb_mask);
+        comb_base_hi_reg <= merge(comb_base_hi_reg, write_data, strb_mask) & HIGH_MASK;
       end
       if (wr_comb_timeout) begin
         comb_timeout_reg <= comb_timeout_new[15:0];
-      end
-      slot_tick_reg   <= wr_slot_tick;
-      abort_valid_reg <= wr_abort_req;
-      if (wr_abort_req) begin
-        abort_index_reg <= abort_word[7:0];
-        abort_ring_reg  <= abort_word[9:8];
       end
       if (dec_cycles_valid) begin
         last_dec_cycles_reg <= dec_cycles;
@@ -419,9 +440,14 @@ module ogc_regs #(
   end
 
   // Per-ring settings
+  wire [`OGC_NUM_RINGS-1:0] ring_enable_set_pulse;
+
   generate
     for (ring = 0; ring < `OGC_NUM_RINGS; ring = ring + 1) begin : g_ring
       wire ring_hit = wr_ring && (write_ring == ring);
+      wire ctrl_write = ring_hit && write_field == `OGC_RING_CTRL && strb_mask[0];
+
+      assign ring_enable_set_pulse[ring] = ctrl_write && write_data[0];
       /* verilator lint_off UNUSEDSIGNAL */
       wire [31:0] base_lo_new = merge({ring_base_lo_reg[ring], 6'd0}, write_data, strb_mask);
       wire [31:0] log2size_new = merge({28'd0, ring_log2size_reg[ring]}, write_data, strb_mask);
@@ -430,19 +456,18 @@ module ogc_regs #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          ring_base_lo_reg[ring]    <= 26'd0;
-          ring_base_hi_reg[ring]    <= 32'd0;
-          ring_log2size_reg[ring]   <= 4'd0;
-          ring_prod_reg[ring]       <= {`OGC_RING_IDX_W{1'b0}};
-          ring_enable_reg[ring]     <= 1'b0;
-          ring_enable_set_reg[ring] <= 1'b0;
+          ring_base_lo_reg[ring]  <= 26'd0;
+          ring_base_hi_reg[ring]  <= 32'd0;
+          ring_log2size_reg[ring] <= 4'd0;
+          ring_prod_reg[ring]     <= {`OGC_RING_IDX_W{1'b0}};
+          ring_enable_reg[ring]   <= 1'b0;
         end else begin
-          ring_enable_set_reg[ring] <= 1'b0;
           if (ring_hit && write_field == `OGC_RING_BASE_LO) begin
             ring_base_lo_reg[ring] <= base_lo_new[31:6];
           end
           if (ring_hit && write_field == `OGC_RING_BASE_HI) begin
-            ring_base_hi_reg[ring] <= merge(ring_base_hi_reg[ring], write_data, strb_mask);
+            ring_base_hi_reg[ring] <= merge(ring_base_hi_reg[ring], write_data, strb_mask) &
+                HIGH_MASK;
           end
           if (ring_hit && write_field == `OGC_RING_LOG2SIZE) begin
             ring_log2size_reg[ring] <= log2size_new[3:0];
@@ -450,9 +475,8 @@ module ogc_regs #(
           if (ring_hit && write_field == `OGC_RING_PROD) begin
             ring_prod_reg[ring] <= prod_new[`OGC_RING_IDX_W-1:0];
           end
-          if (ring_hit && write_field == `OGC_RING_CTRL && strb_mask[0]) begin
-            ring_enable_reg[ring]     <= write_data[0];
-            ring_enable_set_reg[ring] <= write_data[0];
+          if (ctrl_write) begin
+            ring_enable_reg[ring] <= write_data[0];
           end
         end
       end
@@ -470,33 +494,88 @@ module ogc_regs #(
     end
   endgenerate
 
-  // Saturating counters, a write clears before the increment
-  reg [NUM_COUNTERS-1:0] counter_inc;
+  // Error counters, saturating, a write clears before the increment
+  reg [NUM_ERROR_COUNTERS-1:0] counter_inc;
   always @(*) begin
-    for (index = 0; index < `OGC_NUM_STATUS; index = index + 1) begin
-      counter_inc[index] = cpl_event && (cpl_status == index[`OGC_STATUS_W-1:0]);
-    end
     counter_inc[CNT_FETCH] = fetch_err_event;
     counter_inc[CNT_RD]    = rd_err_event;
     counter_inc[CNT_WR]    = wr_err_event;
   end
 
   generate
-    for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin : g_counter
-      wire        counter_clear = wr_counter && (write_counter == counter);
-      wire [31:0] counter_base = counter_clear ? 32'd0 : counter_reg[counter];
+    for (counter = 0; counter < NUM_ERROR_COUNTERS; counter = counter + 1) begin : g_counter
+      wire        counter_clear = wr_counter && (write_counter == counter + 8);
+      wire [32:0] counter_sum = {1'b0, error_count_reg[counter]} + 33'd1;
 
+      // Saturate where the increment carries out. The clear is applied last,
+      // off the adder path, and an increment with it counts 1.
       always @(posedge clk) begin
         if (!rst_n) begin
-          counter_reg[counter] <= 32'd0;
-        end else if (counter_inc[counter] && counter_base != 32'hFFFF_FFFF) begin
-          counter_reg[counter] <= counter_base + 32'd1;
-        end else begin
-          counter_reg[counter] <= counter_base;
+          error_count_reg[counter] <= 32'd0;
+        end else if (counter_clear) begin
+          error_count_reg[counter] <= {31'd0, counter_inc[counter]};
+        end else if (counter_inc[counter] && !counter_sum[32]) begin
+          error_count_reg[counter] <= counter_sum[31:0];
         end
       end
     end
   endgenerate
+
+  // Completion counters. A completion reads its status counter and writes it
+  // back a cycle later through one incrementer, which is enough because a
+  // record has one status. A read issued while the same counter is written
+  // returns the word before that write: the write is an increment, so 2 is
+  // added, or a clear, so the result is 1.
+  wire count_clear = wr_counter && !write_counter[3] && !count_sweep_reg;
+  wire count_missed = count_write_reg && count_write_addr_reg == cpl_status;
+  wire count_cleared = count_clear && write_counter == cpl_status;
+  wire [32:0] count_sum = {1'b0, count_rd_data} + (count_missed_reg ? 33'd2 : 33'd1);
+  wire [31:0] count_next = count_cleared_reg ? 32'd1 : count_sum[32] ? 32'hFFFF_FFFF : count_sum[31:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_sweep_reg      <= 1'b1;
+      count_sweep_addr_reg <= 3'd0;
+      count_write_reg      <= 1'b0;
+      count_read_reg       <= 1'b0;
+    end else begin
+      if (count_sweep_reg) begin
+        count_sweep_addr_reg <= count_sweep_addr_reg + 1'b1;
+        if (count_sweep_addr_reg == 3'd7) begin
+          count_sweep_reg <= 1'b0;
+        end
+      end
+      count_write_reg <= cpl_event;
+      count_read_reg  <= count_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cpl_event) begin
+      count_write_addr_reg <= cpl_status;
+      count_missed_reg     <= count_missed;
+      count_cleared_reg    <= count_cleared;
+    end
+    if (count_read) begin
+      count_read_zero_reg <= count_sweep_reg;
+    end
+  end
+
+  // The RAM has no reset, so its words are cleared after reset, and a read in
+  // that time returns 0
+  ogc_ram_1r1w #(
+      .DEPTH(1 << COUNT_AW),
+      .WIDTH(32)
+  ) u_count_ram (
+      .clk(clk),
+      .wr_en(count_sweep_reg || count_write_reg || count_clear),
+      .wr_addr(count_sweep_reg ? {1'b0, count_sweep_addr_reg} :
+               count_write_reg ? count_write_addr_reg : write_counter),
+      .wr_data(count_write_reg ? count_next : 32'd0),
+      .rd_en(cpl_event || (count_read && !count_sweep_reg)),
+      .rd_addr(cpl_event ? cpl_status : read_counter),
+      .rd_data(count_rd_data)
+  );
 
   // Outputs
   generate
@@ -510,14 +589,18 @@ module ogc_regs #(
   endgenerate
 
   assign ring_enable     = ring_enable_reg;
-  assign ring_enable_set = ring_enable_set_reg;
+  assign ring_enable_set = ring_enable_set_pulse;
   assign cq_log2size     = cq_log2size_reg;
   assign cq_cons         = cq_cons_reg;
-  assign abort_req_valid = abort_valid_reg;
-  assign abort_req_ring  = abort_ring_reg;
-  assign abort_req_index = abort_index_reg;
+  // Pulses and the abort request leave in the cycle the write takes effect
+  assign abort_req_valid = wr_abort_req;
+  assign abort_req_ring  = abort_word[9:8];
+  assign abort_req_index = abort_word[7:0];
   assign comb_timeout    = comb_timeout_reg;
-  assign slot_tick       = slot_tick_reg;
+  assign slot_tick       = wr_slot_tick;
+  assign stat_rd_en      = stat_rd_reg;
+  assign stat_rd_ctx     = stat_ctx_reg;
+  assign stat_rd_word    = stat_word_reg;
   assign irq             = irq_reg;
 
 endmodule

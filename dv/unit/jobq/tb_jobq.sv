@@ -104,6 +104,7 @@ module tb_jobq;
   logic abort_req_valid;
   logic [1:0] abort_req_ring;
   logic [7:0] abort_req_index;
+  logic abort_req_ready;
   logic [31:0] ring_cons;
   logic [3:0] ring_halted;
   logic ring_fatal;
@@ -118,6 +119,11 @@ module tb_jobq;
   logic [AW-1:0] comb_base;
   logic [15:0] comb_timeout;
   logic slot_tick;
+  logic stat_rd_en;
+  logic [4:0] stat_rd_ctx;
+  logic stat_rd_word;
+  logic [31:0] stat_rd_data = '0;
+  logic [31:0] comb_busy;
   logic irq;
 
   logic rd_cmd_valid, rd_cmd_ready, rd_data_valid, rd_data_ready, rd_data_last, rd_data_err;
@@ -207,6 +213,7 @@ module tb_jobq;
       .abort_req_valid (abort_req_valid),
       .abort_req_ring  (abort_req_ring),
       .abort_req_index (abort_req_index),
+      .abort_req_ready (abort_req_ready),
       .ring_cons       (ring_cons),
       .ring_halted     (ring_halted),
       .ring_fatal      (ring_fatal),
@@ -225,6 +232,10 @@ module tb_jobq;
       .comb_base       (comb_base),
       .comb_timeout    (comb_timeout),
       .slot_tick       (slot_tick),
+      .stat_rd_en      (stat_rd_en),
+      .stat_rd_ctx     (stat_rd_ctx),
+      .stat_rd_word    (stat_rd_word),
+      .stat_rd_data    (stat_rd_data),
       .irq             (irq)
   );
 
@@ -247,6 +258,7 @@ module tb_jobq;
       .abort_req_valid (abort_req_valid),
       .abort_req_ring  (abort_req_ring),
       .abort_req_index (abort_req_index),
+      .abort_req_ready (abort_req_ready),
       .ring_cons       (ring_cons),
       .ring_halted     (ring_halted),
       .ring_fatal      (ring_fatal),
@@ -301,6 +313,7 @@ module tb_jobq;
       .dec_done_cycles (dec_done_cycles),
       .dec_abort_valid (dec_abort_valid),
       .dec_abort_id    (dec_abort_id),
+      .comb_busy       (comb_busy),
       .enc_job_valid   (enc_job_valid),
       .enc_job_ready   (enc_job_ready),
       .enc_job_id      (enc_job_id),
@@ -430,9 +443,13 @@ module tb_jobq;
   logic a_abort_req_valid;
   logic [1:0] a_abort_req_ring;
   logic [7:0] a_abort_req_index;
+  logic a_abort_req_ready = 1'b1;
   logic [AW-1:0] a_comb_base;
   logic [15:0] a_comb_timeout;
   logic a_slot_tick;
+  logic a_stat_rd_en;
+  logic [4:0] a_stat_rd_ctx;
+  logic a_stat_rd_word;
   logic a_irq;
 
   ogc_regs #(
@@ -471,6 +488,7 @@ module tb_jobq;
       .abort_req_valid (a_abort_req_valid),
       .abort_req_ring  (a_abort_req_ring),
       .abort_req_index (a_abort_req_index),
+      .abort_req_ready (a_abort_req_ready),
       .ring_cons       (a_ring_cons),
       .ring_halted     (a_ring_halted),
       .ring_fatal      (a_ring_fatal),
@@ -489,6 +507,10 @@ module tb_jobq;
       .comb_base       (a_comb_base),
       .comb_timeout    (a_comb_timeout),
       .slot_tick       (a_slot_tick),
+      .stat_rd_en      (a_stat_rd_en),
+      .stat_rd_ctx     (a_stat_rd_ctx),
+      .stat_rd_word    (a_stat_rd_word),
+      .stat_rd_data    (32'hDEAD_BEEF),
       .irq             (a_irq)
   );
 
@@ -506,6 +528,8 @@ module tb_jobq;
     s_axil_wvalid  = 1'b1;
     s_axil_bready  = 1'b1;
     while (s_axil_awvalid || s_axil_wvalid) begin
+      // Ready may follow valid in the same cycle
+      #1;
       aw_take = s_axil_awvalid && s_axil_awready;
       w_take  = s_axil_wvalid && s_axil_wready;
       @(negedge clk);
@@ -558,6 +582,7 @@ module tb_jobq;
     a_wvalid  = 1'b1;
     a_bready  = 1'b1;
     while (a_awvalid || a_wvalid) begin
+      #1;
       aw_take = a_awvalid && a_awready;
       w_take  = a_wvalid && a_wready;
       @(negedge clk);
@@ -599,6 +624,8 @@ module tb_jobq;
   // Write in the same cycle as a status event, with both channels idle
   task automatic alone_write_with_event(input logic [15:0] addr, input logic [31:0] data,
                                         input int which);
+    // Raise the event in the cycle the write takes effect, the handshake
+    // cycle, which is the one before BVALID
     @(negedge clk);
     a_awaddr  = addr;
     a_awvalid = 1'b1;
@@ -606,24 +633,20 @@ module tb_jobq;
     a_wstrb   = 4'hF;
     a_wvalid  = 1'b1;
     a_bready  = 1'b1;
-    #1;
-    if (!(a_awready && a_wready)) fail("alone write with event: channels were not ready");
-
-    // Raise the event in the cycle the write takes effect, the one before BVALID
-    @(negedge clk);
-    a_awvalid = 1'b0;
-    a_wvalid = 1'b0;
     case (which)
       0: a_cpl_event = 1'b1;
       1: a_halt_event = 4'b0001;
       default: a_fetch_err_event = 1'b1;
     endcase
+    #1;
+    if (!(a_awready && a_wready)) fail("alone write with event: channels were not ready");
     @(negedge clk);
-    if (!a_bvalid) fail("alone write with event: no write response after the write cycle");
+    a_awvalid = 1'b0;
+    a_wvalid = 1'b0;
     a_cpl_event = 1'b0;
     a_halt_event = 4'b0000;
     a_fetch_err_event = 1'b0;
-    while (!a_bvalid) @(negedge clk);
+    if (!a_bvalid) fail("alone write with event: no write response after the write cycle");
     @(negedge clk);
     a_bready = 1'b0;
   endtask
@@ -662,8 +685,15 @@ module tb_jobq;
   longint unsigned dec_dispatch_order[$];
   longint unsigned enc_dispatch_order[$];
 
-  // Descriptor validation from the interface specification. Soft combining
-  // and segmentation are not in this landing, so such decodes are INVALID.
+  // Combining decodes pass validation once the store is built, or while a
+  // test forces the check open to reach the dispatcher
+  bit comb_forced = 0;
+  function automatic bit comb_accepted();
+    return ENABLE_COMB != 0 && (comb_forced || u_jobq.u_check.COMB_BUILT != 0);
+  endfunction
+
+  // Descriptor validation from the interface specification. Segmentation is
+  // not in this landing, so segmented decodes are INVALID.
   function automatic bit spec_valid(input job_t job);
     int crc_len;
     int npc;
@@ -673,7 +703,7 @@ module tb_jobq;
         if (job.a < 12 || job.a > 1706 || job.e < 1 || job.e > 8192) return 0;
         if ((1 << job.log2l) > MAX_L) return 0;
         if (job.comb_op == 3) return 0;
-        if (job.comb_op != 0) return 0;
+        if (job.comb_op != 0 && !comb_accepted()) return 0;
         segmented = (job.a >= 1013) || (job.a >= 360 && job.e >= 1088);
         if (segmented) return 0;
         crc_len = (job.a <= 19) ? 6 : 11;
@@ -699,6 +729,8 @@ module tb_jobq;
     return S_OK;
   endfunction
 
+  int ctx_override = -1;
+
   // Place one descriptor in a ring without ringing the doorbell
   task automatic post_job(input int ring, input int opcode, input int a, input int e,
                           input int log2l = 2, input int comb_op = 0, input int outcome = 0,
@@ -716,7 +748,7 @@ module tb_jobq;
     job.ibil = number & 1;
     job.scale = number % 8;
     job.comb_op = comb_op;
-    job.comb_ctx = number % 32;
+    job.comb_ctx = (ctx_override >= 0) ? ctx_override : number % 32;
     job.rnti = (number * 2654435761) & 16'hFFFF;
     job.in_addr = 64'h00_8000_0000 | (longint'(number) << 12) | (longint'(outcome) << 8) | 64'h3;
     job.out_addr = 64'h00_C000_0000 | (longint'(number) << 12) | 64'h5;
@@ -780,6 +812,8 @@ module tb_jobq;
     u_enc.run_max = 120;
     u_dec.capacity = 2;
     u_enc.capacity = 2;
+    busy_hold = '0;
+    ctx_override = -1;
     cq_size = 1 << cq_log2;
     cq_cons_sw = 0;
     completed_count = 0;
@@ -925,6 +959,134 @@ module tb_jobq;
     end
   end
 
+  // Combining store stand-in: context reads answer one cycle after the
+  // request with the context, word and cycle packed in
+  function automatic logic [31:0] stat_value(input int ctx, input bit word,
+                                             input longint unsigned at);
+    return {word, 2'b01, 5'(ctx), 24'(at)};
+  endfunction
+
+  longint unsigned last_ar_cycle = 0;
+  int stat_reads = 0;
+  logic [4:0] stat_expect_ctx;
+  logic stat_expect_word;
+  longint unsigned stat_expect_cycle = 0;
+
+  always @(posedge clk) begin
+    if (stat_rd_en) stat_rd_data <= stat_value(stat_rd_ctx, stat_rd_word, cycle);
+    if (rst_n && s_axil_arvalid && s_axil_arready) begin
+      last_ar_cycle <= cycle;
+      if (s_axil_araddr >= 16'h0400 && s_axil_araddr <= 16'h04FF) begin
+        stat_expect_ctx <= s_axil_araddr[7:3];
+        stat_expect_word <= s_axil_araddr[2];
+        stat_expect_cycle <= cycle + 1;
+      end
+    end
+    if (rst_n && stat_rd_en) begin
+      stat_reads <= stat_reads + 1;
+      if (cycle != stat_expect_cycle || stat_rd_ctx != stat_expect_ctx ||
+          stat_rd_word != stat_expect_word)
+        fail($sformatf("stat_rd_en for context %0d word %0d, expected context %0d word %0d one cycle after the read address",
+                       stat_rd_ctx, stat_rd_word, stat_expect_ctx, stat_expect_word));
+    end
+  end
+
+  // Busy bits: set the cycle after a combining decode is dispatched, cleared
+  // when the engine returns it. busy_hold stands for contexts held by jobs
+  // that the testbench does not model.
+  logic [31:0] busy_model = '0;
+  logic [31:0] busy_hold = '0;
+  logic [4:0] ctx_of_id[16];
+  logic [15:0] id_has_ctx = '0;
+  int busy_dispatches = 0;
+
+  assign comb_busy = ENABLE_COMB ? (busy_model | busy_hold) : 32'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_model <= '0;
+      id_has_ctx <= '0;
+    end else begin
+      if (dec_done_valid && dec_done_ready && id_has_ctx[dec_done_id]) begin
+        busy_model[ctx_of_id[dec_done_id]] <= 1'b0;
+        id_has_ctx[dec_done_id] <= 1'b0;
+      end
+      if (dec_job_valid && dec_job_ready && dec_job_comb_op != 0) begin
+        if (comb_busy[dec_job_comb_ctx])
+          fail($sformatf("decode dispatched on busy context %0d", dec_job_comb_ctx));
+        busy_model[dec_job_comb_ctx] <= 1'b1;
+        ctx_of_id[dec_job_id] <= dec_job_comb_ctx;
+        id_has_ctx[dec_job_id] <= 1'b1;
+        busy_dispatches <= busy_dispatches + 1;
+      end
+    end
+  end
+
+  // Abort-bit RAM: updates of one word close together, counted so that the
+  // tests can show they reached both orders at the closest spacing
+  int abort_set_after_clear = 0;
+  int abort_clear_after_set = 0;
+  longint unsigned reset_end_cycle = 0;
+  longint unsigned first_fetch_cycle = 0;
+  bit fetch_seen = 0;
+  longint unsigned bits_last_cycle = 0;
+  logic [4:0] bits_last_word;
+  bit bits_last_set;
+  bit bits_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_seen <= 0;
+      bits_seen <= 0;
+      reset_end_cycle <= cycle + 1;
+    end else begin
+      if (rd_cmd_valid && rd_cmd_ready && !fetch_seen) begin
+        fetch_seen <= 1;
+        first_fetch_cycle <= cycle;
+      end
+      if (u_jobq.u_abort.u_abort_bits.set_en || u_jobq.u_abort.u_abort_bits.clear_en) begin
+        logic [4:0] word;
+        bit is_set;
+        is_set = u_jobq.u_abort.u_abort_bits.set_en;
+        word = is_set ? {u_jobq.u_abort.u_abort_bits.set_ring, u_jobq.u_abort.u_abort_bits.set_index[7:5]} :
+            {u_jobq.u_abort.u_abort_bits.clear_ring, u_jobq.u_abort.u_abort_bits.clear_index[7:5]};
+        if (bits_seen && cycle - bits_last_cycle <= 2 && word == bits_last_word) begin
+          if (is_set && !bits_last_set) abort_set_after_clear <= abort_set_after_clear + 1;
+          if (!is_set && bits_last_set) abort_clear_after_set <= abort_clear_after_set + 1;
+        end
+        bits_seen <= 1;
+        bits_last_cycle <= cycle;
+        bits_last_word <= word;
+        bits_last_set <= is_set;
+      end
+    end
+  end
+
+  // Completion events in consecutive cycles
+  int cpl_back_to_back = 0;
+  logic last_cpl_event = 1'b0;
+  always @(posedge clk) begin
+    last_cpl_event <= rst_n && cpl_event;
+    if (rst_n && cpl_event && last_cpl_event) cpl_back_to_back <= cpl_back_to_back + 1;
+  end
+
+  // Pulses of the register file alone, counted at the clock
+  int alone_enable_set_pulses[4] = '{0, 0, 0, 0};
+  int alone_abort_pulses = 0;
+  logic [9:0] alone_abort_last = '0;
+  int alone_tick_pulses = 0;
+  always @(posedge clk) begin
+    if (alone_rst_n) begin
+      for (int r = 0; r < 4; r++)
+        if (a_ring_enable_set[r]) alone_enable_set_pulses[r] <= alone_enable_set_pulses[r] + 1;
+      if (a_abort_req_valid) begin
+        alone_abort_pulses <= alone_abort_pulses + 1;
+        alone_abort_last <= {a_abort_req_ring, a_abort_req_index};
+      end
+      if (a_slot_tick) alone_tick_pulses <= alone_tick_pulses + 1;
+    end
+  end
+
   // Record commands after a failed completion write
   bit fatal_seen = 0;
   int writes_after_fatal = 0;
@@ -992,7 +1154,11 @@ module tb_jobq;
     alone_write(R_CQ_BASE_LO, 32'hFFFF_FFFF);
     alone_expect(R_CQ_BASE_LO, 32'hFFFF_FFF0, "CQ_BASE_LO low bits read 0");
     alone_write(R_COMB_BASE_LO, 32'hFFFF_FFFF);
-    alone_expect(R_COMB_BASE_LO, 32'hFFFF_F800, "COMB_BASE_LO low bits read 0");
+    alone_expect(R_COMB_BASE_LO, ENABLE_COMB ? 32'hFFFF_F800 : 32'h0,
+                 "COMB_BASE_LO low bits read 0, all of it without the store");
+    alone_write(R_COMB_BASE_HI, 32'h89AB_CDEF);
+    alone_expect(R_COMB_BASE_HI, ENABLE_COMB ? 32'h0000_00EF : 32'h0,
+                 "COMB_BASE_HI keeps the bits below ADDR_WIDTH");
     alone_write(ring_reg(2, RING_BASE_LO), 32'h1234_5678);
     alone_expect(ring_reg(2, RING_BASE_LO), 32'h1234_5640, "RING_BASE_LO low bits read 0");
     alone_write(ring_reg(2, RING_BASE_HI), 32'h0000_00AB);
@@ -1001,12 +1167,16 @@ module tb_jobq;
     alone_expect(ring_reg(1, RING_PROD), 32'h37, "RING_PROD");
     alone_write(ring_reg(1, RING_PROD), 32'hFFFF_FF99, 4'b0010);
     alone_expect(ring_reg(1, RING_PROD), 32'h37, "RING_PROD after a write of byte 1 only");
+    // The high half keeps address bits 39:32 only
     alone_write(R_CQ_BASE_HI, 32'h1122_3344, 4'b0101);
-    alone_expect(R_CQ_BASE_HI, 32'h0022_0044, "CQ_BASE_HI under WSTRB 0101");
-    alone_write(R_CQ_BASE_HI, 32'hAABB_CCDD, 4'b1000);
-    alone_expect(R_CQ_BASE_HI, 32'hAA22_0044, "CQ_BASE_HI under WSTRB 1000");
+    alone_expect(R_CQ_BASE_HI, 32'h0000_0044, "CQ_BASE_HI under WSTRB 0101");
+    alone_write(R_CQ_BASE_HI, 32'hAABB_CCDD, 4'b1110);
+    alone_expect(R_CQ_BASE_HI, 32'h0000_0044, "CQ_BASE_HI under WSTRB 1110");
+    alone_write(R_CQ_BASE_HI, 32'hAABB_CCDD, 4'b0001);
+    alone_expect(R_CQ_BASE_HI, 32'h0000_00DD, "CQ_BASE_HI under WSTRB 0001");
+    check_eq("completion ring base output", a_cq_base, 40'hDD_0000_0000 | a_cq_base[31:0]);
     alone_write(R_COMB_TIMEOUT, 32'hFFFF_FFFF);
-    alone_expect(R_COMB_TIMEOUT, 32'h0000_FFFF, "COMB_TIMEOUT");
+    alone_expect(R_COMB_TIMEOUT, ENABLE_COMB ? 32'h0000_FFFF : 32'h0, "COMB_TIMEOUT");
     alone_write(R_CQ_CONS, 32'hFFFF_FFFF);
     alone_expect(R_CQ_CONS, 32'h3FF, "CQ_CONS");
     alone_write(R_CQ_LOG2SIZE, 32'hFFFF_FFF7);
@@ -1031,46 +1201,43 @@ module tb_jobq;
     check_eq("address bits 1:0 ignored", value, 0);
 
     $display("[tb] register file: ring enable pulses, abort request, slot tick");
-    fork
-      begin
-        alone_write(ring_reg(2, RING_CTRL), 32'h1);
-      end
-      begin
-        bit seen = 0;
-        repeat (8) begin
-          @(negedge clk);
-          if (a_ring_enable_set == 4'b0100) seen = 1;
-        end
-        if (!seen) fail("ring_enable_set pulse missing");
-      end
-    join
-    check_eq("ring_enable", a_ring_enable, 4'b0100);
-    fork
+    begin
+      int pulses_before;
+      pulses_before = alone_enable_set_pulses[2];
+      alone_write(ring_reg(2, RING_CTRL), 32'h1);
+      repeat (2) @(negedge clk);
+      check_eq("ring_enable_set pulses", alone_enable_set_pulses[2] - pulses_before, 1);
+      check_eq("ring_enable", a_ring_enable, 4'b0100);
+
+      pulses_before = alone_abort_pulses;
       alone_write(R_ABORT_REQ, 32'h0000_0325);
-      begin
-        bit seen = 0;
-        repeat (8) begin
-          @(negedge clk);
-          if (a_abort_req_valid) begin
-            seen = 1;
-            check_eq("abort ring", a_abort_req_ring, 3);
-            check_eq("abort index", a_abort_req_index, 8'h25);
+      repeat (2) @(negedge clk);
+      check_eq("abort_req_valid pulses", alone_abort_pulses - pulses_before, 1);
+      check_eq("abort request", alone_abort_last, 10'h325);
+
+      // An abort request waits while the job queue cannot take it
+      pulses_before = alone_abort_pulses;
+      a_abort_req_ready = 1'b0;
+      fork
+        alone_write(R_ABORT_REQ, 32'h0000_0107);
+        begin
+          repeat (12) begin
+            @(negedge clk);
+            if (a_bvalid) fail("abort write answered while the abort queue was full");
           end
+          check_eq("abort requests passed while the queue was full", alone_abort_pulses - pulses_before, 0);
+          a_abort_req_ready = 1'b1;
         end
-        if (!seen) fail("abort_req_valid pulse missing");
-      end
-    join
-    fork
+      join
+      repeat (2) @(negedge clk);
+      check_eq("held abort request pulses", alone_abort_pulses - pulses_before, 1);
+      check_eq("held abort request", alone_abort_last, 10'h107);
+
+      pulses_before = alone_tick_pulses;
       alone_write(R_SLOT_TICK, 32'h0);
-      begin
-        int pulses = 0;
-        repeat (8) begin
-          @(negedge clk);
-          if (a_slot_tick) pulses++;
-        end
-        check_eq("slot tick pulses", pulses, 1);
-      end
-    join
+      repeat (2) @(negedge clk);
+      check_eq("slot tick pulses", alone_tick_pulses - pulses_before, 1);
+    end
 
     $display("[tb] register file: IRQ_STATUS write-1-to-clear, set wins, mask and irq");
     a_halt_event  = 4'b1010;
@@ -1126,7 +1293,7 @@ module tb_jobq;
     alone_expect(R_CNT_FETCH_ERR, 1, "clear with increment in the same cycle reads 1");
     // Preset the counter near its limit rather than run 2^32 events
     @(negedge clk);
-    u_regs_alone.counter_reg[5] = 32'hFFFF_FFFD;
+    u_regs_alone.u_count_ram.g_macro.g_row[0].g_col[0].g_m.u_ram.u_model.mem[5] = 46'hFFFF_FFFD;
     @(negedge clk);
     repeat (4) begin
       a_cpl_event  = 1'b1;
@@ -1137,6 +1304,7 @@ module tb_jobq;
     alone_expect(R_CNT_STATUS + 16'd20, 32'hFFFF_FFFF, "counter saturates");
     alone_write(R_CNT_STATUS + 16'd20, 32'h0);
     alone_expect(R_CNT_STATUS + 16'd20, 0, "saturated counter clears");
+    test_regs_counter_burst();
     a_dec_cycles = 32'hCAFE_F00D;
     a_dec_cycles_valid = 1'b1;
     @(negedge clk);
@@ -1157,7 +1325,65 @@ module tb_jobq;
       alone_expect(R_BUILD, {16'd1, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)},
                    "BUILD during a write");
     join
-    alone_expect(R_COMB_TIMEOUT, 32'h1234, "COMB_TIMEOUT after the overlapped write");
+    alone_expect(R_COMB_TIMEOUT, ENABLE_COMB ? 32'h1234 : 32'h0,
+                 "COMB_TIMEOUT after the overlapped write");
+  endtask
+
+  // Completion counters share one incrementer: events on every cycle, on one
+  // counter and on alternating ones, with the error counters ticking too
+  task automatic test_regs_counter_burst();
+    int expected[8];
+    int expected_fetch;
+    logic [31:0] value;
+    $display("[tb] register file: completion counters under a completion every cycle");
+    for (int c = 0; c < 8; c++) begin
+      alone_write(R_CNT_STATUS + 16'(4 * c), 32'h0);
+      expected[c] = 0;
+    end
+    alone_write(R_CNT_FETCH_ERR, 32'h0);
+    expected_fetch = 0;
+    @(negedge clk);
+    for (int n = 0; n < 60; n++) begin
+      int status;
+      if (n < 16) status = 6;
+      else if (n < 24) status = (n % 2) ? 1 : 6;
+      else if (n < 32) status = 1;
+      else status = $urandom_range(7);
+      a_cpl_event = 1'b1;
+      a_cpl_status = 4'(status);
+      a_fetch_err_event = (n % 3 == 0);
+      expected[status]++;
+      if (n % 3 == 0) expected_fetch++;
+      @(negedge clk);
+    end
+    a_cpl_event = 1'b0;
+    a_fetch_err_event = 1'b0;
+    for (int c = 0; c < 8; c++)
+      alone_expect(R_CNT_STATUS + 16'(4 * c), expected[c], $sformatf("CNT_STATUS[%0d] after the burst", c));
+    alone_expect(R_CNT_FETCH_ERR, expected_fetch, "CNT_FETCH_ERR after the burst");
+
+    // A read waits while the counters are updated and returns a count between
+    // the ones before and after its own cycle
+    fork
+      begin
+        repeat (10) begin
+          a_cpl_event = 1'b1;
+          a_cpl_status = 4'd2;
+          @(negedge clk);
+        end
+        a_cpl_event = 1'b0;
+      end
+      alone_read(R_CNT_STATUS + 16'd8, value);
+    join
+    if (value < expected[2] || value > expected[2] + 10)
+      fail($sformatf("CNT_STATUS[2] read during events: 0x%0h", value));
+    expected[2] += 10;
+    alone_expect(R_CNT_STATUS + 16'd8, expected[2], "CNT_STATUS[2] after the events");
+
+    // Clear with an event of the same counter in the cycle the write takes effect
+    a_cpl_status = 4'd6;
+    alone_write_with_event(R_CNT_STATUS + 16'd24, 32'h0, 0);
+    alone_expect(R_CNT_STATUS + 16'd24, 1, "completion counter clear with an increment reads 1");
   endtask
 
   // Random jobs on all four rings with out-of-order engines
@@ -1576,7 +1802,10 @@ module tb_jobq;
     abort_and_wait(0, jobs[running_job].index, 2);
     jobs[running_job].expect_status = S_ABORTED;
     run_until_complete(8, 20000, "abort running");
-    check_eq("engine aborts", u_dec.abort_log.size(), 2);
+    // Queued jobs get an engine abort too, which the engine ignores
+    if (u_dec.abort_log.size() < 2)
+      fail($sformatf("%0d engine aborts, expected one for the offered and one for the running job",
+                     u_dec.abort_log.size()));
 
     // Not found
     abort_and_wait(2, 77, 3);
@@ -1631,6 +1860,254 @@ module tb_jobq;
     check_counters("random aborts");
   endtask
 
+  // Context registers read through the combining store port
+  task automatic test_comb_registers();
+    logic [31:0] value;
+    int reads_before;
+    int expected_reads = 0;
+    $display("[tb] combining registers: COMB_CTX_STATE and COMB_CTX_TICK through the store port");
+    system_reset();
+    reads_before = stat_reads;
+    for (int c = 0; c < 32; c += 5) begin
+      for (int w = 0; w < 2; w++) begin
+        reg_read(16'h0400 + 16'(8 * c + 4 * w), value);
+        check_eq($sformatf("context %0d word %0d", c, w), value,
+                 ENABLE_COMB ? stat_value(c, w, last_ar_cycle + 1) : 32'd0);
+        expected_reads++;
+      end
+    end
+    reg_read(16'h04FC, value);
+    check_eq("context 31 tick", value, ENABLE_COMB ? stat_value(31, 1, last_ar_cycle + 1) : 32'd0);
+    expected_reads++;
+    check_eq("store reads", stat_reads - reads_before, ENABLE_COMB ? expected_reads : 0);
+
+    // Other registers keep their one-cycle read between context reads
+    fork
+      reg_write(R_COMB_TIMEOUT, 32'h0000_0777);
+      reg_read(16'h0408, value);
+    join
+    reg_expect(R_COMB_TIMEOUT, ENABLE_COMB ? 32'h777 : 32'h0, "COMB_TIMEOUT");
+    reg_write(16'h0410, 32'hFFFF_FFFF);
+    reg_read(16'h0410, value);
+    check_eq("context 2 after a write", value, ENABLE_COMB ? stat_value(2, 0, last_ar_cycle + 1) : 32'd0);
+  endtask
+
+  // Decodes on busy contexts wait, other rings go ahead, one ring keeps
+  // index order, and one context never takes two jobs back to back
+  task automatic test_comb_busy();
+    int number;
+    int held[$];
+    int free_jobs[$];
+    int comb_jobs = 0;
+    int dispatches_before;
+    longint unsigned last_index_cycle[4];
+    if (!ENABLE_COMB) begin
+      $display("[tb] combining busy bits: no store in this build, comb_busy is 0 and combining decodes are INVALID (validation test)");
+      return;
+    end
+    $display("[tb] combining busy bits: a held context stops its ring only");
+    system_reset();
+    // Validation of combining decodes may still be off in this build, so
+    // the check is opened here to reach the dispatcher
+    force u_jobq.u_check.comb_bad = 1'b0;
+    comb_forced = 1;
+    busy_hold[5] = 1'b1;
+    ctx_override = 5;
+    post_job(0, 1, 40, 300, 1, 2, 0, number);
+    held.push_back(number);
+    ctx_override = 6;
+    post_job(0, 1, 40, 300, 1, 1, 0, number);
+    held.push_back(number);
+    ctx_override = -1;
+    post_job(0, 1, 40, 300, 1, 0, 0, number);
+    held.push_back(number);
+    ctx_override = 7;
+    post_job(1, 1, 40, 300, 1, 2, 0, number);
+    free_jobs.push_back(number);
+    ctx_override = -1;
+    post_job(1, 1, 40, 300, 1, 0, 0, number);
+    free_jobs.push_back(number);
+    post_job(2, 1, 40, 300, 1, 0, 0, number);
+    free_jobs.push_back(number);
+    doorbell(0);
+    doorbell(1);
+    doorbell(2);
+    run_until_complete(3, 4000, "combining, other rings while context 5 is held");
+    foreach (held[i]) if (jobs[held[i]].dispatched) fail($sformatf("job %0d behind busy context 5 was dispatched", held[i]));
+    foreach (free_jobs[i]) if (!jobs[free_jobs[i]].completed) fail($sformatf("job %0d of a free ring did not complete", free_jobs[i]));
+    busy_hold[5] = 1'b0;
+    run_until_complete(6, 4000, "combining, ring 0 after context 5 is freed");
+    if (!(jobs[held[0]].dispatch_cycle < jobs[held[1]].dispatch_cycle &&
+          jobs[held[1]].dispatch_cycle < jobs[held[2]].dispatch_cycle))
+      fail("ring 0 decodes did not start in index order");
+    check_counters("combining, held context");
+
+    $display("[tb] combining busy bits: jobs on two contexts from four rings, back to back");
+    system_reset();
+    comb_forced = 1;
+    u_dec.run_min = 3;
+    u_dec.run_max = 30;
+    dispatches_before = busy_dispatches;
+    for (int n = 0; n < 8; n++) begin
+      for (int r = 0; r < 4; r++) begin
+        if ((n + r) % 4 == 3) begin
+          ctx_override = -1;
+          post_job(r, 1, 40, 300, 1, 0, 0, number);
+        end else begin
+          ctx_override = 9 + (n % 2);
+          post_job(r, 1, 40, 300, 1, 1 + (n % 2), 0, number);
+          comb_jobs++;
+        end
+      end
+    end
+    ctx_override = -1;
+    for (int r = 0; r < 4; r++) doorbell(r);
+    run_until_complete(32, 20000, "combining, shared contexts");
+    check_eq("combining dispatches", busy_dispatches - dispatches_before, comb_jobs);
+    for (int r = 0; r < 4; r++) begin
+      last_index_cycle[r] = 0;
+      foreach (jobs[j]) begin
+        if (jobs[j].ring == r && jobs[j].dispatched) begin
+          if (jobs[j].dispatch_cycle < last_index_cycle[r])
+            fail($sformatf("ring %0d decodes started out of index order", r));
+          last_index_cycle[r] = jobs[j].dispatch_cycle;
+        end
+      end
+    end
+    check_counters("combining, shared contexts");
+    release u_jobq.u_check.comb_bad;
+    comb_forced = 0;
+  endtask
+
+  // Abort bits in RAM: aborts of ring jobs while descriptors of the same
+  // RAM word are committed, in both orders and in consecutive cycles
+  task automatic test_abort_shared_word();
+    int number;
+    int rounds = 0;
+    int set_after_clear_before;
+    int clear_after_set_before;
+    $display("[tb] abort bits: back-to-back aborts and fetches on indices of one RAM word");
+    set_after_clear_before = abort_set_after_clear;
+    clear_after_set_before = abort_clear_after_set;
+    for (int round = 0; round < 12; round++) begin
+      int ring;
+      int parity;
+      ring = round % 4;
+      parity = (round / 4) % 2;
+      system_reset();
+      u_mem.stall_pct = 10 + 10 * (round % 4);
+      u_dec.hold = 1;
+      u_enc.hold = 1;
+      for (int n = 0; n < 40; n++) post_job(ring, (n % 3 == 2) ? 2 : 1, 40, 300, 1, 0, 0, number);
+      doorbell(ring);
+      // Every job is still queued or held, so every abort is found
+      for (int n = parity; n < 40; n += 2) begin
+        reg_write(R_ABORT_REQ, (ring << 8) | n);
+        jobs[n].expect_status = S_ABORTED;
+        repeat ($urandom_range(3)) @(negedge clk);
+      end
+      repeat (200) @(posedge clk);
+      u_dec.hold = 0;
+      u_enc.hold = 0;
+      run_until_complete(40, 20000, $sformatf("shared word, ring %0d, round %0d", ring, round));
+      check_counters("shared word");
+      rounds++;
+    end
+    u_mem.stall_pct = 20;
+    $display("[tb] abort bits: %0d sets two cycles after a clear of the same word, %0d clears two cycles after a set",
+             abort_set_after_clear - set_after_clear_before,
+             abort_clear_after_set - clear_after_set_before);
+    if (abort_set_after_clear == set_after_clear_before || abort_clear_after_set == clear_after_set_before)
+      fail("shared-word test did not reach updates of one word two cycles apart in both orders");
+  endtask
+
+  // Abort bits in RAM start from garbage: fill them with ones, then post,
+  // fetch and abort in the first cycles after reset
+  task automatic test_abort_sweep();
+    int number;
+    logic [31:0] value;
+    $display("[tb] abort bits: RAM full of ones before reset, posts, fetches and an abort right after it");
+    system_reset();
+    for (int n = 0; n < 6; n++) begin
+      post_job(3, 1, 40, 300, 1, 0, 0, number);
+    end
+    for (int n = 0; n < 4; n++) post_job(1, 1, 40, 300, 1, 0, 0, number);
+    jobs[number - 1].expect_status = S_ABORTED;
+    for (int w = 0; w < 32; w++)
+      u_jobq.u_abort.u_abort_bits.u_ram.g_macro.g_row[0].g_col[0].g_m.u_ram.u_model.mem[w] = '1;
+
+    // Reset, then program with the fetch enabled within the sweep
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    // Ring 3 sits in the last words of the RAM, which the sweep clears last
+    reg_write(ring_reg(3, RING_BASE_LO), RING_BASE0[31:0] + 3 * RING_STRIDE[31:0]);
+    reg_write(ring_reg(3, RING_LOG2SIZE), 8);
+    reg_write(ring_reg(3, RING_PROD), ring_prod_sw[3]);
+    reg_write(ring_reg(3, RING_CTRL), 1);
+    $display("[tb] abort bits: ring 3 enabled %0d cycles after reset", cycle - reset_end_cycle);
+    reg_write(ring_reg(1, RING_LOG2SIZE), 8);
+    reg_write(ring_reg(1, RING_PROD), ring_prod_sw[1]);
+    reg_write(R_ABORT_REQ, (1 << 8) | 2);
+    reg_write(ring_reg(1, RING_BASE_LO), RING_BASE0[31:0] + RING_STRIDE[31:0]);
+    reg_write(R_CQ_BASE_LO, CQ_BASE[31:0]);
+    reg_write(R_CQ_LOG2SIZE, 6);
+    reg_write(ring_reg(1, RING_CTRL), 1);
+    reg_expect(R_ABORT_STATUS, 2, "abort of ring 1 index 2 issued during the sweep");
+    run_until_complete(10, 20000, "sweep");
+    if (first_fetch_cycle - reset_end_cycle < 32)
+      fail($sformatf("first descriptor read %0d cycles after reset, before the sweep ends",
+                     first_fetch_cycle - reset_end_cycle));
+    else
+      $display("[tb] abort bits: first descriptor read %0d cycles after reset",
+               first_fetch_cycle - reset_end_cycle);
+    check_counters("sweep");
+  endtask
+
+  // Counters after a burst of aborted completions and of CRC failures, against
+  // the statuses the testbench expects of its jobs
+  task automatic test_counter_burst();
+    int number;
+    int expected[8];
+    int aborted = 0;
+    int back_to_back_before;
+    $display("[tb] counters: back-to-back aborts of table jobs, then a burst of CRC failures");
+    system_reset();
+    u_dec.run_min = 20000;
+    u_dec.run_max = 20000;
+    u_enc.run_min = 20000;
+    u_enc.run_max = 20000;
+    u_dec.honour_abort = 1;
+    for (int r = 0; r < 2; r++) begin
+      for (int n = 0; n < 8; n++) post_job(r, 1, 40 + n, 300, 1, 0, 0, number);
+      doorbell(r);
+    end
+    repeat (600) @(posedge clk);
+    // Abort every job, running, waiting in the table or still in its ring
+    foreach (jobs[j]) begin
+      reg_write(R_ABORT_REQ, (jobs[j].ring << 8) | jobs[j].index);
+      jobs[j].expect_status = S_ABORTED;
+      aborted++;
+    end
+    back_to_back_before = cpl_back_to_back;
+    run_until_complete(16, 40000, "aborted burst");
+    u_dec.run_min = 1;
+    u_dec.run_max = 3;
+    u_dec.capacity = 2;
+    for (int n = 0; n < 24; n++) post_job(n % 4, 1, 40, 300, 1, 0, (n % 5 == 4) ? 0 : 3, number);
+    for (int r = 0; r < 4; r++) doorbell(r);
+    run_until_complete(40, 40000, "CRC failure burst");
+    $display("[tb] counters: %0d completions in the cycle after another",
+             cpl_back_to_back - back_to_back_before);
+    if (cpl_back_to_back == back_to_back_before) fail("no completions in consecutive cycles");
+    for (int c = 0; c < 8; c++) expected[c] = 0;
+    foreach (jobs[j]) expected[jobs[j].expect_status]++;
+    check_eq("aborted jobs expected", expected[S_ABORTED], aborted);
+    for (int c = 0; c < 8; c++)
+      reg_expect(R_CNT_STATUS + 16'(4 * c), expected[c], $sformatf("CNT_STATUS[%0d] after the bursts", c));
+  endtask
+
   // Reset in the middle of traffic
   task automatic test_reset_mid_traffic();
     int number;
@@ -1638,7 +2115,7 @@ module tb_jobq;
     $display("[tb] reset in mid-traffic, then a clean run");
     system_reset();
     for (int r = 0; r < 4; r++) begin
-      for (int n = 0; n < 8; n++) post_job(r, (n % 2) ? 2 : 1, 40, 300, 1, 0, 0, number);
+      for (int n = 0; n < 8; n++) post_job(r, 1, 40 + n, 300, 1, 0, 0, number);
       doorbell(r);
     end
     repeat (700) @(posedge clk);
@@ -1681,7 +2158,12 @@ module tb_jobq;
     test_fatal();
     test_abort();
     test_abort_random();
+    test_abort_shared_word();
+    test_abort_sweep();
+    test_counter_burst();
     test_reset_mid_traffic();
+    test_comb_registers();
+    test_comb_busy();
     if (errors == 0) $display("PASS: tb_jobq, every check passed");
     else $display("FAIL: tb_jobq, %0d errors", errors);
     $finish;
