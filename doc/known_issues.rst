@@ -19,10 +19,6 @@ Features not built
        both builds, although ``BUILD`` reports ``ENABLE_COMB`` = 1 in the
        default build. The combining registers exist and have no effect. Rate
        recovery passes its sums straight through the combining path.
-   * - Two-codeword segmentation
-     - Not built. A decode with A >= 1,013, or A >= 360 with E >= 1,088,
-       completes ``INVALID``. ``test-top-seg`` holds the hand-worked
-       two-codeword cases and fails until segmentation exists.
    * - Place and route, netlist equivalence, gate-level test
      - Not run. Synthesis of both builds meets the clock before placement
        (``make synth``), but the router, the equivalence check of a routed

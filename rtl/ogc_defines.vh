@@ -95,6 +95,10 @@
 `define OGC_COMB_CW_OFFSET 1024
 `define OGC_COMB_TICK_W 16
 `define OGC_COMB_COUNT_W 4
+// Job end codes from the sequencer to the combining store
+`define OGC_COMB_END_RELEASE 2'd0
+`define OGC_COMB_END_FREE 2'd1
+`define OGC_COMB_END_KEEP 2'd2
 // Context state word (COMB_CTX register, word 0)
 `define OGC_CTX_VALID 0
 `define OGC_CTX_BUSY 1

@@ -13,9 +13,9 @@ module ogc_seq_chk (
     input wire dec_busy,
     input wire dec_done_valid,
     input wire dec_done_ready,
-    input wire [41:0] done_out_data,
+    input wire [42:0] done_out_data,
     input wire tb_valid,
-    input wire join_busy
+    input wire join_ready
 );
 
   default clocking cb @(posedge clk);
@@ -31,7 +31,7 @@ module ogc_seq_chk (
   a_start_idle: assert property (dec_start |-> !dec_busy);
 
   // Traceback bits only land in a loaded payload buffer
-  a_tb_buffer: assert property (tb_valid |-> join_busy);
+  a_tb_buffer: assert property (tb_valid |-> !join_ready);
 
   // Completion held until taken
   a_done_stable: assert property (dec_done_valid && !dec_done_ready |=> dec_done_valid && $stable(done_out_data));
@@ -53,5 +53,5 @@ bind ogc_seq ogc_seq_chk u_seq_chk (
     .dec_done_ready(dec_done_ready),
     .done_out_data (done_out_data),
     .tb_valid      (tb_valid),
-    .join_busy     (join_busy)
+    .join_ready    (join_ready)
 );

@@ -8,11 +8,14 @@ module ogc_rrec_join #(
     input wire clk,
     input wire rst_n,
 
-    // Job load at the verdict
+    // Codeword load at the verdict
     input  wire                  load_valid,
     input  wire [  `OGC_A_W-1:0] load_a,
+    input  wire                  load_seg,
+    input  wire                  load_cw,
     input  wire [ADDR_WIDTH-1:0] load_addr,
-    output wire                  busy,
+    input  wire                  cancel,
+    output wire                  ready,
     output wire                  sent,
 
     // Traceback stream
@@ -32,64 +35,125 @@ module ogc_rrec_join #(
     output wire                       wr_data_last
 );
 
-  localparam WORDS = 8;
+  localparam WORDS = 16;
+  localparam WORD_AW = 4;
   localparam WORD_W = `OGC_AXI_DATA_W;
+  localparam BIT_AW = 7;
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_FILL = 2'd1;
-  localparam [1:0] ST_CMD = 2'd2;
-  localparam [1:0] ST_DATA = 2'd3;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_FILL = 3'd1;
+  localparam [2:0] ST_HOLD = 3'd2;
+  localparam [2:0] ST_MERGE_RD = 3'd3;
+  localparam [2:0] ST_MERGE_WR = 3'd4;
+  localparam [2:0] ST_CMD = 3'd5;
+  localparam [2:0] ST_DATA = 3'd6;
 
-  reg  [           1:0] state_reg;
-  reg  [  `OGC_A_W-1:0] a_reg;
-  reg  [ADDR_WIDTH-1:0] addr_reg;
-  reg  [           2:0] beat_reg;
-  reg  [    WORD_W-1:0] buffer_reg                                           [0:WORDS-1];
+  reg  [               2:0] state_reg;
+  reg  [      `OGC_A_W-1:0] a_reg;
+  reg  [      `OGC_A_W-1:0] bits_reg;
+  reg  [      `OGC_A_W-1:0] offset_reg;
+  reg                       skip_reg;
+  reg                       cw_reg;
+  reg                       load_seg_reg;
+  reg  [    ADDR_WIDTH-1:0] addr_reg;
+  reg  [       WORD_AW-1:0] beat_reg;
+  reg  [        WORD_W-1:0] word_reg;
 
-  wire [  `OGC_A_W+2:0] bytes_wide = {3'b000, a_reg} + 14'd7;
-  wire [  `OGC_A_W-1:0] payload_bytes = bytes_wide[`OGC_A_W+2:3];
-  wire [  `OGC_A_W-1:0] beats_wide = payload_bytes + 11'd15;
-  wire [           3:0] beats = beats_wide[7:4];
-  wire [           3:0] last_beat_wide = beats - 4'd1;
-  wire [           2:0] last_beat = last_beat_wide[2:0];
-  wire                  beat_done = wr_data_valid && wr_data_ready;
-  wire                  payload_bit = tb_valid && ({1'b0, tb_index} < a_reg);
+  // Payload bits of this codeword and their place in the joined payload
+  wire [      `OGC_A_W-1:0] index_wide = {{(`OGC_A_W - `OGC_POS_W) {1'b0}}, tb_index};
+  wire [      `OGC_A_W-1:0] dest = index_wide + offset_reg - {{(`OGC_A_W - 1) {1'b0}}, skip_reg};
+  wire                      payload_bit = (state_reg == ST_FILL) && tb_valid && (index_wide < bits_reg) &&
+                                          !(skip_reg && tb_index == {`OGC_POS_W{1'b0}});
+  wire                      word_end = payload_bit && (dest[BIT_AW-1:0] == {BIT_AW{1'b0}});
+  wire [`OGC_A_W-BIT_AW-1:0] dest_word = dest[`OGC_A_W-1:BIT_AW];
 
-  assign busy          = (state_reg != ST_IDLE);
+  // Word with the new bit in place
+  reg  [        WORD_W-1:0] word_next;
+  always @(*) begin
+    word_next = word_reg;
+    if (payload_bit) begin
+      word_next[dest[BIT_AW-1:0]] = tb_bit;
+    end
+  end
+
+  // Sizes of the joined payload
+  wire [      `OGC_A_W+2:0] bytes_wide = {3'b000, a_reg} + 14'd7;
+  wire [      `OGC_A_W-1:0] payload_bytes = bytes_wide[`OGC_A_W+2:3];
+  wire [      `OGC_A_W-1:0] beats_wide = payload_bytes + 11'd15;
+  wire [       WORD_AW-1:0] last_beat = beats_wide[WORD_AW+3:4] - 1'b1;
+  wire                      beat_done = wr_data_valid && wr_data_ready;
+  wire                      cmd_done = wr_cmd_valid && wr_cmd_ready;
+  wire [       WORD_AW-1:0] merge_word = offset_reg[`OGC_A_W-1:BIT_AW];
+
+  // Payload RAM port
+  wire                      ram_en;
+  wire                      ram_we;
+  wire [       WORD_AW-1:0] ram_addr;
+  wire [        WORD_W-1:0] ram_wdata;
+  wire [        WORD_W-1:0] ram_rdata;
+
+  assign ram_we = word_end || (state_reg == ST_MERGE_WR);
+  assign ram_en = ram_we || (state_reg == ST_MERGE_RD) || cmd_done || (beat_done && !wr_data_last);
+  assign ram_addr = word_end ? dest_word[WORD_AW-1:0] :
+                    (state_reg == ST_MERGE_RD || state_reg == ST_MERGE_WR) ? merge_word :
+                    cmd_done ? {WORD_AW{1'b0}} : beat_reg + 1'b1;
+  assign ram_wdata = word_end ? word_next : (word_reg | ram_rdata);
+
+  ogc_ram_sp #(
+      .DEPTH(WORDS),
+      .WIDTH(WORD_W)
+  ) u_payload (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  assign ready         = (state_reg == ST_IDLE) || (state_reg == ST_HOLD);
   assign sent          = beat_done && wr_data_last;
   assign wr_cmd_valid  = (state_reg == ST_CMD);
   assign wr_cmd_addr   = addr_reg;
   assign wr_cmd_len    = {{(`OGC_DMA_LEN_W - `OGC_A_W) {1'b0}}, payload_bytes};
   assign wr_data_valid = (state_reg == ST_DATA);
-  assign wr_data       = buffer_reg[beat_reg];
+  assign wr_data       = ram_rdata;
   assign wr_data_last  = (beat_reg == last_beat);
 
-  // Sequence fill, command and data
+  // Sequence fill, join, command and data
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= ST_IDLE;
-      beat_reg  <= 3'd0;
+      beat_reg  <= {WORD_AW{1'b0}};
     end else begin
       case (state_reg)
-        ST_IDLE: begin
+        ST_IDLE, ST_HOLD: begin
           if (load_valid) begin
             state_reg <= ST_FILL;
+          end else if (cancel) begin
+            state_reg <= ST_IDLE;
           end
         end
         ST_FILL: begin
           if (tb_done) begin
-            state_reg <= ST_CMD;
+            state_reg <= (!load_seg_reg) ? ST_CMD : (cw_reg ? ST_MERGE_RD : ST_HOLD);
           end
         end
+        ST_MERGE_RD: begin
+          state_reg <= ST_MERGE_WR;
+        end
+        ST_MERGE_WR: begin
+          state_reg <= ST_CMD;
+        end
         ST_CMD: begin
-          beat_reg <= 3'd0;
+          beat_reg <= {WORD_AW{1'b0}};
           if (wr_cmd_ready) begin
             state_reg <= ST_DATA;
           end
         end
         default: begin
           if (beat_done) begin
-            beat_reg <= beat_reg + 3'd1;
+            beat_reg <= beat_reg + 1'b1;
             if (wr_data_last) begin
               state_reg <= ST_IDLE;
             end
@@ -99,23 +163,29 @@ module ogc_rrec_join #(
     end
   end
 
-  // Capture the job
+  // Capture the codeword: its bit count, and its offset in the joined payload
+  wire load_take = load_valid && ((state_reg == ST_IDLE) || (state_reg == ST_HOLD));
+  wire [`OGC_A_W-1:0] half_low = {1'b0, load_a[`OGC_A_W-1:1]};
+  wire [`OGC_A_W-1:0] half_high = half_low + {{(`OGC_A_W - 1) {1'b0}}, load_a[0]};
+
   always @(posedge clk) begin
-    if (state_reg == ST_IDLE && load_valid) begin
-      a_reg    <= load_a;
-      addr_reg <= load_addr;
+    if (load_take) begin
+      a_reg        <= load_a;
+      load_seg_reg <= load_seg;
+      cw_reg       <= load_cw;
+      addr_reg     <= load_addr;
+      bits_reg     <= load_seg ? half_high : load_a;
+      offset_reg   <= (load_seg && load_cw) ? half_low : {`OGC_A_W{1'b0}};
+      skip_reg     <= load_seg && !load_cw && load_a[0];
     end
   end
 
-  // Clear on load, then set payload bits
-  integer word;
+  // Collect bits a word at a time, highest word first
   always @(posedge clk) begin
-    for (word = 0; word < WORDS; word = word + 1) begin
-      if (state_reg == ST_IDLE && load_valid) begin
-        buffer_reg[word] <= {WORD_W{1'b0}};
-      end else if (state_reg == ST_FILL && payload_bit && tb_index[9:7] == word[2:0]) begin
-        buffer_reg[word][tb_index[6:0]] <= tb_bit;
-      end
+    if (load_take || word_end) begin
+      word_reg <= {WORD_W{1'b0}};
+    end else if (payload_bit) begin
+      word_reg <= word_next;
     end
   end
 

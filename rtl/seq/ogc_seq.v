@@ -14,10 +14,7 @@ module ogc_seq #(
     input  wire [`OGC_JOB_W-1:0] dec_job_id,
     input  wire [  `OGC_A_W-1:0] dec_job_a,
     input  wire [  `OGC_E_W-1:0] dec_job_e,
-    // Segmentation is not built in the sequencer yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                  dec_job_seg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  `OGC_K_W-1:0] dec_job_k,
     input  wire [           1:0] dec_job_npc,
     input  wire [           1:0] dec_job_log2l,
@@ -75,6 +72,26 @@ module ogc_seq #(
     input  wire                    rr_done_err,
     output wire                    rr_abort,
 
+    // Combining store
+    output wire                    comb_start_valid,
+    input  wire                    comb_start_ready,
+    output wire [             4:0] comb_start_ctx,
+    output wire [             1:0] comb_start_op,
+    output wire                    comb_start_cw,
+    output wire [`OGC_LOG2N_W-1:0] comb_start_log2n,
+    output wire [    `OGC_E_W-1:0] comb_start_e,
+    output wire                    comb_start_seg,
+    output wire [             2:0] comb_start_scale,
+    input  wire                    comb_check_valid,
+    input  wire                    comb_check_err,
+    input  wire                    comb_done_valid,
+    input  wire                    comb_done_rd_err,
+    input  wire                    comb_done_wr_err,
+    output wire                    comb_abort,
+    output wire                    comb_end_valid,
+    output wire [             4:0] comb_end_ctx,
+    output wire [             1:0] comb_end_code,
+
     // Channel-buffer writes from rate recovery
     input wire                        chan_wr_en,
     input wire                        chan_wr_slot,
@@ -128,15 +145,18 @@ module ogc_seq #(
   localparam [2:0] SL_FILL = 3'd1;
   localparam [2:0] SL_FULL = 3'd2;
   localparam [2:0] SL_DEC = 3'd3;
-  localparam [2:0] SL_ABORT = 3'd4;
+  localparam [2:0] SL_SKIP = 3'd4;
 
   // Front-end states
-  localparam [2:0] FE_IDLE = 3'd0;
-  localparam [2:0] FE_CC_REQ = 3'd1;
-  localparam [2:0] FE_CC_WAIT = 3'd2;
-  localparam [2:0] FE_RR_REQ = 3'd3;
-  localparam [2:0] FE_RR_WAIT = 3'd4;
-  localparam [2:0] FE_REPORT = 3'd5;
+  localparam [3:0] FE_IDLE = 4'd0;
+  localparam [3:0] FE_CC_REQ = 4'd1;
+  localparam [3:0] FE_CC_WAIT = 4'd2;
+  localparam [3:0] FE_CB_REQ = 4'd3;
+  localparam [3:0] FE_CB_WAIT = 4'd4;
+  localparam [3:0] FE_RR_REQ = 4'd5;
+  localparam [3:0] FE_RR_WAIT = 4'd6;
+  localparam [3:0] FE_CLAIM = 4'd7;
+  localparam [3:0] FE_REPORT = 4'd8;
 
   // Back-end states
   localparam [1:0] BE_IDLE = 2'd0;
@@ -144,12 +164,14 @@ module ogc_seq #(
   localparam [1:0] BE_TB = 2'd2;
   localparam [1:0] BE_ABORT = 2'd3;
 
-  localparam DONE_W = `OGC_JOB_W + `OGC_STATUS_W + 2 + 32;
+  localparam DONE_W = `OGC_JOB_W + `OGC_STATUS_W + 3 + 32;
+  localparam PEND_W = DONE_W + 6;
   localparam PENDING_D = 4;
 
   // Slot records
   reg [2:0] slot_state_reg[0:SLOTS-1];
   reg slot_younger_reg[0:SLOTS-1];
+  reg [`OGC_STATUS_W-1:0] slot_status_reg[0:SLOTS-1];
   reg [`OGC_JOB_W-1:0] slot_id_reg[0:SLOTS-1];
   reg [`OGC_A_W-1:0] slot_a_reg[0:SLOTS-1];
   reg [`OGC_K_W-1:0] slot_k_reg[0:SLOTS-1];
@@ -159,12 +181,23 @@ module ogc_seq #(
   reg [`OGC_LOG2N_W-1:0] slot_log2n_reg[0:SLOTS-1];
   reg [1:0] slot_log2l_reg[0:SLOTS-1];
   reg [ADDR_WIDTH-1:0] slot_out_addr_reg[0:SLOTS-1];
+  reg slot_seg_reg[0:SLOTS-1];
+  reg slot_cw_reg[0:SLOTS-1];
+  reg slot_comb_reg[0:SLOTS-1];
+  reg [4:0] slot_ctx_reg[0:SLOTS-1];
 
   // Front-end job
-  reg [2:0] fe_state_reg;
+  reg [3:0] fe_state_reg;
   reg fe_slot_reg;
+  reg [`OGC_JOB_W-1:0] fe_id_reg;
+  reg fe_cw_reg;
+  reg fe_seg_reg;
   reg fe_abort_reg;
+  reg fe_touched_reg;
+  reg fe_rr_pending_reg;
+  reg fe_cb_pending_reg;
   reg fe_rr_abort_sent_reg;
+  reg fe_cb_abort_sent_reg;
   reg [`OGC_STATUS_W-1:0] fe_status_reg;
   reg [`OGC_E_W-1:0] fe_e_reg;
   reg fe_ibil_reg;
@@ -181,16 +214,21 @@ module ogc_seq #(
   reg [31:0] cycle_count_reg;
   reg [`OGC_JOB_W-1:0] be_id_reg;
   reg [`OGC_STATUS_W-1:0] be_status_reg;
-  reg be_crc_reg;
+  reg [1:0] be_crc_reg;
+  reg be_seg_reg;
+  reg be_comb_reg;
+  reg [4:0] be_ctx_reg;
   reg [31:0] be_cycles_reg;
+  reg be_fail_reg;
+  reg [`OGC_STATUS_W-1:0] be_fail_status_reg;
 
-  // Full slot to decode next, oldest first
-  wire full0 = (slot_state_reg[0] == SL_FULL);
-  wire full1 = (slot_state_reg[1] == SL_FULL);
-  wire pick_slot = full1 && (!full0 || slot_younger_reg[0]);
-  wire any_full = full0 || full1;
+  // Slot ready for the back end, oldest first
+  wire ready0 = (slot_state_reg[0] == SL_FULL) || (slot_state_reg[0] == SL_SKIP);
+  wire ready1 = (slot_state_reg[1] == SL_FULL) || (slot_state_reg[1] == SL_SKIP);
+  wire pick_slot = ready1 && (!ready0 || slot_younger_reg[0]);
+  wire any_ready = ready0 || ready1;
 
-  // Free slot for a new job
+  // Free slot for a new job or a second codeword
   wire free0 = (slot_state_reg[0] == SL_FREE);
   wire free1 = (slot_state_reg[1] == SL_FREE);
   wire free_slot = free0 ? 1'b0 : 1'b1;
@@ -198,9 +236,9 @@ module ogc_seq #(
   // Done and pending-write queues
   wire pend_in_valid;
   wire pend_in_ready;
-  wire [DONE_W-1:0] pend_in_data;
+  wire [PEND_W-1:0] pend_in_data;
   wire pend_out_valid;
-  wire [DONE_W-1:0] pend_out_data;
+  wire [PEND_W-1:0] pend_out_data;
   wire [2:0] pend_count;
   wire done_in_valid;
   wire done_in_ready;
@@ -208,140 +246,245 @@ module ogc_seq #(
   wire [DONE_W-1:0] done_out_data;
   wire [3:0] done_count;
 
-  wire join_busy;
+  wire join_ready;
   wire join_sent;
 
-  // Requests to push a completion that did not go through the result write
+  // Picked slot and what the back end does with it
+  wire pick_seg = slot_seg_reg[pick_slot];
+  wire pick_cw = slot_cw_reg[pick_slot];
+  wire pick_skip = (slot_state_reg[pick_slot] == SL_SKIP) || (pick_seg && pick_cw && be_fail_reg);
+  wire pick_first_half = pick_seg && !pick_cw;
+  wire be_pick = (be_state_reg == BE_IDLE) && !dec_busy && any_ready && !dec_abort_valid;
+
+  // A stopped decode ends the job, except the first codeword of a segmented job
+  wire be_first_half = slot_seg_reg[be_slot_reg] && !slot_cw_reg[be_slot_reg];
+  wire be_stopped = (be_state_reg == BE_ABORT) && !dec_busy && !be_abort_pulse_reg;
+
+  // Completion sources, one push a cycle, written result first
   wire fe_report = (fe_state_reg == FE_REPORT);
-  wire be_report = (be_state_reg == BE_ABORT) && !dec_busy && !be_abort_pulse_reg;
-  wire [`OGC_STATUS_W-1:0]    wr_status = wr_done_err ? `OGC_ST_WRITE_ERR :
-                                          pend_out_data[DONE_W-`OGC_JOB_W-1 -: `OGC_STATUS_W];
+  wire be_report = be_stopped && !be_first_half;
+  wire skip_report = be_pick && pick_skip && !pick_first_half;
+  wire [`OGC_STATUS_W-1:0] wr_status = wr_done_err ? `OGC_ST_WRITE_ERR :
+                                       pend_out_data[PEND_W-`OGC_JOB_W-1 -: `OGC_STATUS_W];
   wire room_for_other = (done_count + {1'b0, pend_count} + 4'd1) < 4'd8;
   wire push_wr = wr_done_valid;
   wire push_fe = fe_report && !push_wr && room_for_other;
   wire push_be = be_report && !push_wr && !push_fe && room_for_other;
+  wire push_skip = skip_report && !push_wr && !push_fe && !push_be && room_for_other;
 
-  // Aborted full slots report after the other sources
-  wire abt0 = (slot_state_reg[0] == SL_ABORT);
-  wire abt1 = (slot_state_reg[1] == SL_ABORT);
-  wire abt_slot = !abt0;
-  wire push_ab = (abt0 || abt1) && !push_wr && !push_fe && !push_be && room_for_other;
+  // Skip a failed codeword, or the second codeword of a failed job
+  wire skip_go = be_pick && pick_skip && (pick_first_half || push_skip);
 
-  assign done_in_valid = push_wr || push_fe || push_be || push_ab;
-  assign done_in_data  = push_wr ? {pend_out_data[DONE_W-1 -: `OGC_JOB_W], wr_status,
-                                    pend_out_data[33:0]} :
-                         push_fe ? {slot_id_reg[fe_slot_reg], fe_status_reg, 2'b00, 32'd0} :
-                         push_be ? {slot_id_reg[be_slot_reg], `OGC_ST_ABORTED, 2'b00, 32'd0} :
-                                   {slot_id_reg[abt_slot], `OGC_ST_ABORTED, 2'b00, 32'd0};
+  // Failure pushes report the cycles of a first codeword that did decode
+  wire [`OGC_STATUS_W-1:0] skip_status = (pick_seg && be_fail_reg) ? be_fail_status_reg :
+                                         slot_status_reg[pick_slot];
+  wire [31:0] skip_cycles = pick_seg ? be_cycles_reg : 32'd0;
+  wire [31:0] stop_cycles = slot_seg_reg[be_slot_reg] ? be_cycles_reg : 32'd0;
+
+  assign done_in_valid = push_wr || push_fe || push_be || push_skip;
+  assign done_in_data  = push_wr ? {pend_out_data[PEND_W-1 -: `OGC_JOB_W], wr_status,
+                                    pend_out_data[PEND_W-`OGC_JOB_W-`OGC_STATUS_W-1:6]} :
+                         push_fe ? {fe_id_reg, fe_status_reg, fe_seg_reg, 2'b00, 32'd0} :
+                         push_be ? {slot_id_reg[be_slot_reg], `OGC_ST_ABORTED, slot_seg_reg[be_slot_reg],
+                                    2'b00, stop_cycles} :
+                                   {slot_id_reg[pick_slot], skip_status, pick_seg, 2'b00, skip_cycles};
+
+  // Release the combining context with the completion
+  wire push_comb = push_wr ? pend_out_data[5] :
+                   push_fe ? (fe_comb_op_reg != `OGC_COMB_NONE) :
+                   push_be ? slot_comb_reg[be_slot_reg] : slot_comb_reg[pick_slot];
+  wire push_touched = push_fe ? fe_touched_reg : 1'b1;
+  wire [`OGC_STATUS_W-1:0] push_status = done_in_data[DONE_W-`OGC_JOB_W-1 -: `OGC_STATUS_W];
+
+  assign comb_end_valid = done_in_valid && push_comb;
+  assign comb_end_ctx   = push_wr ? pend_out_data[4:0] :
+                          push_fe ? fe_comb_ctx_reg :
+                          push_be ? slot_ctx_reg[be_slot_reg] : slot_ctx_reg[pick_slot];
+  assign comb_end_code  = (!push_touched || push_status == `OGC_ST_COMB_ERR) ? `OGC_COMB_END_RELEASE :
+                          (push_status == `OGC_ST_CRC_FAIL) ? `OGC_COMB_END_KEEP : `OGC_COMB_END_FREE;
 
   // Accept a job when the front end is idle and a slot is free
   assign dec_job_ready = (fe_state_reg == FE_IDLE) && (free0 || free1);
 
   wire accept = dec_job_valid && dec_job_ready;
+  wire claim = (fe_state_reg == FE_CLAIM) && (free0 || free1);
 
   // Abort matches
   wire abort_fe = dec_abort_valid && (fe_state_reg != FE_IDLE) && (fe_state_reg != FE_REPORT) &&
-                  (slot_id_reg[fe_slot_reg] == dec_abort_id);
-  wire abort_full0 = dec_abort_valid && full0 && (slot_id_reg[0] == dec_abort_id);
-  wire abort_full1 = dec_abort_valid && full1 && (slot_id_reg[1] == dec_abort_id);
+                  (fe_id_reg == dec_abort_id);
+  wire abort_full0 = dec_abort_valid && (slot_state_reg[0] == SL_FULL) && (slot_id_reg[0] == dec_abort_id);
+  wire abort_full1 = dec_abort_valid && (slot_state_reg[1] == SL_FULL) && (slot_id_reg[1] == dec_abort_id);
   wire abort_be = dec_abort_valid && (be_state_reg == BE_DEC) && (slot_id_reg[be_slot_reg] == dec_abort_id);
 
   // A verdict in the cycle of an abort is dropped with the job
   wire verdict_taken = (be_state_reg == BE_DEC) && verdict_valid && !abort_be;
 
   // Decode start when the decoder, the payload buffer and the queues allow it
-  wire start_ok = (be_state_reg == BE_IDLE) && !dec_busy && !join_busy && any_full &&
-                  ((done_count + {1'b0, pend_count}) < 4'd7) && !abort_full0 && !abort_full1 && !(fe_report || be_report);
+  wire start_ok = be_pick && !pick_skip && join_ready &&
+                  ((done_count + {1'b0, pend_count}) < 4'd7) && !(fe_report || be_report);
 
   assign dec_start = start_ok;
 
-  // Front end: code construction, then rate recovery
+  // Front end stops rate recovery and the combining store together
+  wire fe_waiting = (fe_state_reg == FE_RR_WAIT);
+  wire fe_aborting = fe_abort_reg || abort_fe;
+  wire rr_err_now = rr_done_valid && rr_done_err;
+  wire cb_err_now = comb_done_valid && (comb_done_rd_err || comb_done_wr_err);
+  wire fe_stop = fe_aborting || (fe_status_reg != `OGC_ST_OK) || rr_err_now || cb_err_now;
+  wire rr_left = fe_rr_pending_reg && !rr_done_valid;
+  wire cb_left = fe_cb_pending_reg && !comb_done_valid;
+  wire [`OGC_STATUS_W-1:0] fe_status_now = fe_aborting ? `OGC_ST_ABORTED :
+                                           (fe_status_reg != `OGC_ST_OK) ? fe_status_reg :
+                                           (rr_err_now || (comb_done_valid && comb_done_rd_err)) ?
+                                           `OGC_ST_READ_ERR :
+                                           (comb_done_valid && comb_done_wr_err) ? `OGC_ST_WRITE_ERR :
+                                           `OGC_ST_OK;
+  wire fe_settled = fe_waiting && !rr_left && !cb_left;
+  wire fe_filled = fe_settled && (fe_status_now == `OGC_ST_OK);
+
+  // End the codeword in the front end: a failed first codeword reports the job
+  // at once, a failed second codeword is reported by the back end in order.
+  reg fe_end;
+  reg [`OGC_STATUS_W-1:0] fe_end_status;
+  always @(*) begin
+    fe_end        = 1'b0;
+    fe_end_status = `OGC_ST_ABORTED;
+    case (fe_state_reg)
+      FE_CC_WAIT: fe_end = cc_done_valid && fe_aborting;
+      FE_CB_REQ: fe_end = fe_aborting;
+      FE_CB_WAIT: begin
+        fe_end        = comb_check_valid && comb_check_err;
+        fe_end_status = `OGC_ST_COMB_ERR;
+      end
+      FE_RR_WAIT: begin
+        fe_end        = fe_settled && (fe_status_now != `OGC_ST_OK);
+        fe_end_status = fe_status_now;
+      end
+      default: fe_end = 1'b0;
+    endcase
+  end
+
+  wire fe_skip = fe_end && fe_cw_reg;
+
+  // Front end: code construction, context check, then rate recovery
   always @(posedge clk) begin
     if (!rst_n) begin
       fe_state_reg         <= FE_IDLE;
       fe_slot_reg          <= 1'b0;
+      fe_cw_reg            <= 1'b0;
       fe_abort_reg         <= 1'b0;
+      fe_touched_reg       <= 1'b0;
+      fe_rr_pending_reg    <= 1'b0;
+      fe_cb_pending_reg    <= 1'b0;
       fe_rr_abort_sent_reg <= 1'b0;
+      fe_cb_abort_sent_reg <= 1'b0;
       fe_status_reg        <= `OGC_ST_OK;
     end else begin
-      case (fe_state_reg)
-        FE_IDLE: begin
-          fe_abort_reg         <= 1'b0;
-          fe_rr_abort_sent_reg <= 1'b0;
-          if (accept) begin
-            fe_slot_reg  <= free_slot;
-            fe_state_reg <= FE_CC_REQ;
-          end
-        end
-        FE_CC_REQ: begin
-          if (abort_fe) begin
-            fe_abort_reg <= 1'b1;
-          end
-          if (cc_req_ready) begin
-            fe_state_reg <= FE_CC_WAIT;
-          end
-        end
-        FE_CC_WAIT: begin
-          if (abort_fe) begin
-            fe_abort_reg <= 1'b1;
-          end
-          if (cc_done_valid) begin
-            if (fe_abort_reg || abort_fe) begin
-              fe_status_reg <= `OGC_ST_ABORTED;
-              fe_state_reg  <= FE_REPORT;
-            end else begin
-              fe_state_reg <= FE_RR_REQ;
+      if (abort_fe) begin
+        fe_abort_reg <= 1'b1;
+      end
+
+      if (fe_end) begin
+        fe_status_reg <= fe_end_status;
+        fe_state_reg  <= fe_cw_reg ? FE_IDLE : FE_REPORT;
+      end else begin
+        case (fe_state_reg)
+          FE_IDLE: begin
+            fe_abort_reg   <= 1'b0;
+            fe_touched_reg <= 1'b0;
+            fe_status_reg  <= `OGC_ST_OK;
+            if (accept) begin
+              fe_slot_reg  <= free_slot;
+              fe_cw_reg    <= 1'b0;
+              fe_state_reg <= FE_CC_REQ;
             end
           end
-        end
-        FE_RR_REQ: begin
-          if (abort_fe || fe_abort_reg) begin
-            fe_status_reg <= `OGC_ST_ABORTED;
-            fe_state_reg  <= FE_REPORT;
-          end else if (rr_start_ready) begin
-            fe_state_reg <= FE_RR_WAIT;
+          FE_CC_REQ: begin
+            if (cc_req_ready) begin
+              fe_state_reg <= FE_CC_WAIT;
+            end
           end
-        end
-        FE_RR_WAIT: begin
-          if (abort_fe) begin
-            fe_abort_reg <= 1'b1;
+          FE_CC_WAIT: begin
+            if (cc_done_valid) begin
+              fe_state_reg <= (fe_comb_op_reg != `OGC_COMB_NONE) ? FE_CB_REQ : FE_RR_REQ;
+            end
           end
-          if (rr_abort) begin
-            fe_rr_abort_sent_reg <= 1'b1;
+          FE_CB_REQ: begin
+            if (comb_start_ready) begin
+              fe_state_reg <= FE_CB_WAIT;
+            end
           end
-          if (rr_done_valid) begin
-            if (fe_abort_reg || abort_fe) begin
-              fe_status_reg <= `OGC_ST_ABORTED;
-              fe_state_reg  <= FE_REPORT;
-            end else if (rr_done_err) begin
-              fe_status_reg <= `OGC_ST_READ_ERR;
-              fe_state_reg  <= FE_REPORT;
-            end else begin
+          FE_CB_WAIT: begin
+            if (comb_check_valid) begin
+              fe_touched_reg    <= 1'b1;
+              fe_cb_pending_reg <= 1'b1;
+              fe_state_reg      <= FE_RR_REQ;
+            end
+          end
+          FE_RR_REQ: begin
+            fe_rr_abort_sent_reg <= 1'b0;
+            fe_cb_abort_sent_reg <= 1'b0;
+            if (fe_aborting) begin
+              fe_state_reg <= FE_RR_WAIT;
+            end else if (rr_start_ready) begin
+              fe_rr_pending_reg <= 1'b1;
+              fe_state_reg      <= FE_RR_WAIT;
+            end
+          end
+          FE_RR_WAIT: begin
+            if (rr_abort) begin
+              fe_rr_abort_sent_reg <= 1'b1;
+            end
+            if (comb_abort) begin
+              fe_cb_abort_sent_reg <= 1'b1;
+            end
+            if (rr_done_valid) begin
+              fe_rr_pending_reg <= 1'b0;
+            end
+            if (comb_done_valid) begin
+              fe_cb_pending_reg <= 1'b0;
+            end
+            fe_status_reg <= fe_status_now;
+            if (fe_filled) begin
+              fe_state_reg <= (fe_seg_reg && !fe_cw_reg) ? FE_CLAIM : FE_IDLE;
+            end
+          end
+          FE_CLAIM: begin
+            if (claim) begin
+              fe_slot_reg  <= free_slot;
+              fe_cw_reg    <= 1'b1;
+              fe_state_reg <= FE_CC_REQ;
+            end
+          end
+          default: begin
+            if (push_fe) begin
               fe_state_reg <= FE_IDLE;
             end
           end
-        end
-        default: begin
-          if (push_fe) begin
-            fe_state_reg <= FE_IDLE;
-          end
-        end
-      endcase
+        endcase
+      end
     end
   end
 
   // Record the job and its code construction
+  wire [`OGC_E_W-1:0] fe_cw_e = fe_seg_reg ? {1'b0, fe_e_reg[`OGC_E_W-1:1]} : fe_e_reg;
+
   always @(posedge clk) begin
     if (accept) begin
       slot_id_reg[free_slot]       <= dec_job_id;
       slot_a_reg[free_slot]        <= dec_job_a;
       slot_log2l_reg[free_slot]    <= dec_job_log2l;
       slot_out_addr_reg[free_slot] <= dec_job_out_addr;
+      slot_k_reg[free_slot]        <= dec_job_k;
+      slot_crc11_reg[free_slot]    <= (dec_job_npc == 2'd0);
+      slot_npc_reg[free_slot]      <= dec_job_npc;
+      slot_seg_reg[free_slot]      <= dec_job_seg;
+      slot_cw_reg[free_slot]       <= 1'b0;
+      slot_comb_reg[free_slot]     <= (dec_job_comb_op != `OGC_COMB_NONE);
+      slot_ctx_reg[free_slot]      <= dec_job_comb_ctx;
 
-      slot_k_reg[free_slot]     <= dec_job_k;
-      slot_crc11_reg[free_slot] <= (dec_job_npc == 2'd0);
-      slot_npc_reg[free_slot]   <= dec_job_npc;
-
+      fe_id_reg       <= dec_job_id;
+      fe_seg_reg      <= dec_job_seg;
       fe_e_reg        <= dec_job_e;
       fe_ibil_reg     <= dec_job_ibil;
       fe_scale_reg    <= dec_job_scale;
@@ -350,10 +493,36 @@ module ogc_seq #(
       fe_in_addr_reg  <= dec_job_in_addr;
     end
 
+    // Copy the job into the second codeword's slot, which reads on from E_r
+    if (claim) begin
+      slot_id_reg[free_slot]       <= slot_id_reg[fe_slot_reg];
+      slot_a_reg[free_slot]        <= slot_a_reg[fe_slot_reg];
+      slot_log2l_reg[free_slot]    <= slot_log2l_reg[fe_slot_reg];
+      slot_out_addr_reg[free_slot] <= slot_out_addr_reg[fe_slot_reg];
+      slot_k_reg[free_slot]        <= slot_k_reg[fe_slot_reg];
+      slot_crc11_reg[free_slot]    <= slot_crc11_reg[fe_slot_reg];
+      slot_npc_reg[free_slot]      <= slot_npc_reg[fe_slot_reg];
+      slot_seg_reg[free_slot]      <= 1'b1;
+      slot_cw_reg[free_slot]       <= 1'b1;
+      slot_comb_reg[free_slot]     <= slot_comb_reg[fe_slot_reg];
+      slot_ctx_reg[free_slot]      <= slot_ctx_reg[fe_slot_reg];
+      fe_in_addr_reg               <= fe_in_addr_reg + {{(ADDR_WIDTH - `OGC_E_W) {1'b0}}, fe_cw_e};
+    end
+
     if (fe_state_reg == FE_CC_WAIT && cc_done_valid) begin
       slot_log2n_reg[fe_slot_reg]  <= cc_done_log2n;
       slot_pc_pos_reg[fe_slot_reg] <= cc_done_pc_pos;
       fe_rm_mode_reg               <= cc_done_rm_mode;
+    end
+
+    if (fe_skip) begin
+      slot_status_reg[fe_slot_reg] <= fe_end_status;
+    end
+    if (abort_full0) begin
+      slot_status_reg[0] <= `OGC_ST_ABORTED;
+    end
+    if (abort_full1) begin
+      slot_status_reg[1] <= `OGC_ST_ABORTED;
     end
   end
 
@@ -361,21 +530,31 @@ module ogc_seq #(
   assign cc_req_target = fe_slot_reg ? `OGC_CC_SLOT1 : `OGC_CC_SLOT0;
   assign cc_req_dec = 1'b1;
   assign cc_req_k = slot_k_reg[fe_slot_reg];
-  assign cc_req_e = fe_e_reg;
+  assign cc_req_e = fe_cw_e;
   assign cc_req_npc = slot_npc_reg[fe_slot_reg];
 
-  assign rr_start_valid = (fe_state_reg == FE_RR_REQ) && !fe_abort_reg && !abort_fe;
+  assign comb_start_valid = (fe_state_reg == FE_CB_REQ) && !fe_aborting;
+  assign comb_start_ctx = fe_comb_ctx_reg;
+  assign comb_start_op = fe_comb_op_reg;
+  assign comb_start_cw = fe_cw_reg;
+  assign comb_start_log2n = slot_log2n_reg[fe_slot_reg];
+  assign comb_start_e = fe_e_reg;
+  assign comb_start_seg = fe_seg_reg;
+  assign comb_start_scale = fe_scale_reg;
+  assign comb_abort = fe_waiting && fe_stop && cb_left && !fe_cb_abort_sent_reg;
+
+  assign rr_start_valid = (fe_state_reg == FE_RR_REQ) && !fe_aborting;
   assign rr_slot = fe_slot_reg;
   assign rr_addr = fe_in_addr_reg;
-  assign rr_e = fe_e_reg;
+  assign rr_e = fe_cw_e;
   assign rr_log2n = slot_log2n_reg[fe_slot_reg];
   assign rr_rm_mode = fe_rm_mode_reg;
   assign rr_ibil = fe_ibil_reg;
   assign rr_scale = fe_scale_reg;
   assign rr_comb_op = fe_comb_op_reg;
   assign rr_comb_ctx = fe_comb_ctx_reg;
-  assign rr_cw = 1'b0;
-  assign rr_abort       = (fe_state_reg == FE_RR_WAIT) && (abort_fe || fe_abort_reg) && !fe_rr_abort_sent_reg;
+  assign rr_cw = fe_cw_reg;
+  assign rr_abort = fe_waiting && fe_stop && rr_left && !fe_rr_abort_sent_reg;
 
   // Slot life cycle
   integer slot;
@@ -386,14 +565,14 @@ module ogc_seq #(
         slot_younger_reg[slot] <= 1'b0;
       end
     end else begin
-      if (accept) begin
+      if (accept || claim) begin
         slot_state_reg[free_slot] <= SL_FILL;
       end
 
-      // Mark the slot full, younger than a slot that is already full
-      if (fe_state_reg == FE_RR_WAIT && rr_done_valid && !rr_done_err && !fe_abort_reg && !abort_fe) begin
-        slot_state_reg[fe_slot_reg]   <= SL_FULL;
-        slot_younger_reg[fe_slot_reg] <= (slot_state_reg[!fe_slot_reg] == SL_FULL);
+      // Mark the slot ready, younger than a slot that is already ready
+      if (fe_filled || fe_skip) begin
+        slot_state_reg[fe_slot_reg]   <= fe_filled ? SL_FULL : SL_SKIP;
+        slot_younger_reg[fe_slot_reg] <= fe_slot_reg ? ready0 : ready1;
       end
 
       if (push_fe) begin
@@ -401,17 +580,19 @@ module ogc_seq #(
       end
 
       if (abort_full0) begin
-        slot_state_reg[0] <= SL_ABORT;
+        slot_state_reg[0] <= SL_SKIP;
       end
       if (abort_full1) begin
-        slot_state_reg[1] <= SL_ABORT;
-      end
-      if (push_ab) begin
-        slot_state_reg[abt_slot] <= SL_FREE;
+        slot_state_reg[1] <= SL_SKIP;
       end
 
       if (start_ok) begin
         slot_state_reg[pick_slot]    <= SL_DEC;
+        slot_younger_reg[!pick_slot] <= 1'b0;
+      end
+
+      if (skip_go) begin
+        slot_state_reg[pick_slot]    <= SL_FREE;
         slot_younger_reg[!pick_slot] <= 1'b0;
       end
 
@@ -420,7 +601,7 @@ module ogc_seq #(
         slot_state_reg[be_slot_reg] <= SL_FREE;
       end
 
-      if (push_be) begin
+      if (push_be || (be_stopped && be_first_half)) begin
         slot_state_reg[be_slot_reg] <= SL_FREE;
       end
     end
@@ -432,6 +613,7 @@ module ogc_seq #(
       be_state_reg       <= BE_IDLE;
       be_slot_reg        <= 1'b0;
       be_abort_pulse_reg <= 1'b0;
+      be_fail_reg        <= 1'b0;
       cycle_count_reg    <= 32'd0;
     end else begin
       be_abort_pulse_reg <= 1'b0;
@@ -458,21 +640,48 @@ module ogc_seq #(
           end
         end
         default: begin
-          if (push_be) begin
+          if (push_be || (be_stopped && be_first_half)) begin
             be_state_reg <= BE_IDLE;
           end
         end
       endcase
+
+      // Remember a failed first codeword until its second one is skipped
+      if (skip_go) begin
+        be_fail_reg <= pick_first_half;
+      end else if (be_stopped && be_first_half) begin
+        be_fail_reg <= 1'b1;
+      end else if (push_be) begin
+        be_fail_reg <= 1'b0;
+      end
     end
   end
 
-  // Capture the verdict for the completion
+  always @(posedge clk) begin
+    if (skip_go && pick_first_half) begin
+      be_fail_status_reg <= slot_status_reg[pick_slot];
+      be_cycles_reg      <= 32'd0;
+    end else if (be_stopped && be_first_half) begin
+      be_fail_status_reg <= `OGC_ST_ABORTED;
+      be_cycles_reg      <= 32'd0;
+    end else if (verdict_taken) begin
+      be_cycles_reg <= be_first_half || !slot_seg_reg[be_slot_reg] ? dec_cycles :
+                       be_cycles_reg + dec_cycles;
+    end
+  end
+
+  // Capture the verdict for the completion, both CRCs for a segmented job
+  wire both_pass = verdict_pass && (!slot_seg_reg[be_slot_reg] || be_crc_reg[0]);
+
   always @(posedge clk) begin
     if (verdict_taken) begin
       be_id_reg     <= slot_id_reg[be_slot_reg];
-      be_status_reg <= verdict_pass ? `OGC_ST_OK : `OGC_ST_CRC_FAIL;
-      be_crc_reg    <= verdict_pass;
-      be_cycles_reg <= dec_cycles;
+      be_status_reg <= both_pass ? `OGC_ST_OK : `OGC_ST_CRC_FAIL;
+      be_crc_reg    <= be_first_half || !slot_seg_reg[be_slot_reg] ? {1'b0, verdict_pass} :
+                       {verdict_pass, be_crc_reg[0]};
+      be_seg_reg    <= slot_seg_reg[be_slot_reg];
+      be_comb_reg   <= slot_comb_reg[be_slot_reg];
+      be_ctx_reg    <= slot_ctx_reg[be_slot_reg];
     end
   end
 
@@ -489,6 +698,9 @@ module ogc_seq #(
 
   assign dec_cycles_valid = verdict_taken;
   assign dec_cycles       = cycle_count_reg + 32'd1;
+
+  // Drop the held first codeword when its job fails in the second
+  wire join_cancel = (push_be || push_skip) && (done_in_data[34] == 1'b1);
 
   // Channel buffer, both slots
   ogc_ram_1r1w #(
@@ -528,8 +740,11 @@ module ogc_seq #(
       .rst_n        (rst_n),
       .load_valid   (verdict_taken),
       .load_a       (slot_a_reg[be_slot_reg]),
+      .load_seg     (slot_seg_reg[be_slot_reg]),
+      .load_cw      (slot_cw_reg[be_slot_reg]),
       .load_addr    (slot_out_addr_reg[be_slot_reg]),
-      .busy         (join_busy),
+      .cancel       (join_cancel),
+      .ready        (join_ready),
       .sent         (join_sent),
       .tb_valid     (tb_valid),
       .tb_index     (tb_index),
@@ -547,10 +762,10 @@ module ogc_seq #(
 
   // Jobs whose result write awaits its response
   assign pend_in_valid = join_sent;
-  assign pend_in_data  = {be_id_reg, be_status_reg, 1'b0, be_crc_reg, be_cycles_reg};
+  assign pend_in_data  = {be_id_reg, be_status_reg, be_seg_reg, be_crc_reg, be_cycles_reg, be_comb_reg, be_ctx_reg};
 
   ogc_fifo #(
-      .WIDTH(DONE_W),
+      .WIDTH(PEND_W),
       .DEPTH(PENDING_D)
   ) u_pending (
       .clk      (clk),
@@ -583,7 +798,7 @@ module ogc_seq #(
   assign dec_done_id     = done_out_data[DONE_W-1-:`OGC_JOB_W];
   assign dec_done_status = done_out_data[DONE_W-`OGC_JOB_W-1-:`OGC_STATUS_W];
   assign dec_done_crc    = done_out_data[33:32];
-  assign dec_done_seg    = 1'b0;
+  assign dec_done_seg    = done_out_data[34];
   assign dec_done_cycles = done_out_data[31:0];
 
 endmodule

@@ -213,6 +213,24 @@ module ogc_top #(
   wire                         chan_wr_slot;
   wire [ `OGC_CHAN_ROW_AW-1:0] chan_wr_row;
   wire [  `OGC_CHAN_ROW_W-1:0] chan_wr_data;
+  wire                         comb_start_valid;
+  wire                         comb_start_ready;
+  wire [                  4:0] comb_start_ctx;
+  wire [                  1:0] comb_start_op;
+  wire                         comb_start_cw;
+  wire [     `OGC_LOG2N_W-1:0] comb_start_log2n;
+  wire [         `OGC_E_W-1:0] comb_start_e;
+  wire                         comb_start_seg;
+  wire [                  2:0] comb_start_scale;
+  wire                         comb_check_valid;
+  wire                         comb_check_err;
+  wire                         comb_done_valid;
+  wire                         comb_done_rd_err;
+  wire                         comb_done_wr_err;
+  wire                         comb_abort;
+  wire                         comb_end_valid;
+  wire [                  4:0] comb_end_ctx;
+  wire [                  1:0] comb_end_code;
   wire                         comb_in_valid;
   wire                         comb_in_ready;
   wire [                255:0] comb_in_data;
@@ -515,6 +533,24 @@ module ogc_top #(
       .rr_comb_op      (rr_comb_op),
       .rr_comb_ctx     (rr_comb_ctx),
       .rr_cw           (rr_cw),
+      .comb_start_valid(comb_start_valid),
+      .comb_start_ready(comb_start_ready),
+      .comb_start_ctx  (comb_start_ctx),
+      .comb_start_op   (comb_start_op),
+      .comb_start_cw   (comb_start_cw),
+      .comb_start_log2n(comb_start_log2n),
+      .comb_start_e    (comb_start_e),
+      .comb_start_seg  (comb_start_seg),
+      .comb_start_scale(comb_start_scale),
+      .comb_check_valid(comb_check_valid),
+      .comb_check_err  (comb_check_err),
+      .comb_done_valid (comb_done_valid),
+      .comb_done_rd_err(comb_done_rd_err),
+      .comb_done_wr_err(comb_done_wr_err),
+      .comb_abort      (comb_abort),
+      .comb_end_valid  (comb_end_valid),
+      .comb_end_ctx    (comb_end_ctx),
+      .comb_end_code   (comb_end_code),
       .rr_done_valid   (rr_done_valid),
       .rr_done_err     (rr_done_err),
       .rr_abort        (rr_abort),
@@ -637,9 +673,19 @@ module ogc_top #(
   );
 
   // Combining store is not built, so sums pass straight back
-  assign comb_out_valid = comb_in_valid;
-  assign comb_out_data  = comb_in_data;
-  assign comb_in_ready  = comb_out_ready;
+  assign comb_out_valid   = comb_in_valid;
+  assign comb_out_data    = comb_in_data;
+  assign comb_in_ready    = comb_out_ready;
+  assign comb_start_ready = 1'b0;
+  assign comb_check_valid = 1'b0;
+  assign comb_check_err   = 1'b0;
+  assign comb_done_valid  = 1'b0;
+  assign comb_done_rd_err = 1'b0;
+  assign comb_done_wr_err = 1'b0;
+
+  wire unused_comb_seq = &{1'b0, comb_start_valid, comb_start_ctx, comb_start_op, comb_start_cw,
+                           comb_start_log2n, comb_start_e, comb_start_seg, comb_start_scale,
+                           comb_abort, comb_end_valid, comb_end_ctx, comb_end_code};
 
   ogc_froz u_froz (
       .clk            (clk),
