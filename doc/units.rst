@@ -450,6 +450,80 @@ After ``rr_abort``, ``rr_done_err`` is set only when the drained read command
 had an error. An abort during the gather may withdraw ``comb_in_valid``
 before ``comb_in_ready``, and rows already written stay in the slot.
 
+Combining store
+---------------
+
+``ogc_comb`` takes each codeword of a combining job from ``ogc_seq`` after
+code construction and before rate recovery starts. It checks the context for
+the first codeword, reads the stored sums of an accumulate into its prefetch
+RAM while rate recovery stages the LLRs, adds them to the rows that pass
+through ``comb_in_*`` and ``comb_out_*``, keeps the new sums in the same RAM
+and spills them as one write command once the last row has passed. The
+codeword is done when the spill has its answer, and only then does
+``ogc_seq`` mark the slot full. A job's context is released by
+``comb_end_*`` when ``ogc_seq`` hands the job's completion to the job queues.
+
+.. list-table:: ogc_seq to ogc_comb
+   :header-rows: 1
+
+   * - Signal
+     - Dir (comb view)
+     - Width
+     - Meaning
+   * - ``comb_start_valid``, ``comb_start_ready``
+     - in, out
+     - 1
+     - Codeword start handshake
+   * - ``comb_start_ctx``, ``comb_start_op``, ``comb_start_cw``
+     - in
+     - 5, 2, 1
+     - Context, ``COMB_OP`` and codeword index
+   * - ``comb_start_log2n``, ``comb_start_e``, ``comb_start_seg``, ``comb_start_scale``
+     - in
+     - 4, 14, 1, 3
+     - log2 N of the codeword, the descriptor's E (not E_r), segmented flag
+       and ``SCALE``, checked and recorded for codeword 0
+   * - ``comb_check_valid``, ``comb_check_err``
+     - out
+     - 1, 1
+     - Pulse once per start. With the error set (an accumulate on an invalid
+       or mismatched context) nothing else follows and the context is
+       untouched. Codeword 1 is never checked.
+   * - ``comb_done_valid``, ``comb_done_rd_err``, ``comb_done_wr_err``
+     - out
+     - 1, 1, 1
+     - Pulse after a checked codeword when every row has passed and the
+       spill write is answered, or when it stopped. The flags give a
+       prefetch read error or a spill write error.
+   * - ``comb_abort``
+     - in
+     - 1
+     - Pulse: stop taking rows, drain the prefetch read and report done. A
+       spill whose write command is issued runs to its end. No spill starts
+       after the pulse.
+   * - ``comb_end_valid``, ``comb_end_ctx``, ``comb_end_code``
+     - in
+     - 1, 5, 2
+     - Pulse once for every dispatched combining job, with its completion.
+       ``OGC_COMB_END_RELEASE`` clears busy only (``COMB_ERR``, or a job
+       stopped before its check), ``OGC_COMB_END_FREE`` also clears valid
+       (CRC pass, error or abort after the check), ``OGC_COMB_END_KEEP``
+       sets valid and the context's tick (CRC fail).
+
+``ogc_seq`` sends ``rr_abort`` and ``comb_abort`` together when a codeword
+stops, and waits for both ``rr_done_valid`` and ``comb_done_valid`` before it
+reports. A prefetch read error or a spill write error in ``ogc_comb`` makes
+``ogc_seq`` stop rate recovery the same way.
+
+Inside, ``ogc_comb_table`` holds valid and busy of the 32 contexts in flops
+and their fields (log2 N, E, segmented flag, ``SCALE``, transmission count,
+tick) in a 16-word single-port RAM, two contexts a word. Register reads have
+the RAM port in their cycle. Checks, kept contexts and the timeout sweep take
+it otherwise, one step at a time, and the sweep reads two contexts a cycle.
+``ogc_comb_engine`` holds the 64 × 128-bit prefetch RAM (beat 2r holds the
+lower half of row r, beat 2r + 1 the upper half) and adds one half row a
+cycle.
+
 Decoder
 -------
 
