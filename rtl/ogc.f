@@ -4,6 +4,7 @@
 -f rtl/jobq/jobq.f
 -f rtl/dma/dma.f
 -f rtl/seq/seq.f
+-f rtl/comb/comb.f
 -f rtl/rrec/rrec.f
 -f rtl/froz/froz.f
 -f rtl/dec/dec.f

@@ -1,0 +1,107 @@
+// Combining store checker
+
+module ogc_comb_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         claim_valid,
+    input wire [  4:0] claim_ctx,
+    input wire [ 31:0] comb_busy,
+    input wire         comb_start_valid,
+    input wire         comb_start_ready,
+    input wire [ 31:0] comb_start_fields,
+    input wire         comb_check_valid,
+    input wire         comb_done_valid,
+    input wire         comb_end_valid,
+    input wire         end_ready,
+    input wire [  4:0] comb_end_ctx,
+    input wire         comb_in_valid,
+    input wire         comb_in_ready,
+    input wire         comb_out_valid,
+    input wire         comb_out_ready,
+    input wire [255:0] comb_out_data,
+    input wire         rd_cmd_valid,
+    input wire         rd_cmd_ready,
+    input wire [ 55:0] rd_cmd_fields,
+    input wire         wr_cmd_valid,
+    input wire         wr_cmd_ready,
+    input wire [ 55:0] wr_cmd_fields,
+    input wire         wr_data_valid,
+    input wire         wr_data_ready,
+    input wire [128:0] wr_data_fields,
+    input wire [  2:0] engine_state,
+    input wire [  4:0] engine_ctx,
+    input wire [  7:0] fetched,
+    input wire [  1:0] phase,
+    input wire         out_valid,
+    input wire         stopping
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Contexts are claimed free and released busy
+  a_claim_free: assert property (claim_valid |-> !comb_busy[claim_ctx]);
+  a_end_busy: assert property (comb_end_valid |-> comb_busy[comb_end_ctx]);
+  a_end_room: assert property (comb_end_valid |-> end_ready);
+
+  // The context of the codeword in flight stays busy
+  a_work_busy: assert property (engine_state != 3'd0 |-> comb_busy[engine_ctx]);
+
+  // One check per start, then at most one done
+  a_done_after_check: assert property (comb_done_valid |-> !comb_check_valid);
+
+  // Handshakes hold their payload
+  a_start_stable: assert property (comb_start_valid && !comb_start_ready |=>
+                                   comb_start_valid && $stable(comb_start_fields));
+  a_out_stable: assert property (comb_out_valid && !comb_out_ready && !stopping |=>
+                                 comb_out_valid && $stable(comb_out_data));
+  a_rd_cmd_stable: assert property (rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(rd_cmd_fields));
+  a_wr_cmd_stable: assert property (wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(wr_cmd_fields));
+  a_wr_data_stable: assert property (wr_data_valid && !wr_data_ready |=>
+                                     wr_data_valid && $stable(wr_data_fields));
+
+  // The prefetch RAM never takes more than one codeword
+  a_fetch_bound: assert property (engine_state != 3'd0 |-> fetched <= 8'd64);
+
+  // A row is taken only in its last phase, and never while a combined row waits
+  a_in_phase: assert property (comb_in_valid && comb_in_ready |-> phase == 2'd2 && !out_valid);
+
+endmodule
+
+bind ogc_comb ogc_comb_chk u_comb_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .claim_valid      (claim_valid),
+    .claim_ctx        (claim_ctx),
+    .comb_busy        (comb_busy),
+    .comb_start_valid (comb_start_valid),
+    .comb_start_ready (comb_start_ready),
+    .comb_start_fields({comb_start_ctx, comb_start_op, comb_start_cw, comb_start_log2n, comb_start_e,
+                        comb_start_seg, comb_start_scale}),
+    .comb_check_valid (comb_check_valid),
+    .comb_done_valid  (comb_done_valid),
+    .comb_end_valid   (comb_end_valid),
+    .end_ready        (end_ready),
+    .comb_end_ctx     (comb_end_ctx),
+    .comb_in_valid    (comb_in_valid),
+    .comb_in_ready    (comb_in_ready),
+    .comb_out_valid   (comb_out_valid),
+    .comb_out_ready   (comb_out_ready),
+    .comb_out_data    (comb_out_data),
+    .rd_cmd_valid     (rd_cmd_valid),
+    .rd_cmd_ready     (rd_cmd_ready),
+    .rd_cmd_fields    (56'({rd_cmd_addr, rd_cmd_len})),
+    .wr_cmd_valid     (wr_cmd_valid),
+    .wr_cmd_ready     (wr_cmd_ready),
+    .wr_cmd_fields    (56'({wr_cmd_addr, wr_cmd_len})),
+    .wr_data_valid    (wr_data_valid),
+    .wr_data_ready    (wr_data_ready),
+    .wr_data_fields   ({wr_data_last, wr_data}),
+    .engine_state     (u_engine.state_reg),
+    .engine_ctx       (u_engine.ctx_reg),
+    .fetched          (8'(u_engine.fetched_reg)),
+    .phase            (u_engine.phase_reg),
+    .out_valid        (u_engine.out_valid_reg),
+    .stopping         (u_engine.stopping)
+);

@@ -1,0 +1,3 @@
+rtl/comb/ogc_comb_table.v
+rtl/comb/ogc_comb_engine.v
+rtl/comb/ogc_comb.v
