@@ -18,7 +18,7 @@ module ogc_jobq_check #(
 
   // Soft combining and two-codeword segmentation are not built yet, so a
   // decode that needs either completes INVALID in every build.
-  localparam COMB_BUILT = 0;
+  localparam COMB_BUILT = 1;
   localparam SEG_BUILT = 1;
 
   wire is_decode = (opcode == `OGC_OP_DECODE);

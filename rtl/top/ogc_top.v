@@ -111,6 +111,11 @@ module ogc_top #(
   wire [               AW-1:0] comb_base;
   wire [                 15:0] comb_timeout;
   wire                         slot_tick;
+  wire [   `OGC_COMB_CTXS-1:0] comb_busy;
+  wire                         comb_stat_rd_en;
+  wire [  `OGC_COMB_CTX_W-1:0] comb_stat_rd_ctx;
+  wire                         comb_stat_rd_word;
+  wire [                 31:0] comb_stat_rd_data;
 
   // DMA client buses
   wire [               NC-1:0] rd_cmd_valid;
@@ -599,18 +604,6 @@ module ogc_top #(
   assign rd_cmd_len[`OGC_CLIENT_RES*LW+:LW]   = {LW{1'b0}};
   assign rd_data_ready[`OGC_CLIENT_RES]       = 1'b1;
 
-  // Combining store is not built, so its client is idle
-  assign rd_cmd_valid[`OGC_CLIENT_COMB]       = 1'b0;
-  assign rd_cmd_addr[`OGC_CLIENT_COMB*AW+:AW] = {AW{1'b0}};
-  assign rd_cmd_len[`OGC_CLIENT_COMB*LW+:LW]  = {LW{1'b0}};
-  assign rd_data_ready[`OGC_CLIENT_COMB]      = 1'b1;
-  assign wr_cmd_valid[`OGC_CLIENT_COMB]       = 1'b0;
-  assign wr_cmd_addr[`OGC_CLIENT_COMB*AW+:AW] = {AW{1'b0}};
-  assign wr_cmd_len[`OGC_CLIENT_COMB*LW+:LW]  = {LW{1'b0}};
-  assign wr_data_valid[`OGC_CLIENT_COMB]      = 1'b0;
-  assign wr_data[`OGC_CLIENT_COMB*DW+:DW]     = {DW{1'b0}};
-  assign wr_data_last[`OGC_CLIENT_COMB]       = 1'b0;
-
   // Rate recovery has no write traffic
   assign wr_cmd_valid[`OGC_CLIENT_RREC]       = 1'b0;
   assign wr_cmd_addr[`OGC_CLIENT_RREC*AW+:AW] = {AW{1'b0}};
@@ -620,16 +613,11 @@ module ogc_top #(
   assign wr_data_last[`OGC_CLIENT_RREC]       = 1'b0;
 
   // Neither does the result writer read
-  wire unused_clients = &{1'b0, rd_cmd_ready[`OGC_CLIENT_RES], rd_cmd_ready[`OGC_CLIENT_COMB],
-                          rd_data_valid[`OGC_CLIENT_RES], rd_data_valid[`OGC_CLIENT_COMB],
-                          rd_data[`OGC_CLIENT_RES*DW+:DW], rd_data[`OGC_CLIENT_COMB*DW+:DW],
-                          rd_data_last[`OGC_CLIENT_RES], rd_data_last[`OGC_CLIENT_COMB],
-                          rd_data_err[`OGC_CLIENT_RES], rd_data_err[`OGC_CLIENT_COMB],
-                          wr_cmd_ready[`OGC_CLIENT_COMB], wr_cmd_ready[`OGC_CLIENT_RREC],
-                          wr_data_ready[`OGC_CLIENT_COMB], wr_data_ready[`OGC_CLIENT_RREC],
-                          wr_done_valid[`OGC_CLIENT_COMB], wr_done_valid[`OGC_CLIENT_RREC],
-                          wr_done_err[`OGC_CLIENT_COMB], wr_done_err[`OGC_CLIENT_RREC],
-                          comb_base, comb_timeout, slot_tick};
+  wire unused_clients = &{1'b0, rd_cmd_ready[`OGC_CLIENT_RES], rd_data_valid[`OGC_CLIENT_RES],
+                          rd_data[`OGC_CLIENT_RES*DW+:DW], rd_data_last[`OGC_CLIENT_RES],
+                          rd_data_err[`OGC_CLIENT_RES], wr_cmd_ready[`OGC_CLIENT_RREC],
+                          wr_data_ready[`OGC_CLIENT_RREC], wr_done_valid[`OGC_CLIENT_RREC],
+                          wr_done_err[`OGC_CLIENT_RREC]};
 
   ogc_rrec #(
       .ADDR_WIDTH(ADDR_WIDTH)
@@ -672,20 +660,108 @@ module ogc_top #(
       .comb_out_data (comb_out_data)
   );
 
-  // Combining store is not built, so sums pass straight back
-  assign comb_out_valid   = comb_in_valid;
-  assign comb_out_data    = comb_in_data;
-  assign comb_in_ready    = comb_out_ready;
-  assign comb_start_ready = 1'b0;
-  assign comb_check_valid = 1'b0;
-  assign comb_check_err   = 1'b0;
-  assign comb_done_valid  = 1'b0;
-  assign comb_done_rd_err = 1'b0;
-  assign comb_done_wr_err = 1'b0;
+  // Combining store, or sums straight back and an idle client in the small build
+  generate
+    if (ENABLE_COMB != 0) begin : g_comb
+      ogc_comb #(
+          .ADDR_WIDTH(ADDR_WIDTH)
+      ) u_comb (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .claim_valid     (dec_job_valid && dec_job_ready && dec_job_comb_op != `OGC_COMB_NONE),
+          .claim_ctx       (dec_job_comb_ctx),
+          .comb_busy       (comb_busy),
+          .comb_base       (comb_base),
+          .comb_timeout    (comb_timeout),
+          .slot_tick       (slot_tick),
+          .stat_rd_en      (comb_stat_rd_en),
+          .stat_rd_ctx     (comb_stat_rd_ctx),
+          .stat_rd_word    (comb_stat_rd_word),
+          .stat_rd_data    (comb_stat_rd_data),
+          .comb_start_valid(comb_start_valid),
+          .comb_start_ready(comb_start_ready),
+          .comb_start_ctx  (comb_start_ctx),
+          .comb_start_op   (comb_start_op),
+          .comb_start_cw   (comb_start_cw),
+          .comb_start_log2n(comb_start_log2n),
+          .comb_start_e    (comb_start_e),
+          .comb_start_seg  (comb_start_seg),
+          .comb_start_scale(comb_start_scale),
+          .comb_check_valid(comb_check_valid),
+          .comb_check_err  (comb_check_err),
+          .comb_done_valid (comb_done_valid),
+          .comb_done_rd_err(comb_done_rd_err),
+          .comb_done_wr_err(comb_done_wr_err),
+          .comb_abort      (comb_abort),
+          .comb_end_valid  (comb_end_valid),
+          .comb_end_ctx    (comb_end_ctx),
+          .comb_end_code   (comb_end_code),
+          .comb_in_valid   (comb_in_valid),
+          .comb_in_ready   (comb_in_ready),
+          .comb_in_data    (comb_in_data),
+          .comb_out_valid  (comb_out_valid),
+          .comb_out_ready  (comb_out_ready),
+          .comb_out_data   (comb_out_data),
+          .rd_cmd_valid    (rd_cmd_valid[`OGC_CLIENT_COMB]),
+          .rd_cmd_ready    (rd_cmd_ready[`OGC_CLIENT_COMB]),
+          .rd_cmd_addr     (rd_cmd_addr[`OGC_CLIENT_COMB*AW+:AW]),
+          .rd_cmd_len      (rd_cmd_len[`OGC_CLIENT_COMB*LW+:LW]),
+          .rd_data_valid   (rd_data_valid[`OGC_CLIENT_COMB]),
+          .rd_data_ready   (rd_data_ready[`OGC_CLIENT_COMB]),
+          .rd_data         (rd_data[`OGC_CLIENT_COMB*DW+:DW]),
+          .rd_data_last    (rd_data_last[`OGC_CLIENT_COMB]),
+          .rd_data_err     (rd_data_err[`OGC_CLIENT_COMB]),
+          .wr_cmd_valid    (wr_cmd_valid[`OGC_CLIENT_COMB]),
+          .wr_cmd_ready    (wr_cmd_ready[`OGC_CLIENT_COMB]),
+          .wr_cmd_addr     (wr_cmd_addr[`OGC_CLIENT_COMB*AW+:AW]),
+          .wr_cmd_len      (wr_cmd_len[`OGC_CLIENT_COMB*LW+:LW]),
+          .wr_data_valid   (wr_data_valid[`OGC_CLIENT_COMB]),
+          .wr_data_ready   (wr_data_ready[`OGC_CLIENT_COMB]),
+          .wr_data         (wr_data[`OGC_CLIENT_COMB*DW+:DW]),
+          .wr_data_last    (wr_data_last[`OGC_CLIENT_COMB]),
+          .wr_done_valid   (wr_done_valid[`OGC_CLIENT_COMB]),
+          .wr_done_err     (wr_done_err[`OGC_CLIENT_COMB])
+      );
+    end else begin : g_no_comb
+      assign comb_out_valid                       = comb_in_valid;
+      assign comb_out_data                        = comb_in_data;
+      assign comb_in_ready                        = comb_out_ready;
+      assign comb_busy                            = {`OGC_COMB_CTXS{1'b0}};
+      assign comb_stat_rd_data                    = 32'd0;
+      assign comb_start_ready                     = 1'b0;
+      assign comb_check_valid                     = 1'b0;
+      assign comb_check_err                       = 1'b0;
+      assign comb_done_valid                      = 1'b0;
+      assign comb_done_rd_err                     = 1'b0;
+      assign comb_done_wr_err                     = 1'b0;
+      assign rd_cmd_valid[`OGC_CLIENT_COMB]       = 1'b0;
+      assign rd_cmd_addr[`OGC_CLIENT_COMB*AW+:AW] = {AW{1'b0}};
+      assign rd_cmd_len[`OGC_CLIENT_COMB*LW+:LW]  = {LW{1'b0}};
+      assign rd_data_ready[`OGC_CLIENT_COMB]      = 1'b1;
+      assign wr_cmd_valid[`OGC_CLIENT_COMB]       = 1'b0;
+      assign wr_cmd_addr[`OGC_CLIENT_COMB*AW+:AW] = {AW{1'b0}};
+      assign wr_cmd_len[`OGC_CLIENT_COMB*LW+:LW]  = {LW{1'b0}};
+      assign wr_data_valid[`OGC_CLIENT_COMB]      = 1'b0;
+      assign wr_data[`OGC_CLIENT_COMB*DW+:DW]     = {DW{1'b0}};
+      assign wr_data_last[`OGC_CLIENT_COMB]       = 1'b0;
 
-  wire unused_comb_seq = &{1'b0, comb_start_valid, comb_start_ctx, comb_start_op, comb_start_cw,
+      wire unused_comb = &{1'b0, comb_start_valid, comb_start_ctx, comb_start_op, comb_start_cw,
                            comb_start_log2n, comb_start_e, comb_start_seg, comb_start_scale,
-                           comb_abort, comb_end_valid, comb_end_ctx, comb_end_code};
+                           comb_abort, comb_end_valid, comb_end_ctx, comb_end_code,
+                           comb_base, comb_timeout, slot_tick, comb_stat_rd_en, comb_stat_rd_ctx,
+                           comb_stat_rd_word, rd_cmd_ready[`OGC_CLIENT_COMB],
+                           rd_data_valid[`OGC_CLIENT_COMB], rd_data[`OGC_CLIENT_COMB*DW+:DW],
+                           rd_data_last[`OGC_CLIENT_COMB], rd_data_err[`OGC_CLIENT_COMB],
+                           wr_cmd_ready[`OGC_CLIENT_COMB], wr_data_ready[`OGC_CLIENT_COMB],
+                           wr_done_valid[`OGC_CLIENT_COMB], wr_done_err[`OGC_CLIENT_COMB]};
+    end
+  endgenerate
+
+  // The register file and the job queues take these in their own change
+  assign comb_stat_rd_en   = 1'b0;
+  assign comb_stat_rd_ctx  = {`OGC_COMB_CTX_W{1'b0}};
+  assign comb_stat_rd_word = 1'b0;
+  wire unused_comb_regs = &{1'b0, comb_busy, comb_stat_rd_data};
 
   ogc_froz u_froz (
       .clk            (clk),
