@@ -190,6 +190,12 @@ like any payload bit, and it is dropped when the two payloads are joined. The
 joined payload is the first codeword's payload without its filler bit, then
 the second codeword's payload. The job passes only when both CRCs pass.
 
+``CRC0`` of the completion record is the first codeword's CRC and ``CRC1``
+the second's, and ``CYCLES`` is the sum of both decodes. ``LAST_DEC_CYCLES``
+holds the cycles of the latest codeword. When the second codeword fails
+before it decodes (a read error or an abort), no payload is written, and
+``CYCLES`` holds the first codeword's cycles if it decoded.
+
 The second codeword takes the next channel-buffer slot that becomes free,
 ahead of any job not yet taken, so the two codewords always decode back to
 back. A job that waits for a busy combining context holds no slot.

@@ -660,6 +660,25 @@ The waiting job holds no channel-buffer slot, so it never stops the second
 codeword of a segmented job. A context becomes busy in the cycle after its
 job is dispatched, so two jobs on one context never run together.
 
+A combining job touches its context once the context check of its first
+codeword has passed, which happens after code construction and before any
+LLR is read. From then on the stored sums of each codeword are read (for an
+accumulate) and written back before that codeword decodes, so the spill of a
+job is always answered before its verdict. An abort or an error before the
+check leaves the context as it was. An abort or an error after it frees the
+context. An abort that arrives while a codeword's spill write is in flight
+lets that write finish before the job completes ``ABORTED``. A spill write
+answered with an error stops the job before it decodes: it completes
+``WRITE_ERR`` with CRC flags 0, ``CYCLES`` 0 and no payload written.
+
+``COMB_CTX_STATE`` shows the job's N, E, segmented flag, ``SCALE`` and
+transmission count from the moment its check passes, while the context is
+still busy. A context that is not valid reads 0 in every field except busy,
+and its ``COMB_CTX_TICK`` reads 0. The busy bit clears when the job's
+completion is handed to the job queues, after its verdict and after its spill
+and payload writes are answered, and before its completion record is
+written.
+
 In a build without the store (``ENABLE_COMB`` = 0), the ``COMB_*`` registers
 read 0, writes to them have no effect, and every descriptor with
 ``COMB_OP`` not 0 completes ``INVALID``. ``COMB_CTX_STATE`` and

@@ -14,11 +14,6 @@ Features not built
 
    * - Item
      - State
-   * - Soft-combining store (``ogc_comb``)
-     - Not built. A decode with ``COMB_OP`` 1 or 2 completes ``INVALID`` in
-       both builds, although ``BUILD`` reports ``ENABLE_COMB`` = 1 in the
-       default build. The combining registers exist and have no effect. Rate
-       recovery passes its sums straight through the combining path.
    * - Place and route, netlist equivalence, gate-level test
      - Not run. Synthesis of both builds meets the clock before placement
        (``make synth``), but the router, the equivalence check of a routed
@@ -80,3 +75,13 @@ Weaknesses
    * - Accuracy conditions
      - ``make accuracy`` measures one code rate (about 1/2) and one LLR step
        (0.5, ``SCALE`` = 0) for each length.
+   * - Second codeword that fails before it decodes
+     - When the second codeword of a segmented job stops in rate recovery
+       (read error or abort), the first codeword still decodes if it was
+       already full, and the job then completes with the error. The decoder
+       time of that codeword is lost, up to about 4,000 cycles.
+   * - Spill ahead of the decode
+     - A combining codeword spills its new sums and waits for the write
+       response before its slot is full, so its rate recovery takes a few
+       hundred cycles longer than a plain one. The next job's decode overlaps
+       it, except when two combining jobs follow an idle decoder.

@@ -13,7 +13,7 @@ module ogc_seq_chk (
     input wire dec_busy,
     input wire dec_done_valid,
     input wire dec_done_ready,
-    input wire [42:0] done_out_data,
+    input wire [26:0] done_out_data,
     input wire tb_valid,
     input wire join_ready
 );

@@ -43,15 +43,16 @@ module ogc_rrec_join #(
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_FILL = 3'd1;
   localparam [2:0] ST_HOLD = 3'd2;
-  localparam [2:0] ST_MERGE_RD = 3'd3;
-  localparam [2:0] ST_MERGE_WR = 3'd4;
-  localparam [2:0] ST_CMD = 3'd5;
-  localparam [2:0] ST_DATA = 3'd6;
+  localparam [2:0] ST_PAD = 3'd3;
+  localparam [2:0] ST_MERGE_RD = 3'd4;
+  localparam [2:0] ST_MERGE_WR = 3'd5;
+  localparam [2:0] ST_CMD = 3'd6;
+  localparam [2:0] ST_DATA = 3'd7;
 
   reg  [               2:0] state_reg;
   reg  [      `OGC_A_W-1:0] a_reg;
   reg  [      `OGC_A_W-1:0] bits_reg;
-  reg  [      `OGC_A_W-1:0] offset_reg;
+  reg  [      `OGC_A_W-1:0] dest_reg;
   reg                       skip_reg;
   reg                       cw_reg;
   reg                       load_seg_reg;
@@ -59,22 +60,15 @@ module ogc_rrec_join #(
   reg  [       WORD_AW-1:0] beat_reg;
   reg  [        WORD_W-1:0] word_reg;
 
-  // Payload bits of this codeword and their place in the joined payload
+  // Payload bits come highest first, one place lower each, so they shift in
   wire [      `OGC_A_W-1:0] index_wide = {{(`OGC_A_W - `OGC_POS_W) {1'b0}}, tb_index};
-  wire [      `OGC_A_W-1:0] dest = index_wide + offset_reg - {{(`OGC_A_W - 1) {1'b0}}, skip_reg};
   wire                      payload_bit = (state_reg == ST_FILL) && tb_valid && (index_wide < bits_reg) &&
                                           !(skip_reg && tb_index == {`OGC_POS_W{1'b0}});
-  wire                      word_end = payload_bit && (dest[BIT_AW-1:0] == {BIT_AW{1'b0}});
-  wire [`OGC_A_W-BIT_AW-1:0] dest_word = dest[`OGC_A_W-1:BIT_AW];
-
-  // Word with the new bit in place
-  reg  [        WORD_W-1:0] word_next;
-  always @(*) begin
-    word_next = word_reg;
-    if (payload_bit) begin
-      word_next[dest[BIT_AW-1:0]] = tb_bit;
-    end
-  end
+  wire                      pad_bit = (state_reg == ST_PAD);
+  wire                      shift = payload_bit || pad_bit;
+  wire                      word_end = payload_bit && (dest_reg[BIT_AW-1:0] == {BIT_AW{1'b0}});
+  wire [        WORD_W-1:0] word_next = {word_reg[WORD_W-2:0], payload_bit && tb_bit};
+  wire                      aligned = (dest_reg[BIT_AW-1:0] == {BIT_AW{1'b1}});
 
   // Sizes of the joined payload
   wire [      `OGC_A_W+2:0] bytes_wide = {3'b000, a_reg} + 14'd7;
@@ -83,7 +77,7 @@ module ogc_rrec_join #(
   wire [       WORD_AW-1:0] last_beat = beats_wide[WORD_AW+3:4] - 1'b1;
   wire                      beat_done = wr_data_valid && wr_data_ready;
   wire                      cmd_done = wr_cmd_valid && wr_cmd_ready;
-  wire [       WORD_AW-1:0] merge_word = offset_reg[`OGC_A_W-1:BIT_AW];
+  wire [       WORD_AW-1:0] merge_word = {1'b0, a_reg[`OGC_A_W-1:BIT_AW+1]};
 
   // Payload RAM port
   wire                      ram_en;
@@ -94,7 +88,7 @@ module ogc_rrec_join #(
 
   assign ram_we = word_end || (state_reg == ST_MERGE_WR);
   assign ram_en = ram_we || (state_reg == ST_MERGE_RD) || cmd_done || (beat_done && !wr_data_last);
-  assign ram_addr = word_end ? dest_word[WORD_AW-1:0] :
+  assign ram_addr = word_end ? dest_reg[BIT_AW+WORD_AW-1:BIT_AW] :
                     (state_reg == ST_MERGE_RD || state_reg == ST_MERGE_WR) ? merge_word :
                     cmd_done ? {WORD_AW{1'b0}} : beat_reg + 1'b1;
   assign ram_wdata = word_end ? word_next : (word_reg | ram_rdata);
@@ -136,7 +130,12 @@ module ogc_rrec_join #(
         end
         ST_FILL: begin
           if (tb_done) begin
-            state_reg <= (!load_seg_reg) ? ST_CMD : (cw_reg ? ST_MERGE_RD : ST_HOLD);
+            state_reg <= (!load_seg_reg || (cw_reg && aligned)) ? ST_CMD : (cw_reg ? ST_PAD : ST_HOLD);
+          end
+        end
+        ST_PAD: begin
+          if (dest_reg[BIT_AW-1:0] == {BIT_AW{1'b0}}) begin
+            state_reg <= ST_MERGE_RD;
           end
         end
         ST_MERGE_RD: begin
@@ -163,7 +162,7 @@ module ogc_rrec_join #(
     end
   end
 
-  // Capture the codeword: its bit count, and its offset in the joined payload
+  // Capture the codeword: its bit count, and the place of its highest bit
   wire load_take = load_valid && ((state_reg == ST_IDLE) || (state_reg == ST_HOLD));
   wire [`OGC_A_W-1:0] half_low = {1'b0, load_a[`OGC_A_W-1:1]};
   wire [`OGC_A_W-1:0] half_high = half_low + {{(`OGC_A_W - 1) {1'b0}}, load_a[0]};
@@ -175,16 +174,24 @@ module ogc_rrec_join #(
       cw_reg       <= load_cw;
       addr_reg     <= load_addr;
       bits_reg     <= load_seg ? half_high : load_a;
-      offset_reg   <= (load_seg && load_cw) ? half_low : {`OGC_A_W{1'b0}};
       skip_reg     <= load_seg && !load_cw && load_a[0];
     end
   end
 
-  // Collect bits a word at a time, highest word first
   always @(posedge clk) begin
-    if (load_take || word_end) begin
+    if (load_take) begin
+      dest_reg <= ((load_seg && !load_cw) ? half_low : load_a) - 1'b1;
+    end else if (shift) begin
+      dest_reg <= dest_reg - 1'b1;
+    end
+  end
+
+  // Collect bits a word at a time, highest word first, and pad the last
+  // word of a second codeword down to its word boundary
+  always @(posedge clk) begin
+    if (load_take) begin
       word_reg <= {WORD_W{1'b0}};
-    end else if (payload_bit) begin
+    end else if (shift) begin
       word_reg <= word_next;
     end
   end

@@ -164,9 +164,13 @@ module ogc_seq #(
   localparam [1:0] BE_TB = 2'd2;
   localparam [1:0] BE_ABORT = 2'd3;
 
-  localparam DONE_W = `OGC_JOB_W + `OGC_STATUS_W + 3 + 32;
+  // A decode takes at most about 5,000 cycles and a segmented job twice that,
+  // so cycles are counted in 16 bits and reported zero-extended.
+  localparam CW = 16;
+  localparam DONE_W = `OGC_JOB_W + `OGC_STATUS_W + 3 + CW;
   localparam PEND_W = DONE_W + 6;
-  localparam PENDING_D = 4;
+  localparam PENDING_D = 2;
+  localparam DONE_D = 4;
 
   // Slot records
   reg [2:0] slot_state_reg[0:SLOTS-1];
@@ -211,16 +215,18 @@ module ogc_seq #(
   reg [1:0] be_state_reg;
   reg be_slot_reg;
   reg be_abort_pulse_reg;
-  reg [31:0] cycle_count_reg;
+  reg [CW-1:0] cycle_count_reg;
   reg [`OGC_JOB_W-1:0] be_id_reg;
   reg [`OGC_STATUS_W-1:0] be_status_reg;
   reg [1:0] be_crc_reg;
   reg be_seg_reg;
   reg be_comb_reg;
   reg [4:0] be_ctx_reg;
-  reg [31:0] be_cycles_reg;
+  reg [CW-1:0] be_cycles_reg;
   reg be_fail_reg;
   reg [`OGC_STATUS_W-1:0] be_fail_status_reg;
+
+  wire [CW-1:0] cycles_now = cycle_count_reg + 1'b1;
 
   // Slot ready for the back end, oldest first
   wire ready0 = (slot_state_reg[0] == SL_FULL) || (slot_state_reg[0] == SL_SKIP);
@@ -239,12 +245,12 @@ module ogc_seq #(
   wire [PEND_W-1:0] pend_in_data;
   wire pend_out_valid;
   wire [PEND_W-1:0] pend_out_data;
-  wire [2:0] pend_count;
+  wire [1:0] pend_count;
   wire done_in_valid;
   wire done_in_ready;
   wire [DONE_W-1:0] done_in_data;
   wire [DONE_W-1:0] done_out_data;
-  wire [3:0] done_count;
+  wire [2:0] done_count;
 
   wire join_ready;
   wire join_sent;
@@ -266,7 +272,10 @@ module ogc_seq #(
   wire skip_report = be_pick && pick_skip && !pick_first_half;
   wire [`OGC_STATUS_W-1:0] wr_status = wr_done_err ? `OGC_ST_WRITE_ERR :
                                        pend_out_data[PEND_W-`OGC_JOB_W-1 -: `OGC_STATUS_W];
-  wire room_for_other = (done_count + {1'b0, pend_count} + 4'd1) < 4'd8;
+  // Every pending write and queued completion has a place in the done queue,
+  // and a decode starts only when its own result write will find a place
+  wire [3:0] queued = {1'b0, done_count} + {2'b00, pend_count};
+  wire room_for_other = (queued + 4'd1) < DONE_D;
   wire push_wr = wr_done_valid;
   wire push_fe = fe_report && !push_wr && room_for_other;
   wire push_be = be_report && !push_wr && !push_fe && room_for_other;
@@ -278,13 +287,13 @@ module ogc_seq #(
   // Failure pushes report the cycles of a first codeword that did decode
   wire [`OGC_STATUS_W-1:0] skip_status = (pick_seg && be_fail_reg) ? be_fail_status_reg :
                                          slot_status_reg[pick_slot];
-  wire [31:0] skip_cycles = pick_seg ? be_cycles_reg : 32'd0;
-  wire [31:0] stop_cycles = slot_seg_reg[be_slot_reg] ? be_cycles_reg : 32'd0;
+  wire [CW-1:0] skip_cycles = pick_seg ? be_cycles_reg : {CW{1'b0}};
+  wire [CW-1:0] stop_cycles = slot_seg_reg[be_slot_reg] ? be_cycles_reg : {CW{1'b0}};
 
   assign done_in_valid = push_wr || push_fe || push_be || push_skip;
   assign done_in_data  = push_wr ? {pend_out_data[PEND_W-1 -: `OGC_JOB_W], wr_status,
                                     pend_out_data[PEND_W-`OGC_JOB_W-`OGC_STATUS_W-1:6]} :
-                         push_fe ? {fe_id_reg, fe_status_reg, fe_seg_reg, 2'b00, 32'd0} :
+                         push_fe ? {fe_id_reg, fe_status_reg, fe_seg_reg, 2'b00, {CW{1'b0}}} :
                          push_be ? {slot_id_reg[be_slot_reg], `OGC_ST_ABORTED, slot_seg_reg[be_slot_reg],
                                     2'b00, stop_cycles} :
                                    {slot_id_reg[pick_slot], skip_status, pick_seg, 2'b00, skip_cycles};
@@ -321,7 +330,7 @@ module ogc_seq #(
 
   // Decode start when the decoder, the payload buffer and the queues allow it
   wire start_ok = be_pick && !pick_skip && join_ready &&
-                  ((done_count + {1'b0, pend_count}) < 4'd7) && !(fe_report || be_report);
+                  (queued < DONE_D - 2) && !(fe_report || be_report);
 
   assign dec_start = start_ok;
 
@@ -614,7 +623,7 @@ module ogc_seq #(
       be_slot_reg        <= 1'b0;
       be_abort_pulse_reg <= 1'b0;
       be_fail_reg        <= 1'b0;
-      cycle_count_reg    <= 32'd0;
+      cycle_count_reg    <= {CW{1'b0}};
     end else begin
       be_abort_pulse_reg <= 1'b0;
       case (be_state_reg)
@@ -622,11 +631,11 @@ module ogc_seq #(
           if (start_ok) begin
             be_slot_reg     <= pick_slot;
             be_state_reg    <= BE_DEC;
-            cycle_count_reg <= 32'd0;
+            cycle_count_reg <= {CW{1'b0}};
           end
         end
         BE_DEC: begin
-          cycle_count_reg <= cycle_count_reg + 32'd1;
+          cycle_count_reg <= cycle_count_reg + 1'b1;
           if (abort_be) begin
             be_abort_pulse_reg <= 1'b1;
             be_state_reg       <= BE_ABORT;
@@ -660,13 +669,13 @@ module ogc_seq #(
   always @(posedge clk) begin
     if (skip_go && pick_first_half) begin
       be_fail_status_reg <= slot_status_reg[pick_slot];
-      be_cycles_reg      <= 32'd0;
+      be_cycles_reg      <= {CW{1'b0}};
     end else if (be_stopped && be_first_half) begin
       be_fail_status_reg <= `OGC_ST_ABORTED;
-      be_cycles_reg      <= 32'd0;
+      be_cycles_reg      <= {CW{1'b0}};
     end else if (verdict_taken) begin
-      be_cycles_reg <= be_first_half || !slot_seg_reg[be_slot_reg] ? dec_cycles :
-                       be_cycles_reg + dec_cycles;
+      be_cycles_reg <= be_first_half || !slot_seg_reg[be_slot_reg] ? cycles_now :
+                       be_cycles_reg + cycles_now;
     end
   end
 
@@ -697,10 +706,10 @@ module ogc_seq #(
   assign dec_abort        = be_abort_pulse_reg;
 
   assign dec_cycles_valid = verdict_taken;
-  assign dec_cycles       = cycle_count_reg + 32'd1;
+  assign dec_cycles       = {{(32 - CW) {1'b0}}, cycles_now};
 
   // Drop the held first codeword when its job fails in the second
-  wire join_cancel = (push_be || push_skip) && (done_in_data[34] == 1'b1);
+  wire join_cancel = (push_be || push_skip) && done_in_data[CW+2];
 
   // Channel buffer, both slots
   ogc_ram_1r1w #(
@@ -782,7 +791,7 @@ module ogc_seq #(
   // Completions to the job queues
   ogc_fifo #(
       .WIDTH(DONE_W),
-      .DEPTH(8)
+      .DEPTH(DONE_D)
   ) u_done (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -797,8 +806,8 @@ module ogc_seq #(
 
   assign dec_done_id     = done_out_data[DONE_W-1-:`OGC_JOB_W];
   assign dec_done_status = done_out_data[DONE_W-`OGC_JOB_W-1-:`OGC_STATUS_W];
-  assign dec_done_crc    = done_out_data[33:32];
-  assign dec_done_seg    = done_out_data[34];
-  assign dec_done_cycles = done_out_data[31:0];
+  assign dec_done_crc    = done_out_data[CW+1:CW];
+  assign dec_done_seg    = done_out_data[CW+2];
+  assign dec_done_cycles = {{(32 - CW) {1'b0}}, done_out_data[CW-1:0]};
 
 endmodule
