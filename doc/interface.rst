@@ -326,8 +326,9 @@ A completion record is 16 bytes (four words) at ``CQ_BASE + 16 * CQ_PROD``.
      - 0
 
 Other bits of word 1 are 0. A decode that completes ``WRITE_ERR`` keeps its
-CRC flags and ``CYCLES``. Records with status ``INVALID``, ``FETCH_ERR``,
-``READ_ERR`` or ``ABORTED`` carry CRC flags 0.
+CRC flags, ``SEG`` and ``CYCLES``. Records with status ``INVALID``,
+``FETCH_ERR``, ``READ_ERR``, ``ABORTED`` or ``COMB_ERR`` carry ``CRC0``,
+``CRC1`` and ``SEG`` 0.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -668,8 +669,8 @@ job is always answered before its verdict. An abort or an error before the
 check leaves the context as it was. An abort or an error after it frees the
 context. An abort that arrives while a codeword's spill write is in flight
 lets that write finish before the job completes ``ABORTED``. A spill write
-answered with an error stops the job before it decodes: it completes
-``WRITE_ERR`` with CRC flags 0, ``CYCLES`` 0 and no payload written.
+answered with an error does not stop the job: it decodes, writes its payload
+and completes ``WRITE_ERR`` with its CRC flags, and its context is freed.
 
 ``COMB_CTX_STATE`` shows the job's N, E, segmented flag, ``SCALE`` and
 transmission count from the moment its check passes, while the context is

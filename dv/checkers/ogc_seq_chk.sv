@@ -15,7 +15,10 @@ module ogc_seq_chk (
     input wire dec_done_ready,
     input wire [26:0] done_out_data,
     input wire tb_valid,
-    input wire join_ready
+    input wire join_ready,
+    input wire [2:0] join_state,
+    input wire join_cancel,
+    input wire start_second
 );
 
   default clocking cb @(posedge clk);
@@ -32,6 +35,10 @@ module ogc_seq_chk (
 
   // Traceback bits only land in a loaded payload buffer
   a_tb_buffer: assert property (tb_valid |-> !join_ready);
+
+  // A second codeword decodes only onto its first codeword's held payload
+  a_second_held: assert property (dec_start && start_second |-> join_state == 3'd2);
+  a_cancel_idle: assert property (join_cancel |-> join_ready);
 
   // Completion held until taken
   a_done_stable: assert property (dec_done_valid && !dec_done_ready |=> dec_done_valid && $stable(done_out_data));
@@ -53,5 +60,8 @@ bind ogc_seq ogc_seq_chk u_seq_chk (
     .dec_done_ready(dec_done_ready),
     .done_out_data (done_out_data),
     .tb_valid      (tb_valid),
-    .join_ready    (join_ready)
+    .join_ready    (join_ready),
+    .join_state    (u_join.state_reg),
+    .join_cancel   (join_cancel),
+    .start_second  (slot_cw_reg[pick_slot])
 );

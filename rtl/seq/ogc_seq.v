@@ -189,6 +189,7 @@ module ogc_seq #(
   reg slot_cw_reg[0:SLOTS-1];
   reg slot_comb_reg[0:SLOTS-1];
   reg [4:0] slot_ctx_reg[0:SLOTS-1];
+  reg slot_spill_err_reg[0:SLOTS-1];
 
   // Front-end job
   reg [3:0] fe_state_reg;
@@ -202,6 +203,7 @@ module ogc_seq #(
   reg fe_cb_pending_reg;
   reg fe_rr_abort_sent_reg;
   reg fe_cb_abort_sent_reg;
+  reg fe_spill_err_reg;
   reg [`OGC_STATUS_W-1:0] fe_status_reg;
   reg [`OGC_E_W-1:0] fe_e_reg;
   reg fe_ibil_reg;
@@ -224,6 +226,7 @@ module ogc_seq #(
   reg [4:0] be_ctx_reg;
   reg [CW-1:0] be_cycles_reg;
   reg be_fail_reg;
+  reg be_spill_err_reg;
   reg [`OGC_STATUS_W-1:0] be_fail_status_reg;
 
   wire [CW-1:0] cycles_now = cycle_count_reg + 1'b1;
@@ -284,7 +287,8 @@ module ogc_seq #(
   // Skip a failed codeword, or the second codeword of a failed job
   wire skip_go = be_pick && pick_skip && (pick_first_half || push_skip);
 
-  // Failure pushes report the cycles of a first codeword that did decode
+  // Failure pushes report the cycles of a first codeword that did decode, and
+  // their CRC and segmented flags read 0
   wire [`OGC_STATUS_W-1:0] skip_status = (pick_seg && be_fail_reg) ? be_fail_status_reg :
                                          slot_status_reg[pick_slot];
   wire [CW-1:0] skip_cycles = pick_seg ? be_cycles_reg : {CW{1'b0}};
@@ -293,10 +297,9 @@ module ogc_seq #(
   assign done_in_valid = push_wr || push_fe || push_be || push_skip;
   assign done_in_data  = push_wr ? {pend_out_data[PEND_W-1 -: `OGC_JOB_W], wr_status,
                                     pend_out_data[PEND_W-`OGC_JOB_W-`OGC_STATUS_W-1:6]} :
-                         push_fe ? {fe_id_reg, fe_status_reg, fe_seg_reg, 2'b00, {CW{1'b0}}} :
-                         push_be ? {slot_id_reg[be_slot_reg], `OGC_ST_ABORTED, slot_seg_reg[be_slot_reg],
-                                    2'b00, stop_cycles} :
-                                   {slot_id_reg[pick_slot], skip_status, pick_seg, 2'b00, skip_cycles};
+                         push_fe ? {fe_id_reg, fe_status_reg, 3'b000, {CW{1'b0}}} :
+                         push_be ? {slot_id_reg[be_slot_reg], `OGC_ST_ABORTED, 3'b000, stop_cycles} :
+                                   {slot_id_reg[pick_slot], skip_status, 3'b000, skip_cycles};
 
   // Release the combining context with the completion
   wire push_comb = push_wr ? pend_out_data[5] :
@@ -338,16 +341,13 @@ module ogc_seq #(
   wire fe_waiting = (fe_state_reg == FE_RR_WAIT);
   wire fe_aborting = fe_abort_reg || abort_fe;
   wire rr_err_now = rr_done_valid && rr_done_err;
-  wire cb_err_now = comb_done_valid && (comb_done_rd_err || comb_done_wr_err);
+  wire cb_err_now = comb_done_valid && comb_done_rd_err;
   wire fe_stop = fe_aborting || (fe_status_reg != `OGC_ST_OK) || rr_err_now || cb_err_now;
   wire rr_left = fe_rr_pending_reg && !rr_done_valid;
   wire cb_left = fe_cb_pending_reg && !comb_done_valid;
   wire [`OGC_STATUS_W-1:0] fe_status_now = fe_aborting ? `OGC_ST_ABORTED :
                                            (fe_status_reg != `OGC_ST_OK) ? fe_status_reg :
-                                           (rr_err_now || (comb_done_valid && comb_done_rd_err)) ?
-                                           `OGC_ST_READ_ERR :
-                                           (comb_done_valid && comb_done_wr_err) ? `OGC_ST_WRITE_ERR :
-                                           `OGC_ST_OK;
+                                           (rr_err_now || cb_err_now) ? `OGC_ST_READ_ERR : `OGC_ST_OK;
   wire fe_settled = fe_waiting && !rr_left && !cb_left;
   wire fe_filled = fe_settled && (fe_status_now == `OGC_ST_OK);
 
@@ -388,6 +388,7 @@ module ogc_seq #(
       fe_rr_abort_sent_reg <= 1'b0;
       fe_cb_abort_sent_reg <= 1'b0;
       fe_status_reg        <= `OGC_ST_OK;
+      fe_spill_err_reg     <= 1'b0;
     end else begin
       if (abort_fe) begin
         fe_abort_reg <= 1'b1;
@@ -433,6 +434,7 @@ module ogc_seq #(
           FE_RR_REQ: begin
             fe_rr_abort_sent_reg <= 1'b0;
             fe_cb_abort_sent_reg <= 1'b0;
+            fe_spill_err_reg     <= 1'b0;
             if (fe_aborting) begin
               fe_state_reg <= FE_RR_WAIT;
             end else if (rr_start_ready) begin
@@ -452,6 +454,7 @@ module ogc_seq #(
             end
             if (comb_done_valid) begin
               fe_cb_pending_reg <= 1'b0;
+              fe_spill_err_reg  <= comb_done_wr_err;
             end
             fe_status_reg <= fe_status_now;
             if (fe_filled) begin
@@ -522,6 +525,11 @@ module ogc_seq #(
       slot_log2n_reg[fe_slot_reg]  <= cc_done_log2n;
       slot_pc_pos_reg[fe_slot_reg] <= cc_done_pc_pos;
       fe_rm_mode_reg               <= cc_done_rm_mode;
+    end
+
+    // A spill write error lets the codeword decode, and the job ends WRITE_ERR
+    if (fe_filled) begin
+      slot_spill_err_reg[fe_slot_reg] <= fe_spill_err_reg || (comb_done_valid && comb_done_wr_err);
     end
 
     if (fe_skip) begin
@@ -681,11 +689,14 @@ module ogc_seq #(
 
   // Capture the verdict for the completion, both CRCs for a segmented job
   wire both_pass = verdict_pass && (!slot_seg_reg[be_slot_reg] || be_crc_reg[0]);
+  wire spill_err = slot_spill_err_reg[be_slot_reg] ||
+                   (slot_seg_reg[be_slot_reg] && !be_first_half && be_spill_err_reg);
 
   always @(posedge clk) begin
     if (verdict_taken) begin
       be_id_reg     <= slot_id_reg[be_slot_reg];
-      be_status_reg <= both_pass ? `OGC_ST_OK : `OGC_ST_CRC_FAIL;
+      be_status_reg <= spill_err ? `OGC_ST_WRITE_ERR : both_pass ? `OGC_ST_OK : `OGC_ST_CRC_FAIL;
+      be_spill_err_reg <= spill_err;
       be_crc_reg    <= be_first_half || !slot_seg_reg[be_slot_reg] ? {1'b0, verdict_pass} :
                        {verdict_pass, be_crc_reg[0]};
       be_seg_reg    <= slot_seg_reg[be_slot_reg];
@@ -709,7 +720,7 @@ module ogc_seq #(
   assign dec_cycles       = {{(32 - CW) {1'b0}}, cycles_now};
 
   // Drop the held first codeword when its job fails in the second
-  wire join_cancel = (push_be || push_skip) && done_in_data[CW+2];
+  wire join_cancel = (push_be && slot_seg_reg[be_slot_reg]) || (push_skip && pick_seg);
 
   // Channel buffer, both slots
   ogc_ram_1r1w #(
