@@ -512,8 +512,10 @@ codeword is done when the spill has its answer, and only then does
 
 ``ogc_seq`` sends ``rr_abort`` and ``comb_abort`` together when a codeword
 stops, and waits for both ``rr_done_valid`` and ``comb_done_valid`` before it
-reports. A prefetch read error or a spill write error in ``ogc_comb`` makes
-``ogc_seq`` stop rate recovery the same way.
+reports. A prefetch read error in ``ogc_comb`` makes ``ogc_seq`` stop rate
+recovery the same way. A spill write error does not stop the codeword. The
+slot is marked with it, and the job completes ``WRITE_ERR`` after its
+decode.
 
 Inside, ``ogc_comb_table`` holds valid and busy of the 32 contexts in flops
 and their fields (log2 N, E, segmented flag, ``SCALE``, transmission count,
