@@ -28,13 +28,15 @@ names the test that the later work must add.
      - Serious
      - Contexts are 2 KiB apart, the second codeword at offset 1 KiB, and
        the context records segmentation.
-     - Not built (soft combining)
+     - ``test-top-seg-comb`` (segmented first and accumulate on contexts 30
+       and 31), ``test-comb`` (the whole combining area and the memory beyond
+       it compared after every codeword)
    * - Accumulate with N = 1,024 and E = 8,192. Prefetched sums have nowhere
        to go, R stalls and every client hangs.
      - Serious
      - A burst is issued only when its client has room for every beat, and
        combining gets a 1 KiB prefetch RAM.
-     - ``test-dma-rd-stalled-client``. The prefetch RAM is not built.
+     - ``test-dma-rd-stalled-client``, ``test-top-comb-stall``
    * - The two-cycle filter held four compare layers of about 1 ns in one
        stage at L = 8.
      - Serious
@@ -58,15 +60,15 @@ names the test that the later work must add.
        as one.
      - Minor
      - Segment when A >= 1,013, or A >= 360 with E >= 1,088.
-     - Segmentation is not built, so such jobs complete ``INVALID``
-       (``test-jobq``). ``test-top-seg`` holds the two-codeword cases and is a
-       listed known failure.
+     - ``test-top-seg``, ``test-top-seg-comb`` (A = 1,013 and 1,012 at E =
+       1,060, and both sides of A = 360 at E = 1,088)
    * - Context 3 holds N = 512 and E = 600, and an accumulate names it with E
        = 700. One rule kept the context and another freed it.
      - Minor
      - A mismatch completes ``COMB_ERR`` before any data moves and leaves the
        context as it was.
-     - Not built (soft combining)
+     - ``test-top-comb-rules`` (that case, then a matching accumulate),
+       ``test-comb``
    * - A = 100 and E = 100 give K = 111 with 100 usable positions.
      - Minor
      - K + n_PC > E completes ``INVALID``.
@@ -117,7 +119,7 @@ names the test that the later work must add.
      - Serious
      - A segmented job's second codeword has first claim on the next free
        slot, and a job waiting for a busy context holds no slot.
-     - Not built (segmentation, soft combining)
+     - ``test-top-comb-wait-seg``
    * - Aborts of jobs still in the ring (20 and 30 of ring 2) and of a
        running job, one after another, with one abort register.
      - Serious
