@@ -41,7 +41,7 @@ test-top-zero-small:
 	@$(call tb_join,$@,$(TB_CASES)/invalid_descriptors.jobs $(TB_CASES)/zero_codewords.jobs)
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,104,$(TB_SMALL) +test=jobs +jobs=$(TB_DIR)/$@.jobs $(TB_STRESS))
 
-# Two-codeword segmentation, a known failure until segmentation is built
+# Two-codeword segmentation
 TOP_TESTS += test-top-seg
 test-top-seg:
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,120,+test=jobs +jobs=$(TB_CASES)/segmented_codewords.jobs $(TB_STRESS))

@@ -16,11 +16,6 @@ module ogc_jobq_check #(
     output wire                 desc_enc
 );
 
-  // Soft combining and two-codeword segmentation are not built yet, so a
-  // decode that needs either completes INVALID in every build.
-  localparam COMB_BUILT = 1;
-  localparam SEG_BUILT = 1;
-
   wire is_decode = (opcode == `OGC_OP_DECODE);
   wire is_dci = (opcode == `OGC_OP_ENC_DCI);
   wire is_bch = (opcode == `OGC_OP_ENC_BCH);
@@ -45,10 +40,9 @@ module ogc_jobq_check #(
   wire [`OGC_E_W:0] k_npc = {4'd0, code_k} + {13'd0, code_npc};
   wire [`OGC_E_W:0] e_code = segmented ? {2'd0, e[`OGC_E_W-1:1]} : {1'b0, e};
   wire k_over_e = (k_npc > e_code);
-  wire comb_bad = (comb_op == 2'd3) ||
-      (comb_op != `OGC_COMB_NONE && (ENABLE_COMB == 0 || COMB_BUILT == 0));
+  wire comb_bad = (comb_op == 2'd3) || (comb_op != `OGC_COMB_NONE && ENABLE_COMB == 0);
   wire decode_ok = (a >= `OGC_DEC_A_MIN) && (a <= `OGC_DEC_A_MAX) && !e_zero && !e_over &&
-      (MAX_L >= 8 || log2l != 2'd3) && !comb_bad && !k_over_e && (SEG_BUILT != 0 || !segmented);
+      (MAX_L >= 8 || log2l != 2'd3) && !comb_bad && !k_over_e;
 
   // Encode checks
   wire [`OGC_E_W:0] dci_e_min = {4'd0, a} + 15'd24;

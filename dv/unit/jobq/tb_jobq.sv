@@ -685,15 +685,12 @@ module tb_jobq;
   longint unsigned dec_dispatch_order[$];
   longint unsigned enc_dispatch_order[$];
 
-  // Combining decodes pass validation once the store is built, or while a
-  // test forces the check open to reach the dispatcher
-  bit comb_forced = 0;
+  // Combining decodes pass validation where the store is built
   function automatic bit comb_accepted();
-    return ENABLE_COMB != 0 && (comb_forced || u_jobq.u_check.COMB_BUILT != 0);
+    return ENABLE_COMB != 0;
   endfunction
 
-  // Descriptor validation from the interface specification. Segmentation is
-  // not in this landing, so segmented decodes are INVALID.
+  // Descriptor validation from the interface specification
   function automatic bit spec_valid(input job_t job);
     int crc_len;
     int npc;
@@ -705,7 +702,7 @@ module tb_jobq;
         if (job.comb_op == 3) return 0;
         if (job.comb_op != 0 && !comb_accepted()) return 0;
         segmented = (job.a >= 1013) || (job.a >= 360 && job.e >= 1088);
-        if (segmented) return 0;
+        if (segmented) return (job.a + 1) / 2 + 11 <= job.e / 2;
         crc_len = (job.a <= 19) ? 6 : 11;
         npc = (job.a <= 19) ? 3 : 0;
         if (job.a + crc_len + npc > job.e) return 0;
@@ -1595,14 +1592,9 @@ module tb_jobq;
           4,
           5,
           8,
-          10,
           11,
-          14,
-          15,
           16,
           17,
-          19,
-          20,
           21,
           22,
           23,
@@ -1907,10 +1899,6 @@ module tb_jobq;
     end
     $display("[tb] combining busy bits: a held context stops its ring only");
     system_reset();
-    // Validation of combining decodes may still be off in this build, so
-    // the check is opened here to reach the dispatcher
-    force u_jobq.u_check.comb_bad = 1'b0;
-    comb_forced = 1;
     busy_hold[5] = 1'b1;
     ctx_override = 5;
     post_job(0, 1, 40, 300, 1, 2, 0, number);
@@ -1944,7 +1932,6 @@ module tb_jobq;
 
     $display("[tb] combining busy bits: jobs on two contexts from four rings, back to back");
     system_reset();
-    comb_forced = 1;
     u_dec.run_min = 3;
     u_dec.run_max = 30;
     dispatches_before = busy_dispatches;
@@ -1975,8 +1962,6 @@ module tb_jobq;
       end
     end
     check_counters("combining, shared contexts");
-    release u_jobq.u_check.comb_bad;
-    comb_forced = 0;
   endtask
 
   // Abort bits in RAM: aborts of ring jobs while descriptors of the same
