@@ -1,7 +1,6 @@
 # Line and branch coverage
 
 COV_DIR    := $(BUILD)/coverage
-COV_JOBS   := $(COV_DIR)/jobs
 COV_RUNS   := $(COV_DIR)/runs
 COV_BUILDS := default small
 COV_VFLAGS := --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
@@ -20,47 +19,23 @@ $(COV_DIR)/%/Vtb_top: dv/coverage/cov_stop.cpp $(TB_CHECKERS) dv/tb/tb_top.sv dv
 	@verilator $(COV_VFLAGS) $(COV_PARAMS_$*) $(TB_FILES) --top-module tb_top -Mdir $(COV_DIR)/$* \
 	  >$(COV_DIR)/build-$*.log 2>&1 || (grep -E '%Error' $(COV_DIR)/build-$*.log | head -20; false)
 
-# Write the model job files with the same step as the top-level tests
-$(COV_JOBS)/.written: dv/model/gen_jobs.py $(wildcard dv/model/ogcmodel/*.py) $(wildcard $(TB_CASES)/*.txt)
-	@echo "[coverage] writing job files with the reference model"
-	@mkdir -p $(COV_JOBS)
-	@$(PYTHON) dv/model/gen_jobs.py $(COV_JOBS) >$(COV_DIR)/gen_jobs.log 2>&1 || (tail -5 $(COV_DIR)/gen_jobs.log; false)
-	@touch $@
-
-# Run one top-level test: $(1) test, $(2) build, $(3) seed, $(4) plusargs, $(5) job files
+# Run one top-level test declared in dv/tb/top.mk with top_test: $(1) name
 define cov_test
 COV_RUN_FILES += $(COV_RUNS)/$(1).dat
-$(COV_RUNS)/$(1).dat: $(COV_JOBS)/.written | $(COV_DIR)/$(2)/Vtb_top
+$(COV_RUNS)/$(1).dat: $(TOP_DEPS_$(1)) | $(COV_DIR)/$(TOP_BUILD_$(1))/Vtb_top
 	@mkdir -p $(COV_RUNS)
 	@rm -f $$@
-	@cat $(5) >$(COV_RUNS)/$(1).jobs
-	@echo "[coverage] $(1): running on the $(2) build"
-	@$(COV_DIR)/$(2)/Vtb_top +verilator+seed+$(3) +verilator+rand+reset+2 +verilator+error+limit+100 \
-	  +seed=$(3) $(4) +jobs=$(COV_RUNS)/$(1).jobs +verilator+coverage+file+$$@ >$(COV_RUNS)/$(1).log 2>&1; \
-	  echo "exit $$$$?" >>$(COV_RUNS)/$(1).log
+	@$$(call tb_join,$(COV_RUNS)/$(1).jobs,$(TOP_FILES_$(1)))
+	@echo "[coverage] $(1): running on the $(TOP_BUILD_$(1)) build"
+	@$(COV_DIR)/$(TOP_BUILD_$(1))/Vtb_top +verilator+seed+$(TOP_SEED_$(1)) +verilator+rand+reset+2 +verilator+error+limit+100 \
+	  +seed=$(TOP_SEED_$(1)) $(TOP_ARGS_$(1)) $(if $(strip $(TOP_FILES_$(1))),+jobs=$(COV_RUNS)/$(1).jobs) \
+	  +verilator+coverage+file+$$@ >$(COV_RUNS)/$(1).log 2>&1; echo "exit $$$$?" >>$(COV_RUNS)/$(1).log
 	@verdict=$$$$(grep -E '^(PASS|FAIL)' $(COV_RUNS)/$(1).log | tail -1); echo "[coverage] $(1): $$$${verdict:-no verdict}"
 endef
 
-COV_CASES_ZERO := $(TB_CASES)/invalid_descriptors.jobs $(TB_CASES)/zero_codewords.jobs
-COV_CASES_RESET := $(TB_CASES)/invalid_descriptors.jobs $(TB_CASES)/zero_codewords.jobs
-COV_ERRORS := +err_read=15 +err_write=15 +err_fetch=5 +ring_mode=spread
-
-$(eval $(call cov_test,top-regs,default,101,+test=regs,$(TB_CASES)/invalid_descriptors.jobs))
-$(eval $(call cov_test,top-regs-small,small,102,+test=regs,$(TB_CASES)/invalid_descriptors.jobs))
-$(eval $(call cov_test,top-zero,default,103,+test=jobs $(TB_STRESS),$(COV_CASES_ZERO)))
-$(eval $(call cov_test,top-zero-small,small,104,+test=jobs $(TB_STRESS),$(COV_CASES_ZERO)))
-$(eval $(call cov_test,top-reset,default,105,+test=reset $(TB_STRESS),$(COV_CASES_RESET)))
-$(eval $(call cov_test,top-reset-small,small,106,+test=reset $(TB_STRESS),$(COV_CASES_RESET)))
-$(eval $(call cov_test,top-dec-mix,default,107,+test=jobs $(TB_STRESS),$(addprefix $(COV_JOBS)/,decode_directed.jobs random_decode.jobs landing_switches.jobs)))
-$(eval $(call cov_test,top-enc-mix,default,108,+test=jobs $(TB_STRESS) +ring_mode=spread,$(addprefix $(COV_JOBS)/,encode_directed.jobs random_encode.jobs invalid_directed.jobs random_invalid.jobs)))
-$(eval $(call cov_test,top-mix-small,small,109,+test=jobs $(TB_STRESS),$(addprefix $(COV_JOBS)/,decode_directed.jobs encode_directed.jobs invalid_directed.jobs random_decode.jobs)))
-$(eval $(call cov_test,top-errors,default,110,+test=jobs $(TB_STRESS) $(COV_ERRORS),$(TB_CASES)/zero_codewords.jobs $(addprefix $(COV_JOBS)/,random_encode.jobs random_invalid.jobs)))
-$(eval $(call cov_test,top-abort,default,111,+test=jobs $(TB_STRESS) +abort=20 +toggle=10 +ring_mode=spread,$(TB_CASES)/zero_codewords.jobs $(COV_JOBS)/random_encode.jobs))
-$(eval $(call cov_test,top-fatal,default,112,+test=fatal $(TB_STRESS),$(COV_CASES_RESET)))
-$(eval $(call cov_test,top-review,default,113,+test=review +ring_mode=one $(TB_STRESS),$(TB_CASES)/review_cases.jobs $(COV_JOBS)/landing_switches.jobs))
-$(eval $(call cov_test,top-latency,default,114,+test=latency +ring_mode=one,$(TB_CASES)/zero_latency.jobs $(COV_JOBS)/top_latency.jobs))
-$(eval $(call cov_test,top-errors-small,small,116,+test=jobs $(TB_STRESS) $(COV_ERRORS),$(TB_CASES)/zero_codewords.jobs $(addprefix $(COV_JOBS)/,random_decode.jobs random_invalid.jobs)))
-$(eval $(call cov_test,top-load,default,115,+test=load +mem_stall=20 +watchdog=1000000,$(COV_JOBS)/top_load.jobs))
+# Every top-level test but the slot-tick wrap, which spends 3 million cycles on ticks
+COV_TOP_RUNS := $(filter-out top-comb-tick-wrap,$(TOP_RUNS))
+$(foreach run,$(COV_TOP_RUNS),$(eval $(call cov_test,$(run))))
 
 # Build the unit testbenches that read their cases from this folder, one parameter set each
 COV_UNITS := dma jobq prune dec

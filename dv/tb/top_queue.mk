@@ -32,43 +32,17 @@ TBQ_FAST_MEM := +mem_latency=4 +mem_stall=10 +mem_reorder=1
 TBQ_DMA_MEM := +mem_latency=30 +mem_stall=30 +mem_reorder=1
 
 # Posting, doorbells and aborts in the first cycles after reset, from the random start state
-TOP_TESTS += test-top-queue-boot
-test-top-queue-boot: $(TBQ_MODEL_STAMP)
-	@$(call tb_join,$@,$(TBQ_BOOT_JOBS))
-	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,$(seed_queue_boot),+test=queue_boot +jobs=$(TB_DIR)/$@.jobs $(TBQ_FAST_MEM))
-
-TOP_TESTS += test-top-queue-boot-small
-test-top-queue-boot-small: $(TBQ_MODEL_STAMP)
-	@$(call tb_join,$@,$(TBQ_BOOT_JOBS))
-	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,$(seed_queue_boot_small),$(TB_SMALL) +test=queue_boot +jobs=$(TB_DIR)/$@.jobs $(TBQ_FAST_MEM))
+$(eval $(call top_test,top-queue-boot,default,$(seed_queue_boot),+test=queue_boot $(TBQ_FAST_MEM),$(TBQ_BOOT_JOBS),$(TBQ_MODEL_STAMP)))
+$(eval $(call top_test,top-queue-boot-small,small,$(seed_queue_boot_small),+test=queue_boot $(TBQ_FAST_MEM),$(TBQ_BOOT_JOBS),$(TBQ_MODEL_STAMP)))
 
 # Aborts and fetches on neighbouring indices of one abort-bit word
-TOP_TESTS += test-top-queue-word
-test-top-queue-word: $(TBQ_MODEL_STAMP)
-	@$(call tb_join,$@,$(TBQ_BOOT_JOBS))
-	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,$(seed_queue_word),+test=queue_word +jobs=$(TB_DIR)/$@.jobs $(TBQ_FAST_MEM))
-
-TOP_TESTS += test-top-queue-word-small
-test-top-queue-word-small: $(TBQ_MODEL_STAMP)
-	@$(call tb_join,$@,$(TBQ_BOOT_JOBS))
-	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,$(seed_queue_word_small),$(TB_SMALL) +test=queue_word +jobs=$(TB_DIR)/$@.jobs $(TBQ_FAST_MEM))
+$(eval $(call top_test,top-queue-word,default,$(seed_queue_word),+test=queue_word $(TBQ_FAST_MEM),$(TBQ_BOOT_JOBS),$(TBQ_MODEL_STAMP)))
+$(eval $(call top_test,top-queue-word-small,small,$(seed_queue_word_small),+test=queue_word $(TBQ_FAST_MEM),$(TBQ_BOOT_JOBS),$(TBQ_MODEL_STAMP)))
 
 # Counters after bursts of CRC failures and of aborts, beside error responses
-TOP_TESTS += test-top-queue-counters
-test-top-queue-counters: $(TBQ_MODEL_STAMP)
-	@$(call tb_join,$@,$(TBQ_COUNTER_JOBS))
-	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,$(seed_queue_counters),+test=queue_counters +jobs=$(TB_DIR)/$@.jobs $(TB_STRESS))
-
-TOP_TESTS += test-top-queue-counters-small
-test-top-queue-counters-small: $(TBQ_MODEL_STAMP)
-	@$(call tb_join,$@,$(TBQ_COUNTER_JOBS))
-	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,$(seed_queue_counters_small),$(TB_SMALL) +test=queue_counters +jobs=$(TB_DIR)/$@.jobs $(TB_STRESS))
+$(eval $(call top_test,top-queue-counters,default,$(seed_queue_counters),+test=queue_counters $(TB_STRESS),$(TBQ_COUNTER_JOBS),$(TBQ_MODEL_STAMP)))
+$(eval $(call top_test,top-queue-counters-small,small,$(seed_queue_counters_small),+test=queue_counters $(TB_STRESS),$(TBQ_COUNTER_JOBS),$(TBQ_MODEL_STAMP)))
 
 # Decode and encode buffers at every byte offset, back to back, with reordering and stalls
-TOP_TESTS += test-top-dma
-test-top-dma: $(TBQ_MODEL_STAMP)
-	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,$(seed_queue_dma),+test=queue_dma +jobs=$(TBQ_JOBS)/queue_dma.jobs $(TBQ_DMA_MEM))
-
-TOP_TESTS += test-top-dma-small
-test-top-dma-small: $(TBQ_MODEL_STAMP)
-	@$(RUN_TEST) $@ $(RESULTS) -- $(call tb_sim,$(seed_queue_dma_small),$(TB_SMALL) +test=queue_dma +jobs=$(TBQ_JOBS)/queue_dma.jobs $(TBQ_DMA_MEM))
+$(eval $(call top_test,top-dma,default,$(seed_queue_dma),+test=queue_dma $(TBQ_DMA_MEM),$(TBQ_JOBS)/queue_dma.jobs,$(TBQ_MODEL_STAMP)))
+$(eval $(call top_test,top-dma-small,small,$(seed_queue_dma_small),+test=queue_dma $(TBQ_DMA_MEM),$(TBQ_JOBS)/queue_dma.jobs,$(TBQ_MODEL_STAMP)))
