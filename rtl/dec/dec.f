@@ -3,6 +3,7 @@ rtl/dec/ogc_llr_fg.v
 rtl/dec/ogc_llr.v
 rtl/dec/ogc_psum_level.v
 rtl/dec/ogc_psum_trace.v
+rtl/dec/ogc_psum_store.v
 rtl/dec/ogc_psum.v
 rtl/dec/ogc_dec_sched.v
 rtl/dec/ogc_dec.v

@@ -52,6 +52,7 @@ module ogc_dec #(
   wire                        rd_valid;
   wire [         LOG2N_W-1:0] rd_level;
   wire [                 4:0] rd_row;
+  wire                        cmb_valid;
   wire                        ex_valid;
   wire                        ex_leaf;
   wire                        ex_g;
@@ -119,6 +120,7 @@ module ogc_dec #(
       .rd_valid     (rd_valid),
       .rd_level     (rd_level),
       .rd_row       (rd_row),
+      .cmb_valid    (cmb_valid),
       .ex_valid     (ex_valid),
       .ex_leaf      (ex_leaf),
       .ex_g         (ex_g),
@@ -191,16 +193,19 @@ module ogc_dec #(
       .k            (k_reg),
       .ex_valid     (ex_valid),
       .ex_leaf      (ex_leaf),
-      .ex_g         (ex_g),
       .ex_level     (ex_level),
       .ex_leaf_kind (ex_leaf_kind),
       .ex_leaf_index(ex_leaf_index),
+      .cmb_valid    (cmb_valid),
+      .cmb_level    (iss_level),
+      .cmb_chunk    (iss_chunk),
       .psum_g       (psum_g),
       .leaf_psum    (leaf_psum),
       .leaf_pcbit   (leaf_pcbit),
       .info_done    (info_done),
       .info_parent  (info_parent),
       .info_bit     (info_bit),
+      .info_live    (info_live),
       .tree_done    (tree_done),
       .pm           (pm),
       .live         (live),

@@ -23,6 +23,7 @@ module ogc_dec_sched (
     output wire                        rd_valid,
     output wire [    `OGC_LOG2N_W-1:0] rd_level,
     output wire [                 4:0] rd_row,
+    output wire                        cmb_valid,
     output reg                         ex_valid,
     output reg                         ex_leaf,
     output reg                         ex_g,
@@ -91,6 +92,9 @@ module ogc_dec_sched (
   assign rd_level    = src_level;
   assign rd_row      = chunk_reg;
   assign chan_rd_en  = issue && reads_chan;
+
+  // Combine the partial sums of a finished left child under the g that reads them
+  assign cmb_valid   = issue && !at_leaf && g_reg && (level_reg >= 4'd5);
   assign chan_rd_row = chunk_reg;
 
   // Walk the tree one operation or chunk a cycle

@@ -14,16 +14,19 @@ module ogc_psum #(
     input  wire [       `OGC_K_W-1:0] k,
     input  wire                       ex_valid,
     input  wire                       ex_leaf,
-    input  wire                       ex_g,
     input  wire [   `OGC_LOG2N_W-1:0] ex_level,
     input  wire [                1:0] ex_leaf_kind,
     input  wire [     `OGC_POS_W-1:0] ex_leaf_index,
+    input  wire                       cmb_valid,
+    input  wire [   `OGC_LOG2N_W-1:0] cmb_level,
+    input  wire [                4:0] cmb_chunk,
     output reg  [       16*MAX_L-1:0] psum_g,
     output wire [          MAX_L-1:0] leaf_psum,
     output wire [          MAX_L-1:0] leaf_pcbit,
     input  wire                       info_done,
     input  wire [   SLOT_W*MAX_L-1:0] info_parent,
     input  wire [          MAX_L-1:0] info_bit,
+    input  wire [          MAX_L-1:0] info_live,
     input  wire                       tree_done,
     input  wire [`OGC_PM_W*MAX_L-1:0] pm,
     input  wire [          MAX_L-1:0] live,
@@ -36,11 +39,11 @@ module ogc_psum #(
 );
 
   localparam POS_W = `OGC_POS_W;
-  localparam LEVELS = `OGC_DEC_NMAX_LOG2;
+  localparam FLOP_LEVELS = 5;
   localparam CRC_W = 11;
   localparam [CRC_W-1:0] POLY11 = 11'h621;
   localparam [CRC_W-1:0] POLY6 = 11'h021;
-  localparam MASK_W = 1 << (LEVELS - 1);
+  localparam MASK_W = 16;
 
   reg [POS_W-1:0] info_index_reg;
   reg [5*MAX_L-1:0] pc_reg;
@@ -52,14 +55,21 @@ module ogc_psum #(
   reg [MAX_L-1:0] update_bits;
   reg [MASK_W-1:0] mask;
   reg [MAX_L-1:0] crc_ok;
-  wire [16*MAX_L-1:0] low_bits[1:LEVELS];
+  reg [MAX_L-1:0] last_bit_reg;
+  reg [16*MAX_L-1:0] right_code;
+  wire [1*MAX_L-1:0] sum0;
+  wire [2*MAX_L-1:0] sum1;
+  wire [4*MAX_L-1:0] sum2;
+  wire [8*MAX_L-1:0] sum3;
+  wire [16*MAX_L-1:0] sum4;
+  wire [16*MAX_L-1:0] store_chunk;
 
   wire fast_leaf = ex_valid && ex_leaf && (ex_leaf_kind != `OGC_LEAF_INFO);
   wire info_leaf = ex_valid && ex_leaf && (ex_leaf_kind == `OGC_LEAF_INFO);
   wire update = fast_leaf || info_done;
   wire [POS_W-1:0] update_index = info_done ? info_index_reg : ex_leaf_index;
 
-  integer slot, src, col, bit_pos;
+  integer slot, src, col, bit_pos, idx;
 
   // Hold the leaf index until slot assignment
   always @(posedge clk) begin
@@ -82,7 +92,7 @@ module ogc_psum #(
   always @* begin
     for (col = 0; col < MASK_W; col = col + 1) begin
       mask[col] = 1'b1;
-      for (bit_pos = 0; bit_pos < LEVELS - 1; bit_pos = bit_pos + 1) begin
+      for (bit_pos = 0; bit_pos < FLOP_LEVELS - 1; bit_pos = bit_pos + 1) begin
         if (((col >> bit_pos) & 1) == 1 && !update_index[bit_pos]) mask[col] = 1'b0;
       end
     end
@@ -90,16 +100,26 @@ module ogc_psum #(
 
   genvar gl;
   generate
-    for (gl = 1; gl <= LEVELS; gl = gl + 1) begin : g_level
+    for (gl = 1; gl <= FLOP_LEVELS; gl = gl + 1) begin : g_level
       localparam WIDTH = 1 << (gl - 1);
       wire level_en = !update_index[gl-1];
       wire level_clear;
-      wire rotate = ex_valid && !ex_leaf && ex_g && (ex_level == gl - 1);
+      wire [WIDTH*MAX_L-1:0] sums;
 
       if (gl == 1) begin : g_first
         assign level_clear = level_en;
+        assign sum0 = sums;
       end else begin : g_upper
         assign level_clear = level_en && (update_index[gl-2:0] == {(gl - 1) {1'b0}});
+        if (gl == 2) begin : g_sum1
+          assign sum1 = sums;
+        end else if (gl == 3) begin : g_sum2
+          assign sum2 = sums;
+        end else if (gl == 4) begin : g_sum3
+          assign sum3 = sums;
+        end else begin : g_sum4
+          assign sum4 = sums;
+        end
       end
 
       ogc_psum_level #(
@@ -113,27 +133,62 @@ module ogc_psum #(
           .level_clear(level_clear),
           .mask       (mask[WIDTH-1:0]),
           .bits       (update_bits),
-          .rotate     (rotate),
-          .low_bits   (low_bits[gl])
+          .sums       (sums)
       );
     end
   endgenerate
 
-  // Give the g units the left sums of the level above the one written
+  // Keep the bit of the last leaf for the combine
+  always @(posedge clk) begin
+    if (update) last_bit_reg <= update_bits;
+  end
+
+  // Rebuild the right child of level 4 that ends with the last leaf: bit b is the
+  // leaf bit and every flop level k whose bit k of b is clear
   always @* begin
-    psum_g = low_bits[1];
-    case (ex_level)
-      4'd1: psum_g = low_bits[2];
-      4'd2: psum_g = low_bits[3];
-      4'd3: psum_g = low_bits[4];
-      4'd4: psum_g = low_bits[5];
-      4'd5: psum_g = low_bits[6];
-      4'd6: psum_g = low_bits[7];
-      4'd7: psum_g = low_bits[8];
-      4'd8: psum_g = low_bits[9];
-      4'd9: psum_g = low_bits[10];
-      default: ;
-    endcase
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      for (idx = 0; idx < 16; idx = idx + 1) begin
+        right_code[slot*16+idx] = last_bit_reg[slot] ^
+            (((idx & 1) == 0) ? sum0[slot] : 1'b0) ^
+            (((idx & 2) == 0) ? sum1[slot*2+(idx%2)] : 1'b0) ^
+            (((idx & 4) == 0) ? sum2[slot*4+(idx%4)] : 1'b0) ^
+            (((idx & 8) == 0) ? sum3[slot*8+(idx%8)] : 1'b0);
+      end
+    end
+  end
+
+  ogc_psum_store #(
+      .MAX_L (MAX_L),
+      .SLOT_W(SLOT_W)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init        (init),
+      .abort       (abort),
+      .cmb_valid   (cmb_valid),
+      .cmb_level   (cmb_level),
+      .cmb_chunk   (cmb_chunk),
+      .right_code  (right_code),
+      .left_code   (sum4),
+      .clone       (info_done),
+      .clone_parent(info_parent),
+      .clone_live  (info_live),
+      .chunk       (store_chunk)
+  );
+
+  // Give the g units the left sums of the level they write
+  always @* begin
+    psum_g = store_chunk;
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      case (ex_level)
+        4'd0: psum_g[slot*16+:16] = {15'd0, sum0[slot]};
+        4'd1: psum_g[slot*16+:16] = {14'd0, sum1[slot*2+:2]};
+        4'd2: psum_g[slot*16+:16] = {12'd0, sum2[slot*4+:4]};
+        4'd3: psum_g[slot*16+:16] = {8'd0, sum3[slot*8+:8]};
+        4'd4: psum_g[slot*16+:16] = sum4[slot*16+:16];
+        default: ;
+      endcase
+    end
   end
 
   // Fetch the parent's registers through the copy select
@@ -199,7 +254,7 @@ module ogc_psum #(
   generate
     for (gs = 0; gs < MAX_L; gs = gs + 1) begin : g_pcbit
       assign leaf_pcbit[gs] = pc_reg[gs*5+1];
-      assign leaf_psum[gs]  = low_bits[1][gs*16];
+      assign leaf_psum[gs]  = sum0[gs];
     end
   endgenerate
 

@@ -1,4 +1,4 @@
-// Partial sums of one tree level
+// Partial sums of one flop level
 
 module ogc_psum_level #(
     parameter MAX_L = 8,
@@ -11,11 +11,8 @@ module ogc_psum_level #(
     input  wire                   level_clear,
     input  wire [      WIDTH-1:0] mask,
     input  wire [      MAX_L-1:0] bits,
-    input  wire                   rotate,
-    output wire [   16*MAX_L-1:0] low_bits
+    output wire [WIDTH*MAX_L-1:0] sums
 );
-
-  localparam ROTATES = (WIDTH > 16);
 
   reg  [WIDTH*MAX_L-1:0] sum_reg;
   wire [      WIDTH-1:0] flip_mask = mask & {WIDTH{update && level_en}};
@@ -25,24 +22,15 @@ module ogc_psum_level #(
     for (gs = 0; gs < MAX_L; gs = gs + 1) begin : g_slot
       reg     [MAX_L-1:0] select;
       reg     [WIDTH-1:0] sum_next;
-      wire                select_rot = ROTATES && rotate && !update;
-      wire    [WIDTH-1:0] rotated;
       integer             src;
 
-      // Bring the next 16 bits to the bottom for the g units
-      if (ROTATES) begin : g_rot
-        assign rotated = {sum_reg[gs*WIDTH+:16], sum_reg[gs*WIDTH+16+:WIDTH-16]};
-      end else begin : g_hold
-        assign rotated = {WIDTH{1'b0}};
-      end
-
-      // Hold, copy a slot (cleared at a new node), or rotate, through one AND-OR
+      // Hold, or copy a slot (cleared at a new node), through one AND-OR
       always @* begin
         for (src = 0; src < MAX_L; src = src + 1) begin
           if (update) select[src] = copy_sel[gs*MAX_L+src] && !level_clear;
-          else select[src] = !select_rot && (src == gs);
+          else select[src] = (src == gs);
         end
-        sum_next = {WIDTH{select_rot}} & rotated;
+        sum_next = {WIDTH{1'b0}};
         for (src = 0; src < MAX_L; src = src + 1) begin
           sum_next = sum_next | ({WIDTH{select[src]}} & sum_reg[src*WIDTH+:WIDTH]);
         end
@@ -52,13 +40,9 @@ module ogc_psum_level #(
       always @(posedge clk) begin
         sum_reg[gs*WIDTH+:WIDTH] <= sum_next;
       end
-
-      if (WIDTH < 16) begin : g_pad
-        assign low_bits[gs*16+:16] = {{(16 - WIDTH) {1'b0}}, sum_reg[gs*WIDTH+:WIDTH]};
-      end else begin : g_full
-        assign low_bits[gs*16+:16] = sum_reg[gs*WIDTH+:16];
-      end
     end
   endgenerate
+
+  assign sums = sum_reg;
 
 endmodule

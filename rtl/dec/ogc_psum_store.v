@@ -1,0 +1,141 @@
+// Partial-sum stores of levels 5 to 8 and their pointer table
+
+`include "ogc_defines.vh"
+
+module ogc_psum_store #(
+    parameter MAX_L  = 8,
+    parameter SLOT_W = 3
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    init,
+    input  wire                    abort,
+    input  wire                    cmb_valid,
+    input  wire [`OGC_LOG2N_W-1:0] cmb_level,
+    input  wire [             4:0] cmb_chunk,
+    input  wire [    16*MAX_L-1:0] right_code,
+    input  wire [    16*MAX_L-1:0] left_code,
+    input  wire                    clone,
+    input  wire [SLOT_W*MAX_L-1:0] clone_parent,
+    input  wire [       MAX_L-1:0] clone_live,
+    output reg  [    16*MAX_L-1:0] chunk
+);
+
+  localparam LOG2N_W = `OGC_LOG2N_W;
+  localparam FIRST = 5;
+  localparam LAST = 8;
+  localparam LEVELS = LAST - FIRST + 1;
+  localparam ROW_W = 16 * MAX_L;
+
+  // Pointer table, path p level k at [(p*LEVELS+k-FIRST)*SLOT_W +: SLOT_W]
+  reg  [SLOT_W*MAX_L*LEVELS-1:0] q_reg;
+  reg  [SLOT_W*MAX_L*LEVELS-1:0] q_next;
+
+  reg                            ex_valid_reg;
+  reg  [            LOG2N_W-1:0] ex_level_reg;
+  reg  [               LAST-5:0] ex_chunk_reg;
+  reg  [             LEVELS-1:0] use_reg;
+  wire [             LEVELS-1:0] use_next;
+  wire [       ROW_W*LEVELS-1:0] rdata;
+  reg  [       ROW_W*LEVELS-1:0] picked;
+
+  integer slot, src, lvl;
+
+  // Follow the combine into execute
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      ex_valid_reg <= 1'b0;
+    end else begin
+      ex_valid_reg <= cmb_valid;
+    end
+    ex_level_reg <= cmb_level;
+    ex_chunk_reg <= cmb_chunk[LAST-5:0];
+    use_reg      <= use_next;
+  end
+
+  // One bank per level: read the levels below at issue, write the own level at execute.
+  // Level 9 has no store, because only the g at level 9 reads it and takes each chunk
+  // as the combine produces it.
+  genvar gk;
+  generate
+    for (gk = FIRST; gk <= LAST; gk = gk + 1) begin : g_bank
+      localparam AW = gk - 4;
+      wire          wr_en = ex_valid_reg && (ex_level_reg == gk);
+      wire [AW-1:0] rd_addr = cmb_chunk[AW-1:0];
+      wire [AW-1:0] wr_addr = ex_chunk_reg[AW-1:0];
+
+      // A level takes part in chunk c when bit k of 16c is clear
+      assign use_next[gk-FIRST] = cmb_valid && (cmb_level > gk) && !cmb_chunk[gk-4];
+
+      ogc_ram_sp #(
+          .DEPTH(1 << AW),
+          .WIDTH(ROW_W),
+          .AW   (AW)
+      ) u_bank (
+          .clk  (clk),
+          .en   (use_next[gk-FIRST] || wr_en),
+          .we   (wr_en),
+          .addr (wr_en ? wr_addr : rd_addr),
+          .wdata(chunk),
+          .rdata(rdata[(gk-FIRST)*ROW_W+:ROW_W])
+      );
+    end
+  endgenerate
+
+  // Pick the row of every path through its pointer
+  always @* begin
+    picked = {(ROW_W * LEVELS) {1'b0}};
+    for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        for (src = 0; src < MAX_L; src = src + 1) begin
+          if (q_reg[(slot*LEVELS+lvl)*SLOT_W+:SLOT_W] == src[SLOT_W-1:0]) begin
+            picked[lvl*ROW_W+slot*16+:16] = picked[lvl*ROW_W+slot*16+:16] |
+                rdata[lvl*ROW_W+src*16+:16];
+          end
+        end
+      end
+    end
+  end
+
+  // Combine the chunk: right child of level 4, its left sibling on even chunks, and the stores
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      chunk[slot*16+:16] = right_code[slot*16+:16] ^
+          ({16{!ex_chunk_reg[0]}} & left_code[slot*16+:16]);
+      for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
+        chunk[slot*16+:16] = chunk[slot*16+:16] ^ ({16{use_reg[lvl]}} & picked[lvl*ROW_W+slot*16+:16]);
+      end
+    end
+  end
+
+  // Copy the parent row on a clone, or own the level written
+  always @* begin
+    q_next = q_reg;
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
+        if (clone && clone_live[slot]) begin
+          for (src = 0; src < MAX_L; src = src + 1) begin
+            if (clone_parent[slot*SLOT_W+:SLOT_W] == src[SLOT_W-1:0]) begin
+              q_next[(slot*LEVELS+lvl)*SLOT_W+:SLOT_W] = q_reg[(src*LEVELS+lvl)*SLOT_W+:SLOT_W];
+            end
+          end
+        end else if (ex_valid_reg && {28'd0, ex_level_reg} == lvl + FIRST) begin
+          q_next[(slot*LEVELS+lvl)*SLOT_W+:SLOT_W] = slot[SLOT_W-1:0];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || init) begin
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
+          q_reg[(slot*LEVELS+lvl)*SLOT_W+:SLOT_W] <= slot[SLOT_W-1:0];
+        end
+      end
+    end else begin
+      q_reg <= q_next;
+    end
+  end
+
+endmodule
