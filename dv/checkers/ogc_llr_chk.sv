@@ -40,9 +40,9 @@ module ogc_llr_chk #(
 
   // Reads and writes stay inside the levels held in the banks
   a_read_level :
-  assert property (rd_valid |-> rd_level >= 5 && rd_level <= 9 && rd_level < log2n);
+  assert property (rd_valid |-> rd_level >= 4 && rd_level <= 9 && rd_level < log2n);
   a_read_row :
-  assert property (rd_valid |-> rd_row < (5'd1 << (rd_level - 4'd5)));
+  assert property (rd_valid |-> (rd_level == 4) ? rd_row == 0 : rd_row < (5'd1 << (rd_level - 4'd5)));
   a_write_level :
   assert property (ex_valid && !ex_leaf |-> ex_level < log2n);
   a_issue_chunk :
@@ -50,7 +50,7 @@ module ogc_llr_chk #(
   a_issue_row :
   assert property (iss_valid && !iss_leaf && iss_level >= 5 |-> iss_chunk < (6'd2 << (iss_level - 4'd5)));
   a_write_port :
-  assert property (wr_ram |-> ex_valid && !ex_leaf && ex_level >= 5 && wr_odd == ex_level[0]);
+  assert property (wr_ram |-> ex_valid && !ex_leaf && ex_level >= 4 && wr_odd == ex_level[0]);
 
   // A clone never meets an operation
   a_clone_alone :

@@ -57,10 +57,10 @@ module ogc_dec_sched (
   wire [4:0] last_chunk = (level_reg > 4'd4) ? ((5'd1 << (level_reg - 4'd4)) - 1'b1) : 5'd0;
   wire [LOG2N_W-1:0] src_level = level_reg + 1'b1;
   wire reads_chan = !at_leaf && (src_level == log2n);
-  wire reads_ram = !at_leaf && !reads_chan && (src_level >= 4'd5);
+  wire reads_ram = !at_leaf && !reads_chan && (src_level >= 4'd4);
 
   // Hold the read while the bank it needs is being written
-  wire ex_writes_ram = ex_valid && !ex_leaf && (ex_level >= 4'd5);
+  wire ex_writes_ram = ex_valid && !ex_leaf && (ex_level >= 4'd4);
   wire bank_busy = reads_ram && ex_writes_ram && (ex_level[0] == src_level[0]);
   wire issue = (state_reg == ST_WALK) && (wait_reg == 2'd0) && !bank_busy && !abort;
 

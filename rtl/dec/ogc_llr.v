@@ -36,7 +36,7 @@ module ogc_llr #(
   localparam ROW_W = 16 * LLR_W;
   localparam BANK_W = ROW_W * MAX_L;
   localparam ODD_DEPTH = 21;
-  localparam EVEN_DEPTH = 10;
+  localparam EVEN_DEPTH = 11;
   localparam LEVELS = 9;
 
   // Source of the execute stage, one-hot
@@ -46,13 +46,13 @@ module ogc_llr #(
   localparam SRC_L4 = 3;
   localparam SRC_L3 = 4;
   localparam SRC_L2 = 5;
-  localparam SRCS = 6;
+  localparam SRC_EVEN_HI = 6;
+  localparam SRCS = 7;
 
-  // Flop levels 1 to 4, slot s of level t at [s*2^t*8 +: 2^t*8]
+  // Flop levels 1 to 3, slot s of level t at [s*2^t*8 +: 2^t*8]
   reg  [      MAX_L*2*LLR_W-1:0] level1_reg;
   reg  [      MAX_L*4*LLR_W-1:0] level2_reg;
   reg  [      MAX_L*8*LLR_W-1:0] level3_reg;
-  reg  [     MAX_L*16*LLR_W-1:0] level4_reg;
 
   // Pointer table, path p level t at [(p*9+t-1)*SLOT_W +: SLOT_W]
   reg  [SLOT_W*MAX_L*LEVELS-1:0] ptr_reg;
@@ -91,7 +91,8 @@ module ogc_llr #(
         4'd7:    bank_addr = 5'd16 + row;
         4'd5:    bank_addr = 5'd20;
         4'd8:    bank_addr = row;
-        default: bank_addr = 5'd8 + row;
+        4'd6:    bank_addr = 5'd8 + row;
+        default: bank_addr = 5'd10;
       endcase
     end
   endfunction
@@ -99,10 +100,12 @@ module ogc_llr #(
   // Decode the source and the bank write of the operation entering execute
   wire [LOG2N_W-1:0] iss_src_level = iss_level + 1'b1;
   wire               iss_src_chan = (iss_src_level == log2n);
-  wire               iss_src_ram = !iss_src_chan && (iss_src_level >= 4'd5);
-  wire               iss_wr_ram = iss_valid && !iss_leaf && (iss_level >= 4'd5);
+  wire               iss_src_ram = !iss_src_chan && (iss_src_level >= 4'd4);
+  wire               iss_wr_ram = iss_valid && !iss_leaf && (iss_level >= 4'd4);
   wire [        4:0] iss_half_rows = 5'd1 << (iss_level - 4'd5);
-  wire               iss_wr_hi = (iss_chunk >= iss_half_rows);
+
+  // Level 4 keeps both halves in one row of the lower even bank
+  wire               iss_wr_hi = (iss_level != 4'd4) && (iss_chunk >= iss_half_rows);
   wire [        4:0] iss_wr_row = iss_wr_hi ? (iss_chunk - iss_half_rows) : iss_chunk;
 
   always @(posedge clk) begin
@@ -118,6 +121,7 @@ module ogc_llr #(
     src_reg[SRC_ODD] <= iss_src_ram && iss_src_level[0];
     src_reg[SRC_EVEN] <= iss_src_ram && !iss_src_level[0];
     src_reg[SRC_L4] <= !iss_src_chan && (iss_src_level == 4'd4);
+    src_reg[SRC_EVEN_HI] <= iss_src_ram && !iss_src_level[0] && (iss_src_level != 4'd4);
     src_reg[SRC_L3] <= !iss_src_chan && (iss_src_level == 4'd3);
     src_reg[SRC_L2] <= !iss_src_chan && (iss_src_level == 4'd2);
   end
@@ -128,7 +132,7 @@ module ogc_llr #(
   wire       odd_lo_en = (rd_valid && rd_odd) || (wr_ram && wr_odd && !wr_hi);
   wire       odd_hi_en = (rd_valid && rd_odd) || (wr_ram && wr_odd && wr_hi);
   wire       even_lo_en = (rd_valid && !rd_odd) || (wr_ram && !wr_odd && !wr_hi);
-  wire       even_hi_en = (rd_valid && !rd_odd) || (wr_ram && !wr_odd && wr_hi);
+  wire       even_hi_en = (rd_valid && !rd_odd && rd_level != 4'd4) || (wr_ram && !wr_odd && wr_hi);
   wire       odd_we = wr_ram && wr_odd;
   wire       even_we = wr_ram && !wr_odd;
   wire [4:0] odd_addr = odd_we ? wr_addr : rd_addr;
@@ -195,12 +199,10 @@ module ogc_llr #(
             ({LLR_W{src_reg[SRC_CHAN]}} & {{(LLR_W - CH_W) {chan_rd_data[(16+idx)*CH_W+CH_W-1]}},
                                            chan_rd_data[(16+idx)*CH_W+:CH_W]}) |
             ({LLR_W{src_reg[SRC_ODD]}} & odd_hi_rdata[(slot*16+idx)*LLR_W+:LLR_W]) |
-            ({LLR_W{src_reg[SRC_EVEN]}} & even_hi_rdata[(slot*16+idx)*LLR_W+:LLR_W]);
+            ({LLR_W{src_reg[SRC_EVEN_HI]}} & even_hi_rdata[(slot*16+idx)*LLR_W+:LLR_W]);
       end
-      src_lo[slot*ROW_W+:8*LLR_W] = src_lo[slot*ROW_W+:8*LLR_W] |
-          ({(8 * LLR_W) {src_reg[SRC_L4]}} & level4_reg[slot*16*LLR_W+:8*LLR_W]);
       src_hi[slot*ROW_W+:8*LLR_W] = src_hi[slot*ROW_W+:8*LLR_W] |
-          ({(8 * LLR_W) {src_reg[SRC_L4]}} & level4_reg[slot*16*LLR_W+8*LLR_W+:8*LLR_W]);
+          ({(8 * LLR_W) {src_reg[SRC_L4]}} & even_lo_rdata[slot*ROW_W+8*LLR_W+:8*LLR_W]);
       src_lo[slot*ROW_W+:4*LLR_W] = src_lo[slot*ROW_W+:4*LLR_W] |
           ({(4 * LLR_W) {src_reg[SRC_L3]}} & level3_reg[slot*8*LLR_W+:4*LLR_W]);
       src_hi[slot*ROW_W+:4*LLR_W] = src_hi[slot*ROW_W+:4*LLR_W] |
@@ -278,7 +280,6 @@ module ogc_llr #(
     if (ex_valid && !ex_leaf) begin
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
         case (ex_level)
-          4'd4: level4_reg[slot*16*LLR_W+:16*LLR_W] <= fg_out[slot*ROW_W+:16*LLR_W];
           4'd3: level3_reg[slot*8*LLR_W+:8*LLR_W] <= fg_out[slot*ROW_W+:8*LLR_W];
           4'd2: level2_reg[slot*4*LLR_W+:4*LLR_W] <= fg_out[slot*ROW_W+:4*LLR_W];
           4'd1: level1_reg[slot*2*LLR_W+:2*LLR_W] <= fg_out[slot*ROW_W+:2*LLR_W];
