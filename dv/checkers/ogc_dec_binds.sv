@@ -11,3 +11,11 @@ bind ogc_llr ogc_llr_chk #(
 ) u_llr_chk (.*);
 
 bind ogc_psum_trace ogc_psum_chk #(.MAX_L(MAX_L)) u_psum_chk (.*);
+
+bind ogc_dec_ptr ogc_dec_ptr_chk #(
+    .MAX_L (MAX_L),
+    .SLOT_W(SLOT_W),
+    .LEVELS(LEVELS)
+) u_ptr_chk (.*);
+
+bind ogc_psum_store ogc_psum_store_chk #(.MAX_L(MAX_L)) u_store_chk (.*);

@@ -1,4 +1,5 @@
 -f rtl/dec/prune.f
+rtl/dec/ogc_dec_ptr.v
 rtl/dec/ogc_llr_fg.v
 rtl/dec/ogc_llr.v
 rtl/dec/ogc_psum_level.v

@@ -136,6 +136,7 @@ module ogc_dec #(
   ) u_llr (
       .clk         (clk),
       .rst_n       (rst_n),
+      .init        (go_reg),
       .log2n       (log2n_reg),
       .iss_valid   (iss_valid),
       .iss_leaf    (iss_leaf),

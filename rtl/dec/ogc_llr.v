@@ -8,6 +8,7 @@ module ogc_llr #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        init,
     input  wire [    `OGC_LOG2N_W-1:0] log2n,
     input  wire                        iss_valid,
     input  wire                        iss_leaf,
@@ -55,8 +56,11 @@ module ogc_llr #(
   reg  [      MAX_L*8*LLR_W-1:0] level3_reg;
 
   // Pointer table, path p level t at [(p*9+t-1)*SLOT_W +: SLOT_W]
-  reg  [SLOT_W*MAX_L*LEVELS-1:0] ptr_reg;
-  reg  [SLOT_W*MAX_L*LEVELS-1:0] ptr_next;
+  // The table itself is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_W*MAX_L*LEVELS-1:0] ptr_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOT_W*MAX_L*LEVELS-1:0] ptr_next;
   reg  [        MAX_L*MAX_L-1:0] ptr_read_next;
   reg  [        MAX_L*MAX_L-1:0] ptr_read_reg;
   reg  [        MAX_L*MAX_L-1:0] ptr_leaf_next;
@@ -290,22 +294,29 @@ module ogc_llr #(
   end
 
   // Own the written level, or copy the parent row on a clone
+  reg [LEVELS-1:0] ptr_write;
+
   always @* begin
-    ptr_next = ptr_reg;
-    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      for (lvl = 1; lvl <= LEVELS; lvl = lvl + 1) begin
-        if (clone && clone_live[slot]) begin
-          for (idx = 0; idx < MAX_L; idx = idx + 1) begin
-            if (clone_parent[slot*SLOT_W+:SLOT_W] == idx[SLOT_W-1:0]) begin
-              ptr_next[(slot*LEVELS+lvl-1)*SLOT_W+:SLOT_W] = ptr_reg[(idx*LEVELS+lvl-1)*SLOT_W+:SLOT_W];
-            end
-          end
-        end else if (ex_valid && !ex_leaf && {28'd0, ex_level} == lvl) begin
-          ptr_next[(slot*LEVELS+lvl-1)*SLOT_W+:SLOT_W] = slot[SLOT_W-1:0];
-        end
-      end
+    for (lvl = 1; lvl <= LEVELS; lvl = lvl + 1) begin
+      ptr_write[lvl-1] = ex_valid && !ex_leaf && ({28'd0, ex_level} == lvl);
     end
   end
+
+  ogc_dec_ptr #(
+      .MAX_L (MAX_L),
+      .SLOT_W(SLOT_W),
+      .LEVELS(LEVELS)
+  ) u_ptr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init        (init),
+      .clone       (clone),
+      .clone_parent(clone_parent),
+      .clone_live  (clone_live),
+      .write       (ptr_write),
+      .ptr_next    (ptr_next),
+      .ptr_reg     (ptr_reg)
+  );
 
   // Decode the pointers of the level read next, from the table as it will be.
   // The leaf gets its own copy so that the crossbar load stays off the metric path.
@@ -327,11 +338,6 @@ module ogc_llr #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      ptr_reg <= {(SLOT_W * MAX_L * LEVELS) {1'b0}};
-    end else begin
-      ptr_reg <= ptr_next;
-    end
     ptr_read_reg <= ptr_read_next;
     ptr_leaf_reg <= ptr_leaf_next;
   end

@@ -28,8 +28,12 @@ module ogc_psum_store #(
   localparam ROW_W = 16 * MAX_L;
 
   // Pointer table, path p level k at [(p*LEVELS+k-FIRST)*SLOT_W +: SLOT_W]
-  reg  [SLOT_W*MAX_L*LEVELS-1:0] q_reg;
-  reg  [SLOT_W*MAX_L*LEVELS-1:0] q_next;
+  wire [SLOT_W*MAX_L*LEVELS-1:0] q_reg;
+
+  // The combine reads the registered table only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_W*MAX_L*LEVELS-1:0] q_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg                            ex_valid_reg;
   reg  [            LOG2N_W-1:0] ex_level_reg;
@@ -109,33 +113,28 @@ module ogc_psum_store #(
   end
 
   // Copy the parent row on a clone, or own the level written
+  reg [LEVELS-1:0] q_write;
+
   always @* begin
-    q_next = q_reg;
-    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
-        if (clone && clone_live[slot]) begin
-          for (src = 0; src < MAX_L; src = src + 1) begin
-            if (clone_parent[slot*SLOT_W+:SLOT_W] == src[SLOT_W-1:0]) begin
-              q_next[(slot*LEVELS+lvl)*SLOT_W+:SLOT_W] = q_reg[(src*LEVELS+lvl)*SLOT_W+:SLOT_W];
-            end
-          end
-        end else if (ex_valid_reg && {28'd0, ex_level_reg} == lvl + FIRST) begin
-          q_next[(slot*LEVELS+lvl)*SLOT_W+:SLOT_W] = slot[SLOT_W-1:0];
-        end
-      end
+    for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
+      q_write[lvl] = ex_valid_reg && ({28'd0, ex_level_reg} == lvl + FIRST);
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n || init) begin
-      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-        for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
-          q_reg[(slot*LEVELS+lvl)*SLOT_W+:SLOT_W] <= slot[SLOT_W-1:0];
-        end
-      end
-    end else begin
-      q_reg <= q_next;
-    end
-  end
+  ogc_dec_ptr #(
+      .MAX_L (MAX_L),
+      .SLOT_W(SLOT_W),
+      .LEVELS(LEVELS)
+  ) u_ptr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init        (init),
+      .clone       (clone),
+      .clone_parent(clone_parent),
+      .clone_live  (clone_live),
+      .write       (q_write),
+      .ptr_next    (q_next),
+      .ptr_reg     (q_reg)
+  );
 
 endmodule

@@ -4,6 +4,7 @@ DEC_BUILD := $(BUILD)/dec
 DEC_FILES := -Irtl -f rtl/common/common.f -f rtl/dec/dec.f $(MODELS_V) \
 	dv/checkers/ogc_prune_chk.sv dv/checkers/ogc_prune_binds.sv \
 	dv/checkers/ogc_dec_chk.sv dv/checkers/ogc_llr_chk.sv dv/checkers/ogc_psum_chk.sv \
+	dv/checkers/ogc_dec_ptr_chk.sv dv/checkers/ogc_psum_store_chk.sv \
 	dv/checkers/ogc_dec_binds.sv dv/unit/dec/tb_dec.sv
 
 UNIT_TESTS += test-dec-fg test-dec-l8 test-dec-l4
@@ -16,3 +17,10 @@ test-dec-l8:
 
 test-dec-l4:
 	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/cases4 --max-l 4 && $(call sim_run,$(DEC_FILES) -GMAX_L=4 +dir=$(DEC_BUILD)/cases4,tb_dec,1)'
+
+# Pointer-table proofs at MAX_L = 4
+FORMAL_TARGETS += formal-ptr-llr formal-ptr-psum
+
+.PHONY: formal-ptr-llr formal-ptr-psum
+formal-ptr-llr formal-ptr-psum: formal-ptr-%:
+	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/ptr/run.sh $* $(BUILD)/dec/formal_$*

@@ -1,0 +1,41 @@
+// Partial-sum store checker
+
+`include "ogc_defines.vh"
+
+module ogc_psum_store_chk #(
+    parameter MAX_L = 8
+) (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    abort,
+    input wire                    cmb_valid,
+    input wire [`OGC_LOG2N_W-1:0] cmb_level,
+    input wire [             4:0] cmb_chunk,
+    input wire                    ex_valid_reg,
+    input wire [`OGC_LOG2N_W-1:0] ex_level_reg,
+    input wire [             3:0] use_next,
+    input wire                    clone
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || abort);
+
+  // One access per single-port bank and cycle: the level written is never read
+  a_bank_port :
+  assert property (ex_valid_reg && ex_level_reg >= 5 && ex_level_reg <= 8 |->
+                   !use_next[ex_level_reg-5]);
+
+  // A combine pass covers its level in chunk order
+  a_combine_level :
+  assert property (cmb_valid |-> cmb_level >= 5 && cmb_level <= 9);
+  a_combine_chunk :
+  assert property (cmb_valid |-> cmb_chunk < (6'd1 << (cmb_level - 4'd4)));
+  a_combine_step :
+  assert property (cmb_valid && cmb_chunk != 0 |-> ex_valid_reg && ex_level_reg == cmb_level);
+
+  // A clone may meet the read of a combine but never its execute, which reads the table
+  a_clone_alone :
+  assert property (clone |-> !ex_valid_reg);
+
+endmodule
