@@ -32,6 +32,15 @@ def make_case(rng, a, e, log2l, snr_db, scale=0, corrupt=False):
                 crc_len=params.crc_len, k=params.K)
 
 
+def crafted_case(a, e, log2l, chan):
+    """Wrap channel LLRs written by hand, in mother-code order, as a case."""
+    params = uci_params(a, e)
+    code = construct(params.K, e, params.n_pc, True)
+    chan = np.asarray(chan, dtype=np.int64)
+    assert len(chan) == code.N and np.all(np.abs(chan) <= 31)
+    return dict(a=a, e=e, code=code, chan=chan, log2l=log2l, crc_len=params.crc_len, k=params.K)
+
+
 def run_model(case):
     code = case["code"]
     return decoder.decode(case["chan"], code.N, case["k"], code.mask, code.pc_pos, case["crc_len"],
@@ -104,6 +113,12 @@ def suite(rng, max_l):
     cases.append((case, {}))
     cases.append((make_case(rng, 100, 400, top, 2.0, corrupt=True), {}))
     cases.append((make_case(rng, 60, 200, top, -4.0), {}))
+
+    # Zero channel LLRs: every leaf LLR is 0, so all 2L candidate metrics are equal at every
+    # information leaf and the tie-break alone picks the survivors
+    for a, e in ((12, 32), (40, 120), (89, 1024)):
+        code_n = construct(uci_params(a, e).K, e, uci_params(a, e).n_pc, True).N
+        cases.append((crafted_case(a, e, top, np.zeros(code_n)), {}))
 
     # Long frozen prefix at low SNR
     for log2l in (0, top):

@@ -121,6 +121,63 @@ module tb_dec;
     leaf_pending = (dut.leaf_valid && dut.ex_leaf_kind != `OGC_LEAF_INFO) || dut.info_done;
   end
 
+  // Count reads through a pointer that names another slot, per level, and
+  // information leaves at which every live path splits into a full list
+  integer shared_llr[1:9];
+  integer shared_psum[5:8];
+  integer full_splits = 0;
+  integer read_level;
+  integer level;
+  integer parents;
+  integer survivors;
+  reg     [MAX_L-1:0] parent_seen;
+  reg                 shared;
+
+  initial begin
+    for (level = 1; level <= 9; level = level + 1) shared_llr[level] = 0;
+    for (level = 5; level <= 8; level = level + 1) shared_psum[level] = 0;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && !aborting && dut.ex_valid) begin
+      read_level = dut.ex_leaf ? 1 : dut.ex_level + 1;
+      if (read_level < dut.log2n_reg) begin
+        shared = 1'b0;
+        for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+          if (dut.live[slot] && dut.u_llr.ptr_reg[(slot*9+read_level-1)*3+:3] != slot) shared = 1'b1;
+        end
+        if (shared) shared_llr[read_level] = shared_llr[read_level] + 1;
+      end
+    end
+    if (rst_n && !aborting && dut.u_psum.u_store.ex_valid_reg) begin
+      for (level = 5; level <= 8; level = level + 1) begin
+        shared = 1'b0;
+        for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+          if (dut.live[slot] && dut.u_psum.u_store.use_reg[level-5] &&
+              dut.u_psum.u_store.q_reg[(slot*4+level-5)*3+:3] != slot) begin
+            shared = 1'b1;
+          end
+        end
+        if (shared) shared_psum[level] = shared_psum[level] + 1;
+      end
+    end
+    if (rst_n && !aborting && dut.info_done && dut.log2l_reg != 0) begin
+      parent_seen = {MAX_L{1'b0}};
+      survivors = 0;
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        if (dut.info_live[slot]) begin
+          parent_seen[dut.info_parent[slot*3+:3]] = 1'b1;
+          survivors = survivors + 1;
+        end
+      end
+      parents = $countones(parent_seen);
+      if (survivors == (1 << dut.log2l_reg) && dut.live == parent_seen &&
+          2 * parents == survivors) begin
+        full_splits = full_splits + 1;
+      end
+    end
+  end
+
   // Check the decoded bits as they stream out
   always @(negedge clk) begin
     if (tb_valid && !aborting) begin
@@ -260,6 +317,28 @@ module tb_dec;
     end
     $display("%0d cases, %0d checks, %0d errors, longest verdict %0d cycles", count_mem[0], checks,
              errors, worst_cycles);
+
+    // Require every clone pattern of the suite to have happened
+    for (level = 1; level <= 9; level = level + 1) begin
+      $display("LLR level %0d: %0d reads through a shared pointer", level, shared_llr[level]);
+      if (shared_llr[level] == 0) begin
+        $display("ERROR: no shared read of LLR level %0d", level);
+        errors = errors + 1;
+      end
+    end
+    for (level = 5; level <= 8; level = level + 1) begin
+      $display("partial-sum level %0d: %0d reads through a shared pointer", level,
+               shared_psum[level]);
+      if (shared_psum[level] == 0) begin
+        $display("ERROR: no shared read of partial-sum level %0d", level);
+        errors = errors + 1;
+      end
+    end
+    $display("%0d information leaves at which every live path splits into a full list", full_splits);
+    if (full_splits == 0) begin
+      $display("ERROR: no information leaf at which every live path splits into a full list");
+      errors = errors + 1;
+    end
     if (errors == 0 && checks > 0) $display("PASS");
     else $display("FAIL");
     $finish;
