@@ -126,8 +126,9 @@ information bit k (counting from 1) is min(L, 2^k).
 Slot assignment
 ~~~~~~~~~~~~~~~
 
-Paths live in slots 0 to L - 1, and a slot's state is its LLRs (by pointer),
-partial sums, CRC register, parity-check register and metric. After an
+Paths live in slots 0 to L - 1, and a slot's state is its LLRs and partial
+sums (part of them by pointer, see "Storage"), CRC register, parity-check
+register and metric. After an
 information leaf:
 
 * A parent slot with one survivor keeps that survivor in its own slot.
@@ -166,18 +167,121 @@ lowest slot on a tie. The decoded information and CRC bits are those of the
 chosen path. The payload is the first A of its K bits in information-leaf
 order.
 
-Storage of decoded bits
-~~~~~~~~~~~~~~~~~~~~~~~
+Storage
+-------
 
-Decoded bits are not kept per path in flops. Keeping 8 paths of 1,024 bits
-with their clone selects would cost about 41,000 cells at 5 cells a bit and
-take the default build to about 185,000 cells against its 150,000-cell target.
-Instead every information leaf writes one row of a survivor memory that holds,
-for each slot, its parent slot and its bit. After the verdict a traceback
-reads the rows backwards, one a cycle, following parent slots from the chosen
-slot. The result is the same set of decoded bits for every path, the same
-best CRC-passing path and the same failure flag. The traceback time falls
-outside the verdict latency and inside the slot budget.
+The arithmetic above does not depend on where the decoder keeps its state.
+This section tells you where it does, because the checkers, the proofs and the
+area figures refer to it. Two of its choices depart from the storage that the
+requirements name. Both keep the feature as specified: every path's partial
+sums and decoded bits, the best CRC-passing path or a failure flag, bit for
+bit as above.
+
+LLRs
+~~~~
+
+LLR levels 1 to 3 are in flops, one set per slot. Levels 4 to 9 are in four
+single-port banks, {odd level, even level} x {lower half, upper half}, each
+row holding 16 LLRs for every slot. Level 4 keeps both halves of its 16 LLRs in
+one row of the lower even bank, so the operation that writes it is followed by
+one bubble before level 3 reads it. A path reads the slot that its pointer
+P[path][level] names and always writes its own slot. A clone copies the
+parent's pointer row and a write at level t sets P[p][t] = p for every path.
+
+Partial sums
+~~~~~~~~~~~~
+
+Let S_t be the codeword of the most recent left child at level t (2^t bits per
+path). The g that writes level t reads S_t, 16 bits a cycle.
+
+* S_0 to S_4 (31 bits per slot) are flops. Each leaf folds its bit into the
+  levels whose left child contains it, and a clone copies the parent's bits.
+* S_5 to S_8 are written once, when their left child ends, into one
+  single-port bank per level (2, 4, 8 and 16 rows of 16 bits per slot). A
+  second pointer table Q[path][level] (3 bits, 4 levels, every slot) names the
+  slot a path reads. A clone copies the parent's Q row, and a write at level m
+  sets Q[p][m] = p for every path. No stored partial sum is ever copied.
+* S_9 has no store. Only the g at level 9 reads it, and that g takes each
+  chunk as it is combined.
+
+When leaf i is decided, let m be the lowest level with bit m of i clear. The
+nodes that end with leaf i are right children below level m and the left
+child at level m. For m <= 4 the flops already hold S_m. For m >= 5 the
+combine builds S_m in 2^(m-4) chunks of 16 bits, under the g at level m that
+reads it. Bit b of chunk c is::
+
+    u_i XOR (S_k[b mod 2^k] for every k < 4 with bit k of b clear)
+        XOR (S_4[b] when c is even)
+        XOR (S_k[(16 c + b) mod 2^k] for every k from 5 to m - 1 with bit k of 16 c clear)
+
+where every S_k is the one that the path reads through Q. ``ogc_dec_sched``
+issues each chunk with the g (``cmb_valid``). The banks of the levels below m
+are read at issue, the chunk is formed at execute, goes to the g units, and is
+written to the path's own slot of bank m in the same cycle. The pass reads only
+levels below m and writes only level m, so no bank sees two accesses in one
+cycle, and the combine adds no cycles.
+
+The sharing is safe for the reason that holds for the LLRs. Every path writes
+its own slot of S_m in the same pass, and a store is overwritten only when the
+next left child at its level ends, after every g and combine that needs its
+old contents.
+
+Departures from the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements place partial sums and decoded bits per path in flops,
+copied on clone. The decoder departs from that in two places, for area.
+
+1. Partial sums of levels 5 to 9 are not copied in flops. They are written
+   once per left child into RAM and shared through Q, as above. With every
+   level in flops, ``ogc_psum`` measured 62,299 cells at ``MAX_L`` = 8 (about
+   7.6 cells a bit for the flop, the copy select, the rotation and the
+   update, ``make synth-default``), and the default build could not meet its
+   150,000-cell target.
+2. Decoded bits are not kept per path. Each information leaf writes one row of
+   a survivor memory, the parent slot and bit of every slot, and after the
+   verdict a traceback reads the rows backwards, one a cycle, from the chosen
+   slot. Decoded bits in flops with their clone selects would cost about
+   41,000 cells at ``MAX_L`` = 8 and 18,000 at ``MAX_L`` = 4, at 5 and 4.5
+   cells a bit (estimated from the flop partial sums above, which also carried
+   update logic). On the unit allocations that puts the default build at about
+   146,500 cells and the small build at about 80,000, with no room for the
+   buffers that layout adds. The traceback time lies outside the verdict
+   latency and inside the slot budget.
+
+The decoder units measured these cells, standard cells only, RAM macros
+excluded, against their allocations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Default build
+     - Allocation
+     - Small build
+     - Allocation
+   * - ``ogc_psum`` (flop sums, CRC, stores, traceback)
+     - 12,308
+     - 12,000
+     - 6,821
+     - 6,000
+   * - ``ogc_llr``
+     - 32,385
+     - 34,000
+     - 12,135
+     - 14,000
+   * - ``ogc_prune`` and ``ogc_dec_sched``
+     - 6,866
+     - 8,000
+     - 2,443
+     - 3,000
+
+The default figures come from ``make synth-default`` and the small ones from
+``make synth-small``, with ``ogc_psum_store`` and ``ogc_psum_trace`` kept as
+modules (``SYNTH_KEEP``) so that ``ogc_psum`` is the sum of the three.
+``ogc_psum`` is over its allocation in both builds. Most of the excess is the
+banks of levels 5 and 6 (and 7 at ``MAX_L`` = 4), which the RAM wrapper places
+in flops because a macro would not take less than half their area.
 
 Segmented jobs
 --------------

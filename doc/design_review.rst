@@ -145,3 +145,24 @@ names the test that the later work must add.
      - The key is (metric, p, d) with d = bit XOR hard decision, so the
        agreeing candidate always sorts first.
      - ``test-prune-l4`` (this case), ``make formal-prune``
+   * - Partial sums of every level in flops with a copy select per bit:
+       ``ogc_psum`` measured 62,299 cells at L = 8, and with the other units at
+       their allocations the default build cannot meet 150,000 cells.
+     - Serious
+     - Levels 5 to 8 are stored once per left child in one single-port bank
+       per level and shared on clone through a second pointer table. The
+       combine runs under the g that reads it, and level 9 is taken by that g
+       as it is combined. The combine formula (worked by hand for N = 4 and a
+       level-6 combine against the polar transform), the sharing at splits,
+       parity-check leaves, the last leaf, the root and the bank use were
+       checked and held.
+     - ``test-dec-l8``, ``test-dec-l4`` (bit-exact with the model, shared
+       reads at every level), ``make formal`` (``formal-ptr-llr``,
+       ``formal-ptr-psum``), ``make synth-default``, ``make synth-small``
+   * - The departure for decoded bits still quoted 185,000 cells for the
+       default build, a figure from before the unit allocations.
+     - Minor
+     - The decoder specification states both storage departures with
+       current figures: decoded bits in flops would bring the default build
+       to about 146,500 cells and the small build to about 80,000.
+     - ``make synth-default``, ``make synth-small`` (cells per unit)

@@ -553,6 +553,55 @@ at the end of cycle c + 3. ``log2l`` is sampled with ``init`` and holds for the
 codeword. ``init`` also cancels an information leaf still in flight. A dead
 slot reads ``pm`` 0.
 
+``ogc_dec_sched`` issues one operation a cycle with ``iss_valid``, level and
+chunk, and the same operation reaches execute one cycle later. A g at level 5
+or above also raises ``cmb_valid``, which makes ``ogc_psum`` combine the
+partial sums that the g reads (see the decoder specification, section
+"Storage"). ``ogc_psum`` gives the g in execute its bits on ``psum_g``.
+
+.. list-table:: ogc_dec_sched to ogc_psum
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``cmb_valid``
+     - in
+     - 1
+     - Issue of one combine chunk, with ``iss_level`` (4 bits) and ``iss_chunk`` (5 bits)
+   * - ``psum_g``
+     - out
+     - 16 MAX_L
+     - Partial sums of slot s at ``[16s +: 16]`` for the g in execute
+
+The LLR and partial-sum pointer tables are both ``ogc_dec_ptr``, with 9 and 4
+levels. A clone and a write never come in the same cycle.
+
+.. list-table:: ogc_dec_ptr
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``init``
+     - in
+     - 1
+     - Pulse at the start of a codeword: every path points at its own slots
+   * - ``clone``, ``clone_parent``, ``clone_live``
+     - in
+     - 1, 3 MAX_L, MAX_L
+     - Each live slot copies the pointer row of its parent slot
+   * - ``write``
+     - in
+     - LEVELS
+     - One-hot: every path now owns its slot of that level
+   * - ``ptr_next``, ``ptr_reg``
+     - out
+     - 3 MAX_L LEVELS each
+     - Table as it will be and as it is, path p level t at ``[3(p LEVELS + t) +: 3]``
+
 Files
 -----
 
