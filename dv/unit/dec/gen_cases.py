@@ -3,6 +3,7 @@
 import argparse
 import os
 import sys
+from types import SimpleNamespace
 
 import numpy as np
 
@@ -39,6 +40,36 @@ def crafted_case(a, e, log2l, chan):
     chan = np.asarray(chan, dtype=np.int64)
     assert len(chan) == code.N and np.all(np.abs(chan) <= 31)
     return dict(a=a, e=e, code=code, chan=chan, log2l=log2l, crc_len=params.crc_len, k=params.K)
+
+
+def saturation_case(log2l):
+    """Drive one path of two into metric saturation over 480 frozen leaves.
+
+    Only leaf 511 and the last 30 leaves carry information. Leaf 511 splits
+    path A (bit 0, left codeword all zero) from path B (bit 1, all ones). With
+    left-half LLR 31 s and right-half LLR b, the right half gives A the LLRs b +
+    31 s and B the LLRs b - 31 s. A and b are chosen so that B sees the stored
+    penalty pattern at the frozen node of leaves 512 to 767 and A sees no
+    negative LLR there, so B saturates at 4,095 while A stays at 0.
+    """
+    here = os.path.dirname(os.path.abspath(__file__))
+    with open(os.path.join(here, "..", "..", "tests", "cases", "dec_saturation_pattern.txt")) as f:
+        pattern = [int(v) for v in f.read().split("\n") if v and not v.startswith("#")]
+    n = 10
+    size = 1 << n
+    half = size // 2
+    info = [half - 1] + list(range(size - 30, size))
+    mask = np.zeros(size, dtype=np.uint8)
+    mask[info] = 1
+    target = list(pattern) + [62] * (half - len(pattern))
+    chan = np.zeros(size, dtype=np.int64)
+    for j, value in enumerate(target):
+        sign = 1 if value >= 0 else -1
+        chan[j] = -31 * sign if value != 0 else 31
+        chan[half + j] = 31 * sign if value != 0 else 31
+    code = SimpleNamespace(N=size, n=n, mask=mask, pc_pos=[])
+    return dict(a=len(info) - 11, e=size, code=code, chan=chan, log2l=log2l, crc_len=11,
+                k=len(info))
 
 
 def run_model(case):
@@ -119,6 +150,10 @@ def suite(rng, max_l):
     for a, e in ((12, 32), (40, 120), (89, 1024)):
         code_n = construct(uci_params(a, e).K, e, uci_params(a, e).n_pc, True).N
         cases.append((crafted_case(a, e, top, np.zeros(code_n)), {}))
+
+    # Metric saturation at 4,095 and ties between saturated candidates
+    for log2l in lists[1:]:
+        cases.append((saturation_case(log2l), {}))
 
     # Long frozen prefix at low SNR
     for log2l in (0, top):

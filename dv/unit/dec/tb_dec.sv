@@ -126,6 +126,10 @@ module tb_dec;
   integer shared_llr[1:9];
   integer shared_psum[5:8];
   integer full_splits = 0;
+  integer saturated_cycles = 0;
+  integer equal_leaves = 0;
+  integer live_count;
+  reg     all_equal;
   integer read_level;
   integer level;
   integer parents;
@@ -159,6 +163,29 @@ module tb_dec;
           end
         end
         if (shared) shared_psum[level] = shared_psum[level] + 1;
+      end
+    end
+    if (rst_n && !aborting && dut.dec_busy) begin
+      shared = 1'b0;
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        if (dut.live[slot] && dut.pm[slot*PM_W+:PM_W] == `OGC_PM_MAX) shared = 1'b1;
+      end
+      if (shared) saturated_cycles = saturated_cycles + 1;
+    end
+    if (rst_n && !aborting && dut.leaf_valid && dut.ex_leaf_kind == `OGC_LEAF_INFO) begin
+      all_equal  = 1'b1;
+      live_count = 0;
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        if (dut.live[slot]) begin
+          live_count = live_count + 1;
+          if (dut.leaf_llr[slot*`OGC_LLR_W+:`OGC_LLR_W] != 0 ||
+              dut.pm[slot*PM_W+:PM_W] != dut.pm[0+:PM_W]) begin
+            all_equal = 1'b0;
+          end
+        end
+      end
+      if (all_equal && live_count == (1 << dut.log2l_reg) && live_count > 1) begin
+        equal_leaves = equal_leaves + 1;
       end
     end
     if (rst_n && !aborting && dut.info_done && dut.log2l_reg != 0) begin
@@ -333,6 +360,12 @@ module tb_dec;
         $display("ERROR: no shared read of partial-sum level %0d", level);
         errors = errors + 1;
       end
+    end
+    $display("%0d cycles with a live metric at 4095, %0d information leaves with all 2L candidates equal",
+             saturated_cycles, equal_leaves);
+    if (saturated_cycles == 0 || equal_leaves == 0) begin
+      $display("ERROR: no saturated metric or no information leaf with equal candidates");
+      errors = errors + 1;
     end
     $display("%0d information leaves at which every live path splits into a full list", full_splits);
     if (full_splits == 0) begin
