@@ -196,30 +196,35 @@ path). The g that writes level t reads S_t, 16 bits a cycle.
 
 * S_0 to S_4 (31 bits per slot) are flops. Each leaf folds its bit into the
   levels whose left child contains it, and a clone copies the parent's bits.
-* S_5 to S_8 are written once, when their left child ends, into one
-  single-port bank per level (2, 4, 8 and 16 rows of 16 bits per slot). A
-  second pointer table Q[path][level] (3 bits, 4 levels, every slot) names the
-  slot a path reads. A clone copies the parent's Q row, and a write at level m
-  sets Q[p][m] = p for every path. No stored partial sum is ever copied.
+* S_5 to S_8 are written once, when their left child ends, into one store
+  per level (2, 4, 8 and 16 rows of 16 bits per slot). A store of 512 bits or
+  less (levels 5 and 6 at ``MAX_L`` = 8, levels 5 to 7 at ``MAX_L`` = 4) is
+  kept in flops and read at execute. A larger one is a single-port RAM read at
+  issue. A second pointer table Q[path][level] (3 bits, 4 levels, every slot)
+  names the slot a path reads. A clone copies the parent's Q row, and a write
+  at level m sets Q[p][m] = p for every path. No stored partial sum is ever
+  copied.
 * S_9 has no store. Only the g at level 9 reads it, and that g takes each
   chunk as it is combined.
 
 When leaf i is decided, let m be the lowest level with bit m of i clear. The
 nodes that end with leaf i are right children below level m and the left
 child at level m. For m <= 4 the flops already hold S_m. For m >= 5 the
-combine builds S_m in 2^(m-4) chunks of 16 bits, under the g at level m that
-reads it. Bit b of chunk c is::
+combine builds S_m in 2^(m-4) chunks of 16 bits, one chunk ahead of the g at
+level m that reads it. Bit b of chunk c is::
 
     u_i XOR (S_k[b mod 2^k] for every k < 4 with bit k of b clear)
         XOR (S_4[b] when c is even)
         XOR (S_k[(16 c + b) mod 2^k] for every k from 5 to m - 1 with bit k of 16 c clear)
 
 where every S_k is the one that the path reads through Q. ``ogc_dec_sched``
-issues each chunk with the g (``cmb_valid``). The banks of the levels below m
-are read at issue, the chunk is formed at execute, goes to the g units, and is
-written to the path's own slot of bank m in the same cycle. The pass reads only
-levels below m and writes only level m, so no bank sees two accesses in one
-cycle, and the combine adds no cycles.
+issues chunk 0 one cycle before the g and each further chunk with the g chunk
+before it (``cmb_valid``, ``cmb_chunk``). The RAM stores of the levels below m
+are read at issue, and the chunk is formed in the next cycle, written to the
+path's own slot of the store of level m and registered for the g. The pass
+reads only levels below m and writes only level m, so no RAM sees two accesses
+in one cycle. The lead cycle costs one cycle per g at level 5 or above (31
+cycles at N = 1,024), and keeps the combine out of the cycle of the g adder.
 
 The sharing is safe for the reason that holds for the LLRs. Every path writes
 its own slot of S_m in the same pass, and a store is overwritten only when the

@@ -151,8 +151,8 @@ names the test that the later work must add.
      - Serious
      - Levels 5 to 8 are stored once per left child in one single-port bank
        per level and shared on clone through a second pointer table. The
-       combine runs under the g that reads it, and level 9 is taken by that g
-       as it is combined. The combine formula (worked by hand for N = 4 and a
+       combine runs one chunk ahead of the g that reads it, and level 9 is
+       taken by that g as it is combined. The combine formula (worked by hand for N = 4 and a
        level-6 combine against the polar transform), the sharing at splits,
        parity-check leaves, the last leaf, the root and the bank use were
        checked and held.

@@ -555,9 +555,10 @@ slot reads ``pm`` 0.
 
 ``ogc_dec_sched`` issues one operation a cycle with ``iss_valid``, level and
 chunk, and the same operation reaches execute one cycle later. A g at level 5
-or above also raises ``cmb_valid``, which makes ``ogc_psum`` combine the
-partial sums that the g reads (see the decoder specification, section
-"Storage"). ``ogc_psum`` gives the g in execute its bits on ``psum_g``.
+or above is preceded by the combine of the partial sums that it reads (see the
+decoder specification, section "Storage"): chunk 0 of the combine issues one
+cycle before the g, and chunk c + 1 with chunk c of the g. ``ogc_psum`` gives
+the g in execute its bits on ``psum_g``.
 
 .. list-table:: ogc_dec_sched to ogc_psum
    :header-rows: 1
@@ -566,10 +567,10 @@ partial sums that the g reads (see the decoder specification, section
      - Dir
      - Width
      - Meaning
-   * - ``cmb_valid``
+   * - ``cmb_valid``, ``cmb_chunk``
      - in
-     - 1
-     - Issue of one combine chunk, with ``iss_level`` (4 bits) and ``iss_chunk`` (5 bits)
+     - 1, 5
+     - Issue of one combine chunk at level ``iss_level``
    * - ``psum_g``
      - out
      - 16 MAX_L

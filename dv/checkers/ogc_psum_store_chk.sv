@@ -26,13 +26,13 @@ module ogc_psum_store_chk #(
   assert property (ex_valid_reg && ex_level_reg >= 5 && ex_level_reg <= 8 |->
                    !use_next[ex_level_reg-5]);
 
-  // A combine pass covers its level in chunk order
+  // A combine pass covers its level in chunk order, one chunk ahead of the g
   a_combine_level :
   assert property (cmb_valid |-> cmb_level >= 5 && cmb_level <= 9);
   a_combine_chunk :
   assert property (cmb_valid |-> cmb_chunk < (6'd1 << (cmb_level - 4'd4)));
   a_combine_step :
-  assert property (cmb_valid && cmb_chunk != 0 |-> ex_valid_reg && ex_level_reg == cmb_level);
+  assert property (cmb_valid && cmb_chunk != 0 |-> ex_level_reg == cmb_level);
 
   // A clone may meet the read of a combine but never its execute, which reads the table
   a_clone_alone :

@@ -53,6 +53,7 @@ module ogc_dec #(
   wire [         LOG2N_W-1:0] rd_level;
   wire [                 4:0] rd_row;
   wire                        cmb_valid;
+  wire [                 4:0] cmb_chunk;
   wire                        ex_valid;
   wire                        ex_leaf;
   wire                        ex_g;
@@ -121,6 +122,7 @@ module ogc_dec #(
       .rd_level     (rd_level),
       .rd_row       (rd_row),
       .cmb_valid    (cmb_valid),
+      .cmb_chunk    (cmb_chunk),
       .ex_valid     (ex_valid),
       .ex_leaf      (ex_leaf),
       .ex_g         (ex_g),
@@ -199,7 +201,7 @@ module ogc_dec #(
       .ex_leaf_index(ex_leaf_index),
       .cmb_valid    (cmb_valid),
       .cmb_level    (iss_level),
-      .cmb_chunk    (iss_chunk),
+      .cmb_chunk    (cmb_chunk),
       .psum_g       (psum_g),
       .leaf_psum    (leaf_psum),
       .leaf_pcbit   (leaf_pcbit),

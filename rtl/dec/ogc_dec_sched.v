@@ -24,6 +24,7 @@ module ogc_dec_sched (
     output wire [    `OGC_LOG2N_W-1:0] rd_level,
     output wire [                 4:0] rd_row,
     output wire                        cmb_valid,
+    output wire [                 4:0] cmb_chunk,
     output reg                         ex_valid,
     output reg                         ex_leaf,
     output reg                         ex_g,
@@ -62,7 +63,15 @@ module ogc_dec_sched (
   // Hold the read while the bank it needs is being written
   wire ex_writes_ram = ex_valid && !ex_leaf && (ex_level >= 4'd4);
   wire bank_busy = reads_ram && ex_writes_ram && (ex_level[0] == src_level[0]);
-  wire issue = (state_reg == ST_WALK) && (wait_reg == 2'd0) && !bank_busy && !abort;
+  wire walk_ready = (state_reg == ST_WALK) && (wait_reg == 2'd0) && !abort;
+
+  // Run the partial-sum combine one chunk ahead of a g at level 5 or above, so that the
+  // g takes a registered chunk. The first chunk costs one cycle before the g issues.
+  reg lead_reg;
+  wire g_stored = !at_leaf && g_reg && (level_reg >= 4'd5);
+  wire need_lead = g_stored && (chunk_reg == 5'd0) && !lead_reg;
+  wire lead = walk_ready && need_lead;
+  wire issue = walk_ready && !bank_busy && !need_lead;
 
   // Classify the leaf at the head
   wire mask_bit = mask_word_reg[index_reg[4:0]];
@@ -83,18 +92,29 @@ module ogc_dec_sched (
     end
   end
 
-  assign iss_valid   = issue;
-  assign iss_leaf    = at_leaf;
-  assign iss_g       = g_reg;
-  assign iss_level   = level_reg;
-  assign iss_chunk   = chunk_reg;
-  assign rd_valid    = issue && reads_ram;
-  assign rd_level    = src_level;
-  assign rd_row      = chunk_reg;
-  assign chan_rd_en  = issue && reads_chan;
+  assign iss_valid  = issue;
+  assign iss_leaf   = at_leaf;
+  assign iss_g      = g_reg;
+  assign iss_level  = level_reg;
+  assign iss_chunk  = chunk_reg;
+  assign rd_valid   = issue && reads_ram;
+  assign rd_level   = src_level;
+  assign rd_row     = chunk_reg;
+  assign chan_rd_en = issue && reads_chan;
 
-  // Combine the partial sums of a finished left child under the g that reads them
-  assign cmb_valid   = issue && !at_leaf && g_reg && (level_reg >= 4'd5);
+  // Combine the partial sums of a finished left child one chunk ahead of the g
+  assign cmb_valid  = lead || (issue && g_stored && (chunk_reg != last_chunk));
+  assign cmb_chunk  = lead ? 5'd0 : chunk_reg + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort || state_reg != ST_WALK) begin
+      lead_reg <= 1'b0;
+    end else if (lead) begin
+      lead_reg <= 1'b1;
+    end else if (issue) begin
+      lead_reg <= 1'b0;
+    end
+  end
   assign chan_rd_row = chunk_reg;
 
   // Walk the tree one operation or chunk a cycle

@@ -173,7 +173,7 @@ module ogc_psum #(
       .clone       (info_done),
       .clone_parent(info_parent),
       .clone_live  (info_live),
-      .chunk       (store_chunk)
+      .chunk_reg   (store_chunk)
   );
 
   // Give the g units the left sums of the level they write

@@ -18,7 +18,7 @@ module ogc_psum_store #(
     input  wire                    clone,
     input  wire [SLOT_W*MAX_L-1:0] clone_parent,
     input  wire [       MAX_L-1:0] clone_live,
-    output reg  [    16*MAX_L-1:0] chunk
+    output reg  [    16*MAX_L-1:0] chunk_reg
 );
 
   localparam LOG2N_W = `OGC_LOG2N_W;
@@ -26,6 +26,7 @@ module ogc_psum_store #(
   localparam LAST = 8;
   localparam LEVELS = LAST - FIRST + 1;
   localparam ROW_W = 16 * MAX_L;
+  localparam FLOP_BITS = 512;
 
   // Pointer table, path p level k at [(p*LEVELS+k-FIRST)*SLOT_W +: SLOT_W]
   wire [SLOT_W*MAX_L*LEVELS-1:0] q_reg;
@@ -39,6 +40,8 @@ module ogc_psum_store #(
   reg  [            LOG2N_W-1:0] ex_level_reg;
   reg  [               LAST-5:0] ex_chunk_reg;
   reg  [             LEVELS-1:0] use_reg;
+  reg                            even_reg;
+  reg  [           16*MAX_L-1:0] chunk;
   wire [             LEVELS-1:0] use_next;
   wire [       ROW_W*LEVELS-1:0] rdata;
   reg  [       ROW_W*LEVELS-1:0] picked;
@@ -55,44 +58,81 @@ module ogc_psum_store #(
     ex_level_reg <= cmb_level;
     ex_chunk_reg <= cmb_chunk[LAST-5:0];
     use_reg      <= use_next;
+    even_reg     <= !cmb_chunk[0];
   end
 
-  // One bank per level: read the levels below at issue, write the own level at execute.
-  // Level 9 has no store, because only the g at level 9 reads it and takes each chunk
-  // as the combine produces it.
+  // Hold the chunk for the g that issues with the next combine
+  always @(posedge clk) begin
+    if (ex_valid_reg) chunk_reg <= chunk;
+  end
+
+  // One store per level: the levels below are read for the chunk and the own level is
+  // written at execute. Level 9 has no store, because only the g at level 9 reads it and
+  // takes each chunk as the combine produces it. A level of 512 bits or less is kept in
+  // flops and read at execute, a larger one is a RAM read at issue.
   genvar gk;
   generate
-    for (gk = FIRST; gk <= LAST; gk = gk + 1) begin : g_bank
+    for (gk = FIRST; gk <= LAST; gk = gk + 1) begin : g_store
       localparam AW = gk - 4;
       wire          wr_en = ex_valid_reg && (ex_level_reg == gk);
-      wire [AW-1:0] rd_addr = cmb_chunk[AW-1:0];
       wire [AW-1:0] wr_addr = ex_chunk_reg[AW-1:0];
 
       // A level takes part in chunk c when bit k of 16c is clear
       assign use_next[gk-FIRST] = cmb_valid && (cmb_level > gk) && !cmb_chunk[gk-4];
 
-      ogc_ram_sp #(
-          .DEPTH(1 << AW),
-          .WIDTH(ROW_W),
-          .AW   (AW)
-      ) u_bank (
-          .clk  (clk),
-          .en   (use_next[gk-FIRST] || wr_en),
-          .we   (wr_en),
-          .addr (wr_en ? wr_addr : rd_addr),
-          .wdata(chunk),
-          .rdata(rdata[(gk-FIRST)*ROW_W+:ROW_W])
-      );
+      if ((ROW_W << AW) <= FLOP_BITS) begin : g_flops
+        localparam ROWS = 1 << AW;
+
+        reg     [ROW_W-1:0] row_reg     [0:ROWS-1];
+        reg     [ ROWS-1:0] row_sel_reg;
+        reg     [ROW_W-1:0] row_out;
+        integer             row;
+
+        always @(posedge clk) begin
+          if (wr_en) row_reg[wr_addr] <= chunk;
+        end
+
+        // Decode the row at issue, unused levels as zero
+        always @(posedge clk) begin
+          for (row = 0; row < ROWS; row = row + 1) begin
+            row_sel_reg[row] <= use_next[gk-FIRST] && (cmb_chunk[AW-1:0] == row[AW-1:0]);
+          end
+        end
+
+        always @* begin
+          row_out = {ROW_W{1'b0}};
+          for (row = 0; row < ROWS; row = row + 1) begin
+            row_out = row_out | ({ROW_W{row_sel_reg[row]}} & row_reg[row]);
+          end
+        end
+
+        assign rdata[(gk-FIRST)*ROW_W+:ROW_W] = row_out;
+      end else begin : g_ram
+        wire [AW-1:0] rd_addr = cmb_chunk[AW-1:0];
+
+        ogc_ram_sp #(
+            .DEPTH(1 << AW),
+            .WIDTH(ROW_W),
+            .AW   (AW)
+        ) u_bank (
+            .clk  (clk),
+            .en   (use_next[gk-FIRST] || wr_en),
+            .we   (wr_en),
+            .addr (wr_en ? wr_addr : rd_addr),
+            .wdata(chunk),
+            .rdata(rdata[(gk-FIRST)*ROW_W+:ROW_W])
+        );
+      end
     end
   endgenerate
 
-  // Pick the row of every path through its pointer
+  // Pick the row of every path through its pointer, unused levels as zero
   always @* begin
     picked = {(ROW_W * LEVELS) {1'b0}};
     for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
         for (src = 0; src < MAX_L; src = src + 1) begin
-          if (q_reg[(slot*LEVELS+lvl)*SLOT_W+:SLOT_W] == src[SLOT_W-1:0]) begin
+          if (use_reg[lvl] && q_reg[(slot*LEVELS+lvl)*SLOT_W+:SLOT_W] == src[SLOT_W-1:0]) begin
             picked[lvl*ROW_W+slot*16+:16] = picked[lvl*ROW_W+slot*16+:16] |
                 rdata[lvl*ROW_W+src*16+:16];
           end
@@ -104,10 +144,9 @@ module ogc_psum_store #(
   // Combine the chunk: right child of level 4, its left sibling on even chunks, and the stores
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      chunk[slot*16+:16] = right_code[slot*16+:16] ^
-          ({16{!ex_chunk_reg[0]}} & left_code[slot*16+:16]);
+      chunk[slot*16+:16] = right_code[slot*16+:16] ^ ({16{even_reg}} & left_code[slot*16+:16]);
       for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
-        chunk[slot*16+:16] = chunk[slot*16+:16] ^ ({16{use_reg[lvl]}} & picked[lvl*ROW_W+slot*16+:16]);
+        chunk[slot*16+:16] = chunk[slot*16+:16] ^ picked[lvl*ROW_W+slot*16+:16];
       end
     end
   end
