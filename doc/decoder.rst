@@ -266,27 +266,26 @@ excluded, against their allocations:
      - Small build
      - Allocation
    * - ``ogc_psum`` (flop sums, CRC, stores, traceback)
-     - 12,308
+     - 11,817
      - 12,000
-     - 6,821
+     - 6,639
      - 6,000
    * - ``ogc_llr``
-     - 32,385
+     - 31,887
      - 34,000
-     - 12,135
+     - 12,229
      - 14,000
    * - ``ogc_prune`` and ``ogc_dec_sched``
-     - 6,866
+     - 6,786
      - 8,000
-     - 2,443
+     - 2,454
      - 3,000
 
 The default figures come from ``make synth-default`` and the small ones from
-``make synth-small``, with ``ogc_psum_store`` and ``ogc_psum_trace`` kept as
-modules (``SYNTH_KEEP``) so that ``ogc_psum`` is the sum of the three.
-``ogc_psum`` is over its allocation in both builds. Most of the excess is the
-banks of levels 5 and 6 (and 7 at ``MAX_L`` = 4), which the RAM wrapper places
-in flops because a macro would not take less than half their area.
+``make synth-small``. ``ogc_psum`` is over its allocation in the small build.
+Most of its cells there are the flop stores of levels 5 to 7 (896 bits at
+``MAX_L`` = 4), which stay in flops because a RAM macro would not take less
+than half their area.
 
 Segmented jobs
 --------------
