@@ -237,8 +237,9 @@ Departures from the requirements
 The requirements place partial sums and decoded bits per path in flops,
 copied on clone. The decoder departs from that in two places, for area.
 
-1. Partial sums of levels 5 to 9 are not copied in flops. They are written
-   once per left child into RAM and shared through Q, as above. With every
+1. Partial sums of levels 5 to 9 are not copied on clone. They are written
+   once per left child into a store (RAM, or flops for the smallest levels)
+   and shared through Q, or taken by the g as they are combined, as above. With every
    level in flops, ``ogc_psum`` measured 62,299 cells at ``MAX_L`` = 8 (about
    7.6 cells a bit for the flop, the copy select, the rotation and the
    update, ``make synth-default``), and the default build could not meet its
