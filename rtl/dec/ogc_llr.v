@@ -8,6 +8,7 @@ module ogc_llr #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        init,
     input  wire [    `OGC_LOG2N_W-1:0] log2n,
     input  wire                        iss_valid,
     input  wire                        iss_leaf,
@@ -36,7 +37,7 @@ module ogc_llr #(
   localparam ROW_W = 16 * LLR_W;
   localparam BANK_W = ROW_W * MAX_L;
   localparam ODD_DEPTH = 21;
-  localparam EVEN_DEPTH = 10;
+  localparam EVEN_DEPTH = 11;
   localparam LEVELS = 9;
 
   // Source of the execute stage, one-hot
@@ -46,17 +47,20 @@ module ogc_llr #(
   localparam SRC_L4 = 3;
   localparam SRC_L3 = 4;
   localparam SRC_L2 = 5;
-  localparam SRCS = 6;
+  localparam SRC_EVEN_HI = 6;
+  localparam SRCS = 7;
 
-  // Flop levels 1 to 4, slot s of level t at [s*2^t*8 +: 2^t*8]
+  // Flop levels 1 to 3, slot s of level t at [s*2^t*8 +: 2^t*8]
   reg  [      MAX_L*2*LLR_W-1:0] level1_reg;
   reg  [      MAX_L*4*LLR_W-1:0] level2_reg;
   reg  [      MAX_L*8*LLR_W-1:0] level3_reg;
-  reg  [     MAX_L*16*LLR_W-1:0] level4_reg;
 
   // Pointer table, path p level t at [(p*9+t-1)*SLOT_W +: SLOT_W]
-  reg  [SLOT_W*MAX_L*LEVELS-1:0] ptr_reg;
-  reg  [SLOT_W*MAX_L*LEVELS-1:0] ptr_next;
+  // The table itself is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_W*MAX_L*LEVELS-1:0] ptr_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOT_W*MAX_L*LEVELS-1:0] ptr_next;
   reg  [        MAX_L*MAX_L-1:0] ptr_read_next;
   reg  [        MAX_L*MAX_L-1:0] ptr_read_reg;
   reg  [        MAX_L*MAX_L-1:0] ptr_leaf_next;
@@ -91,7 +95,8 @@ module ogc_llr #(
         4'd7:    bank_addr = 5'd16 + row;
         4'd5:    bank_addr = 5'd20;
         4'd8:    bank_addr = row;
-        default: bank_addr = 5'd8 + row;
+        4'd6:    bank_addr = 5'd8 + row;
+        default: bank_addr = 5'd10;
       endcase
     end
   endfunction
@@ -99,10 +104,12 @@ module ogc_llr #(
   // Decode the source and the bank write of the operation entering execute
   wire [LOG2N_W-1:0] iss_src_level = iss_level + 1'b1;
   wire               iss_src_chan = (iss_src_level == log2n);
-  wire               iss_src_ram = !iss_src_chan && (iss_src_level >= 4'd5);
-  wire               iss_wr_ram = iss_valid && !iss_leaf && (iss_level >= 4'd5);
+  wire               iss_src_ram = !iss_src_chan && (iss_src_level >= 4'd4);
+  wire               iss_wr_ram = iss_valid && !iss_leaf && (iss_level >= 4'd4);
   wire [        4:0] iss_half_rows = 5'd1 << (iss_level - 4'd5);
-  wire               iss_wr_hi = (iss_chunk >= iss_half_rows);
+
+  // Level 4 keeps both halves in one row of the lower even bank
+  wire               iss_wr_hi = (iss_level != 4'd4) && (iss_chunk >= iss_half_rows);
   wire [        4:0] iss_wr_row = iss_wr_hi ? (iss_chunk - iss_half_rows) : iss_chunk;
 
   always @(posedge clk) begin
@@ -118,6 +125,7 @@ module ogc_llr #(
     src_reg[SRC_ODD] <= iss_src_ram && iss_src_level[0];
     src_reg[SRC_EVEN] <= iss_src_ram && !iss_src_level[0];
     src_reg[SRC_L4] <= !iss_src_chan && (iss_src_level == 4'd4);
+    src_reg[SRC_EVEN_HI] <= iss_src_ram && !iss_src_level[0] && (iss_src_level != 4'd4);
     src_reg[SRC_L3] <= !iss_src_chan && (iss_src_level == 4'd3);
     src_reg[SRC_L2] <= !iss_src_chan && (iss_src_level == 4'd2);
   end
@@ -128,7 +136,7 @@ module ogc_llr #(
   wire       odd_lo_en = (rd_valid && rd_odd) || (wr_ram && wr_odd && !wr_hi);
   wire       odd_hi_en = (rd_valid && rd_odd) || (wr_ram && wr_odd && wr_hi);
   wire       even_lo_en = (rd_valid && !rd_odd) || (wr_ram && !wr_odd && !wr_hi);
-  wire       even_hi_en = (rd_valid && !rd_odd) || (wr_ram && !wr_odd && wr_hi);
+  wire       even_hi_en = (rd_valid && !rd_odd && rd_level != 4'd4) || (wr_ram && !wr_odd && wr_hi);
   wire       odd_we = wr_ram && wr_odd;
   wire       even_we = wr_ram && !wr_odd;
   wire [4:0] odd_addr = odd_we ? wr_addr : rd_addr;
@@ -195,12 +203,10 @@ module ogc_llr #(
             ({LLR_W{src_reg[SRC_CHAN]}} & {{(LLR_W - CH_W) {chan_rd_data[(16+idx)*CH_W+CH_W-1]}},
                                            chan_rd_data[(16+idx)*CH_W+:CH_W]}) |
             ({LLR_W{src_reg[SRC_ODD]}} & odd_hi_rdata[(slot*16+idx)*LLR_W+:LLR_W]) |
-            ({LLR_W{src_reg[SRC_EVEN]}} & even_hi_rdata[(slot*16+idx)*LLR_W+:LLR_W]);
+            ({LLR_W{src_reg[SRC_EVEN_HI]}} & even_hi_rdata[(slot*16+idx)*LLR_W+:LLR_W]);
       end
-      src_lo[slot*ROW_W+:8*LLR_W] = src_lo[slot*ROW_W+:8*LLR_W] |
-          ({(8 * LLR_W) {src_reg[SRC_L4]}} & level4_reg[slot*16*LLR_W+:8*LLR_W]);
       src_hi[slot*ROW_W+:8*LLR_W] = src_hi[slot*ROW_W+:8*LLR_W] |
-          ({(8 * LLR_W) {src_reg[SRC_L4]}} & level4_reg[slot*16*LLR_W+8*LLR_W+:8*LLR_W]);
+          ({(8 * LLR_W) {src_reg[SRC_L4]}} & even_lo_rdata[slot*ROW_W+8*LLR_W+:8*LLR_W]);
       src_lo[slot*ROW_W+:4*LLR_W] = src_lo[slot*ROW_W+:4*LLR_W] |
           ({(4 * LLR_W) {src_reg[SRC_L3]}} & level3_reg[slot*8*LLR_W+:4*LLR_W]);
       src_hi[slot*ROW_W+:4*LLR_W] = src_hi[slot*ROW_W+:4*LLR_W] |
@@ -278,7 +284,6 @@ module ogc_llr #(
     if (ex_valid && !ex_leaf) begin
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
         case (ex_level)
-          4'd4: level4_reg[slot*16*LLR_W+:16*LLR_W] <= fg_out[slot*ROW_W+:16*LLR_W];
           4'd3: level3_reg[slot*8*LLR_W+:8*LLR_W] <= fg_out[slot*ROW_W+:8*LLR_W];
           4'd2: level2_reg[slot*4*LLR_W+:4*LLR_W] <= fg_out[slot*ROW_W+:4*LLR_W];
           4'd1: level1_reg[slot*2*LLR_W+:2*LLR_W] <= fg_out[slot*ROW_W+:2*LLR_W];
@@ -289,22 +294,29 @@ module ogc_llr #(
   end
 
   // Own the written level, or copy the parent row on a clone
+  reg [LEVELS-1:0] ptr_write;
+
   always @* begin
-    ptr_next = ptr_reg;
-    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      for (lvl = 1; lvl <= LEVELS; lvl = lvl + 1) begin
-        if (clone && clone_live[slot]) begin
-          for (idx = 0; idx < MAX_L; idx = idx + 1) begin
-            if (clone_parent[slot*SLOT_W+:SLOT_W] == idx[SLOT_W-1:0]) begin
-              ptr_next[(slot*LEVELS+lvl-1)*SLOT_W+:SLOT_W] = ptr_reg[(idx*LEVELS+lvl-1)*SLOT_W+:SLOT_W];
-            end
-          end
-        end else if (ex_valid && !ex_leaf && {28'd0, ex_level} == lvl) begin
-          ptr_next[(slot*LEVELS+lvl-1)*SLOT_W+:SLOT_W] = slot[SLOT_W-1:0];
-        end
-      end
+    for (lvl = 1; lvl <= LEVELS; lvl = lvl + 1) begin
+      ptr_write[lvl-1] = ex_valid && !ex_leaf && ({28'd0, ex_level} == lvl);
     end
   end
+
+  ogc_dec_ptr #(
+      .MAX_L (MAX_L),
+      .SLOT_W(SLOT_W),
+      .LEVELS(LEVELS)
+  ) u_ptr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init        (init),
+      .clone       (clone),
+      .clone_parent(clone_parent),
+      .clone_live  (clone_live),
+      .write       (ptr_write),
+      .ptr_next    (ptr_next),
+      .ptr_reg     (ptr_reg)
+  );
 
   // Decode the pointers of the level read next, from the table as it will be.
   // The leaf gets its own copy so that the crossbar load stays off the metric path.
@@ -326,11 +338,6 @@ module ogc_llr #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      ptr_reg <= {(SLOT_W * MAX_L * LEVELS) {1'b0}};
-    end else begin
-      ptr_reg <= ptr_next;
-    end
     ptr_read_reg <= ptr_read_next;
     ptr_leaf_reg <= ptr_leaf_next;
   end
