@@ -469,7 +469,7 @@ in the shipped builds), and their other bits read as 0.
      - ``LAST_DEC_CYCLES``
      - RO
      - 0
-     - ``CYCLES`` of the latest decode verdict
+     - Decode cycles of the latest codeword verdict (one codeword of a segmented job)
    * - 0x0400 + 8 c
      - ``COMB_CTX_STATE``
      - RO
@@ -630,7 +630,8 @@ in the ring or waiting in the block completes ``ABORTED`` without running. A
 running job stops at its next step, waits for its outstanding bursts, releases
 its combining context and completes ``ABORTED``. A job whose completion record
 is already being written completes normally, and the abort reports "not
-found", as does an index that no posted job has. The block works on one
+found", as does an index that no posted job has. So does a job that has
+finished and waits for an earlier job of its ring to complete. The block works on one
 abort request at a time. A further write to ``ABORT_REQ`` takes effect, and
 gets its write response, once the previous request has finished
 (``ABORT_STATUS`` is 2 or 3).
@@ -653,9 +654,13 @@ that is not busy and whose last update is more than ``COMB_TIMEOUT`` ticks
 old.
 
 The block counts slot ticks in 16 bits, starting from 0 at reset. A
-context's last update is the tick at which its job last stopped being busy
-(verdict taken and spill writes answered). A "first" job sets the context's
-transmission count to 1 and each accumulate adds one. After a write to
+context's last update is the tick at which its latest job ended with the
+context kept (a CRC fail). A "first" job sets the context's transmission
+count to 1 and each accumulate adds one. The context records the
+descriptor's E and the N of one codeword. The check compares N, E,
+segmentation and ``SCALE`` only, so an accumulate with another A, L or
+``IBIL`` on the same code combines. A job that completes ``COMB_ERR`` leaves
+every field of the context, its count and its tick as they were. After a write to
 ``SLOT_TICK`` has advanced the count to t, every valid context that is not
 busy and whose last update u has (t - u) mod 2^16 greater than
 ``COMB_TIMEOUT`` is freed within 40 cycles of the write response. A job
