@@ -5,8 +5,7 @@ The plan was checked against the requirements by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the latency, load and area budgets. Each row gives
 the failing case, its severity, the fix now in the design or the reason for
-none, and the test or run that covers it. A covering entry marked "not built"
-names the test that the later work must add.
+none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -168,3 +167,33 @@ names the test that the later work must add.
        current figures: decoded bits in flops would bring the default build
        to about 146,500 cells and the small build to about 80,000.
      - ``make synth-default``, ``make synth-small`` (cells per unit)
+   * - From a random start state, a RAM bit of ring 0 index 0 reads 1 and a
+       job that nobody aborted completes ``ABORTED``. An abort of index 5
+       and the fetch that clears index 4 both rewrite word 0, and the later
+       write drops the abort.
+     - Serious
+     - The abort bits sit in a 32 x 32 RAM that a sweep clears after every
+       reset. Fetches and abort requests wait for the sweep, and an abort
+       and a clearing read of one word are kept at least two cycles apart.
+     - ``test-jobq`` and ``test-jobq-random-state`` (both orders at the
+       closest spacing, a start with the RAM full of ones),
+       ``test-top-queue-boot``, ``test-top-queue-word`` and their small-build
+       runs
+   * - An LLR buffer at byte offset 5 returns a 16-beat burst on consecutive
+       cycles. Beat t + 1 needs the realignment carry that beat t wrote, so
+       per-beat state in a single-port RAM stalls R or shifts the LLRs.
+     - Serious
+     - Only static per-burst metadata leaves the flops. The carry, beat
+       counts and pointers stay in registers.
+     - ``test-dma-unaligned`` (offset 5 with a run of at least 16 beats of
+       one ID, every offset, interleaved IDs under stalls), ``test-top-dma``,
+       ``test-top-dma-small``
+   * - Sixteen table-resident jobs aborted on one ring complete back to
+       back, and a completion count and an abort count tick in the same
+       cycle into one shared incrementer.
+     - Serious
+     - Only the eight completion-status counters share an incrementer,
+       because a completion has exactly one status. The three error counters
+       keep their own.
+     - ``test-jobq`` (a completion every cycle, 16 aborted jobs and 24 CRC
+       failures), ``test-top-queue-counters``, ``test-top-queue-counters-small``
