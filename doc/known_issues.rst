@@ -26,29 +26,29 @@ Features not built
 Missed targets
 --------------
 
+The block's own targets are met: the default build synthesizes to 102,495
+standard cells (under 150,000) and the small build to 57,109 (under 80,000),
+both meeting 320 MHz at the slow corner before placement (``make synth``).
+Two units miss the allocation that the design plan gives them.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Target
+   * - Allocation
      - State
-   * - Under 150,000 standard cells in the default build
-     - Missed: 187,255 cells (``make synth-default``). The first synthesis
-       gave 208,010. Placing small arrays in macros where they take less than
-       half the flop area was the attempt that brought it down. Rate
-       recovery, code construction, the sequencer with its payload buffer,
-       the DMA, the job queues and the registers together take about 74,000
-       cells against 31,000 estimated, and the partial sums and LLR memory
-       are 9,500 over.
-   * - Under 80,000 standard cells in the small build
-     - Missed: 114,319 cells (``make synth-small``), from 133,916 at the first
-       synthesis. The same units are over their estimates. The decoder units
-       are within theirs.
-   * - Rate recovery of at least 8 LLRs per cycle
-     - Missed. Staging and gather run one after the other, so a whole job
-       averages 6.9 LLRs per cycle at E = 8,192 and N = 1,024, and 4.8 at N =
-       256 (``make test-rrec``). E = 8,192 still finishes in 1,191 cycles,
-       well inside one decode.
+   * - ``ogc_dma`` under 10,000 cells in the default build
+     - Missed: 12,293 cells (``make synth-default``), 8,534 in the small
+       build. Two attempts (shared realignment with metadata in RAM, then
+       client ports only for the units a build has) brought it down from
+       18,500. Each client port keeps state that cannot move to RAM: an
+       output register that holds while the client stalls, a two-entry
+       command queue and its address, about 1,170 cells per read client and
+       620 per write client.
+   * - ``ogc_psum`` under 6,000 cells in the small build
+     - Missed: 6,577 cells (``make synth-small``), 11,831 of 12,000 in the
+       default build. At L = 4 the partial-sum stores of levels 5 to 7 (896
+       bits) fall below the RAM wrapper's macro threshold, so they are flops.
 
 Weaknesses
 ----------
@@ -65,13 +65,13 @@ Weaknesses
        later, so its output may have been written. The encoder lets a
        codeword write that has started run to its end before it completes
        ``ABORTED``.
-   * - Metric saturation in the decoder core
-     - No decoder-core test drives a live metric to 4,095. The saturation and
-       tie rules are tested in ``test-prune-l4`` and ``test-prune-l8`` and
-       proved for the filter by ``make formal-prune``.
-   * - Register header
-     - ``sw/ogc_regs.h`` is not checked automatically against
-       ``rtl/ogc_defines.vh``.
+   * - Encoder hang under aborts, seen once
+     - One run of ``test-top-abort`` (seed 111) on an intermediate
+       combination of the sequencer and job-queue changes over the earlier
+       DMA stopped at its cycle watchdog, with the encoder holding a codeword
+       write command while the DMA waited for 41 data beats of its previous
+       one. It did not recur on that combination rebuilt, nor on the merged
+       design with seeds 111 and 201 to 206. The cause was not found.
    * - Accuracy conditions
      - ``make accuracy`` measures one code rate (about 1/2) and one LLR step
        (0.5, ``SCALE`` = 0) for each length.
@@ -83,5 +83,39 @@ Weaknesses
    * - Spill ahead of the decode
      - A combining codeword spills its new sums and waits for the write
        response before its slot is full, so its rate recovery takes a few
-       hundred cycles longer than a plain one. The next job's decode overlaps
-       it, except when two combining jobs follow an idle decoder.
+       hundred cycles longer than a plain one. Rate recovery also hands one
+       row at a time to the combining store. The next job's decode overlaps
+       both, except when two combining jobs follow an idle decoder.
+   * - Rate recovery at short codes
+     - Rate recovery averages 4.7 LLRs a cycle at E = 8,192 and N = 1,024,
+       above its target of 4, but 3.6 at N = 256 (``make test-rrec``), where
+       the staging writes dominate.
+   * - Ring held behind a busy context
+     - A ring whose oldest decode waits for a busy combining context is
+       retried every 16 cycles, at the cost of one descriptor-store read. No
+       test measures the delay this adds.
+   * - Proof scope of the pointer tables
+     - ``formal-ptr-llr`` and ``formal-ptr-psum`` prove the pointer-table
+       logic against a model in which every path keeps its own copy, by
+       k-induction at depth 6 with ``MAX_L`` = 4. They do not cover the RAM
+       datapath or the tree schedule, which the decoder unit tests cover.
+       At L = 4 both partial-sum stores are flops, so the one-access-per-bank
+       assertion sees a RAM store only at L = 8.
+   * - Expected values of the combining unit test
+     - ``test-comb`` and ``test-comb-rand`` compute the expected sums and
+       context states in the testbench. The top-level combining tests take
+       theirs from the reference model.
+   * - Combining checks not run
+     - The byte layout of the stored sums in memory is not checked, a
+       ``COMB_TIMEOUT`` of 0xFFFF is not run, and the 40-cycle window after a
+       slot tick is not probed. The ``CYCLES`` of a segmented job is checked
+       against a range (1.5 to 2.5 times a one-codeword job of the same
+       code), not against a model value. ``test-top-comb-tick-wrap`` is left
+       out of ``make coverage`` because of its length.
+   * - Races hit by chance
+     - ``test-top-queue-word`` and ``test-top-queue-counters`` meet an abort
+       and a fetch on one RAM word, and counter events in one cycle, by
+       timing spread rather than by forcing the cycle, because the cycle is
+       not visible at the ports. ``test-jobq`` forces both at the unit level.
+       ``test-top-dma-small`` moves decode buffers only, since the small build
+       has no encoder.

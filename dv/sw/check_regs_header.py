@@ -118,7 +118,7 @@ for _name in ("OGC_K_W", "OGC_POS_W", "OGC_E_MAX", "OGC_DEC_A_MIN", "OGC_DEC_A_M
               "OGC_DCI_A_MAX", "OGC_BCH_A", "OGC_DEC_NMAX_LOG2", "OGC_ENC_NMAX_LOG2", "OGC_NPC"):
     RTL_ONLY[_name] = "code parameter or validation limit, not a register or memory layout"
 for _name in ("OGC_RM_REPEAT", "OGC_RM_PUNCTURE", "OGC_RM_SHORTEN", "OGC_CC_SLOT0", "OGC_CC_SLOT1",
-              "OGC_CC_ENC"):
+              "OGC_CC_ENC", "OGC_COMB_END_RELEASE", "OGC_COMB_END_FREE", "OGC_COMB_END_KEEP"):
     RTL_ONLY[_name] = "internal mode or requester code"
 for _name in ("OGC_LLR_IN_W", "OGC_LLR_CH_W", "OGC_LLR_CH_MAX", "OGC_LLR_W", "OGC_LLR_MAX", "OGC_PM_W",
               "OGC_PM_MAX", "OGC_LEAF_FROZEN", "OGC_LEAF_INFO", "OGC_LEAF_PC", "OGC_CHAN_ROWS",
