@@ -26,7 +26,8 @@ UNITS = [
     ("jobq", r"rtl/jobq/\w+\.v", "test-jobq test-jobq-small"),
     ("jobq", r"rtl/top/ogc_regs\.v", "test-jobq test-jobq-small"),
     ("rrec", r"rtl/rrec/\w+\.v", "test-rrec"),
-    ("seq", r"rtl/seq/\w+\.v", "test-top-dec-mix test-top-enc-mix"),
+    ("comb", r"rtl/comb/\w+\.v", "test-comb test-comb-rand"),
+    ("seq", r"rtl/seq/\w+\.v", "test-top-dec-mix test-top-enc-mix test-top-errors-small test-top-comb-faults"),
 ]
 
 CONTROL_WORDS = re.compile(
@@ -260,6 +261,10 @@ def main():
     parser.add_argument("--table", default=TABLE)
     parser.add_argument("--drop", nargs="*", default=[],
                         help="ids to take out because they do not build or their line is gone")
+    parser.add_argument("--add", type=int, default=0,
+                        help="rows to add beyond the table's size, half of them control")
+    parser.add_argument("--units", nargs="*", default=[],
+                        help="units that the added rows come from")
     args = parser.parse_args()
 
     # Keep earlier rows, so a new draw only adds
@@ -272,15 +277,19 @@ def main():
         need[row["class"]] -= 1
     next_id = 1 + max([int(row["id"][1:]) for row in read_table(args.table)] + [0])
 
-    # Walk the shuffled lines and fill each class
+    # Walk the shuffled lines and fill each class, then the added rows
     pool = candidates(args.root)
     print(f"[draw] {len(pool)} candidate lines, seed {SEED}")
+    need["control"] += args.add // 2
+    need["data"] += args.add - args.add // 2
     for entry in shuffled(pool):
         if need["control"] <= 0 and need["data"] <= 0:
             break
         path, text = entry.split("\t", 1)
         kind = classify(text)
         if need[kind] <= 0 or (path, text) in taken:
+            continue
+        if args.units and unit_of(path)[0] not in args.units:
             continue
         operator, new = pick_operator(path, text)
         if operator is None:
