@@ -196,6 +196,12 @@ Tests
        enabled at random, and a descriptor posted while its ring is disabled
        must not be fetched until the ring is enabled again.
      - found, not found, ring disabled with jobs in flight
+   * - ``test-top-abort-dec``
+     - The same aborts on the directed and random decodes and the
+       segmented and combining jobs of ``landing_switches``, so that aborts
+       reach the sequencer with either slot full, between the two codewords
+       of a segmented job and during a context check.
+     - abort of a decode in every sequencer state
    * - ``test-top-fatal``
      - A completion-record write error: ``FATAL``, interrupt bit 5,
        ``RING_STATUS`` bit 1 on every ring, ``CQ_PROD`` stays, no later record
