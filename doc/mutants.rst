@@ -4,8 +4,9 @@ Mutants
 The mutants are deliberate test bugs. Each is a one-line fault in the RTL,
 planted in a copy of the RTL under ``build/mutants/<id>/`` and never in
 ``rtl/`` itself, and the test named for it must fail. The table
-``dv/mutants/mutants.tsv`` holds 30 of them, 15 in control logic and 15 in
-the datapath.
+``dv/mutants/mutants.tsv`` holds 34 of them: the first draw of 30, 15 in
+control logic and 15 in the datapath, and 4 rows of the combining store
+added by a later draw.
 
 Drawing the table
 -----------------
@@ -52,7 +53,9 @@ The table is committed before any run. A row leaves it only when its mutant
 does not build or its line is gone. Run ``python3 dv/mutants/draw.py --drop
 <id> ...`` from the repository root to take such rows out, and the same
 command draws new rows in their place from the current RTL. Earlier rows are
-kept, so a later draw only adds rows.
+kept, so a later draw only adds rows. ``--add N --units U ...`` draws N more
+rows, half of them control, from the named units only, for a unit built
+after the first draw.
 
 Running the mutants
 -------------------
@@ -126,15 +129,16 @@ to write them into the table's status column.
 
 A unit's rows join ``MUTANT_TARGETS`` when its own tests first pass. Every
 unit's rows are in the list now: the decoder core rows name the decoder unit
-tests (``test-dec-l8``, ``test-dec-l4``), and the sequencer rows name the
-top-level job tests.
+tests (``test-dec-l8``, ``test-dec-l4``), the combining-store rows its unit
+tests (``test-comb``, ``test-comb-rand``), and the sequencer rows name
+top-level tests.
 
 Results
 -------
 
 The table's status column holds the result of each row from ``make mutants``
-with ``MUTANT_FLAGS=--update-table``. That run ends with ``29 passed, 0
-failed`` and one waived row, in about 1.5 minutes on 6 parallel jobs.
+with ``MUTANT_FLAGS=--update-table``. That run ends with ``33 passed, 0
+failed`` and one waived row.
 
 .. list-table::
    :header-rows: 1
@@ -142,14 +146,22 @@ failed`` and one waived row, in about 1.5 minutes on 6 parallel jobs.
    * - Result
      - Rows
    * - killed
-     - 27
+     - 31
    * - equivalent (eqy)
      - 2 (m03, m14)
    * - survived, waived
      - 1 (m30)
 
 Row m23 left the table because its line in ``ogc_jobq.v`` was rewritten, and
-m31 was drawn in its place.
+m31 was drawn in its place. Rows m06, m08, m10, m16 and m17 left when the
+job queues, the DMA write engine and the rate-recovery gather were rewritten
+for area, and m32 to m36 were drawn in their place. Rows m37 to m40 were
+drawn from ``rtl/comb/`` once the combining store was built.
+
+Row m33 (``ogc_seq``: the status of a codeword that rate recovery stopped
+reads ``CRC_FAIL``) survived the two job mixes, which hold no decode with a
+read error. The sequencer rows therefore also name ``test-top-errors-small``
+and ``test-top-comb-faults``, and the first of these kills it.
 
 Row m22 (``ogc_enc_core``: the pack buffer's projected level leaves out the
 chunk in flight) survived ``test-enc`` and ``test-enc-rand`` at first.
