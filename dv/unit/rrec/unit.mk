@@ -8,13 +8,20 @@ RREC_FILES := -Irtl -f rtl/common/common.f -f rtl/rrec/rrec.f $(MODELS_V) \
 
 UNIT_TESTS += test-rrec test-rrec-staging-map
 
-test-rrec:
-	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/rrec/rrec_cases.py $(RREC_BUILD) && $(call sim_run,$(RREC_FILES),tb_rrec,1)'
+# Write the cases once, because two tests read them
+RREC_CASES := $(RREC_BUILD)/.written
+$(RREC_CASES): dv/unit/rrec/rrec_cases.py $(wildcard dv/model/ogcmodel/*.py)
+	@mkdir -p $(RREC_BUILD)
+	@$(PYTHON) dv/unit/rrec/rrec_cases.py $(RREC_BUILD) >$(RREC_BUILD)/rrec_cases.log 2>&1 || (tail -5 $(RREC_BUILD)/rrec_cases.log; false)
+	@touch $@
+
+test-rrec: $(RREC_CASES)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(RREC_FILES),tb_rrec,1)
 
 test-rrec-staging-map:
 	@$(RUN_TEST) $@ $(RESULTS) -- $(PYTHON) dv/model/staging_map.py
 
 UNIT_TESTS += test-rrec-random-state
 
-test-rrec-random-state:
-	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/rrec/rrec_cases.py $(RREC_BUILD) && $(call sim_run,$(RREC_FILES) $(call sim_rand_state,7,ogc_rrec),tb_rrec,7)'
+test-rrec-random-state: $(RREC_CASES)
+	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(RREC_FILES) $(call sim_rand_state,7,ogc_rrec),tb_rrec,7)
