@@ -22,8 +22,6 @@ to ``build/coverage/``:
      - Contents
    * - ``default/``, ``small/``, ``unit-<name>/``
      - Verilator builds
-   * - ``jobs/``
-     - Job files written by the reference model (``dv/model/gen_jobs.py``)
    * - ``runs/<test>.log``, ``runs/<test>.dat``
      - Log and coverage data of each run
    * - ``coverage.info``
@@ -49,9 +47,12 @@ The two top-level builds use the parameters of the shipped builds:
      - 0
      - 4
 
-The builds take ``--coverage-line`` and leave toggle coverage off. Verilator
-compiles with ``-j 4`` and the runs go four at a time, so the target never
-takes more than four cores. A run starts from a random state, as in
+The builds take ``--coverage-line`` and leave toggle coverage off. The six
+builds run side by side, two threads each, and their C++ is compiled without
+optimization, because the top-level testbench takes about eight minutes to
+build at ``-Os`` and about one minute at ``-O0``. The runs then go as many at
+a time as the machine has cores. The job files are those of ``make test``,
+written by the reference model into ``build/tb/`` while the builds run. A run starts from a random state, as in
 ``make test``, by ``--x-initial unique`` and ``+verilator+rand+reset+2`` with
 the test's seed.
 
@@ -81,29 +82,26 @@ appear in the figures. The report names these files.
 Runs
 ----
 
-Every top-level test of ``make test`` runs, with its own seed, plusargs and
-job files:
+Every top-level test declared in ``dv/tb/top.mk`` and ``dv/tb/top_queue.mk``
+runs with the build, seed, plusargs and job files of its ``make test``
+target, because both targets come from one declaration (``top_test``). The
+one exception is ``test-top-comb-tick-wrap``, which spends three million
+cycles on slot ticks and is left out for its length.
 
-* on the default build: ``regs``, ``zero``, ``reset``, ``dec-mix``,
-  ``enc-mix``, ``errors``, ``abort``, ``fatal``, ``review``, ``latency`` and
-  ``load``
-* on the small build: ``regs-small``, ``zero-small``, ``reset-small``,
-  ``mix-small`` and ``errors-small``
-
-The unit runs are ``test-dma-*`` (all six), ``test-jobq`` and
+The unit runs are ``test-dma-*`` (all eight), ``test-jobq`` and
 ``test-jobq-random-state`` (default parameters), ``test-prune-l8`` and
 ``test-dec-l8``. The other unit tests are left out. ``test-dec-l4``,
 ``test-prune-l4`` and ``test-jobq-small`` each need one more build of
 parameters that the top-level small build already runs. ``test-enc``,
-``test-froz`` and ``test-rrec`` read their cases from fixed paths in the unit
+``test-froz``, ``test-rrec`` and ``test-comb`` read their cases from the unit
 tests' own build folders, which this target does not write.
 
 Results
 -------
 
 Measured by ``make coverage`` on the RTL of this revision, after the
-exclusions below. From a clean ``build/coverage/`` the run took 388 s on the shared eight-core
-machine, most of it in the six Verilator builds.
+exclusions below. From a clean ``build/coverage/`` the run took 341 s on the
+shared eight-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -113,20 +111,25 @@ machine, most of it in the six Verilator builds.
      - Line coverage
      - Branches
      - Branch coverage
-   * - common
-     - 57
+   * - comb
+     - 235
      - 100.0%
-     - 74
+     - 126
+     - 96.0%
+   * - common
+     - 42
+     - 100.0%
+     - 50
      - 100.0%
    * - dec
-     - 405
+     - 459
      - 100.0%
-     - 502
+     - 564
      - 100.0%
    * - dma
-     - 322
+     - 365
      - 100.0%
-     - 389
+     - 454
      - 100.0%
    * - enc
      - 343
@@ -134,40 +137,37 @@ machine, most of it in the six Verilator builds.
      - 170
      - 96.5%
    * - froz
-     - 644
+     - 569
      - 100.0%
      - 191
-     - 99.0%
-   * - jobq
-     - 336
      - 100.0%
-     - 445
+   * - jobq
+     - 353
+     - 100.0%
+     - 452
      - 100.0%
    * - rrec
-     - 405
-     - 99.0%
-     - 169
-     - 98.8%
-   * - seq
-     - 176
-     - 96.0%
-     - 100
-     - 93.0%
-   * - top
-     - 187
-     - 100.0%
-     - 226
-     - 100.0%
-   * - Total
-     - 2,875
+     - 331
      - 99.4%
-     - 2,266
-     - 99.2%
+     - 151
+     - 98.7%
+   * - seq
+     - 292
+     - 98.3%
+     - 188
+     - 97.3%
+   * - top
+     - 198
+     - 100.0%
+     - 236
+     - 99.6%
+   * - Total
+     - 3,187
+     - 99.6%
+     - 2,582
+     - 99.3%
 
-The requirement of 90% is met in total and in every file. The segmented
-decodes of ``segmented_codewords.jobs`` form ``test-top-seg``, the listed
-known failure, and the coverage runs leave them out. A run with them in the
-``zero`` runs gave the same totals.
+The requirement of 90% is met in total and in every file.
 
 Exclusions
 ----------
@@ -190,8 +190,8 @@ kinds, and none of them holds code that a test fails to reach:
 Lines and branches not reached
 ------------------------------
 
-``build/coverage/missed.txt`` lists them. At this revision they fall in four
-groups.
+``build/coverage/missed.txt`` lists them. At this revision they fall in
+these groups.
 
 .. list-table::
    :header-rows: 1
@@ -200,36 +200,39 @@ groups.
      - Not reached
      - Test that would reach it
    * - seq
-     - Abort of a decode while the front end waits for code construction or
-       for rate recovery to start (``ogc_seq.v`` lines 279 to 295), abort of a
-       decode that holds a full slot and its release (lines 404 to 411), and
-       a front-end report held for one cycle (line 319)
-     - ``test-top-abort`` with decode jobs. It runs the all-zero decodes and
-       random encodes only, so few decodes are in flight when an abort
-       arrives. Adding ``random_decode.jobs`` to its job file would reach
-       these.
+     - An abort in the cycle that the front end starts rate recovery
+       (``ogc_seq.v`` lines 438 to 440), a second codeword that stops in the
+       front end (line 399), the combining store not ready for a start (line
+       423), and a skipped first codeword whose status the back end takes for
+       the second half (lines 678 to 680). The join waiting for its write
+       command to be taken (``ogc_rrec_join.v`` line 149).
+     - ``test-top-abort-dec`` reaches the other abort paths of the
+       sequencer. These need an abort or a read error timed to one cycle, or
+       write back-pressure at the end of a decode, which no test arranges.
+   * - comb
+     - The context table waiting for its RAM port while a timeout sweep or a
+       register read holds it (``ogc_comb_table.v`` lines 181 to 209), and a
+       spill command that waits for the DMA (``ogc_comb_engine.v`` line 282)
+     - A context check or a kept context in the cycle of a slot tick or a
+       context read, and a spill behind a busy write engine. ``test-comb``
+       is not run here, and whether it reaches them was not checked.
    * - rrec
-     - Abort while sizing or placing nulls (``ogc_rrec.v`` lines 130 to 138),
-       abort after the last read beat arrived (line 145), and a read error
-       seen before the fetch ends (line 149)
-     - The same abort test with decodes, and ``test-top-errors`` with decode
-       jobs (it runs encodes and invalid jobs on the default build)
+     - Abort while placing nulls (``ogc_rrec.v`` lines 137 and 138), abort
+       after the last read beat arrived (line 145), and a read error on the
+       last beat seen while the fetch ends (line 149)
+     - ``test-rrec`` covers these phases at the unit level and is not run
+       here.
    * - enc
-     - Abort in the cycle that hands a job to ``ogc_enc_core`` (lines 416 to
-       418), abort while the output write is in flight (line 477), the
-       payload ending before the last read beat (``ogc_enc_front.v`` lines
-       221 to 226), and a flush that waits for the packer
-       (``ogc_enc_pack.v`` lines 126 and 131)
+     - Abort in the cycle that hands a job to ``ogc_enc_core`` (lines 409 to
+       418), the payload ending before the last read beat
+       (``ogc_enc_front.v`` lines 221 to 226), and a flush that waits for the
+       packer (``ogc_enc_pack.v`` lines 126 and 131)
      - ``test-top-abort`` with more aborts timed on encodes. The read case of
        ``ogc_enc_front`` needs an input whose last beat starts after the
        payload, which no job file holds and which was not analysed further.
-   * - froz, seq
-     - A construction whose threshold rank is not found (``ogc_froz.v`` line
-       296), ``ST_DONE`` waiting for the last write (line 392), and the join
-       waiting for the write command (``ogc_rrec_join.v`` line 86)
-     - ``test-froz`` is not run here, and whether it reaches the first two
-       was not checked. The join case needs write back-pressure at the end
-       of a decode, which ``test-top-load`` with a higher ``+mem_stall`` may
-       give.
+   * - top
+     - A counter read in the cycle that a write clears it (``ogc_regs.v``
+       line 343)
+     - A register test that reads and clears one counter back to back.
 
 The suggested tests were not written or run.

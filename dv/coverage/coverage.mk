@@ -3,8 +3,12 @@
 COV_DIR    := $(BUILD)/coverage
 COV_RUNS   := $(COV_DIR)/runs
 COV_BUILDS := default small
+# Compile the C++ without optimization: at -Os the top-level testbench takes
+# eight minutes to build, and unoptimized it builds in about one and runs
+# the short coverage runs about five times slower
 COV_VFLAGS := --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
-              --timescale 1ns/1ps --output-split 30000 --x-initial unique --x-assign unique -j 4 \
+              --timescale 1ns/1ps --output-split 30000 --x-initial unique --x-assign unique -j 2 \
+              -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
               -CFLAGS -DVL_USER_STOP $(abspath dv/coverage/cov_stop.cpp)
 COV_PARAMS_default := -GENABLE_ENC=1 -GENABLE_COMB=1 -GMAX_L=8
 COV_PARAMS_small   := $(TB_SMALL)
@@ -84,8 +88,8 @@ coverage-runs: $(COV_RUN_FILES)
 coverage:
 	@rm -rf $(COV_RUNS) $(COV_DIR)/coverage.info
 	@start=$$(date +%s); \
-	  $(MAKE) --no-print-directory coverage-build && \
-	  $(MAKE) --no-print-directory -k -j4 $(addprefix -o ,$(COV_BINARIES)) coverage-runs; \
+	  $(MAKE) --no-print-directory -j$(NPROC) coverage-build $(TB_MODEL_STAMP) $(TBQ_MODEL_STAMP) && \
+	  $(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix -o ,$(COV_BINARIES)) coverage-runs; \
 	  echo "[coverage] merging $(words $(COV_RUN_FILES)) runs"; \
 	  verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_RUN_FILES) >$(COV_DIR)/merge.log 2>&1 || cat $(COV_DIR)/merge.log; \
 	  $(PYTHON) dv/coverage/report.py --info $(COV_DIR)/coverage.info --runs $(COV_RUNS) \
