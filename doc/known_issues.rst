@@ -65,8 +65,8 @@ Failing tests
        the sequencer starts the decoder on the second codeword of a
        segmented job while the payload join does not hold the first
        codeword's payload. Every completion record and every output byte
-       still matches the model, and the job completes ``ABORTED``. The cause
-       in the sequencer's abort path was not found.
+       still matches what the testbench expects. The cause in the
+       sequencer's abort path was not found.
 
 Weaknesses
 ----------
