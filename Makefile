@@ -11,6 +11,16 @@ PYTHON     ?= python3
 
 include tools/tools.mk
 
+# Write a unit test's cases once, ahead of every run that reads them:
+# $(1) generator script, $(2) output folder
+unit_cases = $(2)/.$(basename $(notdir $(1)))
+define unit_cases_rule
+$(call unit_cases,$(1),$(2)): $(1) $$(wildcard dv/model/ogcmodel/*.py)
+	@mkdir -p $(2)
+	@$$(PYTHON) $(1) $(2) >$(2)/$(basename $(notdir $(1))).log 2>&1 || (tail -5 $(2)/$(basename $(notdir $(1))).log; false)
+	@touch $$@
+endef
+
 UNIT_TESTS :=
 TOP_TESTS  :=
 FORMAL_TARGETS :=

@@ -7,12 +7,9 @@ ENC_FILES := -Irtl -f rtl/common/common.f -f rtl/froz/froz.f -f rtl/enc/enc.f $(
 
 UNIT_TESTS += test-enc test-enc-rand test-enc-backpressure
 
-# Write the cases once, because the three tests read one file
-ENC_CASES := $(ENC_BUILD)/.written
-$(ENC_CASES): dv/unit/enc/enc_cases.py $(wildcard dv/model/ogcmodel/*.py)
-	@mkdir -p $(ENC_BUILD)
-	@$(PYTHON) dv/unit/enc/enc_cases.py $(ENC_BUILD) >$(ENC_BUILD)/enc_cases.log 2>&1 || (tail -5 $(ENC_BUILD)/enc_cases.log; false)
-	@touch $@
+# Write the cases once, because three tests read them
+ENC_CASES := $(call unit_cases,dv/unit/enc/enc_cases.py,$(ENC_BUILD))
+$(eval $(call unit_cases_rule,dv/unit/enc/enc_cases.py,$(ENC_BUILD)))
 
 test-enc: $(ENC_CASES)
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(ENC_FILES) dv/unit/enc/tb_enc.sv,tb_enc,1)

@@ -9,11 +9,8 @@ test-froz-tables:
 	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/froz/table_refs.py $(FROZ_BUILD) && $(call sim_run,-Irtl rtl/froz/ogc_froz_rel_rom.v dv/unit/froz/tb_froz_tables.sv,tb_froz_tables,1)'
 
 # Write the cases once, because two tests read them
-FROZ_CASES := $(FROZ_BUILD)/.froz_cases
-$(FROZ_CASES): dv/unit/froz/froz_cases.py $(wildcard dv/model/ogcmodel/*.py)
-	@mkdir -p $(FROZ_BUILD)
-	@$(PYTHON) dv/unit/froz/froz_cases.py $(FROZ_BUILD) >$(FROZ_BUILD)/froz_cases.log 2>&1 || (tail -5 $(FROZ_BUILD)/froz_cases.log; false)
-	@touch $@
+FROZ_CASES := $(call unit_cases,dv/unit/froz/froz_cases.py,$(FROZ_BUILD))
+$(eval $(call unit_cases_rule,dv/unit/froz/froz_cases.py,$(FROZ_BUILD)))
 
 test-froz: $(FROZ_CASES)
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(FROZ_FILES) dv/unit/froz/tb_froz.sv,tb_froz,1)

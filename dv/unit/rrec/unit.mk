@@ -9,11 +9,8 @@ RREC_FILES := -Irtl -f rtl/common/common.f -f rtl/rrec/rrec.f $(MODELS_V) \
 UNIT_TESTS += test-rrec test-rrec-staging-map
 
 # Write the cases once, because two tests read them
-RREC_CASES := $(RREC_BUILD)/.written
-$(RREC_CASES): dv/unit/rrec/rrec_cases.py $(wildcard dv/model/ogcmodel/*.py)
-	@mkdir -p $(RREC_BUILD)
-	@$(PYTHON) dv/unit/rrec/rrec_cases.py $(RREC_BUILD) >$(RREC_BUILD)/rrec_cases.log 2>&1 || (tail -5 $(RREC_BUILD)/rrec_cases.log; false)
-	@touch $@
+RREC_CASES := $(call unit_cases,dv/unit/rrec/rrec_cases.py,$(RREC_BUILD))
+$(eval $(call unit_cases_rule,dv/unit/rrec/rrec_cases.py,$(RREC_BUILD)))
 
 test-rrec: $(RREC_CASES)
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(RREC_FILES),tb_rrec,1)
