@@ -281,6 +281,11 @@ index`` in its ring. Words 8 to 15 are reserved and ignored.
      - ``SCALE``
      - Decode: LLR sums are shifted right by this amount before saturation
    * - 0
+     - 11
+     - ``ADAPT``
+     - Decode: a codeword whose CRC fails at L below ``MAX_L`` is decoded
+       again at L = ``MAX_L`` (see Adaptive list size)
+   * - 0
      - 13:12
      - ``COMB_OP``
      - Decode: 0 no combining, 1 first transmission, 2 accumulate, 3 invalid
@@ -373,21 +378,31 @@ A completion record is 16 bytes (four words) at ``CQ_BASE + 16 * CQ_PROD``.
      - 26
      - ``SEG``
      - The decode was segmented
+   * - 1
+     - 27
+     - ``RETRY0``
+     - Codeword 0 was decoded a second time at L = ``MAX_L`` (``ADAPT``)
+   * - 1
+     - 28
+     - ``RETRY1``
+     - Codeword 1 of a segmented decode was decoded a second time at L =
+       ``MAX_L`` (``ADAPT``)
    * - 2
      - 31:0
      - ``CYCLES``
      - Decode cycles, from the start of decoding on a full channel buffer to
-       the CRC verdict, summed over the codewords. 0 for encodes and for jobs
-       that never decoded.
+       the CRC verdict, summed over the codewords and, for a codeword that
+       was decoded twice, over both passes. 0 for encodes and for jobs that
+       never decoded.
    * - 3
      - 31:0
      - reserved
      - 0
 
 Other bits of word 1 are 0. A decode that completes ``WRITE_ERR`` keeps its
-CRC flags, ``SEG`` and ``CYCLES``. Records with status ``INVALID``,
-``FETCH_ERR``, ``READ_ERR``, ``ABORTED`` or ``COMB_ERR`` carry ``CRC0``,
-``CRC1`` and ``SEG`` 0.
+CRC flags, ``SEG``, ``RETRY0``, ``RETRY1`` and ``CYCLES``. Records with
+status ``INVALID``, ``FETCH_ERR``, ``READ_ERR``, ``ABORTED`` or ``COMB_ERR``
+carry ``CRC0``, ``CRC1``, ``SEG``, ``RETRY0`` and ``RETRY1`` 0.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -450,7 +465,7 @@ in the shipped builds), and their other bits read as 0.
      - ``BUILD``
      - RO
      - build
-     - Bit 0 ``ENABLE_ENC``, bit 1 ``ENABLE_COMB``, bits 7:4 ``MAX_L``, bits 31:16 register map version (1)
+     - Bit 0 ``ENABLE_ENC``, bit 1 ``ENABLE_COMB``, bits 7:4 ``MAX_L``, bits 31:16 register map version (2)
    * - 0x0010
      - ``IRQ_STATUS``
      - RW1C
@@ -525,7 +540,9 @@ in the shipped builds), and their other bits read as 0.
      - ``LAST_DEC_CYCLES``
      - RO
      - 0
-     - Decode cycles of the latest codeword verdict (one codeword of a segmented job)
+     - Decode cycles of the latest codeword verdict (one codeword of a
+       segmented job). For a codeword decoded twice it is set once, at the
+       second verdict, to the cycles of both passes.
    * - 0x0400 + 8 c
      - ``COMB_CTX_STATE``
      - RO
@@ -591,6 +608,13 @@ in the shipped builds), and their other bits read as 0.
      - RW
      - 0
      - Write bursts answered with an error, all clients
+   * - 0x022C
+     - ``CNT_RETRY``
+     - RW
+     - 0
+     - Codewords decoded a second time at L = ``MAX_L`` (``ADAPT``),
+       counted when the second pass starts. Saturates at 2^32 - 1. A write
+       clears it.
 
 .. list-table:: Interrupt sources
    :header-rows: 1
@@ -648,7 +672,8 @@ Completion
 
 A completion record is written only after every write of its job has been
 answered. ``CQ_PROD`` advances, and interrupt bit 0 is set, after the record's
-own write response. The completion ring is full when ``(CQ_PROD + 1) mod
+own write response. The block has at most one record write outstanding: the
+write of the next record starts only after the response to the previous one. The completion ring is full when ``(CQ_PROD + 1) mod
 size`` equals ``CQ_CONS``. While it is full, completions wait and none is
 dropped. You program ``CQ_BASE`` and ``CQ_LOG2SIZE`` while no job is in the
 block. Software frees records by writing ``CQ_CONS``, and the block sees the
@@ -677,8 +702,51 @@ Errors
      - Completes ``WRITE_ERR``.
    * - Completion-record write answered with an error
      - ``FATAL`` bit 0 and interrupt bit 5 are set, every ring halts
-       (``RING_STATUS`` bit 1) and no further record is written. Only reset
-       recovers.
+       (``RING_STATUS`` bit 1) and no further record is written, because the
+       next record's write starts only after this response. ``CQ_PROD``
+       stays at the failed record. Only reset recovers.
+
+Adaptive list size
+~~~~~~~~~~~~~~~~~~
+
+A decode with ``ADAPT`` set decodes each codeword first at the L of its
+descriptor. When that pass gives a CRC failure and L is below ``MAX_L``, the
+codeword is decoded again from the same channel LLRs at L = ``MAX_L``, with
+no new input read and no new rate recovery. The result of the first pass is
+discarded, and the second pass gives the codeword's CRC flag and payload as
+if the job had asked for L = ``MAX_L``. A codeword whose first pass passes,
+or whose L is already ``MAX_L``, is decoded once, exactly as without
+``ADAPT``. Each codeword of a segmented job is retried on its own, so either,
+both or neither may be decoded twice. In the small build the second pass
+runs at L = 4.
+
+.. list-table:: Fields of a decode with ``ADAPT``
+   :header-rows: 1
+
+   * - Field
+     - Effect
+   * - ``LOG2L``
+     - L of the first pass. With L = ``MAX_L`` there is one pass.
+   * - ``COMB_OP``, ``COMB_CTX``
+     - The combined LLRs are decoded in both passes. The context is read and
+       written once per codeword, stays busy until the final verdict, and is
+       freed on a final CRC pass and kept on a final CRC failure.
+   * - ``IBIL``, ``SCALE``, ``A``, ``E``
+     - As without ``ADAPT``. Validation is unchanged, and ``ADAPT`` makes no
+       descriptor invalid.
+   * - ``OPCODE`` other than decode
+     - ``ADAPT`` is ignored.
+
+``RETRY0`` and ``RETRY1`` of the record mark the codewords that were decoded
+twice. ``CYCLES`` adds the cycles of both passes of such a codeword, each
+counted from its start to its verdict as for a one-pass decode, so the
+cycles between the first verdict and the second start are not counted.
+``CNT_RETRY`` counts every second pass that starts. The channel-buffer slot
+of the codeword stays claimed through the second pass, so the other slot's
+input read and rate recovery go on meanwhile. An abort in either pass, or
+between them, completes the job ``ABORTED`` with the output rule of Abort
+below, and an abort of a segmented job's second codeword behaves the same
+whether or not its first codeword was decoded twice.
 
 Abort
 ~~~~~
@@ -710,6 +778,7 @@ the abort took effect:
      - Unchanged
    * - Running, before its output write has started (code construction,
        input read, rate recovery, a combining check or spill, decoding,
+       either pass of an adaptive decode and the restart between them,
        traceback, encoding)
      - Unchanged
    * - Output write started, or finished with the record not yet written
@@ -728,7 +797,9 @@ Context c keeps the stored 8-bit sums of a transmission in memory at
 at offset 1024.
 A decode with ``COMB_OP`` = 1 overwrites the context. One with ``COMB_OP`` = 2
 adds the stored sums to the new ones (saturating to 8 bits), decodes the
-result and stores it back. An accumulate whose N, E, segmentation or
+result and stores it back. With ``ADAPT``, the context stays busy through the
+second pass, and the job's final CRC result decides whether it is freed or
+kept. An accumulate whose N, E, segmentation or
 ``SCALE`` disagree with the context, or that names an invalid context,
 completes ``COMB_ERR`` before any data moves and leaves the context as it
 was. A job that names a busy context waits for it without holding a

@@ -268,8 +268,8 @@ Registers and job queues
      - ``ogc_jobq`` can take an abort request. ``ogc_regs`` holds a write
        to ``ABORT_REQ`` while it is low.
 
-``ogc_regs`` also takes ``dec_cycles_valid`` (pulse) and ``dec_cycles`` (32)
-from ``ogc_seq``, ``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and
+``ogc_regs`` also takes ``dec_cycles_valid`` (pulse), ``dec_cycles`` (32)
+and ``retry_event`` (pulse as a second pass starts) from ``ogc_seq``, ``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and
 gives ``comb_base``, ``comb_timeout`` and ``slot_tick`` to ``ogc_comb``.
 
 The eight completion counters (``CNT_STATUS``) sit in a 16 × 32 RAM, cleared
@@ -309,8 +309,8 @@ Dispatch and completion
      - Segmented flag, K of one codeword (payload and CRC bits, without
        parity-check bits) and n_PC, from ``ogc_uci_code``. The CRC is CRC11
        when n_PC is 0 and CRC6 when it is 3.
-   * - ``dec_job_log2l``, ``dec_job_ibil``, ``dec_job_scale``
-     - 2, 1, 3
+   * - ``dec_job_log2l``, ``dec_job_ibil``, ``dec_job_scale``, ``dec_job_adapt``
+     - 2, 1, 3, 1
      - Descriptor fields
    * - ``dec_job_comb_op``, ``dec_job_comb_ctx``
      - 2, 5
@@ -372,6 +372,10 @@ behind a busy context is tried again every 16 cycles.
    * - ``dec_done_crc``, ``dec_done_seg``
      - 2, 1
      - CRC pass per codeword, segmented flag
+   * - ``dec_done_retry``
+     - 2
+     - Codeword decoded a second time at ``MAX_L``, per codeword (``RETRY0``,
+       ``RETRY1``). 0 with every status that also carries CRC flags 0.
    * - ``dec_done_cycles``
      - 32
      - Decode cycles

@@ -40,6 +40,7 @@
 `define OGC_D0_LOG2L 5:4
 `define OGC_D0_IBIL 6
 `define OGC_D0_SCALE 10:8
+`define OGC_D0_ADAPT 11
 `define OGC_D0_COMB_OP 13:12
 `define OGC_D0_COMB_CTX 20:16
 // Descriptor word 2
@@ -47,6 +48,16 @@
 `define OGC_D2_E 29:16
 // Descriptor word 3
 `define OGC_D3_RNTI 15:0
+
+// Completion record word 1
+`define OGC_C1_INDEX 7:0
+`define OGC_C1_RING 9:8
+`define OGC_C1_STATUS 19:16
+`define OGC_C1_CRC0 24
+`define OGC_C1_CRC1 25
+`define OGC_C1_SEG 26
+`define OGC_C1_RETRY0 27
+`define OGC_C1_RETRY1 28
 
 // Opcodes
 `define OGC_OP_W 4
@@ -171,6 +182,8 @@
 `define OGC_REG_CNT_DESC_ERR 16'h0220
 `define OGC_REG_CNT_RD_ERR 16'h0224
 `define OGC_REG_CNT_WR_ERR 16'h0228
+`define OGC_REG_CNT_RETRY 16'h022C
+`define OGC_REG_MAP_VERSION 16'd2
 `define OGC_ID_VALUE 32'h4F474353
 
 // Interrupt status bits

@@ -65,6 +65,7 @@
 #define OGC_REG_CNT_FETCH_ERR       0x0220u
 #define OGC_REG_CNT_RD_ERR          0x0224u
 #define OGC_REG_CNT_WR_ERR          0x0228u
+#define OGC_REG_CNT_RETRY           0x022Cu
 #define OGC_CNT_MAX                 0xFFFFFFFFu
 
 /* ID and BUILD */
@@ -77,7 +78,7 @@
 #define OGC_BUILD_MAX_L_MASK        0x000000F0u
 #define OGC_BUILD_VERSION_SHIFT     16u
 #define OGC_BUILD_VERSION_MASK      0xFFFF0000u
-#define OGC_MAP_VERSION             1u
+#define OGC_MAP_VERSION             2u
 
 /* Interrupt sources in IRQ_STATUS and IRQ_MASK */
 #define OGC_IRQ_CPL                 (1u << 0)
@@ -143,6 +144,7 @@
 #define OGC_DESC_W0_IBIL_MASK       0x00000040u
 #define OGC_DESC_W0_SCALE_SHIFT     8u
 #define OGC_DESC_W0_SCALE_MASK      0x00000700u
+#define OGC_DESC_W0_ADAPT           (1u << 11)
 #define OGC_DESC_W0_COMB_OP_SHIFT   12u
 #define OGC_DESC_W0_COMB_OP_MASK    0x00003000u
 #define OGC_DESC_W0_COMB_CTX_SHIFT  16u
@@ -185,6 +187,8 @@
 #define OGC_CPL_W1_CRC0             (1u << 24)
 #define OGC_CPL_W1_CRC1             (1u << 25)
 #define OGC_CPL_W1_SEG              (1u << 26)
+#define OGC_CPL_W1_RETRY0           (1u << 27)
+#define OGC_CPL_W1_RETRY1           (1u << 28)
 #define OGC_CPL_W2_CYCLES           2u
 
 /* Field helpers */
