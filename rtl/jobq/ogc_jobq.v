@@ -72,6 +72,7 @@ module ogc_jobq #(
     output wire [                          1:0] dec_job_log2l,
     output wire                                 dec_job_ibil,
     output wire [                          2:0] dec_job_scale,
+    output wire                                 dec_job_adapt,
     output wire [                          1:0] dec_job_comb_op,
     output wire [                          4:0] dec_job_comb_ctx,
     output wire [               ADDR_WIDTH-1:0] dec_job_in_addr,
@@ -82,6 +83,7 @@ module ogc_jobq #(
     input  wire [            `OGC_STATUS_W-1:0] dec_done_status,
     input  wire [                          1:0] dec_done_crc,
     input  wire                                 dec_done_seg,
+    input  wire [                          1:0] dec_done_retry,
     input  wire [                         31:0] dec_done_cycles,
     output wire                                 dec_abort_valid,
     output wire [               `OGC_JOB_W-1:0] dec_abort_id,
@@ -614,5 +616,8 @@ module ogc_jobq #(
   assign ring_halted     = halted_reg;
   assign ring_fatal      = fatal;
   assign fetch_err_event = command_end && rd_data_err;
+
+  // Adaptive list size, driven once the descriptor store carries the bit
+  assign dec_job_adapt = 1'b0;
 
 endmodule

@@ -20,6 +20,7 @@ module ogc_seq #(
     input  wire [           1:0] dec_job_log2l,
     input  wire                  dec_job_ibil,
     input  wire [           2:0] dec_job_scale,
+    input  wire                  dec_job_adapt,
     input  wire [           1:0] dec_job_comb_op,
     input  wire [           4:0] dec_job_comb_ctx,
     input  wire [ADDR_WIDTH-1:0] dec_job_in_addr,
@@ -34,6 +35,7 @@ module ogc_seq #(
     output wire [`OGC_STATUS_W-1:0] dec_done_status,
     output wire [              1:0] dec_done_crc,
     output wire                     dec_done_seg,
+    output wire [              1:0] dec_done_retry,
     output wire [             31:0] dec_done_cycles,
 
     // Code construction, requester port 0
@@ -135,7 +137,8 @@ module ogc_seq #(
 
     // Decode cycle count to the registers
     output wire        dec_cycles_valid,
-    output wire [31:0] dec_cycles
+    output wire [31:0] dec_cycles,
+    output wire        retry_event
 );
 
   localparam SLOTS = 2;
@@ -486,5 +489,9 @@ module ogc_seq #(
       .dec_cycles_valid(dec_cycles_valid),
       .dec_cycles      (dec_cycles)
   );
+
+  // Adaptive list size, driven once the back end retries
+  assign dec_done_retry = 2'b00;
+  assign retry_event    = 1'b0;
 
 endmodule

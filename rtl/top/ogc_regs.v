@@ -55,6 +55,7 @@ module ogc_regs #(
     input  wire                                 abort_done_event,
     // Decode cycles and bus errors
     input  wire                                 dec_cycles_valid,
+    input  wire                                 retry_event,
     input  wire [                         31:0] dec_cycles,
     input  wire                                 rd_err_event,
     input  wire                                 wr_err_event,

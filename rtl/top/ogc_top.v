@@ -109,6 +109,7 @@ module ogc_top #(
   wire [                 31:0] dec_cycles;
   wire                         rd_err_event;
   wire                         wr_err_event;
+  wire                         retry_event;
   wire [               AW-1:0] comb_base;
   wire [                 15:0] comb_timeout;
   wire                         slot_tick;
@@ -151,6 +152,7 @@ module ogc_top #(
   wire [                  1:0] dec_job_log2l;
   wire                         dec_job_ibil;
   wire [                  2:0] dec_job_scale;
+  wire                         dec_job_adapt;
   wire [                  1:0] dec_job_comb_op;
   wire [                  4:0] dec_job_comb_ctx;
   wire [               AW-1:0] dec_job_in_addr;
@@ -161,6 +163,7 @@ module ogc_top #(
   wire [    `OGC_STATUS_W-1:0] dec_done_status;
   wire [                  1:0] dec_done_crc;
   wire                         dec_done_seg;
+  wire [                  1:0] dec_done_retry;
   wire [                 31:0] dec_done_cycles;
   wire                         dec_abort_valid;
   wire [       `OGC_JOB_W-1:0] dec_abort_id;
@@ -330,6 +333,7 @@ module ogc_top #(
       .abort_done_event(abort_done_event),
       .dec_cycles_valid(dec_cycles_valid),
       .dec_cycles      (dec_cycles),
+      .retry_event     (retry_event),
       .rd_err_event    (rd_err_event),
       .wr_err_event    (wr_err_event),
       .comb_base       (comb_base),
@@ -404,6 +408,7 @@ module ogc_top #(
       .dec_job_log2l   (dec_job_log2l),
       .dec_job_ibil    (dec_job_ibil),
       .dec_job_scale   (dec_job_scale),
+      .dec_job_adapt   (dec_job_adapt),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
@@ -414,6 +419,7 @@ module ogc_top #(
       .dec_done_status (dec_done_status),
       .dec_done_crc    (dec_done_crc),
       .dec_done_seg    (dec_done_seg),
+      .dec_done_retry  (dec_done_retry),
       .dec_done_cycles (dec_done_cycles),
       .dec_abort_valid (dec_abort_valid),
       .dec_abort_id    (dec_abort_id),
@@ -519,6 +525,7 @@ module ogc_top #(
       .dec_job_log2l   (dec_job_log2l),
       .dec_job_ibil    (dec_job_ibil),
       .dec_job_scale   (dec_job_scale),
+      .dec_job_adapt   (dec_job_adapt),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
@@ -531,6 +538,7 @@ module ogc_top #(
       .dec_done_status (dec_done_status),
       .dec_done_crc    (dec_done_crc),
       .dec_done_seg    (dec_done_seg),
+      .dec_done_retry  (dec_done_retry),
       .dec_done_cycles (dec_done_cycles),
       .cc_req_valid    (cc_req_valid[0]),
       .cc_req_ready    (cc_req_ready[0]),
@@ -616,7 +624,8 @@ module ogc_top #(
       .wr_done_valid   (wr_done_valid[`OGC_CLIENT_RES]),
       .wr_done_err     (wr_done_err[`OGC_CLIENT_RES]),
       .dec_cycles_valid(dec_cycles_valid),
-      .dec_cycles      (dec_cycles)
+      .dec_cycles      (dec_cycles),
+      .retry_event     (retry_event)
   );
 
   // Result writer reads nothing
