@@ -868,3 +868,77 @@
     qt_dma_pass("DMA with stalls", decodes, encodes);
     check_status_counters();
   endtask
+
+  // ---------------------------------------------------------------------
+  // Completion-record writes one at a time
+  // ---------------------------------------------------------------------
+
+  // Every write of ID 0 is a completion-record write, so the monitor counts ID 0 alone
+  int     qt_record_open = 0;
+  int     qt_record_open_max = 0;
+  bit     qt_record_offer_flagged = 0;
+  longint qt_record_aws = 0;
+  longint qt_record_fail_addr = -1;
+  longint qt_record_fail_aws = -1;
+  longint qt_record_fail_aw_cycle = 0;
+  longint qt_record_after[$];
+  longint qt_id0_ar_addr[$];
+  int     qt_id0_ar_len[$];
+  longint qt_desc_arrive[4][256];
+  longint qt_last_fetch_cycle = 0;
+
+  // Flag a record write offered while an earlier one awaits its response. An offer in the cycle of that
+  // response counts too, because the next write may start only after the response.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qt_record_open = 0;
+      qt_record_offer_flagged = 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awid == `OGC_CLIENT_JOBQ && qt_record_open > 0 && !qt_record_offer_flagged) begin
+        fail($sformatf("completion-record write to 0x%0h offered while %0d record write%s await%s a response",
+                       longint'(m_axi_awaddr), qt_record_open, qt_record_open == 1 ? "" : "s",
+                       qt_record_open == 1 ? "s" : ""));
+        qt_record_offer_flagged = 1;
+      end
+
+      // Count accepted record writes and note those behind the armed one
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == `OGC_CLIENT_JOBQ) begin
+        qt_record_offer_flagged = 0;
+        qt_record_aws++;
+        if (qt_record_fail_aws >= 0) begin
+          qt_record_after.push_back(longint'(m_axi_awaddr));
+        end else if (longint'(m_axi_awaddr) == qt_record_fail_addr) begin
+          qt_record_fail_aws = qt_record_aws;
+          qt_record_fail_aw_cycle = cycle;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == `OGC_CLIENT_JOBQ && qt_record_open > 0) qt_record_open--;
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == `OGC_CLIENT_JOBQ) qt_record_open++;
+      if (qt_record_open > qt_record_open_max) qt_record_open_max = qt_record_open;
+    end
+  end
+
+  // Note when each descriptor arrives
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qt_id0_ar_addr.delete();
+      qt_id0_ar_len.delete();
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && m_axi_rid == `OGC_CLIENT_JOBQ && m_axi_rlast &&
+          qt_id0_ar_addr.size() > 0) begin
+        for (int r = 0; r < 4; r++) begin
+          if (fetch_area_hi[r] <= fetch_area_lo[r]) continue;
+          for (longint a = qt_id0_ar_addr[0]; a < qt_id0_ar_addr[0] + 16 * (qt_id0_ar_len[0] + 1); a += 64)
+            if (a >= fetch_area_lo[r] && a < fetch_area_hi[r])
+              qt_desc_arrive[r][int'((a - fetch_area_lo[r]) / 64)] = cycle;
+        end
+        void'(qt_id0_ar_addr.pop_front());
+        void'(qt_id0_ar_len.pop_front());
+      end
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == `OGC_CLIENT_JOBQ) begin
+        qt_id0_ar_addr.push_back(longint'(m_axi_araddr));
+        qt_id0_ar_len.push_back(int'(m_axi_arlen));
+        qt_last_fetch_cycle = cycle;
+      end
+    end
+  end
