@@ -2708,13 +2708,14 @@ module tb_top #(
         test_load_pass("one ring");
       end
 
-      "queue_boot", "queue_word", "queue_counters", "queue_dma": begin
+      "queue_boot", "queue_word", "queue_counters", "queue_dma", "queue_fatal_next": begin
         load_jobs(jobs_path);
         configure_memory(mem_latency, mem_stall, mem_reorder);
         if (test_name == "queue_boot") test_queue_boot();
         else if (test_name == "queue_word") test_queue_word();
         else if (test_name == "queue_counters") test_queue_counters();
-        else test_queue_dma();
+        else if (test_name == "queue_dma") test_queue_dma();
+        else test_queue_fatal_next();
       end
 
       "abort_fetch": begin

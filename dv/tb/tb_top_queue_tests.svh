@@ -942,3 +942,199 @@
       end
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Completion-record write error with later records ready
+  // ---------------------------------------------------------------------
+
+  int qt_fatal_ready_min = -1;
+
+  // Invalid descriptors and short decodes of the loaded files
+  task automatic qt_fatal_defs(output int invalid[$], output int quick[$]);
+    invalid = {};
+    quick = {};
+    for (int d = 0; d < def_name.size(); d++) begin
+      if (def_status[d] == ST_INVALID) invalid.push_back(d);
+      else if (def_opcode(d) == 1 && def_status[d] == ST_OK && def_comb_op(d) == 0 && def_in_len[d] <= 1100)
+        quick.push_back(d);
+    end
+    $display("[tb] %0d invalid descriptors and %0d short decodes", invalid.size(), quick.size());
+    if (invalid.size() == 0) abort_test("the job files hold no invalid descriptor");
+  endtask
+
+  // Reset the block and set up four rings of 32 and a completion ring of 64 records
+  task automatic qt_fatal_reset(int latency);
+    assert_reset($urandom_range(8, 2));
+    retire_all();
+    for (int s = 0; s < loop_8; s++) status_count[s] = 0;
+    monitor_on = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    u_mem.set_latency(latency);
+    setup_all(6, 5);
+    for (int r = 0; r < loop_4; r++)
+      for (int i = 0; i < loop_256; i++) qt_desc_arrive[r][i] = 0;
+  endtask
+
+  // Check every byte of the completion ring from one slot on against the fill pattern
+  task automatic qt_check_cq_beyond(int first, string what);
+    int size = 1 << cq_log2;
+    int changed = 0;
+    int first_changed = -1;
+    for (int slot = first; slot < size; slot++) begin
+      bit slot_changed = 0;
+      for (int b = 0; b < loop_16; b++) if (u_mem.read_byte(cq_base + 16 * slot + b) != 8'hEE) slot_changed = 1;
+      if (slot_changed) begin
+        changed++;
+        if (first_changed < 0) first_changed = slot;
+      end
+    end
+    check(changed == 0, $sformatf("%s: %0d completion-ring slots from %0d on were written, first slot %0d (word 1 0x%08h)",
+                                  what, changed, first, first_changed,
+                                  first_changed < 0 ? 0 : mem_read_word(cq_base + 16 * first_changed + 4)));
+  endtask
+
+  // One round: short jobs on four rings, the write of record k answered with an error
+  task automatic qt_fatal_round(int round, int k, logic [1:0] resp, int latency, int invalid[$], int quick[$]);
+    int inst;
+    int d;
+    int first_inst;
+    int ready;
+    int extra;
+    int size;
+    longint start;
+    longint halt_seen;
+    logic [31:0] data;
+    logic [31:0] expected_cons;
+    string what = $sformatf("round %0d", round);
+
+    $display("[tb] %s: record %0d answered %s, memory latency %0d", what, k,
+             resp == `OGC_RESP_SLVERR ? "SLVERR" : "DECERR", latency);
+    qt_fatal_reset(latency);
+    reset_counts();
+
+    // Eight jobs a ring, invalid descriptors first so that their records are ready together
+    first_inst = inst_def.size();
+    for (int r = 0; r < loop_4; r++) begin
+      for (int j = 0; j < loop_8; j++) begin
+        if (j >= 5 && quick.size() > 0 && $urandom_range(1, 0)) d = quick[$urandom_range(quick.size() - 1, 0)];
+        else d = invalid[$urandom_range(invalid.size() - 1, 0)];
+        make_instance(d, r, inst);
+        ring_todo[r].push_back(inst);
+        expected_total++;
+      end
+    end
+
+    // Arm the error on record k, then ring every doorbell
+    qt_record_fail_addr = cq_base + 16 * k;
+    qt_record_fail_aws = -1;
+    qt_record_after.delete();
+    add_error_range(qt_record_fail_addr, qt_record_fail_addr + 15, 1, resp, -3);
+    axil_no_delay = 1;
+    for (int r = 0; r < loop_4; r++) post_jobs(r, 256);
+    axil_no_delay = 0;
+
+    // Wait for the failing response
+    start = cycle;
+    while (!fatal_seen && cycle - start < stall_limit) @(posedge clk);
+    if (!fatal_seen) abort_test($sformatf("%s: the write of record %0d was never answered", what, k));
+    $display("[tb] %s: record write accepted at cycle %0d, error response at cycle %0d", what,
+             qt_record_fail_aw_cycle, fatal_cycle);
+
+    // Premise: more finished jobs than records written and the failed one
+    ready = 0;
+    for (int i = first_inst; i < inst_def.size(); i++) begin
+      longint arrived = qt_desc_arrive[inst_ring[i]][inst_index[i]];
+      if (def_status[inst_def[i]] == ST_INVALID && arrived > 0 && arrived + 32 < fatal_cycle) ready++;
+    end
+    $display("[tb] %s: %0d invalid descriptors had arrived 32 cycles before the error response", what, ready);
+    check(ready >= k + 2, $sformatf("%s: only %0d invalid descriptors had arrived before the error on record %0d, so no later record was ready",
+                                    what, ready, k));
+    if (qt_fatal_ready_min < 0 || ready - k - 1 < qt_fatal_ready_min) qt_fatal_ready_min = ready - k - 1;
+
+    // Wait for the halt, then ring a halted ring once more
+    repeat (40) @(posedge clk);
+    for (int r = 0; r < loop_4; r++)
+      axil_expect(ring_reg(r, `OGC_RING_STATUS), 32'h2, 32'h2, $sformatf("%s: RING_STATUS %0d fatal halt", what, r));
+    halt_seen = cycle;
+    extra = $urandom_range(3, 0);
+    for (int j = 0; j < loop_4; j++) begin
+      make_instance(invalid[$urandom_range(invalid.size() - 1, 0)], extra, inst);
+      ring_todo[extra].push_back(inst);
+      expected_total++;
+    end
+    post_jobs(extra, 4);
+
+    // The block stays quiet on the completion ring
+    repeat (4000) @(posedge clk);
+    check(qt_record_fail_aws >= 0, $sformatf("%s: no write of record %0d at 0x%0h was seen", what, k,
+                                             qt_record_fail_addr));
+    check(qt_record_after.size() == 0,
+          $sformatf("%s: %0d completion-record writes accepted after the failed one, first at 0x%0h (slot %0d)",
+                    what, qt_record_after.size(), qt_record_after.size() > 0 ? qt_record_after[0] : 0,
+                    qt_record_after.size() > 0 ? (qt_record_after[0] - cq_base) / 16 : 0));
+    check(qt_last_fetch_cycle < halt_seen,
+          $sformatf("%s: descriptor read at cycle %0d, after RING_STATUS showed the fatal halt at cycle %0d", what,
+                    qt_last_fetch_cycle, halt_seen));
+    qt_check_cq_beyond(k, what);
+
+    // Registers after the error
+    axil_expect(`OGC_REG_FATAL, 1, '1, $sformatf("%s: FATAL", what));
+    axil_expect(`OGC_REG_IRQ_STATUS, 32'h20, 32'h20, $sformatf("%s: IRQ_STATUS bit 5", what));
+    axil_expect(`OGC_REG_CQ_PROD, k, '1, $sformatf("%s: CQ_PROD stays at the failed record", what));
+    for (int r = 0; r < loop_4; r++)
+      axil_expect(ring_reg(r, `OGC_RING_STATUS), 32'h2, 32'h2, $sformatf("%s: RING_STATUS %0d after the quiet time",
+                                                                          what, r));
+
+    // Records before k, then each ring's consumer index at its oldest job without a record
+    collect();
+    check(completed == k, $sformatf("%s: %0d records collected, expected %0d", what, completed, k));
+    for (int r = 0; r < loop_4; r++) begin
+      size = 1 << ring_log2[r];
+      expected_cons = ring_open[r].size() > 0 ? inst_index[ring_open[r][0]] : ring_prod[r];
+      axil_expect(ring_reg(r, `OGC_RING_CONS), expected_cons, 32'hFF,
+                  $sformatf("%s: RING_CONS %0d stops at its oldest job without a written record", what, r));
+    end
+    axil_write(`OGC_REG_IRQ_STATUS, 32'h20);
+    axil_expect(`OGC_REG_FATAL, 1, '1, $sformatf("%s: FATAL after clearing its interrupt", what));
+  endtask
+
+  // Recover by reset: a doorbell in the first cycle, then a short clean list on every ring
+  task automatic qt_fatal_recover(int round, int invalid[$], int quick[$]);
+    int inst;
+    int d;
+    bit was_reset;
+    string what = $sformatf("round %0d recovery", round);
+    reset_and_first_cycle($urandom_range(6, 2));
+    reset_counts();
+    for (int j = 0; j < loop_16; j++) begin
+      if (quick.size() > 0 && j % 3 == 2) d = quick[$urandom_range(quick.size() - 1, 0)];
+      else d = invalid[$urandom_range(invalid.size() - 1, 0)];
+      make_instance(d, j % 4, inst);
+      ring_todo[j%4].push_back(inst);
+      expected_total++;
+    end
+    run_jobs(0, was_reset);
+    print_summary(what);
+    axil_expect(`OGC_REG_FATAL, 0, '1, $sformatf("%s: FATAL", what));
+    for (int r = 0; r < loop_4; r++)
+      axil_expect(ring_reg(r, `OGC_RING_STATUS), 0, 32'h3, $sformatf("%s: RING_STATUS %0d", what, r));
+    check_status_counters();
+  endtask
+
+  task automatic test_queue_fatal_next();
+    int invalid[$];
+    int quick[$];
+    int records[6] = '{0, 1, 2, 4, 7, 11};
+    logic [1:0] resp;
+    int latency;
+    qt_fatal_defs(invalid, quick);
+    for (int round = 0; round < 6; round++) begin
+      resp = (round % 2 == 0) ? `OGC_RESP_SLVERR : `OGC_RESP_DECERR;
+      latency = mem_latency + $urandom_range(mem_latency, 0);
+      qt_fatal_round(round, records[round], resp, latency, invalid, quick);
+      qt_fatal_recover(round, invalid, quick);
+    end
+    $display("[tb] fatal rounds: at least %0d finished jobs waited behind the failed record, at most %0d record writes open at once",
+             qt_fatal_ready_min, qt_record_open_max);
+  endtask

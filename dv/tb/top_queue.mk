@@ -25,11 +25,14 @@ seed_queue_counters := 215
 seed_queue_counters_small := 216
 seed_queue_dma := 217
 seed_queue_dma_small := 218
+seed_queue_fatal_next := 219
+seed_queue_fatal_next_small := 220
 
 TBQ_BOOT_JOBS := $(TB_CASES)/invalid_descriptors.jobs $(TB_CASES)/zero_codewords.jobs $(TBQ_JOBS)/queue_heads.jobs $(TBQ_JOBS)/queue_crc_fail.jobs
 TBQ_COUNTER_JOBS := $(TBQ_BOOT_JOBS) $(TBQ_JOBS)/queue_dma.jobs
 TBQ_FAST_MEM := +mem_latency=4 +mem_stall=10 +mem_reorder=1
 TBQ_DMA_MEM := +mem_latency=30 +mem_stall=30 +mem_reorder=1
+TBQ_SLOW_WRITE_MEM := +mem_latency=120 +mem_stall=10 +mem_reorder=1
 
 # Posting, doorbells and aborts in the first cycles after reset, from the random start state
 $(eval $(call top_test,top-queue-boot,default,$(seed_queue_boot),+test=queue_boot $(TBQ_FAST_MEM),$(TBQ_BOOT_JOBS),$(TBQ_MODEL_STAMP)))
@@ -46,3 +49,7 @@ $(eval $(call top_test,top-queue-counters-small,small,$(seed_queue_counters_smal
 # Decode and encode buffers at every byte offset, back to back, with reordering and stalls
 $(eval $(call top_test,top-dma,default,$(seed_queue_dma),+test=queue_dma $(TBQ_DMA_MEM),$(TBQ_JOBS)/queue_dma.jobs,$(TBQ_MODEL_STAMP)))
 $(eval $(call top_test,top-dma-small,small,$(seed_queue_dma_small),+test=queue_dma $(TBQ_DMA_MEM),$(TBQ_JOBS)/queue_dma.jobs,$(TBQ_MODEL_STAMP)))
+
+# A completion-record write answered with an error while later records are ready, then recovery by reset
+$(eval $(call top_test,top-fatal-next,default,$(seed_queue_fatal_next),+test=queue_fatal_next $(TBQ_SLOW_WRITE_MEM),$(TB_BASIC),))
+$(eval $(call top_test,top-fatal-next-small,small,$(seed_queue_fatal_next_small),+test=queue_fatal_next $(TBQ_SLOW_WRITE_MEM),$(TB_BASIC),))
