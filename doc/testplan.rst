@@ -711,6 +711,24 @@ other abort waits for its answer: a job reported found must complete
        beats of two IDs interleaved.
      - ``cp_dma_in_offset``, ``cp_dma_out_offset``, ``cp_dma_e8192``,
        ``cp_dma_read_back_to_back``, ``cp_dma_read_interleave``
+   * - ``test-top-fatal-next``, ``test-top-fatal-next-small``
+     - Six rounds, each from a reset, of eight short jobs on each of the four
+       rings (invalid descriptors first, then some all-zero decodes) with
+       memory latency between 120 and 240 cycles, so that finished jobs
+       wait for their records. The write of record k (k = 0, 1, 2, 4, 7 and
+       11) is answered with ``SLVERR`` or ``DECERR`` in turn. At least k + 2
+       invalid descriptors must have arrived 32 cycles before that response,
+       or the round fails. A doorbell is then rung on a halted ring. For
+       4,000 cycles after the error no completion-record write may be
+       accepted and no descriptor read may start after ``RING_STATUS`` shows
+       the halt. Then ``FATAL``, interrupt bit 5, ``RING_STATUS`` bit 1 of
+       every ring, ``CQ_PROD`` = k, records 0 to k - 1 against their jobs,
+       every completion-ring slot from k on still holding its fill pattern,
+       and ``RING_CONS`` of each ring at its oldest job without a record.
+       A reset with a doorbell in its first cycle and 16 mixed jobs on the
+       four rings follow, with ``FATAL`` and ``RING_STATUS`` clear and the
+       status counters matching the records.
+     - ``cp_fatal``
    * - ``test-regs-header``
      - Compiles ``sw/ogc_regs.h`` with the C compiler into a program that
        prints every value, every helper at every ring, counter and context
@@ -723,6 +741,15 @@ other abort waits for its answer: a job reported found must complete
 
 In the small build the encodes of ``test-top-dma-small`` complete
 ``INVALID``, so only decode buffers are moved there.
+
+Every top-level test also checks that the block has at most one
+completion-record write open. A write of ID 0 that is offered while an
+earlier write of ID 0 has no response yet fails the test, and so does one
+offered in the cycle of that response. Only the job queues use ID 0, and
+their only writes are completion records, so the writes of other clients
+never count. The check is an ``always`` block of
+``dv/tb/tb_top_queue_tests.svh`` and reports through the testbench's error
+count.
 
 The specification does not say whether an abort finds a job that has finished
 and waits to complete in index order. In ``test-top-queue-word`` the block
