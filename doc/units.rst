@@ -269,16 +269,18 @@ Registers and job queues
        to ``ABORT_REQ`` while it is low.
 
 ``ogc_regs`` also takes ``dec_cycles_valid`` (pulse), ``dec_cycles`` (32)
-and ``retry_event`` (pulse as a second pass starts) from ``ogc_seq``, ``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and
-gives ``comb_base``, ``comb_timeout`` and ``slot_tick`` to ``ogc_comb``.
+and ``retry_event`` (pulse as a second pass starts) from ``ogc_seq``,
+``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and gives
+``comb_base``, ``comb_timeout`` and ``slot_tick`` to ``ogc_comb``.
 
 The eight completion counters (``CNT_STATUS``) sit in a 16 × 32 RAM, cleared
 by a sweep of 8 cycles after reset. Each ``cpl_event`` reads its status
 counter and writes it back incremented in the next cycle, so the counters share
 one incrementer. This is safe because a completion has only one status. A
 register read waits while a counter is updated, and a clear of a completion
-counter waits while an increment is written. The three error counters can
-count in the same cycle and keep their own incrementers.
+counter waits while an increment is written. The three error counters and
+``CNT_RETRY`` sit in flops. Their events can fall in one cycle, so each has
+its own incrementer, and a clear in the cycle of an increment leaves 1.
 
 Context registers are read from ``ogc_comb`` through ``stat_rd_en``
 (pulse), ``stat_rd_ctx`` (5 bits) and ``stat_rd_word`` (1 bit).
@@ -380,6 +382,15 @@ behind a busy context is tried again every 16 cycles.
      - 32
      - Decode cycles
 
+``ADAPT`` is kept in the descriptor store beside ``LOG2L`` and ``SCALE`` and
+is offered as ``dec_job_adapt`` with the other fields. It plays no part in
+validation. ``ogc_jobq_cpl`` keeps each engine result in a store of 16 words
+of 41 bits (cycles, status, the two CRC flags, ``SEG`` and the two retry
+bits), written on the ``dec_done`` or ``enc_done`` handshake. An encode
+result stores 0 in every flag. The record takes the CRC, ``SEG`` and retry
+flags from the store only when its status is ``OK``, ``CRC_FAIL`` or
+``WRITE_ERR``, and writes them 0 otherwise.
+
 The encoder has the same pair of interfaces with the prefixes ``enc_job_``
 and ``enc_done_``: ``enc_job_id``, ``enc_job_bch`` (1 for broadcast),
 ``enc_job_a``, ``enc_job_e``, ``enc_job_rnti`` (16), ``enc_job_in_addr``,
@@ -392,9 +403,9 @@ To abort a running job, ``ogc_jobq`` asserts ``dec_abort_valid`` with
 ``dec_abort_id``, and ``enc_abort_valid`` with ``enc_abort_id``. The engine
 completes that job as ``ABORTED`` if it holds it, and ignores the request
 otherwise. Once ``ABORT_STATUS`` has reported a job as found, ``ogc_jobq``
-writes its record as ``ABORTED`` with both CRC flags 0, whatever status the
-engine returns, because the engine may finish the job before the request
-reaches it.
+writes its record as ``ABORTED`` with the CRC, ``SEG`` and retry flags 0,
+whatever status the engine returns, because the engine may finish the job
+before the request reaches it.
 
 ``ogc_enc`` holds at most three jobs: one whose payload is fetched and whose
 code is constructed, one that is encoded and written, and one whose write

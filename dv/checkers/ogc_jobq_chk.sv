@@ -30,6 +30,7 @@ module ogc_jobq_chk #(
     input wire [          10:0] dec_job_a,
     input wire [          13:0] dec_job_e,
     input wire [ADDR_WIDTH-1:0] dec_job_in_addr,
+    input wire                  dec_job_adapt,
     input wire [           1:0] dec_job_comb_op,
     input wire [           4:0] dec_job_comb_ctx,
     input wire [          31:0] comb_busy,
@@ -143,6 +144,8 @@ module ogc_jobq_chk #(
       dec_job_e
   ) && $stable(
       dec_job_in_addr
+  ) && $stable(
+      dec_job_adapt
   ));
   a_enc_job_stable :
   assert property (enc_job_valid && !enc_job_ready |=> enc_job_valid && $stable(

@@ -309,10 +309,11 @@ module ogc_jobq #(
   end
 
   // Store descriptor fields beat by beat
-  wire [45:0] desc_low = {
+  wire [46:0] desc_low = {
     rd_data[96+:16],
     rd_data[64+16+:`OGC_E_W],
     rd_data[64+:`OGC_A_W],
+    rd_data[`OGC_D0_ADAPT],
     rd_data[`OGC_D0_SCALE],
     rd_data[`OGC_D0_LOG2L]
   };
@@ -374,6 +375,7 @@ module ogc_jobq #(
       .dec_job_log2l   (dec_job_log2l),
       .dec_job_ibil    (dec_job_ibil),
       .dec_job_scale   (dec_job_scale),
+      .dec_job_adapt   (dec_job_adapt),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
@@ -397,9 +399,9 @@ module ogc_jobq #(
   wire dec_done_fire = dec_done_valid && dec_done_ready;
   wire enc_done_fire = enc_done_valid && enc_done_ready;
   wire [JOB_W-1:0] done_id = dec_done_fire ? dec_done_id : enc_done_id;
-  wire [38:0] done_result = dec_done_fire ?
-      {dec_done_seg, dec_done_crc, dec_done_status, dec_done_cycles} :
-      {3'd0, enc_done_status, 32'd0};
+  wire [40:0] done_result = dec_done_fire ?
+      {dec_done_retry, dec_done_seg, dec_done_crc, dec_done_status, dec_done_cycles} :
+      {5'd0, enc_done_status, 32'd0};
 
   // Completion writer
   wire [2*JOBS-1:0] entry_state_flat;
@@ -616,8 +618,5 @@ module ogc_jobq #(
   assign ring_halted     = halted_reg;
   assign ring_fatal      = fatal;
   assign fetch_err_event = command_end && rd_data_err;
-
-  // Adaptive list size, driven once the descriptor store carries the bit
-  assign dec_job_adapt = 1'b0;
 
 endmodule

@@ -22,7 +22,7 @@ module ogc_jobq_cpl #(
     input  wire [                     31:0] tag_wr_data,
     input  wire                             result_wr_en,
     input  wire [           `OGC_JOB_W-1:0] result_wr_id,
-    input  wire [                     38:0] result_wr_data,
+    input  wire [                     40:0] result_wr_data,
     // Completion ring
     input  wire [           ADDR_WIDTH-1:0] cq_base,
     input  wire [                      3:0] cq_log2size,
@@ -60,7 +60,7 @@ module ogc_jobq_cpl #(
   localparam CQ_W = `OGC_CQ_IDX_W;
   localparam MAX_INFLIGHT = 4;
   localparam FLIGHT_W = JOB_W + `OGC_STATUS_W;
-  localparam RESULT_W = 39;
+  localparam RESULT_W = 41;
 
   reg     [        IDX_W-1:0] next_index_reg      [0:RINGS-1];
   reg     [        IDX_W-1:0] cons_index_reg      [0:RINGS-1];
@@ -263,18 +263,28 @@ module ogc_jobq_cpl #(
   wire [`OGC_STATUS_W-1:0] stage_status = stage_abort_reg ? `OGC_ST_ABORTED :
       stage_fetch_err_reg ? `OGC_ST_FETCH_ERR : stage_invalid_reg ? `OGC_ST_INVALID : result_status;
 
-  // Only a job that reached its verdict keeps its CRC and segment flags
+  // Only a job that reached its verdict keeps its CRC, segment and retry flags
   wire result_flags = (result_status == `OGC_ST_OK) || (result_status == `OGC_ST_CRC_FAIL) ||
                       (result_status == `OGC_ST_WRITE_ERR);
   wire keep_flags = stage_ran_reg && !stage_abort_reg && result_flags;
   wire [1:0] stage_crc = keep_flags ? result_rd_data[36+:2] : 2'd0;
   wire stage_seg = keep_flags && result_rd_data[38];
+  wire [1:0] stage_retry = keep_flags ? result_rd_data[39+:2] : 2'd0;
   wire [31:0] record_word0 = stage_fetch_err_reg ? 32'd0 : tag_rd_data;
   wire [31:0] record_word2 = stage_ran_reg ? result_rd_data[31:0] : 32'd0;
 
-  wire [31:0] record_word1 = {
-    5'd0, stage_seg, stage_crc, 4'd0, stage_status, 6'd0, stage_ring_reg, stage_index_reg
-  };
+  reg [31:0] record_word1;
+  always @(*) begin
+    record_word1                 = 32'd0;
+    record_word1[`OGC_C1_INDEX]  = stage_index_reg;
+    record_word1[`OGC_C1_RING]   = stage_ring_reg;
+    record_word1[`OGC_C1_STATUS] = stage_status;
+    record_word1[`OGC_C1_CRC0]   = stage_crc[0];
+    record_word1[`OGC_C1_CRC1]   = stage_crc[1];
+    record_word1[`OGC_C1_SEG]    = stage_seg;
+    record_word1[`OGC_C1_RETRY0] = stage_retry[0];
+    record_word1[`OGC_C1_RETRY1] = stage_retry[1];
+  end
 
   assign wr_cmd_valid  = rst_n && stage_valid_reg && !cmd_sent_reg;
   // The completion ring is set up while no job is in the block, so its base holds

@@ -11,7 +11,7 @@ module ogc_jobq_dispatch #(
     // Descriptor store, written as the beats arrive
     input  wire                       low_wr_en,
     input  wire [     `OGC_JOB_W-1:0] low_wr_id,
-    input  wire [               45:0] low_wr_data,
+    input  wire [               46:0] low_wr_data,
     input  wire                       high_wr_en,
     input  wire [     `OGC_JOB_W-1:0] high_wr_id,
     input  wire [   2*ADDR_WIDTH+8:0] high_wr_data,
@@ -43,6 +43,7 @@ module ogc_jobq_dispatch #(
     output wire [                1:0] dec_job_log2l,
     output wire                       dec_job_ibil,
     output wire [                2:0] dec_job_scale,
+    output wire                       dec_job_adapt,
     output wire [                1:0] dec_job_comb_op,
     output wire [`OGC_COMB_CTX_W-1:0] dec_job_comb_ctx,
     output wire [     ADDR_WIDTH-1:0] dec_job_in_addr,
@@ -64,13 +65,14 @@ module ogc_jobq_dispatch #(
   localparam RING_W = `OGC_RING_W;
   localparam CTX_W = `OGC_COMB_CTX_W;
   localparam AW = ADDR_WIDTH;
-  localparam LOW_W = 46;
+  localparam LOW_W = 47;
   localparam HIGH_W = 2 * AW + 9;
 
   // Descriptor fields, low word
   localparam LOW_LOG2L = 0;
   localparam LOW_SCALE = 2;
-  localparam LOW_A = 5;
+  localparam LOW_ADAPT = 5;
+  localparam LOW_A = 6;
   localparam LOW_E = LOW_A + `OGC_A_W;
   localparam LOW_RNTI = LOW_E + `OGC_E_W;
 
@@ -305,6 +307,7 @@ module ogc_jobq_dispatch #(
   assign dec_job_id       = dec_id_reg;
   assign dec_job_log2l    = dec_low_reg[LOW_LOG2L+:2];
   assign dec_job_scale    = dec_low_reg[LOW_SCALE+:3];
+  assign dec_job_adapt    = dec_low_reg[LOW_ADAPT];
   assign dec_job_a        = dec_low_reg[LOW_A+:`OGC_A_W];
   assign dec_job_e        = dec_low_reg[LOW_E+:`OGC_E_W];
   assign dec_job_ibil     = dec_high_reg[HIGH_IBIL];

@@ -71,17 +71,17 @@ module ogc_regs #(
     output wire                                 irq
 );
 
-  localparam NUM_ERROR_COUNTERS = 3;
+  localparam NUM_EVENT_COUNTERS = 4;
   localparam CNT_FETCH = 0;
   localparam CNT_RD = 1;
   localparam CNT_WR = 2;
+  localparam CNT_RETRY = 3;
   localparam COUNT_AW = 4;
   // Keep the high base bits below ADDR_WIDTH
   localparam [31:0] HIGH_MASK = (ADDR_WIDTH >= 64) ? 32'hFFFF_FFFF : (ADDR_WIDTH <= 32) ? 32'd0 :
       ~(32'hFFFF_FFFF << (ADDR_WIDTH - 32));
-  localparam [15:0] MAP_VERSION = 16'd1;
   localparam [31:0] BUILD_VALUE = {
-    MAP_VERSION, 8'd0, MAX_L[3:0], 2'b00, ENABLE_COMB[0], ENABLE_ENC[0]
+    `OGC_REG_MAP_VERSION, 8'd0, MAX_L[3:0], 2'b00, ENABLE_COMB[0], ENABLE_ENC[0]
   };
 
   genvar ring;
@@ -118,7 +118,7 @@ module ogc_regs #(
   reg     [                 3:0] ring_log2size_reg    [    0:`OGC_NUM_RINGS-1];
   reg     [ `OGC_RING_IDX_W-1:0] ring_prod_reg        [    0:`OGC_NUM_RINGS-1];
   reg     [  `OGC_NUM_RINGS-1:0] ring_enable_reg;
-  reg     [                31:0] error_count_reg      [0:NUM_ERROR_COUNTERS-1];
+  reg     [                31:0] event_count_reg      [0:NUM_EVENT_COUNTERS-1];
 
   // Completion counters, one RAM word per status
   reg                            count_sweep_reg;
@@ -213,7 +213,7 @@ module ogc_regs #(
         default: begin
           if (word[15:7] == 9'h002 && word[4:0] <= `OGC_RING_STATUS) begin
             decode_select = SEL_RING;
-          end else if (word >= `OGC_REG_CNT_BASE && word <= `OGC_REG_CNT_WR_ERR) begin
+          end else if (word >= `OGC_REG_CNT_BASE && word <= `OGC_REG_CNT_RETRY) begin
             decode_select = SEL_COUNTER;
           end else if (word >= `OGC_REG_COMB_CTX_BASE && word <= `OGC_REG_COMB_CTX_END) begin
             decode_select = SEL_COMB_CTX;
@@ -260,13 +260,13 @@ module ogc_regs #(
     end
   end
 
-  // Select the error counter, without reading past the last one
+  // Select the event counter, without reading past the last one
   reg [31:0] counter_value;
   always @(*) begin
     counter_value = 32'd0;
-    for (index = 0; index < NUM_ERROR_COUNTERS; index = index + 1) begin
+    for (index = 0; index < NUM_EVENT_COUNTERS; index = index + 1) begin
       if (read_counter == index[3:0] + 4'd8) begin
-        counter_value = error_count_reg[index];
+        counter_value = event_count_reg[index];
       end
     end
   end
@@ -500,28 +500,30 @@ module ogc_regs #(
     end
   endgenerate
 
-  // Count the errors
-  reg [NUM_ERROR_COUNTERS-1:0] counter_inc;
+  // Count bus errors and second decode passes, each with its own incrementer
+  // because their events can fall in one cycle
+  reg [NUM_EVENT_COUNTERS-1:0] counter_inc;
   always @(*) begin
     counter_inc[CNT_FETCH] = fetch_err_event;
     counter_inc[CNT_RD]    = rd_err_event;
     counter_inc[CNT_WR]    = wr_err_event;
+    counter_inc[CNT_RETRY] = retry_event;
   end
 
   generate
-    for (counter = 0; counter < NUM_ERROR_COUNTERS; counter = counter + 1) begin : g_counter
+    for (counter = 0; counter < NUM_EVENT_COUNTERS; counter = counter + 1) begin : g_counter
       wire        counter_clear = wr_counter && (write_counter == counter + 8);
-      wire [32:0] counter_sum = {1'b0, error_count_reg[counter]} + 33'd1;
+      wire [32:0] counter_sum = {1'b0, event_count_reg[counter]} + 33'd1;
 
       // Saturate where the increment carries out. The clear is applied last,
       // off the adder path, and an increment with it counts 1.
       always @(posedge clk) begin
         if (!rst_n) begin
-          error_count_reg[counter] <= 32'd0;
+          event_count_reg[counter] <= 32'd0;
         end else if (counter_clear) begin
-          error_count_reg[counter] <= {31'd0, counter_inc[counter]};
+          event_count_reg[counter] <= {31'd0, counter_inc[counter]};
         end else if (counter_inc[counter] && !counter_sum[32]) begin
-          error_count_reg[counter] <= counter_sum[31:0];
+          event_count_reg[counter] <= counter_sum[31:0];
         end
       end
     end

@@ -10,12 +10,14 @@ module jobq_engine_model #(
     output logic          job_ready,
     input  logic [   3:0] job_id,
     input  logic [AW-1:0] job_in_addr,
+    input  logic          job_adapt,
     output logic          done_valid,
     input  logic          done_ready,
     output logic [   3:0] done_id,
     output logic [   3:0] done_status,
     output logic [   1:0] done_crc,
     output logic          done_seg,
+    output logic [   1:0] done_retry,
     output logic [  31:0] done_cycles,
     input  logic          abort_valid,
     input  logic [   3:0] abort_id
@@ -38,6 +40,7 @@ module jobq_engine_model #(
     int unsigned     id;
     longint unsigned addr;
     longint unsigned due;
+    bit              adapt;
     bit              aborted;
   } run_t;
 
@@ -48,7 +51,16 @@ module jobq_engine_model #(
   function automatic logic [3:0] status_of(longint unsigned addr);
     if (addr[11:8] == 4'd3) return 4'd1;
     if (addr[11:8] == 4'd5) return 4'd4;
+    if (addr[11:8] == 4'd10) return 4'd5;
+    if (addr[11:8] == 4'd11) return 4'd7;
     return 4'd0;
+  endfunction
+
+  // Codewords decoded twice, from address bits 7:6 of an ADAPT job. They
+  // come with every status but ABORTED, beyond what a decoder gives, so that
+  // the record's masking is seen.
+  function automatic logic [1:0] retry_of(longint unsigned addr, bit adapt);
+    return adapt ? addr[7:6] : 2'd0;
   endfunction
 
   function automatic logic [31:0] cycles_of(longint unsigned addr);
@@ -63,6 +75,7 @@ module jobq_engine_model #(
       done_status <= '0;
       done_crc    <= '0;
       done_seg    <= 1'b0;
+      done_retry  <= '0;
       done_cycles <= '0;
       running.delete();
       cycle <= 0;
@@ -74,6 +87,7 @@ module jobq_engine_model #(
         job.id      = job_id;
         job.addr    = job_in_addr;
         job.due     = cycle + $urandom_range(run_max, run_min);
+        job.adapt   = job_adapt;
         job.aborted = 1'b0;
         foreach (running[i]) begin
           if (running[i].id == job_id)
@@ -111,9 +125,11 @@ module jobq_engine_model #(
           done_valid <= 1'b1;
           done_id <= running[pick].id;
           done_status <= running[pick].aborted ? 4'd6 : status_of(running[pick].addr);
-          done_crc <= running[pick].aborted ? 2'd0 : (status_of(
-              running[pick].addr
-          ) == 4'd0 ? 2'd1 : 2'd0);
+          // CRC pass for OK, and for WRITE_ERR and COMB_ERR to show what the record keeps
+          done_crc <= (running[pick].aborted || status_of(running[pick].addr) == 4'd1 ||
+                       status_of(running[pick].addr) == 4'd4) ? 2'd0 : 2'd1;
+          done_retry <= running[pick].aborted ? 2'd0 :
+              retry_of(running[pick].addr, running[pick].adapt);
           // Odd-numbered jobs report two codewords
           done_seg <= !running[pick].aborted && running[pick].addr[12];
           done_cycles <= running[pick].aborted ? 32'd0 : cycles_of(running[pick].addr);

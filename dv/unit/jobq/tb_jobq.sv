@@ -33,6 +33,8 @@ module tb_jobq;
   localparam logic [15:0] R_CNT_FETCH_ERR = 16'h0220;
   localparam logic [15:0] R_CNT_RD_ERR = 16'h0224;
   localparam logic [15:0] R_CNT_WR_ERR = 16'h0228;
+  localparam logic [15:0] R_CNT_RETRY = 16'h022C;
+  localparam logic [15:0] MAP_VERSION = 16'd2;
 
   function automatic logic [15:0] ring_reg(int ring, int offset);
     return 16'h0100 + 16'(ring * 32 + offset);
@@ -52,7 +54,9 @@ module tb_jobq;
   localparam int S_INVALID = 2;
   localparam int S_FETCH_ERR = 3;
   localparam int S_READ_ERR = 4;
+  localparam int S_WRITE_ERR = 5;
   localparam int S_ABORTED = 6;
+  localparam int S_COMB_ERR = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -151,6 +155,9 @@ module tb_jobq;
   logic [ 1:0] dec_job_npc;
   logic [1:0] dec_job_log2l, dec_job_comb_op;
   logic [2:0] dec_job_scale;
+  logic dec_job_adapt;
+  logic [1:0] dec_done_retry;
+  logic [1:0] enc_done_retry_unused;
   logic [4:0] dec_job_comb_ctx;
   logic [AW-1:0] dec_job_in_addr, dec_job_out_addr;
   logic dec_done_valid, dec_done_ready, dec_done_seg;
@@ -227,6 +234,7 @@ module tb_jobq;
       .abort_done_event(abort_done_event),
       .dec_cycles_valid(dec_cycles_valid),
       .dec_cycles      (dec_cycles),
+      .retry_event     (1'b0),
       .rd_err_event    (1'b0),
       .wr_err_event    (1'b0),
       .comb_base       (comb_base),
@@ -300,6 +308,7 @@ module tb_jobq;
       .dec_job_log2l   (dec_job_log2l),
       .dec_job_ibil    (dec_job_ibil),
       .dec_job_scale   (dec_job_scale),
+      .dec_job_adapt   (dec_job_adapt),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
@@ -310,6 +319,7 @@ module tb_jobq;
       .dec_done_status (dec_done_status),
       .dec_done_crc    (dec_done_crc),
       .dec_done_seg    (dec_done_seg),
+      .dec_done_retry  (dec_done_retry),
       .dec_done_cycles (dec_done_cycles),
       .dec_abort_valid (dec_abort_valid),
       .dec_abort_id    (dec_abort_id),
@@ -367,12 +377,14 @@ module tb_jobq;
       .job_ready  (dec_job_ready),
       .job_id     (dec_job_id),
       .job_in_addr(dec_job_in_addr),
+      .job_adapt  (dec_job_adapt),
       .done_valid (dec_done_valid),
       .done_ready (dec_done_ready),
       .done_id    (dec_done_id),
       .done_status(dec_done_status),
       .done_crc   (dec_done_crc),
       .done_seg   (dec_done_seg),
+      .done_retry (dec_done_retry),
       .done_cycles(dec_done_cycles),
       .abort_valid(dec_abort_valid),
       .abort_id   (dec_abort_id)
@@ -388,12 +400,14 @@ module tb_jobq;
       .job_ready  (enc_job_ready),
       .job_id     (enc_job_id),
       .job_in_addr(enc_job_in_addr),
+      .job_adapt  (1'b0),
       .done_valid (enc_done_valid),
       .done_ready (enc_done_ready),
       .done_id    (enc_done_id),
       .done_status(enc_done_status),
       .done_crc   (enc_done_crc_unused),
       .done_seg   (enc_done_seg_unused),
+      .done_retry (enc_done_retry_unused),
       .done_cycles(enc_done_cycles_unused),
       .abort_valid(enc_abort_valid),
       .abort_id   (enc_abort_id)
@@ -432,6 +446,7 @@ module tb_jobq;
   logic [31:0] a_dec_cycles = '0;
   logic a_rd_err_event = 1'b0;
   logic a_wr_err_event = 1'b0;
+  logic a_retry_event = 1'b0;
   logic [4*AW-1:0] a_ring_base;
   logic [15:0] a_ring_log2size;
   logic [31:0] a_ring_prod;
@@ -502,6 +517,7 @@ module tb_jobq;
       .abort_done_event(a_abort_done_event),
       .dec_cycles_valid(a_dec_cycles_valid),
       .dec_cycles      (a_dec_cycles),
+      .retry_event     (a_retry_event),
       .rd_err_event    (a_rd_err_event),
       .wr_err_event    (a_wr_err_event),
       .comb_base       (a_comb_base),
@@ -636,6 +652,7 @@ module tb_jobq;
     case (which)
       0: a_cpl_event = 1'b1;
       1: a_halt_event = 4'b0001;
+      3: a_retry_event = 1'b1;
       default: a_fetch_err_event = 1'b1;
     endcase
     #1;
@@ -646,6 +663,7 @@ module tb_jobq;
     a_cpl_event = 1'b0;
     a_halt_event = 4'b0000;
     a_fetch_err_event = 1'b0;
+    a_retry_event = 1'b0;
     if (!a_bvalid) fail("alone write with event: no write response after the write cycle");
     @(negedge clk);
     a_bready = 1'b0;
@@ -662,6 +680,8 @@ module tb_jobq;
     int              log2l;
     int              ibil;
     int              scale;
+    bit              adapt;
+    int              retry;
     int              comb_op;
     int              comb_ctx;
     int              rnti;
@@ -677,6 +697,10 @@ module tb_jobq;
 
   job_t jobs[$];
   int ring_order[4][$];
+  // Records of ADAPT decodes whose engine reported retries, by status and by
+  // whether the record kept them, and ABORTED records that carry cycles
+  int retry_records[8][2];
+  int aborted_after_verdict = 0;
   int ring_prod_sw[4];
   int ring_size[4];
   int cq_size;
@@ -724,10 +748,19 @@ module tb_jobq;
   function automatic int engine_status(longint unsigned in_addr);
     if (in_addr[11:8] == 4'd3) return S_CRC_FAIL;
     if (in_addr[11:8] == 4'd5) return S_READ_ERR;
+    if (in_addr[11:8] == 4'd10) return S_WRITE_ERR;
+    if (in_addr[11:8] == 4'd11) return S_COMB_ERR;
     return S_OK;
   endfunction
 
+  // Statuses whose records keep the CRC, segment and retry flags
+  function automatic bit flags_kept(int status);
+    return status == S_OK || status == S_CRC_FAIL || status == S_WRITE_ERR;
+  endfunction
+
   int ctx_override = -1;
+  int adapt_override = -1;
+  int retry_override = -1;
 
   // Place one descriptor in a ring without ringing the doorbell
   task automatic post_job(input int ring, input int opcode, input int a, input int e,
@@ -747,8 +780,12 @@ module tb_jobq;
     job.scale = number % 8;
     job.comb_op = comb_op;
     job.comb_ctx = (ctx_override >= 0) ? ctx_override : number % 32;
+    job.adapt = (adapt_override >= 0) ? adapt_override[0] : (number % 3 != 0);
+    // Codewords the engine model reports decoded twice, carried in address bits 7:6
+    job.retry = (retry_override >= 0) ? retry_override : (number >> 1) & 3;
     job.rnti = (number * 2654435761) & 16'hFFFF;
-    job.in_addr = 64'h00_8000_0000 | (longint'(number) << 12) | (longint'(outcome) << 8) | 64'h3;
+    job.in_addr = 64'h00_8000_0000 | (longint'(number) << 12) | (longint'(outcome) << 8) |
+        (longint'(job.retry) << 6) | 64'h3;
     job.out_addr = 64'h00_C000_0000 | (longint'(number) << 12) | 64'h5;
     job.expect_run = spec_valid(job);
     job.expect_status = job.expect_run ? engine_status(job.in_addr) : S_INVALID;
@@ -760,7 +797,7 @@ module tb_jobq;
     desc = RING_BASE0 + RING_STRIDE * ring + 64 * job.index;
     u_mem.write_word(desc + 0,
                      32'(opcode) | (32'(log2l) << 4) | (32'(job.ibil) << 6) | (32'(job.scale) << 8) |
-                     (32'(comb_op) << 12) | (32'(job.comb_ctx) << 16) | 32'hE000_0080);
+                     (32'(job.adapt) << 11) | (32'(comb_op) << 12) | (32'(job.comb_ctx) << 16) | 32'hE000_0080);
     u_mem.write_word(desc + 4, job.tag);
     u_mem.write_word(desc + 8, 32'(a) | (32'(e) << 16) | 32'hC000_F800);
     u_mem.write_word(desc + 12, 32'(job.rnti) | 32'h5A5A_0000);
@@ -813,6 +850,9 @@ module tb_jobq;
     u_enc.capacity = 2;
     busy_hold = '0;
     ctx_override = -1;
+    adapt_override = -1;
+    retry_override = -1;
+    u_dec.honour_abort = 1;
     cq_size = 1 << cq_log2;
     cq_cons_sw = 0;
     completed_count = 0;
@@ -871,19 +911,25 @@ module tb_jobq;
         fail($sformatf("ring %0d index %0d aborted with cycles 0x%0h", ring, index, w2));
       check_eq($sformatf("ring %0d index %0d crc0", ring, index), w1[24], 0);
       check_eq($sformatf("ring %0d index %0d seg", ring, index), w1[26], 0);
+      check_eq($sformatf("ring %0d index %0d retry", ring, index), w1[28:27], 0);
+      if (w2 != 0) aborted_after_verdict++;
     end else if (job.opcode == 1 && job.expect_run) begin
       check_eq($sformatf("ring %0d index %0d cycles", ring, index), w2,
                job.in_addr[31:0] ^ 32'h5A5A);
       check_eq($sformatf("ring %0d index %0d crc0", ring, index), w1[24],
-               job.expect_status == S_OK);
+               job.expect_status == S_OK || job.expect_status == S_WRITE_ERR);
       check_eq($sformatf("ring %0d index %0d seg", ring, index), w1[26],
-               job.in_addr[12] && job.expect_status != S_READ_ERR);
+               job.in_addr[12] && flags_kept(job.expect_status));
+      check_eq($sformatf("ring %0d index %0d retry", ring, index), w1[28:27],
+               (job.adapt && flags_kept(job.expect_status)) ? job.retry : 0);
+      if (job.adapt && job.retry != 0) retry_records[job.expect_status][w1[28:27] != 0]++;
     end else begin
       check_eq($sformatf("ring %0d index %0d cycles", ring, index), w2, 0);
       check_eq($sformatf("ring %0d index %0d crc0", ring, index), w1[24], 0);
       check_eq($sformatf("ring %0d index %0d seg", ring, index), w1[26], 0);
+      check_eq($sformatf("ring %0d index %0d retry", ring, index), w1[28:27], 0);
     end
-    check_eq("record word 1 reserved bits", w1 & 32'hF8F0_FC00, 0);
+    check_eq("record word 1 reserved bits", w1 & 32'hE0F0_FC00, 0);
     check_eq("record word 3", w3, 0);
     if ((job.expect_status == S_INVALID || job.expect_status == S_FETCH_ERR) && job.dispatched)
       fail($sformatf(
@@ -936,6 +982,7 @@ module tb_jobq;
           fail($sformatf("job %0d is not a valid decode", number));
         if (dec_job_a != jobs[number].a || dec_job_e != jobs[number].e || dec_job_log2l != jobs[number].log2l ||
             dec_job_ibil != jobs[number].ibil || dec_job_scale != jobs[number].scale ||
+            dec_job_adapt != jobs[number].adapt ||
             dec_job_comb_op != jobs[number].comb_op || dec_job_comb_ctx != jobs[number].comb_ctx ||
             dec_job_out_addr != jobs[number].out_addr[AW-1:0] || dec_job_in_addr != jobs[number].in_addr[AW-1:0])
           fail($sformatf("decode job %0d fields differ from its descriptor", number));
@@ -1130,7 +1177,7 @@ module tb_jobq;
     @(negedge clk);
     a_rready = 1'b0;
 
-    alone_expect(R_BUILD, {16'd1, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)},
+    alone_expect(R_BUILD, {MAP_VERSION, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)},
                  "BUILD");
     alone_expect(R_IRQ_STATUS, 0, "IRQ_STATUS");
     alone_expect(R_IRQ_MASK, 0, "IRQ_MASK");
@@ -1151,7 +1198,7 @@ module tb_jobq;
       alone_expect(ring_reg(r, RING_CONS), (32'h4433_2211 >> (8 * r)) & 32'hFF, "RING_CONS");
       alone_expect(ring_reg(r, RING_CTRL), 0, "RING_CTRL");
     end
-    for (int c = 0; c < 11; c++) alone_expect(R_CNT_STATUS + 16'(4 * c), 0, "counter");
+    for (int c = 0; c < 12; c++) alone_expect(R_CNT_STATUS + 16'(4 * c), 0, "counter");
 
     $display("[tb] register file: read/write fields, reserved bits, WSTRB");
     alone_write(R_CQ_BASE_LO, 32'hFFFF_FFFF);
@@ -1195,7 +1242,7 @@ module tb_jobq;
     check_eq("SLVERR read data", value, 0);
     alone_read(16'h0180, value, 2'b10);
     alone_read(16'h011C, value, 2'b10);
-    alone_read(16'h022C, value, 2'b10);
+    alone_read(16'h0230, value, 2'b10);
     alone_read(16'h1000, value, 2'b10);
     alone_read(16'hFFFC, value, 2'b10);
     alone_write(16'h1014, 32'h7F, 4'hF, 2'b10);
@@ -1308,6 +1355,7 @@ module tb_jobq;
     alone_write(R_CNT_STATUS + 16'd20, 32'h0);
     alone_expect(R_CNT_STATUS + 16'd20, 0, "saturated counter clears");
     test_regs_counter_burst();
+    test_regs_retry_counter();
     a_dec_cycles = 32'hCAFE_F00D;
     a_dec_cycles_valid = 1'b1;
     @(negedge clk);
@@ -1325,11 +1373,56 @@ module tb_jobq;
     $display("[tb] register file: read and write in progress together");
     fork
       alone_write(R_COMB_TIMEOUT, 32'h0000_1234);
-      alone_expect(R_BUILD, {16'd1, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)},
+      alone_expect(R_BUILD, {MAP_VERSION, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)},
                    "BUILD during a write");
     join
     alone_expect(R_COMB_TIMEOUT, ENABLE_COMB ? 32'h1234 : 32'h0,
                  "COMB_TIMEOUT after the overlapped write");
+  endtask
+
+  // CNT_RETRY counts second decode passes with its own incrementer, so its
+  // events may fall in the cycles of the error counters' events
+  task automatic test_regs_retry_counter();
+    $display("[tb] register file: CNT_RETRY beside the error counters, clear, saturation");
+    alone_write(R_CNT_RETRY, 32'h0);
+    alone_write(R_CNT_RD_ERR, 32'h0);
+    alone_write(R_CNT_WR_ERR, 32'h0);
+    alone_write(R_CNT_FETCH_ERR, 32'h0);
+    @(negedge clk);
+    for (int n = 0; n < 12; n++) begin
+      a_retry_event = 1'b1;
+      a_rd_err_event = (n % 2 == 0);
+      a_wr_err_event = (n % 3 == 0);
+      a_fetch_err_event = (n % 4 == 0);
+      @(negedge clk);
+    end
+    a_retry_event = 1'b0;
+    a_rd_err_event = 1'b0;
+    a_wr_err_event = 1'b0;
+    a_fetch_err_event = 1'b0;
+    a_retry_event = 1'b1;
+    @(negedge clk);
+    a_retry_event = 1'b0;
+    alone_expect(R_CNT_RETRY, 13, "CNT_RETRY after 13 events, 12 beside error events");
+    alone_expect(R_CNT_RD_ERR, 6, "CNT_RD_ERR beside retry events");
+    alone_expect(R_CNT_WR_ERR, 4, "CNT_WR_ERR beside retry events");
+    alone_expect(R_CNT_FETCH_ERR, 3, "CNT_FETCH_ERR beside retry events");
+    alone_write(R_CNT_RETRY, 32'hFFFF_FFFF);
+    alone_expect(R_CNT_RETRY, 0, "a write clears CNT_RETRY");
+    alone_write_with_event(R_CNT_RETRY, 32'h0, 3);
+    alone_expect(R_CNT_RETRY, 1, "CNT_RETRY clear with increment in the same cycle reads 1");
+    alone_expect(R_CNT_FETCH_ERR, 3, "CNT_FETCH_ERR untouched by the CNT_RETRY clear");
+    // Preset the counter near its limit rather than run 2^32 events
+    @(negedge clk);
+    u_regs_alone.event_count_reg[3] = 32'hFFFF_FFFD;
+    repeat (4) begin
+      a_retry_event = 1'b1;
+      @(negedge clk);
+    end
+    a_retry_event = 1'b0;
+    alone_expect(R_CNT_RETRY, 32'hFFFF_FFFF, "CNT_RETRY saturates");
+    alone_write(R_CNT_RETRY, 32'h0);
+    alone_expect(R_CNT_RETRY, 0, "saturated CNT_RETRY clears");
   endtask
 
   // Completion counters share one incrementer: events on every cycle, on one
@@ -2145,6 +2238,66 @@ module tb_jobq;
       reg_expect(R_CNT_STATUS + 16'(4 * c), expected[c], $sformatf("CNT_STATUS[%0d] after the bursts", c));
   endtask
 
+  // ADAPT reaches the decoder with the other fields, and the retry bits of
+  // engine results reach the records under the CRC flags' masking
+  task automatic test_adapt();
+    int number;
+    int outcomes[5] = '{0, 3, 5, 10, 11};
+    int adapt_offered[2] = '{0, 0};
+    $display("[tb] adaptive list size: ADAPT on decodes and encodes, RETRY bits in the records");
+    system_reset();
+    foreach (retry_records[s]) retry_records[s] = '{0, 0};
+    for (int n = 0; n < 40; n++) begin
+      adapt_override = (n / 5) % 2;
+      retry_override = 1 + (n / 10) % 3;
+      post_job(n % 3, 1, 30 + n, 500, n % 3, 0, outcomes[n % 5], number);
+    end
+    // ADAPT on an encode is ignored
+    adapt_override = 1;
+    retry_override = 3;
+    for (int n = 0; n < 6; n++) post_job(3, 2 + n % 2, 32, 300, 0, 0, 0, number);
+    adapt_override = -1;
+    retry_override = -1;
+    for (int r = 0; r < 4; r++) doorbell(r);
+    run_until_complete(46, 60000, "adaptive list size");
+    foreach (jobs[j]) if (jobs[j].opcode == 1 && jobs[j].dispatched) adapt_offered[jobs[j].adapt]++;
+    $display("[tb] adaptive list size: %0d decodes offered with ADAPT, %0d without",
+             adapt_offered[1], adapt_offered[0]);
+    if (adapt_offered[0] == 0 || adapt_offered[1] == 0)
+      fail("decodes were not offered both with and without ADAPT");
+    foreach (outcomes[i]) begin
+      int status;
+      status = engine_status(64'(outcomes[i]) << 8);
+      $display("[tb] adaptive list size: status %0d, %0d records kept the retry bits, %0d cleared them",
+               status, retry_records[status][1], retry_records[status][0]);
+      if (retry_records[status][0] + retry_records[status][1] == 0)
+        fail($sformatf("no ADAPT decode with retries completed with status %0d", status));
+    end
+    check_counters("adaptive list size");
+
+    $display("[tb] adaptive list size: abort found while the decode runs, the engine still reports retries");
+    system_reset();
+    aborted_after_verdict = 0;
+    u_dec.honour_abort = 0;
+    u_dec.run_min = 3000;
+    u_dec.run_max = 3000;
+    adapt_override = 1;
+    retry_override = 3;
+    for (int n = 0; n < 2; n++) post_job(1, 1, 40, 300, 1, 0, 0, number);
+    adapt_override = -1;
+    retry_override = -1;
+    doorbell(1);
+    while (!jobs[0].dispatched || !jobs[1].dispatched) @(posedge clk);
+    repeat (20) @(posedge clk);
+    abort_and_wait(1, 0, 2);
+    abort_and_wait(1, 1, 2);
+    jobs[0].expect_status = S_ABORTED;
+    jobs[1].expect_status = S_ABORTED;
+    run_until_complete(2, 20000, "adaptive list size, aborts");
+    check_eq("ABORTED records that had an engine result", aborted_after_verdict, 2);
+    check_counters("adaptive list size, aborts");
+  endtask
+
   // Reset in the middle of traffic
   task automatic test_reset_mid_traffic();
     int number;
@@ -2202,6 +2355,7 @@ module tb_jobq;
     test_comb_registers();
     test_comb_busy();
     test_fetch_error_abort();
+    test_adapt();
     if (errors == 0) $display("PASS: tb_jobq, every check passed");
     else $display("FAIL: tb_jobq, %0d errors", errors);
     $finish;
