@@ -78,15 +78,6 @@ Weaknesses
        pins by a via on the M5 track just inside the macro, and it routes
        clean at 35 %, which is its setting. A later netlist can meet such a
        case again, and ``make pnr`` then fails on the DRC count.
-   * - Record offered before a fatal completion-write error
-     - A completion record whose write command is already offered when an
-       earlier record's write is answered with an error is still written,
-       because an offered command is never withdrawn and an accepted one is
-       never cancelled. With ``ogc_dma`` this needs the error response to
-       arrive while the offered command waits for the address of the record
-       before it, a window of a few cycles. ``test-jobq``, whose DMA model
-       stalls commands at random, counted one such record command when its
-       random sequence was shifted by an added case. No test forces it.
    * - Scope of the netlist checks
      - The top-level test and the reset test run at zero delay, so they show
        nothing of timing. The top-level test is one short mix of ten jobs

@@ -391,6 +391,14 @@ result stores 0 in every flag. The record takes the CRC, ``SEG`` and retry
 flags from the store only when its status is ``OK``, ``CRC_FAIL`` or
 ``WRITE_ERR``, and writes them 0 otherwise.
 
+``ogc_jobq_cpl`` has one record write open at a time. While a record's write
+waits for its response, the next finished job is read out of the stores and
+its record is staged, but its write command is offered only in the cycle
+after that response. After a response with an error no command is offered
+again, so a staged record is never written and ``CQ_PROD`` stays at the
+failed record. The record beat follows its own command and is held until it
+is taken.
+
 The encoder has the same pair of interfaces with the prefixes ``enc_job_``
 and ``enc_done_``: ``enc_job_id``, ``enc_job_bch`` (1 for broadcast),
 ``enc_job_a``, ``enc_job_e``, ``enc_job_rnti`` (16), ``enc_job_in_addr``,

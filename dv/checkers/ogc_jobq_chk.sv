@@ -24,6 +24,7 @@ module ogc_jobq_chk #(
     input wire [         127:0] wr_data,
     input wire                  wr_data_last,
     input wire                  wr_done_valid,
+    input wire                  wr_done_err,
     input wire                  dec_job_valid,
     input wire                  dec_job_ready,
     input wire [           3:0] dec_job_id,
@@ -221,6 +222,28 @@ module ogc_jobq_chk #(
   assert property (free_valid |-> entry_state_reg[free_id] == ST_CPL);
   a_no_record_after_fatal :
   assert property (ring_fatal |-> !take_valid);
+
+  // One record write outstanding at most: a command is offered only once the
+  // previous record's response is in, and never after a failed one
+  reg records_open_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      records_open_reg <= 1'b0;
+    end else if (wr_cmd_valid && wr_cmd_ready) begin
+      records_open_reg <= 1'b1;
+    end else if (wr_done_valid) begin
+      records_open_reg <= 1'b0;
+    end
+  end
+
+  a_one_record_open :
+  assert property (wr_cmd_valid |-> !records_open_reg);
+  a_response_owed :
+  assert property (wr_done_valid |-> records_open_reg);
+  a_fatal_on_error :
+  assert property (wr_done_valid && wr_done_err |=> ring_fatal);
+  a_no_command_after_fatal :
+  assert property (ring_fatal |-> !wr_cmd_valid && !wr_data_valid);
 
   genvar entry;
   generate

@@ -58,8 +58,6 @@ module ogc_jobq_cpl #(
   localparam RINGS = `OGC_NUM_RINGS;
   localparam IDX_W = `OGC_RING_IDX_W;
   localparam CQ_W = `OGC_CQ_IDX_W;
-  localparam MAX_INFLIGHT = 4;
-  localparam FLIGHT_W = JOB_W + `OGC_STATUS_W;
   localparam RESULT_W = 41;
 
   reg     [        IDX_W-1:0] next_index_reg      [0:RINGS-1];
@@ -84,6 +82,11 @@ module ogc_jobq_cpl #(
   reg                         stage_abort_reg;
   reg                         stage_ran_reg;
   reg     [         CQ_W-1:0] stage_cq_reg;
+
+  // Record whose write response is due
+  reg                         answer_wait_reg;
+  reg     [        JOB_W-1:0] answer_id_reg;
+  reg     [`OGC_STATUS_W-1:0] answer_status_reg;
 
   integer                     ring_index;
   integer                     job_index;
@@ -133,16 +136,11 @@ module ogc_jobq_cpl #(
   end
 
   wire [RINGS-1:0] ring_grant;
-  wire [2:0] flight_count;
 
-  // The in-flight count limits issue, so the queue never refuses a push
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire flight_ready;
-  wire flight_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The next record is read out and staged while the previous one waits for
+  // its response, and only its command waits
   wire cq_room = (((cq_write + 1'b1) & cq_mask) != cq_cons);
-  wire             issue = !read_reg && !stage_valid_reg && !fatal_reg && cq_room &&
-      (flight_count < MAX_INFLIGHT) && (|ring_request);
+  wire issue = !read_reg && !stage_valid_reg && !fatal_reg && cq_room && (|ring_request);
 
   ogc_arb_rr #(
       .N(RINGS)
@@ -229,9 +227,8 @@ module ogc_jobq_cpl #(
             ring_log2size[4*pick_ring+:4]
         );
       end
-      // Drop a record read out as a completion write fails, so none starts after it
       if (read_reg) begin
-        stage_valid_reg <= !fatal_reg && !(wr_done_valid && wr_done_err);
+        stage_valid_reg <= 1'b1;
         cmd_sent_reg    <= 1'b0;
         data_sent_reg   <= 1'b0;
       end else if (stage_valid_reg) begin
@@ -286,36 +283,39 @@ module ogc_jobq_cpl #(
     record_word1[`OGC_C1_RETRY1] = stage_retry[1];
   end
 
-  assign wr_cmd_valid  = rst_n && stage_valid_reg && !cmd_sent_reg;
+  // Offer a command only with no record write unanswered, and none after a
+  // failed one. A staged record then stays unwritten, which leaves CQ_PROD at
+  // the failed record.
+  assign wr_cmd_valid = rst_n && stage_valid_reg && !cmd_sent_reg && !answer_wait_reg && !fatal_reg;
   // The completion ring is set up while no job is in the block, so its base holds
-  assign wr_cmd_addr   = cq_base + {{(ADDR_WIDTH - CQ_W - 4) {1'b0}}, stage_cq_reg, 4'd0};
-  assign wr_cmd_len    = `OGC_CPL_BYTES;
+  assign wr_cmd_addr = cq_base + {{(ADDR_WIDTH - CQ_W - 4) {1'b0}}, stage_cq_reg, 4'd0};
+  assign wr_cmd_len = `OGC_CPL_BYTES;
   // Offer the record beat only once its command is taken, so no beat goes out unowed
   assign wr_data_valid = rst_n && stage_valid_reg && cmd_sent_reg && !data_sent_reg;
-  assign wr_data       = {32'd0, record_word2, record_word1, record_word0};
-  assign wr_data_last  = 1'b1;
+  assign wr_data = {32'd0, record_word2, record_word1, record_word0};
+  assign wr_data_last = 1'b1;
 
-  // Records whose write response is due
-  wire [FLIGHT_W-1:0] flight_data;
+  // Wait for the response of the record whose command was taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_wait_reg <= 1'b0;
+    end else if (cmd_fire) begin
+      answer_wait_reg <= 1'b1;
+    end else if (wr_done_valid) begin
+      answer_wait_reg <= 1'b0;
+    end
+  end
 
-  ogc_fifo #(
-      .WIDTH(FLIGHT_W),
-      .DEPTH(MAX_INFLIGHT)
-  ) u_flight_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cmd_fire),
-      .in_ready (flight_ready),
-      .in_data  ({stage_id_reg, stage_status}),
-      .out_valid(flight_valid),
-      .out_ready(wr_done_valid),
-      .out_data (flight_data),
-      .count    (flight_count)
-  );
+  always @(posedge clk) begin
+    if (cmd_fire) begin
+      answer_id_reg     <= stage_id_reg;
+      answer_status_reg <= stage_status;
+    end
+  end
 
-  wire [        JOB_W-1:0] done_id = flight_data[FLIGHT_W-1-:JOB_W];
+  wire [        JOB_W-1:0] done_id = answer_id_reg;
   wire [  `OGC_RING_W-1:0] done_ring = entry_ring[done_id*`OGC_RING_W+:`OGC_RING_W];
-  wire [`OGC_STATUS_W-1:0] done_status = flight_data[`OGC_STATUS_W-1:0];
+  wire [`OGC_STATUS_W-1:0] done_status = answer_status_reg;
   wire                     done_ok = wr_done_valid && !wr_done_err && !fatal_reg;
 
   // Advance the indices on the record's own response

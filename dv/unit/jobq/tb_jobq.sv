@@ -1112,12 +1112,23 @@ module tb_jobq;
     end
   end
 
-  // Completion events in consecutive cycles
+  // Completion events in consecutive cycles, and the closest two. With one
+  // record write open at a time none can be consecutive, and the register
+  // test drives the counters' back-to-back case alone.
   int cpl_back_to_back = 0;
+  longint unsigned cpl_gap_min = 0;
+  longint unsigned last_cpl_cycle = 0;
+  bit cpl_seen = 0;
   logic last_cpl_event = 1'b0;
   always @(posedge clk) begin
     last_cpl_event <= rst_n && cpl_event;
     if (rst_n && cpl_event && last_cpl_event) cpl_back_to_back <= cpl_back_to_back + 1;
+    if (rst_n && cpl_event) begin
+      if (cpl_seen && (cpl_gap_min == 0 || cycle - last_cpl_cycle < cpl_gap_min))
+        cpl_gap_min <= cycle - last_cpl_cycle;
+      cpl_seen <= 1;
+      last_cpl_cycle <= cycle;
+    end
   end
 
   // Pulses of the register file alone, counted at the clock
@@ -1146,6 +1157,32 @@ module tb_jobq;
     end else begin
       if (wr_done_valid && wr_done_err) fatal_seen <= 1;
       if (fatal_seen && wr_cmd_valid && wr_cmd_ready) writes_after_fatal <= writes_after_fatal + 1;
+    end
+  end
+
+  // Record writes open on the write port, and what had finished when a
+  // record write was answered with an error
+  int records_open = 0;
+  int records_open_max = 0;
+  int record_commands = 0;
+  int jobs_done_seen = 0;
+  int jobs_done_at_error = -1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      records_open <= 0;
+      records_open_max <= 0;
+      record_commands <= 0;
+      jobs_done_seen <= 0;
+      jobs_done_at_error <= -1;
+    end else begin
+      int open_now;
+      open_now = records_open + (wr_cmd_valid && wr_cmd_ready) - wr_done_valid;
+      records_open <= open_now;
+      if (open_now > records_open_max) records_open_max <= open_now;
+      if (wr_cmd_valid && wr_cmd_ready) record_commands <= record_commands + 1;
+      jobs_done_seen <= jobs_done_seen + (dec_done_valid && dec_done_ready) +
+          (enc_done_valid && enc_done_ready);
+      if (wr_done_valid && wr_done_err && jobs_done_at_error < 0) jobs_done_at_error <= jobs_done_seen;
     end
   end
 
@@ -1879,6 +1916,46 @@ module tb_jobq;
     check_eq("record commands after the failed write response", writes_after_fatal, 0);
   endtask
 
+  // A record write answered with an error while later records are ready: no
+  // further record command, no later record in memory, CQ_PROD at the failed
+  // record, fatal and every ring halted
+  task automatic test_fatal_one_open();
+    int number;
+    logic [31:0] value;
+    localparam int FAILED_SLOT = 2;
+    $display("[tb] completion write error with later records ready: one record write open at a time");
+    system_reset();
+    u_mem.latency_min = 150;
+    u_mem.latency_max = 150;
+    u_mem.wr_err_lo.push_back(CQ_BASE + 16 * FAILED_SLOT);
+    u_mem.wr_err_hi.push_back(CQ_BASE + 16 * FAILED_SLOT + 16);
+    u_dec.run_min = 5;
+    u_dec.run_max = 10;
+    for (int n = 0; n < 10; n++) post_job(n % 2, 1, 40 + n, 400, 1, 0, 0, number);
+    doorbell(0);
+    doorbell(1);
+    repeat (6000) @(posedge clk);
+    $display("[tb] fatal, one open: %0d jobs finished when the failed response came, %0d record commands, at most %0d open",
+             jobs_done_at_error, record_commands, records_open_max);
+    if (jobs_done_at_error < FAILED_SLOT + 3)
+      fail($sformatf("only %0d jobs had finished when the record write failed", jobs_done_at_error));
+    check_eq("record writes open at once", records_open_max, 1);
+    check_eq("record commands, the failed one last", record_commands, FAILED_SLOT + 1);
+    check_eq("record commands after the failed write response", writes_after_fatal, 0);
+    for (int slot = FAILED_SLOT + 1; slot < 10; slot++)
+      check_eq($sformatf("completion slot %0d after the failure", slot), u_mem.read_word(CQ_BASE + 16 * slot + 4),
+               32'hCCCC_CCCC);
+    reg_expect(R_CQ_PROD, FAILED_SLOT, "CQ_PROD stays at the failed record");
+    reg_expect(R_FATAL, 1, "FATAL");
+    for (int r = 0; r < 4; r++) reg_expect(ring_reg(r, RING_STATUS), 2, "fatal halt on every ring");
+    reg_read(R_IRQ_STATUS, value);
+    if (!value[5]) fail("fatal interrupt bit not set");
+    drain_cq();
+    check_eq("records before the failure", completed_count, FAILED_SLOT);
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 30;
+  endtask
+
   task automatic abort_and_wait(input int ring, input int index, input int expected);
     logic [31:0] value;
     int polls = 0;
@@ -2228,9 +2305,10 @@ module tb_jobq;
     for (int n = 0; n < 24; n++) post_job(n % 4, 1, 40, 300, 1, 0, (n % 5 == 4) ? 0 : 3, number);
     for (int r = 0; r < 4; r++) doorbell(r);
     run_until_complete(40, 40000, "CRC failure burst");
-    $display("[tb] counters: %0d completions in the cycle after another",
-             cpl_back_to_back - back_to_back_before);
-    if (cpl_back_to_back == back_to_back_before) fail("no completions in consecutive cycles");
+    $display("[tb] counters: %0d completions in the cycle after another, closest two %0d cycles apart",
+             cpl_back_to_back - back_to_back_before, cpl_gap_min);
+    if (cpl_back_to_back != back_to_back_before)
+      fail("completions in consecutive cycles while one record write may be open");
     for (int c = 0; c < 8; c++) expected[c] = 0;
     foreach (jobs[j]) expected[jobs[j].expect_status]++;
     check_eq("aborted jobs expected", expected[S_ABORTED], aborted);
@@ -2346,6 +2424,7 @@ module tb_jobq;
     test_cq_full();
     test_fetch_error();
     test_fatal();
+    test_fatal_one_open();
     test_abort();
     test_abort_random();
     test_abort_shared_word();
