@@ -213,8 +213,23 @@ def pick_operator(path, text):
     return faults[int(digest, 16) % len(faults)]
 
 
-def candidates(root):
+def changed_lines(root, since):
+    # Take the added lines of the RTL since a revision, comments stripped
+    result = subprocess.run(["git", "-C", root, "diff", "-U0", since, "--", "rtl"],
+                            capture_output=True, text=True, check=True)
+    changed = set()
+    path = None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("+") and path:
+            changed.add((path, strip_comment(line[1:])))
+    return changed
+
+
+def candidates(root, since=None):
     rows = []
+    changed = changed_lines(root, since) if since else None
     for folder, _, names in sorted(os.walk(os.path.join(root, "rtl"))):
         for name in sorted(names):
             path = os.path.relpath(os.path.join(folder, name), root)
@@ -224,6 +239,8 @@ def candidates(root):
             with open(os.path.join(root, path)) as handle:
                 lines = [strip_comment(line) for line in handle]
             for text in lines:
+                if changed is not None and (path, text) not in changed:
+                    continue
                 if lines.count(text) == 1 and is_candidate(text):
                     rows.append(f"{path}\t{text}")
     return rows
@@ -265,6 +282,8 @@ def main():
                         help="rows to add beyond the table's size, half of them control")
     parser.add_argument("--units", nargs="*", default=[],
                         help="units that the added rows come from")
+    parser.add_argument("--since", default=None,
+                        help="draw only lines of the RTL added or changed since this revision")
     args = parser.parse_args()
 
     # Keep earlier rows, so a new draw only adds
@@ -275,11 +294,13 @@ def main():
     need = {"control": PER_CLASS, "data": PER_CLASS}
     for row in table:
         need[row["class"]] -= 1
+    need = {kind: max(count, 0) for kind, count in need.items()}
     next_id = 1 + max([int(row["id"][1:]) for row in read_table(args.table)] + [0])
 
     # Walk the shuffled lines and fill each class, then the added rows
-    pool = candidates(args.root)
-    print(f"[draw] {len(pool)} candidate lines, seed {SEED}")
+    pool = candidates(args.root, args.since)
+    scope = f", changed since {args.since}" if args.since else ""
+    print(f"[draw] {len(pool)} candidate lines{scope}, seed {SEED}")
     need["control"] += args.add // 2
     need["data"] += args.add - args.add // 2
     for entry in shuffled(pool):
