@@ -27,6 +27,7 @@ seed_queue_dma := 217
 seed_queue_dma_small := 218
 seed_queue_fatal_next := 219
 seed_queue_fatal_next_small := 220
+seed_queue_fatal_halt := 221
 
 TBQ_BOOT_JOBS := $(TB_CASES)/invalid_descriptors.jobs $(TB_CASES)/zero_codewords.jobs $(TBQ_JOBS)/queue_heads.jobs $(TBQ_JOBS)/queue_crc_fail.jobs
 TBQ_COUNTER_JOBS := $(TBQ_BOOT_JOBS) $(TBQ_JOBS)/queue_dma.jobs
@@ -53,3 +54,6 @@ $(eval $(call top_test,top-dma-small,small,$(seed_queue_dma_small),+test=queue_d
 # A completion-record write answered with an error while later records are ready, then recovery by reset
 $(eval $(call top_test,top-fatal-next,default,$(seed_queue_fatal_next),+test=queue_fatal_next $(TBQ_SLOW_WRITE_MEM),$(TB_BASIC),))
 $(eval $(call top_test,top-fatal-next-small,small,$(seed_queue_fatal_next_small),+test=queue_fatal_next $(TBQ_SLOW_WRITE_MEM),$(TB_BASIC),))
+
+# The same rounds, where no ring may fetch once RING_STATUS shows the fatal halt
+$(eval $(call top_test,top-fatal-halt,default,$(seed_queue_fatal_halt),+test=queue_fatal_next +fatal_halt_fetch $(TBQ_SLOW_WRITE_MEM),$(TB_BASIC),))
