@@ -720,14 +720,20 @@ other abort waits for its answer: a job reported found must complete
        invalid descriptors must have arrived 32 cycles before that response,
        or the round fails. A doorbell is then rung on a halted ring. For
        4,000 cycles after the error no completion-record write may be
-       accepted and no descriptor read may start after ``RING_STATUS`` shows
-       the halt. Then ``FATAL``, interrupt bit 5, ``RING_STATUS`` bit 1 of
+       accepted. Then ``FATAL``, interrupt bit 5, ``RING_STATUS`` bit 1 of
        every ring, ``CQ_PROD`` = k, records 0 to k - 1 against their jobs,
        every completion-ring slot from k on still holding its fill pattern,
        and ``RING_CONS`` of each ring at its oldest job without a record.
        A reset with a doorbell in its first cycle and 16 mixed jobs on the
        four rings follow, with ``FATAL`` and ``RING_STATUS`` clear and the
-       status counters matching the records.
+       status counters matching the records. The log names every
+       descriptor read that starts after ``RING_STATUS`` shows the halt.
+     - ``cp_fatal``
+   * - ``test-top-fatal-halt``
+     - The rounds of ``test-top-fatal-next`` with ``+fatal_halt_fetch``,
+       which also fails a round in which a descriptor read starts after
+       ``RING_STATUS`` shows the fatal halt. The test fails on the current
+       design (see the known issues).
      - ``cp_fatal``
    * - ``test-regs-header``
      - Compiles ``sw/ogc_regs.h`` with the C compiler into a program that
