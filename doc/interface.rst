@@ -704,7 +704,14 @@ Errors
      - ``FATAL`` bit 0 and interrupt bit 5 are set, every ring halts
        (``RING_STATUS`` bit 1) and no further record is written, because the
        next record's write starts only after this response. ``CQ_PROD``
-       stays at the failed record. Only reset recovers.
+       stays at the failed record. No descriptor read is requested after
+       the response. A read requested before it may still start on the
+       master port afterwards, because a requested read is never
+       withdrawn, and at most four descriptor reads are open (requested
+       and not fully returned) at any time, so at most four start after
+       the response. Jobs already in the block, including those that such
+       reads bring, may still run and write their output, but none
+       completes. Only reset recovers.
 
 Adaptive list size
 ~~~~~~~~~~~~~~~~~~

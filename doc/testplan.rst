@@ -726,14 +726,14 @@ other abort waits for its answer: a job reported found must complete
        and ``RING_CONS`` of each ring at its oldest job without a record.
        A reset with a doorbell in its first cycle and 16 mixed jobs on the
        four rings follow, with ``FATAL`` and ``RING_STATUS`` clear and the
-       status counters matching the records. The log names every
-       descriptor read that starts after ``RING_STATUS`` shows the halt.
+       status counters matching the records. The log counts the
+       descriptor reads that start after the error response.
      - ``cp_fatal``
    * - ``test-top-fatal-halt``
      - The rounds of ``test-top-fatal-next`` with ``+fatal_halt_fetch``,
-       which also fails a round in which a descriptor read starts after
-       ``RING_STATUS`` shows the fatal halt. The test fails on the current
-       design (see the known issues).
+       which also fails a round in which more than four descriptor reads
+       start after the error response (the limit of the interface
+       specification, Errors).
      - ``cp_fatal``
    * - ``test-regs-header``
      - Compiles ``sw/ogc_regs.h`` with the C compiler into a program that

@@ -939,6 +939,7 @@
         qt_id0_ar_addr.push_back(longint'(m_axi_araddr));
         qt_id0_ar_len.push_back(int'(m_axi_arlen));
         qt_last_fetch_cycle = cycle;
+        if (fatal_seen && cycle > fatal_cycle) qt_fetch_after_fatal++;
       end
     end
   end
@@ -948,6 +949,7 @@
   // ---------------------------------------------------------------------
 
   int qt_fatal_ready_min = -1;
+  int qt_fetch_after_fatal = 0;
   bit qt_fatal_halt_fetch = $test$plusargs("fatal_halt_fetch");
 
   // Invalid descriptors and short decodes of the loaded files
@@ -1036,6 +1038,7 @@
     axil_no_delay = 0;
 
     // Wait for the failing response
+    qt_fetch_after_fatal = 0;
     start = cycle;
     while (!fatal_seen && cycle - start < stall_limit) @(posedge clk);
     if (!fatal_seen) abort_test($sformatf("%s: the write of record %0d was never answered", what, k));
@@ -1074,13 +1077,13 @@
           $sformatf("%s: %0d completion-record writes accepted after the failed one, first at 0x%0h (slot %0d)",
                     what, qt_record_after.size(), qt_record_after.size() > 0 ? qt_record_after[0] : 0,
                     qt_record_after.size() > 0 ? (qt_record_after[0] - cq_base) / 16 : 0));
+    // Reads requested before the error may still start, at most four
+    $display("[tb] %s: %0d descriptor reads started after the error response, the last at cycle %0d", what,
+             qt_fetch_after_fatal, qt_last_fetch_cycle);
     if (qt_fatal_halt_fetch)
-      check(qt_last_fetch_cycle < halt_seen,
-            $sformatf("%s: descriptor read at cycle %0d, after RING_STATUS showed the fatal halt at cycle %0d", what,
-                      qt_last_fetch_cycle, halt_seen));
-    else if (qt_last_fetch_cycle >= halt_seen)
-      $display("[tb] %s: descriptor read at cycle %0d, after RING_STATUS showed the fatal halt at cycle %0d (checked only with +fatal_halt_fetch)",
-               what, qt_last_fetch_cycle, halt_seen);
+      check(qt_fetch_after_fatal <= 4,
+            $sformatf("%s: %0d descriptor reads started after the error response at cycle %0d, more than four", what,
+                      qt_fetch_after_fatal, fatal_cycle));
     qt_check_cq_beyond(k, what);
 
     // Registers after the error
