@@ -15,6 +15,9 @@ UNIT_TESTS += test-jobq-random-state
 test-jobq-random-state:
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(JOBQ_SRCS) $(call sim_rand_state,7,ogc_jobq),tb_jobq,7)
 
+# Completion checker, which the formal checks mirror
+JOBQ_SRCS += dv/checkers/ogc_jobq_progress_chk.sv
+
 FORMAL_TARGETS += formal-jobq formal-jobq-found
 
 .PHONY: formal-jobq formal-jobq-found
