@@ -37,9 +37,6 @@ module ogc_jobq_formal #(
     input wire                      dec_done_valid,
     input wire [    `OGC_JOB_W-1:0] dec_done_id,
     input wire [ `OGC_STATUS_W-1:0] dec_done_status,
-    input wire [               1:0] dec_done_crc,
-    input wire                      dec_done_seg,
-    input wire [              31:0] dec_done_cycles,
     input wire [`OGC_COMB_CTXS-1:0] comb_busy,
     input wire                      enc_job_ready,
     input wire                      enc_done_valid,
@@ -54,20 +51,67 @@ module ogc_jobq_formal #(
   localparam CQ_W = `OGC_CQ_IDX_W;
   localparam AW = ADDR_WIDTH;
 
-  // Two rings of four entries and a completion ring of four records
+  // Two rings of four entries and a completion ring of four records. A job
+  // is named by its slot, the ring number above the ring index.
   localparam USED_RINGS = 2;
   localparam SIZE_W = 2;
+  localparam SLOTS = 8;
   localparam [3:0] LOG2SIZE = 4'd2;
 
+  // Ring 1 starts at 0x100, so a read address gives ring and index
+  localparam [RINGS*AW-1:0] RING_BASE = {{(2 * AW) {1'b0}}, 16'h0100, 16'h0000};
+
+  // Record writer timing. A record leaves within RECORD_CYCLES cycles per
+  // ring in use in which the writer does not wait for memory or for room.
+  localparam RECORD_CYCLES = 4;
+  localparam PROGRESS_CYCLES = USED_RINGS * RECORD_CYCLES;
+
+  // Bounds of the deep check: a record-write port is ready after at most
+  // MEM_WAIT cycles of waiting, a response comes within RESP_WAIT cycles of
+  // being owed, and an engine answers within ENGINE_WAIT cycles
+  localparam [1:0] MEM_WAIT = 2'd2;
+  localparam [2:0] RESP_WAIT = 3'd3;
+  localparam [2:0] ENGINE_WAIT = 3'd6;
+  localparam PROGRESS_TOTAL_CYCLES = 20;
+
+  integer r;
+  integer i;
+
+  reg started_reg = 1'b0;
+  always @(posedge clk) started_reg <= 1'b1;
+
+  // Descriptor reads: beats owed and first slot of every read in flight
+  reg [2:0] read_beats_reg[0:7];
+  reg [2:0] read_slot_reg[0:7];
+  reg [2:0] read_count_reg;
+  reg [3:0] beat_reg;
+
+  wire rd_cmd_valid;
+  wire [AW-1:0] rd_cmd_addr;
+  wire [`OGC_DMA_LEN_W-1:0] rd_cmd_len;
+  wire rd_data_ready;
+  wire read_cmd = rd_cmd_valid && rd_cmd_ready;
+  wire read_beat = rd_data_valid && rd_data_ready;
+  wire [2:0] cmd_slot = {rd_cmd_addr[8], rd_cmd_addr[7:6]};
+  wire [4:0] head_beats = {read_beats_reg[0], 2'd0};
+  wire head_last = ({1'b0, beat_reg} + 5'd1 == head_beats);
+  wire [2:0] beat_slot = {read_slot_reg[0][2], read_slot_reg[0][1:0] + beat_reg[3:2]};
+  wire [1:0] beat_in_desc = beat_reg[1:0];
+
   // Descriptor beats from a few free fields. A = 32 and E = 200 pass every
-  // opcode's checks, E = 0 fails them all, and the other fields are 0.
+  // opcode's checks, E = 0 fails them all. The tag and the input address
+  // carry the slot, so records and dispatched jobs name their descriptor.
   wire [`OGC_A_W-1:0] desc_a = `OGC_A_W'd32;
   wire [`OGC_E_W-1:0] desc_e = desc_bad ? `OGC_E_W'd0 : `OGC_E_W'd200;
   wire [31:0] desc_word0 = {
     11'd0, 4'd0, desc_comb_ctx, 2'd0, desc_comb_op, 6'd0, desc_log2l, 2'd0, desc_opcode
   };
+  wire [31:0] desc_tag = {28'd0, 1'b1, beat_slot};
   wire [31:0] desc_word2 = {2'd0, desc_e, 5'd0, desc_a};
-  wire [`OGC_AXI_DATA_W-1:0] rd_data = {32'd0, desc_word2, 32'd0, desc_word0};
+  wire [31:0] desc_word4 = {29'd0, beat_slot};
+  wire [`OGC_AXI_DATA_W-1:0] rd_data = (beat_in_desc == 2'd0) ?
+      {32'd0, desc_word2, desc_tag, desc_word0} :
+      (beat_in_desc == 2'd1) ? {96'd0, desc_word4} : {`OGC_AXI_DATA_W{1'b0}};
 
   wire abort_req_ready;
   wire [31:0] ring_cons;
@@ -81,10 +125,6 @@ module ogc_jobq_formal #(
   wire fetch_err_event;
   wire [1:0] abort_status;
   wire abort_done_event;
-  wire rd_cmd_valid;
-  wire [AW-1:0] rd_cmd_addr;
-  wire [`OGC_DMA_LEN_W-1:0] rd_cmd_len;
-  wire rd_data_ready;
   wire wr_cmd_valid;
   wire [AW-1:0] wr_cmd_addr;
   wire [`OGC_DMA_LEN_W-1:0] wr_cmd_len;
@@ -95,11 +135,13 @@ module ogc_jobq_formal #(
   wire [JOB_W-1:0] dec_job_id;
   wire [1:0] dec_job_comb_op;
   wire [4:0] dec_job_comb_ctx;
+  wire [AW-1:0] dec_job_in_addr;
   wire dec_done_ready;
   wire dec_abort_valid;
   wire [JOB_W-1:0] dec_abort_id;
   wire enc_job_valid;
   wire [JOB_W-1:0] enc_job_id;
+  wire [AW-1:0] enc_job_in_addr;
   wire enc_done_ready;
   wire enc_abort_valid;
   wire [JOB_W-1:0] enc_abort_id;
@@ -114,7 +156,7 @@ module ogc_jobq_formal #(
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
-      .ring_base       ({(RINGS * AW) {1'b0}}),
+      .ring_base       (RING_BASE),
       .ring_log2size   ({RINGS{LOG2SIZE}}),
       .ring_prod       (ring_prod),
       .ring_enable     (ring_enable),
@@ -167,17 +209,19 @@ module ogc_jobq_formal #(
       .dec_job_log2l   (),
       .dec_job_ibil    (),
       .dec_job_scale   (),
+      .dec_job_adapt   (),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_comb_ctx(dec_job_comb_ctx),
-      .dec_job_in_addr (),
+      .dec_job_in_addr (dec_job_in_addr),
       .dec_job_out_addr(),
       .dec_done_valid  (dec_done_valid),
       .dec_done_ready  (dec_done_ready),
       .dec_done_id     (dec_done_id),
       .dec_done_status (dec_done_status),
-      .dec_done_crc    (dec_done_crc),
-      .dec_done_seg    (dec_done_seg),
-      .dec_done_cycles (dec_done_cycles),
+      .dec_done_crc    (2'd0),
+      .dec_done_seg    (1'b0),
+      .dec_done_retry  (2'd0),
+      .dec_done_cycles (32'd0),
       .dec_abort_valid (dec_abort_valid),
       .dec_abort_id    (dec_abort_id),
       .comb_busy       (comb_busy),
@@ -188,7 +232,7 @@ module ogc_jobq_formal #(
       .enc_job_a       (),
       .enc_job_e       (),
       .enc_job_rnti    (),
-      .enc_job_in_addr (),
+      .enc_job_in_addr (enc_job_in_addr),
       .enc_job_out_addr(),
       .enc_done_valid  (enc_done_valid),
       .enc_done_ready  (enc_done_ready),
@@ -199,18 +243,14 @@ module ogc_jobq_formal #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  integer r;
-  integer i;
-
-  reg started_reg = 1'b0;
-  always @(posedge clk) started_reg <= 1'b1;
-
   // Completion records as they leave on the write port
   wire record = wr_data_valid && wr_data_ready;
+  wire [31:0] record_tag = wr_data[31:0];
   wire [IDX_W-1:0] record_index = wr_data[32+:IDX_W];
-  wire [`OGC_RING_W-1:0] record_ring = wr_data[32+IDX_W+:`OGC_RING_W];
+  wire [`OGC_RING_W-1:0] record_ring = wr_data[40+:`OGC_RING_W];
   wire [`OGC_STATUS_W-1:0] record_status = wr_data[48+:`OGC_STATUS_W];
   wire record_aborted = record && (record_status == `OGC_ST_ABORTED);
+  wire [2:0] record_slot = {record_ring[0], record_index[1:0]};
 
   // Software ring state: producer, and the next index whose record is due
   reg [SIZE_W-1:0] prod_reg[0:USED_RINGS-1];
@@ -232,30 +272,41 @@ module ogc_jobq_formal #(
     end
   endgenerate
 
-  // Memory state: descriptor beats owed per read, and records owing a response
-  reg [2:0] read_beats_reg[0:7];
-  reg [2:0] read_count_reg;
-  reg [3:0] beat_reg;
+  // Test whether a slot holds a posted job whose record has not left
+  function slot_posted;
+    input [2:0] slot;
+    begin
+      slot_posted = (slot[1:0] - expect_reg[slot[2]]) < unrecorded[slot[2]];
+    end
+  endfunction
+
+  // Record writes owing a response
   reg [2:0] write_cmds_reg;
   reg [2:0] write_beats_reg;
-
-  wire read_cmd = rd_cmd_valid && rd_cmd_ready;
-  wire read_beat = rd_data_valid && rd_data_ready;
-  wire [4:0] head_beats = {read_beats_reg[0], 2'd0};
-  wire head_last = ({1'b0, beat_reg} + 5'd1 == head_beats);
   wire [2:0] write_owed = (write_cmds_reg < write_beats_reg) ? write_cmds_reg : write_beats_reg;
 
-  // Engine state: jobs held, and those sent an abort
+  // Engine state: jobs held with their slots, and those sent an abort
   reg [JOBS-1:0] dec_held_reg;
   reg [JOBS-1:0] dec_told_reg;
+  reg [2:0] dec_slot_reg[0:JOBS-1];
   reg [JOBS-1:0] enc_held_reg;
   reg [JOBS-1:0] enc_told_reg;
+  reg [2:0] enc_slot_reg[0:JOBS-1];
   reg enc_wait_reg;
   reg [JOB_W-1:0] enc_wait_id_reg;
   reg [`OGC_STATUS_W-1:0] enc_wait_status_reg;
 
+  wire dec_accept = dec_job_valid && dec_job_ready;
+  wire enc_accept = enc_job_valid && enc_job_ready;
+  wire dec_done = dec_done_valid && dec_done_ready;
+  wire enc_done = enc_done_valid && enc_done_ready;
+  wire [2:0] dec_job_slot = dec_job_in_addr[2:0];
+  wire [2:0] enc_job_slot = enc_job_in_addr[2:0];
+  wire [2:0] dec_done_slot = dec_slot_reg[dec_done_id];
+  wire [2:0] enc_done_slot = enc_slot_reg[enc_done_id];
+
   // Combining contexts: busy from the cycle after a claim until some later cycle
-  wire claim = dec_job_valid && dec_job_ready && dec_job_comb_op != 2'd0;
+  wire claim = dec_accept && dec_job_comb_op != 2'd0;
   reg claim_reg;
   reg [4:0] claim_ctx_reg;
   reg [`OGC_COMB_CTXS-1:0] busy_reg;
@@ -271,6 +322,12 @@ module ogc_jobq_formal #(
     claim_ctx_reg <= dec_job_comb_ctx;
   end
 
+  // Life of every slot, each bit cleared by the slot's record
+  reg [SLOTS-1:0] fetched_reg;
+  reg [SLOTS-1:0] dispatched_reg;
+  reg [SLOTS-1:0] answered_reg;
+  wire commit_beat = read_beat && beat_in_desc == 2'd2;
+
   // Abort bookkeeping
   reg abort_pending_reg;
   reg abort_ring_reg;
@@ -279,12 +336,29 @@ module ogc_jobq_formal #(
   reg abort_recorded_reg;
   reg abort_recorded_ok_reg;
   reg abort_recorded_unflagged_reg;
-  reg [USED_RINGS*4-1:0] found_reg;
+  reg [SLOTS-1:0] found_reg;
+  reg [SLOTS-1:0] found_waiting_reg;
+  reg [SLOTS-1:0] found_running_reg;
 
   wire abort_hits_record = abort_pending_reg && record && record_ring == {1'b0, abort_ring_reg} &&
       record_index == abort_index_reg;
   wire [2:0] abort_slot = {abort_ring_reg, abort_index_reg[1:0]};
-  wire [2:0] record_slot = {record_ring[0], record_index[1:0]};
+  wire abort_found = abort_done_event && abort_pending_reg && abort_status == 2'd2 &&
+      !abort_recorded_reg && !abort_hits_record;
+
+  // Progress: cycles since the oldest unrecorded job of a ring was answered,
+  // all of them and those in which the writer does not wait
+  wire writer_waits = ring_fatal || !dut.u_cpl.cq_room || (wr_cmd_valid && !wr_cmd_ready) ||
+      (wr_data_valid && !wr_data_ready) || (write_beats_reg != 3'd0);
+  reg [4:0] progress_reg[0:USED_RINGS-1];
+  reg [4:0] progress_total_reg[0:USED_RINGS-1];
+  wire [USED_RINGS-1:0] head_answered;
+
+  generate
+    for (g = 0; g < USED_RINGS; g = g + 1) begin : g_head
+      assign head_answered[g] = answered_reg[{g[0], expect_reg[g]}];
+    end
+  endgenerate
 
   // Environment
   always @* begin
@@ -349,6 +423,62 @@ module ogc_jobq_formal #(
     end
   end
 
+`ifdef OGC_FORMAL_BOUNDED_ENV
+  // Narrowed environment of the deep check. Software posts two jobs on each
+  // ring right after reset and frees every record at once. Descriptor reads
+  // stream one beat a cycle. Record writes are answered within the memory
+  // bounds and without error. Engines take every offered job at once and
+  // answer within ENGINE_WAIT cycles of their last answer. Descriptors use
+  // no combining context.
+  reg [1:0] cmd_wait_reg;
+  reg [1:0] data_wait_reg;
+  reg [2:0] resp_wait_reg;
+  reg [2:0] dec_answer_wait_reg;
+  reg [2:0] enc_answer_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_wait_reg <= 2'd0;
+      data_wait_reg <= 2'd0;
+      resp_wait_reg <= 3'd0;
+      dec_answer_wait_reg <= 3'd0;
+      enc_answer_wait_reg <= 3'd0;
+    end else begin
+      cmd_wait_reg <= (wr_cmd_valid && !wr_cmd_ready) ? cmd_wait_reg + 1'b1 : 2'd0;
+      data_wait_reg <= (wr_data_valid && !wr_data_ready) ? data_wait_reg + 1'b1 : 2'd0;
+      resp_wait_reg <= (write_owed != 3'd0 && !wr_done_valid) ? resp_wait_reg + 1'b1 : 3'd0;
+      dec_answer_wait_reg <= (dec_held_reg != {JOBS{1'b0}} && !dec_done) ?
+          dec_answer_wait_reg + 1'b1 : 3'd0;
+      enc_answer_wait_reg <= (enc_held_reg != {JOBS{1'b0}} && !enc_done) ?
+          enc_answer_wait_reg + 1'b1 : 3'd0;
+    end
+  end
+
+  always @* begin
+    assume (rd_cmd_ready);
+    assume (rd_data_valid == (rst_n && read_count_reg != 3'd0));
+    assume (!wr_done_err);
+    assume (cq_cons == cq_prod);
+    if (wr_cmd_valid && cmd_wait_reg == MEM_WAIT) assume (wr_cmd_ready);
+    if (wr_data_valid && data_wait_reg == MEM_WAIT) assume (wr_data_ready);
+    if (write_owed != 3'd0 && resp_wait_reg == RESP_WAIT) assume (wr_done_valid);
+
+    if (dec_job_valid) assume (dec_job_ready);
+    if (enc_job_valid) assume (enc_job_ready);
+    if (dec_held_reg != {JOBS{1'b0}} && dec_answer_wait_reg == ENGINE_WAIT) assume (dec_done_valid);
+    if (enc_held_reg != {JOBS{1'b0}} && enc_answer_wait_reg == ENGINE_WAIT) assume (enc_done_valid);
+    if (dec_done_valid)
+      assume (dec_done_status == `OGC_ST_OK || dec_done_status == `OGC_ST_ABORTED);
+    if (enc_done_valid)
+      assume (enc_done_status == `OGC_ST_OK || enc_done_status == `OGC_ST_ABORTED);
+
+    if (rst_n) assume (ring_enable[USED_RINGS-1:0] == {USED_RINGS{1'b1}});
+    if (rst_n) assume (prod[0] == 2'd2 && prod[1] == 2'd2);
+    assume (ring_enable_set == {RINGS{1'b0}});
+    assume (desc_log2l == 2'd0 && desc_comb_op == 2'd0 && !desc_comb_ctx);
+  end
+`endif
+
   // Software counterpart
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -376,11 +506,14 @@ module ogc_jobq_formal #(
     end else begin
       if (read_cmd) begin
         read_beats_reg[read_count_reg-(read_beat&&head_last)] <= rd_cmd_len[8:6];
+        read_slot_reg[read_count_reg-(read_beat&&head_last)]  <= cmd_slot;
       end
       if (read_beat && head_last) begin
         for (i = 0; i < 7; i = i + 1) begin
           read_beats_reg[i] <= (read_cmd && read_count_reg - 1'b1 == i) ? rd_cmd_len[8:6] :
               read_beats_reg[i+1];
+          read_slot_reg[i] <= (read_cmd && read_count_reg - 1'b1 == i) ? cmd_slot :
+              read_slot_reg[i+1];
         end
       end
       read_count_reg <= read_count_reg + read_cmd - (read_beat && head_last);
@@ -403,19 +536,19 @@ module ogc_jobq_formal #(
     end else begin
       if (dec_abort_valid && dec_held_reg[dec_abort_id]) dec_told_reg[dec_abort_id] <= 1'b1;
       if (enc_abort_valid && enc_held_reg[enc_abort_id]) enc_told_reg[enc_abort_id] <= 1'b1;
-      if (dec_done_valid && dec_done_ready) begin
+      if (dec_done) begin
         dec_held_reg[dec_done_id] <= 1'b0;
         dec_told_reg[dec_done_id] <= 1'b0;
       end
-      if (enc_done_valid && enc_done_ready) begin
+      if (enc_done) begin
         enc_held_reg[enc_done_id] <= 1'b0;
         enc_told_reg[enc_done_id] <= 1'b0;
       end
-      if (dec_job_valid && dec_job_ready) begin
+      if (dec_accept) begin
         dec_held_reg[dec_job_id] <= 1'b1;
         dec_told_reg[dec_job_id] <= 1'b0;
       end
-      if (enc_job_valid && enc_job_ready) begin
+      if (enc_accept) begin
         enc_held_reg[enc_job_id] <= 1'b1;
         enc_told_reg[enc_job_id] <= 1'b0;
       end
@@ -425,20 +558,51 @@ module ogc_jobq_formal #(
     end
   end
 
+  always @(posedge clk) begin
+    if (dec_accept) dec_slot_reg[dec_job_id] <= dec_job_slot;
+    if (enc_accept) enc_slot_reg[enc_job_id] <= enc_job_slot;
+  end
+
+  // Follow every slot from its descriptor beats to its record
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetched_reg    <= {SLOTS{1'b0}};
+      dispatched_reg <= {SLOTS{1'b0}};
+      answered_reg   <= {SLOTS{1'b0}};
+    end else begin
+      if (commit_beat) fetched_reg[beat_slot] <= 1'b1;
+      if (dec_accept) dispatched_reg[dec_job_slot] <= 1'b1;
+      if (enc_accept) dispatched_reg[enc_job_slot] <= 1'b1;
+      if (dec_done) answered_reg[dec_done_slot] <= 1'b1;
+      if (enc_done) answered_reg[enc_done_slot] <= 1'b1;
+      if (record && record_ring < USED_RINGS) begin
+        fetched_reg[record_slot]    <= 1'b0;
+        dispatched_reg[record_slot] <= 1'b0;
+        answered_reg[record_slot]   <= 1'b0;
+      end
+    end
+  end
+
   // Follow the abort request and what the records say of its job
   always @(posedge clk) begin
     if (!rst_n) begin
       abort_pending_reg <= 1'b0;
-      found_reg         <= {(USED_RINGS * 4) {1'b0}};
+      found_reg         <= {SLOTS{1'b0}};
+      found_waiting_reg <= {SLOTS{1'b0}};
+      found_running_reg <= {SLOTS{1'b0}};
     end else begin
       if (record && record_ring < USED_RINGS) begin
-        found_reg[record_slot] <= 1'b0;
+        found_reg[record_slot]         <= 1'b0;
+        found_waiting_reg[record_slot] <= 1'b0;
+        found_running_reg[record_slot] <= 1'b0;
       end
       if (abort_done_event && abort_pending_reg) begin
         abort_pending_reg <= 1'b0;
-        if (abort_status == 2'd2 && !abort_recorded_reg && !abort_hits_record) begin
-          found_reg[abort_slot] <= 1'b1;
-        end
+      end
+      if (abort_found) begin
+        found_reg[abort_slot] <= 1'b1;
+        found_waiting_reg[abort_slot] <= fetched_reg[abort_slot] && !dispatched_reg[abort_slot];
+        found_running_reg[abort_slot] <= dispatched_reg[abort_slot] && !answered_reg[abort_slot];
       end
       if (abort_req_valid) begin
         abort_pending_reg <= 1'b1;
@@ -458,57 +622,160 @@ module ogc_jobq_formal #(
     end
   end
 
-  // Properties
+  // Count the cycles that a ring's answered head waits for its record
+  always @(posedge clk) begin
+    for (r = 0; r < USED_RINGS; r = r + 1) begin
+      if (!rst_n || (record && record_ring == r)) begin
+        progress_reg[r]       <= 5'd0;
+        progress_total_reg[r] <= 5'd0;
+      end else if (head_answered[r]) begin
+        if (!writer_waits && progress_reg[r] != 5'd31) progress_reg[r] <= progress_reg[r] + 1'b1;
+        if (progress_total_reg[r] != 5'd31) progress_total_reg[r] <= progress_total_reg[r] + 1'b1;
+      end
+    end
+  end
+
+`ifdef OGC_FORMAL_COVER
+  // The cover check narrows the environment further, so that the reach
+  // marks it finds lie within the deep check's environment: memory answers
+  // at once and without error, and aborts name indices within the ring
+  always @* begin
+    assume (wr_cmd_ready && wr_data_ready);
+    assume (wr_done_valid == (write_owed != 3'd0));
+    assume (!rd_data_err);
+    assume (abort_req_index < 4);
+  end
+
+  // Reach marks: two records per ring and an ABORTED record of each kind
+  reg [1:0] records_reg[0:USED_RINGS-1];
+  reg aborted_waiting_reg;
+  reg aborted_running_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (r = 0; r < USED_RINGS; r = r + 1) records_reg[r] <= 2'd0;
+      aborted_waiting_reg <= 1'b0;
+      aborted_running_reg <= 1'b0;
+    end else begin
+      if (record && record_ring < USED_RINGS && records_reg[record_ring[0]] != 2'd3) begin
+        records_reg[record_ring[0]] <= records_reg[record_ring[0]] + 1'b1;
+      end
+      if (record_aborted && found_waiting_reg[record_slot] && !dispatched_reg[record_slot]) begin
+        aborted_waiting_reg <= 1'b1;
+      end
+      if (record_aborted && found_running_reg[record_slot]) begin
+        aborted_running_reg <= 1'b1;
+      end
+    end
+  end
+
+  wire two_per_ring = records_reg[0] >= 2'd2 && records_reg[1] >= 2'd2;
+
   always @(posedge clk) begin
     if (started_reg && rst_n) begin
-`ifndef OGC_FORMAL_FOUND_ABORTED
+      c_two_per_ring_both_aborts :
+      cover (two_per_ring && aborted_waiting_reg && aborted_running_reg);
+    end
+  end
+`endif
+
+  // Properties
+`ifndef OGC_FORMAL_COVER
+  always @(posedge clk) begin
+    if (started_reg && rst_n) begin
+`ifdef OGC_FORMAL_WIDE
       // Records of a ring leave once each, in index order, for posted jobs only
       if (record) begin
-        assert (record_ring < USED_RINGS);
+        a_record_ring : assert (record_ring < USED_RINGS);
+        a_record_next :
         assert (record_index == {{(IDX_W - SIZE_W) {1'b0}}, expect_reg[record_ring[0]]});
-        assert (unrecorded[record_ring[0]] != {SIZE_W{1'b0}});
+        a_record_posted : assert (unrecorded[record_ring[0]] != {SIZE_W{1'b0}});
       end
+
+      // A record carries its job's tag, or 0 after a failed descriptor read
+      if (record) begin
+        if (record_status == `OGC_ST_FETCH_ERR) begin
+          a_tag_fetch_err : assert (record_tag == 32'd0);
+        end else if (record_status == `OGC_ST_ABORTED) begin
+          a_tag_aborted : assert (record_tag == 32'd0 || record_tag == {28'd0, 1'b1, record_slot});
+        end else begin
+          a_tag : assert (record_tag == {28'd0, 1'b1, record_slot});
+        end
+      end
+
+      // A job an engine took is recorded only after the engine answered
+      if (record && record_ring < USED_RINGS && dispatched_reg[record_slot]) begin
+        a_record_answered : assert (answered_reg[record_slot]);
+      end
+
+      // Engines get fetched jobs of their own descriptors, each at most once
+      if (dec_accept) begin
+        a_dec_own_descriptor : assert (dec_job_in_addr[AW-1:3] == {(AW - 3) {1'b0}});
+        a_dec_fetched : assert (slot_posted(dec_job_slot) && fetched_reg[dec_job_slot]);
+        a_dec_once : assert (!dispatched_reg[dec_job_slot]);
+      end
+      if (enc_accept) begin
+        a_enc_own_descriptor : assert (enc_job_in_addr[AW-1:3] == {(AW - 3) {1'b0}});
+        a_enc_fetched : assert (slot_posted(enc_job_slot) && fetched_reg[enc_job_slot]);
+        a_enc_once : assert (!dispatched_reg[enc_job_slot]);
+      end
+      if (dec_accept && enc_accept) begin
+        a_one_slot : assert (dec_job_slot != enc_job_slot);
+      end
+
+      // An answered job's record leaves within a bound once the ring's
+      // earlier records have left, counted in cycles the writer does not wait
+      a_progress_ring0 : assert (progress_reg[0] <= PROGRESS_CYCLES);
+      a_progress_ring1 : assert (progress_reg[1] <= PROGRESS_CYCLES);
 
       // A record is ABORTED only for a job whose abort was found or is in progress
       if (record_aborted) begin
-        assert (found_reg[record_slot] || abort_hits_record);
+        a_aborted_found : assert (found_reg[record_slot] || abort_hits_record);
       end
-`endif
 
-      // A job whose abort was found leaves exactly one record, and it is
-      // ABORTED. This one is checked alone, so that a failure of it leaves the
-      // others checked.
-`ifdef OGC_FORMAL_FOUND_ABORTED
-      if (record && record_ring < USED_RINGS && found_reg[record_slot]) begin
-        assert (record_aborted);
-      end
-`endif
-
-`ifndef OGC_FORMAL_FOUND_ABORTED
       // Found names a posted job that did not complete normally meanwhile
       if (abort_done_event && abort_pending_reg && abort_status == 2'd2) begin
-        assert (abort_exists_reg);
-        assert (!(abort_recorded_reg && abort_recorded_ok_reg));
-        assert (!(abort_hits_record && !record_aborted));
+        a_found_posted : assert (abort_exists_reg);
+        a_found_not_done : assert (!(abort_recorded_reg && abort_recorded_ok_reg));
+        a_found_not_done_now : assert (!(abort_hits_record && !record_aborted));
       end
 
       // Not found leaves the job to complete as it would have
       if (abort_done_event && abort_pending_reg && abort_status == 2'd3) begin
-        assert (!abort_recorded_unflagged_reg);
+        a_not_found_untouched : assert (!abort_recorded_unflagged_reg);
+        a_not_found_untouched_now :
         assert (!(abort_hits_record && record_aborted && !found_reg[record_slot]));
       end
 
       // A decode claims only a context that no other job holds
       if (claim) begin
-        assert (!comb_busy[dec_job_comb_ctx]);
+        a_ctx_free : assert (!comb_busy[dec_job_comb_ctx]);
       end
 
       // Every abort request ends with a report
       if (abort_done_event) begin
+        a_abort_report :
         assert (abort_pending_reg && (abort_status == 2'd2 || abort_status == 2'd3));
       end
 `endif
+
+`ifdef OGC_FORMAL_FOUND_ABORTED
+      // A job whose abort was found leaves exactly one record, and it is
+      // ABORTED. The wide check runs this one alone, so that a failure of it
+      // leaves the others checked.
+      if (record && record_ring < USED_RINGS && found_reg[record_slot]) begin
+        a_found_aborted : assert (record_aborted);
+      end
+`endif
+
+`ifdef OGC_FORMAL_BOUNDED_ENV
+      // With memory bounded, the record also leaves within a bound counted
+      // in all cycles
+      a_progress_total_ring0 : assert (progress_total_reg[0] <= PROGRESS_TOTAL_CYCLES);
+      a_progress_total_ring1 : assert (progress_total_reg[1] <= PROGRESS_TOTAL_CYCLES);
+`endif
     end
   end
+`endif
 
 endmodule

@@ -1,28 +1,44 @@
 #!/usr/bin/env bash
 # Run one job-queue check and report its verdict
-# Usage: dv/formal/jobq/run.sh bmc|found OUT_DIR
+# Usage: dv/formal/jobq/run.sh bmc|found|deep|cover OUT_DIR
 set -u
-task=${1:?task name, bmc or found}
+task=${1:?task name, bmc, found, deep or cover}
 out_dir=${2:-build/jobq/formal_$task}
 here=$(cd "$(dirname "$0")" && pwd)
 cd "$here/../../.." || exit 1
 mkdir -p "$(dirname "$out_dir")"
 case $task in
   bmc) name=formal-jobq
-    what="one record per posted job in index order, abort reports, free contexts claimed" ;;
+    what="one record per posted job in index order with its own tag, dispatch once, record after the engine's answer, bounded progress, abort reports, free contexts claimed" ;;
   found) name=formal-jobq-found
     what="a job whose abort was found completes ABORTED" ;;
+  deep) name=formal-jobq-deep
+    what="bounded progress of answered jobs, with memory bounded and without" ;;
+  cover) name=formal-jobq-cover
+    what="two records per ring and ABORTED records of a waiting and a running job reached in one trace" ;;
   *) echo "FAIL formal-jobq: unknown task '$task'"; exit 1 ;;
 esac
-depth=$(sed -n 's/^depth *//p' "$here/jobq.sby")
-echo "[formal] $name: bounded check to depth $depth, rings 0 and 1 of 4 entries, work folder $out_dir"
+depth=$(sed -n "s/^$task: depth *//p" "$here/jobq.sby")
+if [ -z "$depth" ]; then
+  echo "FAIL $name: no depth for task $task in jobq.sby"
+  exit 1
+fi
+echo "[formal] $name: depth $depth, rings 0 and 1 of 4 entries, work folder $out_dir"
 export TMPDIR=/tmp
+start=$(date +%s)
 sby -f -d "$out_dir" "$here/jobq.sby" "$task"
 rc=$?
+secs=$(( $(date +%s) - start ))
 status=$(cat "$out_dir/status" 2>/dev/null)
-echo "[formal] $name: status '${status:-none}', exit $rc"
+echo "[formal] $name: status '${status:-none}', exit $rc, ${secs} s"
+
+# List the step at which every cover was first reached
+if [ "$task" = cover ]; then
+  grep -h -E "Reached cover statement|reachable at bound" "$out_dir/logfile.txt" 2>/dev/null |
+    sed 's/^.*engine_0: */[formal] /'
+fi
 if [ $rc -eq 0 ] && [ "${status%% *}" = "PASS" ]; then
-  echo "PASS $name: $what, bounded to depth $depth"
+  echo "PASS $name: $what, depth $depth"
   exit 0
 fi
 

@@ -18,10 +18,14 @@ test-jobq-random-state:
 # Completion checker, which the formal checks mirror
 JOBQ_SRCS += dv/checkers/ogc_jobq_progress_chk.sv
 
-FORMAL_TARGETS += formal-jobq formal-jobq-found
+FORMAL_TARGETS += formal-jobq formal-jobq-found formal-jobq-deep formal-jobq-cover
 
-.PHONY: formal-jobq formal-jobq-found
+.PHONY: formal-jobq formal-jobq-found formal-jobq-deep formal-jobq-cover
 formal-jobq:
 	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/jobq/run.sh bmc $(BUILD)/jobq/formal_bmc
 formal-jobq-found:
 	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/jobq/run.sh found $(BUILD)/jobq/formal_found
+formal-jobq-deep:
+	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/jobq/run.sh deep $(BUILD)/jobq/formal_deep
+formal-jobq-cover:
+	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/jobq/run.sh cover $(BUILD)/jobq/formal_cover
