@@ -125,15 +125,21 @@ Weaknesses
        At L = 4 both partial-sum stores are flops, so the one-access-per-bank
        assertion sees a RAM store only at L = 8.
    * - Proof scope of the job queues and the context table
-     - ``formal-jobq`` is a bounded check of 20 cycles from reset on two
-       rings of four entries, so it holds about one job from fetch to
-       record. ``formal-comb-owner`` is unbounded but uses 4 of the 32
-       contexts and no accumulate checks. Neither proves that every job
-       completes or that every context end is applied, only that no record
-       or release comes early, late in order, or twice. The bound for the
-       context ends did not finish under abc ``pdr``. The simulation
-       checkers (``ogc_jobq_chk``, ``ogc_comb_owner_chk``) cover these at
-       full size in every test.
+     - No job-queue check is unbounded. ``formal-jobq`` checks every
+       job-queue property in a free environment for only 20 cycles from
+       reset, one or two jobs. ``formal-jobq-deep`` reaches two jobs on each
+       of two rings and both kinds of abort in 40 cycles, but only for one
+       sequence of posts (two jobs per ring right after reset) with memory
+       and engines answering within bounds. A full table, a wrapped ring, a
+       full completion ring and rings 2 and 3 are not reached. Progress is
+       proved only from an engine's answer to the record, so a job lost
+       before any engine takes it, or a dropped job whose record never
+       leaves, is caught only by the testbenches, which wait for every
+       record under a cycle watchdog. ``formal-comb-owner`` is unbounded but
+       uses 4 of the 32 contexts and no accumulate checks, and does not
+       prove that every context end is applied. The bound for the context
+       ends did not finish under abc ``pdr``. ``ogc_comb_owner_chk`` covers
+       it at full size in every test.
    * - Expected values of the combining unit test
      - ``test-comb`` and ``test-comb-rand`` compute the expected sums and
        context states in the testbench. The top-level combining tests take

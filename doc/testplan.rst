@@ -852,7 +852,10 @@ one ``make formal`` on a shared machine with simulations running beside it,
 ``dv/formal/<unit>/`` that drives the unit from free inputs restricted by the
 assumptions written in that harness, and a script ``run.sh`` that prints its
 verdict. The same properties are written as concurrent assertions in the
-bound checkers, so every simulation checks them at full size.
+bound checkers, so every simulation checks them at full size. The times of
+the four job-queue targets come from a later run of just those targets
+(``make -j3``), 3 minutes 41 seconds in all, 6 minutes 20 seconds of
+processor time.
 
 .. list-table::
    :header-rows: 1
@@ -864,23 +867,45 @@ bound checkers, so every simulation checks them at full size.
      - Depth and run time
    * - ``formal-jobq``
      - Every completion record is for a posted job and carries the next
-       index of its ring, so the records of one ring leave once each and in
-       index order. A record is ``ABORTED`` only for a job whose abort was
-       reported found or is being worked on. Found names a posted job that
-       has not completed normally, and not found leaves an ``ABORTED``
-       record to no job. Every abort request ends with one report. A decode
-       is dispatched on a combining context only while the context is not
-       busy.
+       index of its ring and the tag of its own descriptor (0 after a failed
+       descriptor read), so the records of one ring leave once each and in
+       index order. Engines are offered only fetched, posted jobs, each at
+       most once, and a job that an engine took is recorded only after the
+       engine answered. Once the oldest unrecorded job of a ring has been
+       answered, its record leaves within 4 cycles per ring in use in which
+       the writer waits neither for memory nor for room in the completion
+       ring (8 cycles here). A record is ``ABORTED`` only for a job whose
+       abort was reported found or is being worked on. Found names a posted
+       job that has not completed normally, and not found leaves an
+       ``ABORTED`` record to no job. Every abort request ends with one
+       report. A decode is dispatched on a combining context only while the
+       context is not busy.
      - ``ogc_jobq`` with its 16-entry table, rings 0 and 1 of 4 entries,
        a completion ring of 4 records, ``ABORT_INDEX_W`` = 2; abc ``bmc3``
-     - Bounded, 20 cycles from reset. 79 s
+     - Bounded, 20 cycles from reset. 51 s
    * - ``formal-jobq-found``
      - A job whose abort was reported found leaves one record, and it is
        ``ABORTED``, also when its descriptor read then fails. It runs as a
        separate check, so that a failure of it leaves the other properties
        checked.
      - As ``formal-jobq``
-     - Bounded, 20 cycles from reset. 44 s
+     - Bounded, 20 cycles from reset. 23 s
+   * - ``formal-jobq-deep``
+     - Every property of ``formal-jobq`` and ``formal-jobq-found``, and
+       with record writes answered within the bounds below, the record of
+       an answered oldest job leaves within 20 cycles.
+     - As ``formal-jobq``, in the narrowed environment below; abc ``bmc3``
+     - Bounded, 40 cycles from reset. 221 s
+   * - ``formal-jobq-cover``
+     - One trace that holds two records on each ring, an ``ABORTED``
+       record of a job whose abort was found while it waited and that no
+       engine ever took, and one of a job whose abort was found while an
+       engine held it (``c_two_per_ring_both_aborts``). It must be reached
+       within 40 cycles, which shows that the depth of ``formal-jobq-deep``
+       holds these sequences.
+     - As ``formal-jobq-deep``, further narrowed; cover mode with btor
+       ``btormc``, searched at step 39 only
+     - Reached at step 39 of 40. 86 s
    * - ``formal-comb-owner``
      - A context is busy exactly while one job holds it, from the cycle
        after its claim until its end is applied, and an end is applied
@@ -897,9 +922,49 @@ is in progress, and moves ``CQ_CONS`` freely. Memory answers descriptor reads
 in order with four beats per descriptor and answers only records that have
 both their command and their data. A descriptor is built from free opcode,
 list size, combining fields and one bit that makes it valid (A = 32, E = 200)
-or invalid (E = 0). Engines return only jobs they hold and say ``ABORTED``
-only after an abort of that job, and a context turns busy only in the cycle
-after a claim. Errors on reads and on record writes are free.
+or invalid (E = 0). Its tag and its input address carry its ring and index,
+so that the harness knows every record and every dispatched job by its
+descriptor. Ring 1 starts at 0x100, so a read address names its ring. With
+``ABORT_INDEX_W`` = 2 the abort-bit sweep after reset takes 2 cycles instead
+of 32.
+Engines return only jobs they hold and say ``ABORTED`` only after an abort of
+that job, and a context turns busy only in the cycle after a claim. Errors on
+reads and on record writes are free.
+
+``ogc_jobq_progress_chk`` carries the job-queue properties that
+``ogc_jobq_chk`` lacks as concurrent assertions at full size: dispatch at
+most once with the job's own input address, the record's tag, the record
+only after the engine's answer, and the progress bound with all four rings
+(16 cycles in which the writer does not wait). It is bound to ``ogc_jobq``
+in the unit and top-level testbenches. With its bound set to 0, ``a_progress``
+fired in ``test-jobq`` and ``test-top-zero``, which shows that both run it.
+
+A wide check of this kind grows too hard for the solver beyond about 20
+cycles, where each added cycle roughly doubles the solver time, while the
+first record can leave only 13 cycles after reset. ``formal-jobq-deep`` therefore
+narrows the environment to one sequence of posts and checks it to 40 cycles
+instead. These assumptions are written as ``assume`` statements under
+``OGC_FORMAL_BOUNDED_ENV`` in the harness:
+
+* Software posts two jobs on each of rings 0 and 1 in the first cycle after
+  reset and no more, keeps both rings enabled, and frees every record as
+  soon as it is produced (``CQ_CONS`` equals ``CQ_PROD``). Aborts stay free
+  in time, ring and index.
+* Memory takes every read command at once and returns one beat per cycle,
+  with free read errors. A record-write command or data beat waits at most
+  2 cycles for ready, its response comes at most 3 cycles after it is owed,
+  and no record write fails.
+* Engines take every offered job at once and, while they hold jobs, answer
+  one within 6 cycles of their previous answer, with ``OK``, or ``ABORTED``
+  after an abort of that job.
+* Descriptors keep free opcode and validity but use no combining context and
+  L = 1.
+
+``formal-jobq-cover`` narrows this once more (memory answering at once
+without errors, abort indices within the ring), so that every trace it finds
+is also a trace of ``formal-jobq-deep``. Its marks stay set once reached, so
+the search looks at the last step only, which saves the solver the proof
+that the earlier steps cannot reach them.
 
 The context-table harness claims only contexts that are not busy, sends an
 end only for a job that holds its context and only while the end queue has
@@ -908,19 +973,24 @@ leaves a cycle between register reads and 64 cycles between slot ticks.
 
 What the small sizes leave out:
 
-* The job-queue check is bounded. The first record can leave 13 cycles
-  after reset, so 20 cycles hold one or two jobs through fetch, dispatch,
-  their engine and their record. Long sequences (a full table, a wrapped
-  ring, a full completion ring) are covered only by the simulation checkers. Rings 2 and
-  3, ring sizes other than 4 and index bits above the second are not run.
-* Neither proof shows that every job completes. The job-queue check shows
+* The job-queue checks are bounded. The wide check at 20 cycles holds one
+  or two jobs through fetch, dispatch, their engine and their record. The
+  deep check holds two jobs on each ring and both kinds of abort, as its
+  cover shows, but only for the one sequence of posts above. Long sequences
+  (a full table, a wrapped ring, a full completion ring) are covered only by
+  the simulation checkers. Rings 2 and 3, ring sizes other than 4 and index
+  bits above the second are not run.
+* That every job completes is shown only in part. The job-queue checks show
   that no record comes out of order, twice or for a job never posted, and
-  the table proof shows that busy is never cleared early or twice, but a
-  job or an end that never leaves goes unnoticed by both. The harness of
-  the table has a bound for this (an end is applied within 160 cycles, with
-  ``-D OGC_FORMAL_END_BOUND``), which did not finish under abc ``pdr`` and
-  is not part of ``make formal``. ``a_end_applied`` checks the same bound
-  in simulation.
+  that an answered job's record leaves within the bound, so a job lost
+  after its engine answered is caught. A job lost before any engine takes
+  it, or a dropped job whose record never leaves, is caught only by the
+  testbenches, which wait for every record under a cycle watchdog. The
+  table proof shows that busy is never cleared early or twice, but an end
+  that never leaves goes unnoticed. The harness of the table has a bound for this (an end is
+  applied within 160 cycles, with ``-D OGC_FORMAL_END_BOUND``), which did
+  not finish under abc ``pdr`` and is not part of ``make formal``.
+  ``a_end_applied`` checks the same bound in simulation.
 * The table proof uses 4 of the 32 contexts, and accumulate checks, whose
   outcome only changes how long the RAM port is held, are not run.
 
@@ -951,6 +1021,15 @@ claim that does not set busy.
      - ``ogc_jobq_dispatch``: a decode is offered without looking at its
        context's busy bit
      - Fails, a second job claims a busy context
+   * - ``formal-jobq-deep``
+     - ``ogc_jobq``: a decode answered ``OK`` leaves its entry active, so
+       its record never leaves
+     - Fails, ``a_progress_ring0`` at cycle 28 (28 s). The same bug passes
+       ``formal-jobq``, whose 20 cycles end before the bound runs out.
+   * - ``formal-jobq-deep``
+     - ``ogc_jobq``: a decode answered ``ABORTED`` leaves its entry active
+     - Fails, ``a_progress_ring0`` at cycle 38 (186 s), because the abort
+       of a running job comes late in the 40 cycles
    * - ``formal-comb-owner``
      - ``ogc_comb_table``: an applied end clears every busy bit, not only
        its own context's
