@@ -3,7 +3,8 @@
 `include "ogc_defines.vh"
 
 module ogc_seq #(
-    parameter ADDR_WIDTH = 40
+    parameter ADDR_WIDTH = 40,
+    parameter MAX_L      = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -142,6 +143,7 @@ module ogc_seq #(
 );
 
   localparam SLOTS = 2;
+  localparam [1:0] MAX_LOG2L = (MAX_L >= 8) ? 2'd3 : (MAX_L >= 4) ? 2'd2 : (MAX_L >= 2) ? 2'd1 : 2'd0;
 
   // Slot states
   localparam [2:0] SL_FREE = 3'd0;
@@ -162,6 +164,7 @@ module ogc_seq #(
   reg [3*`OGC_POS_W-1:0] slot_pc_pos_reg[0:SLOTS-1];
   reg [`OGC_LOG2N_W-1:0] slot_log2n_reg[0:SLOTS-1];
   reg [1:0] slot_log2l_reg[0:SLOTS-1];
+  reg slot_adapt_reg[0:SLOTS-1];
   reg [ADDR_WIDTH-1:0] slot_out_addr_reg[0:SLOTS-1];
   reg slot_seg_reg[0:SLOTS-1];
   reg slot_cw_reg[0:SLOTS-1];
@@ -190,6 +193,8 @@ module ogc_seq #(
   wire pick_slot;
   wire be_slot;
   wire read_slot;
+  wire start;
+  wire restart;
   wire skip_go;
   wire verdict_taken;
   wire be_release;
@@ -211,6 +216,7 @@ module ogc_seq #(
       slot_id_reg[free_slot]       <= dec_job_id;
       slot_a_reg[free_slot]        <= dec_job_a;
       slot_log2l_reg[free_slot]    <= dec_job_log2l;
+      slot_adapt_reg[free_slot]    <= dec_job_adapt;
       slot_out_addr_reg[free_slot] <= dec_job_out_addr;
       slot_k_reg[free_slot]        <= dec_job_k;
       slot_crc11_reg[free_slot]    <= (dec_job_npc == 2'd0);
@@ -226,6 +232,7 @@ module ogc_seq #(
       slot_id_reg[free_slot]       <= slot_id_reg[fe_slot];
       slot_a_reg[free_slot]        <= slot_a_reg[fe_slot];
       slot_log2l_reg[free_slot]    <= slot_log2l_reg[fe_slot];
+      slot_adapt_reg[free_slot]    <= slot_adapt_reg[fe_slot];
       slot_out_addr_reg[free_slot] <= slot_out_addr_reg[fe_slot];
       slot_k_reg[free_slot]        <= slot_k_reg[fe_slot];
       slot_crc11_reg[free_slot]    <= slot_crc11_reg[fe_slot];
@@ -286,7 +293,7 @@ module ogc_seq #(
         slot_state_reg[1] <= SL_SKIP;
       end
 
-      if (dec_start) begin
+      if (start) begin
         slot_state_reg[pick_slot]    <= SL_DEC;
         slot_younger_reg[!pick_slot] <= 1'b0;
       end
@@ -303,9 +310,10 @@ module ogc_seq #(
     end
   end
 
-  // Slot being started or decoded
+  // Slot being started or decoded, at MAX_L in a second pass
+  assign dec_start  = start || restart;
   assign dec_log2n  = slot_log2n_reg[read_slot];
-  assign dec_log2l  = slot_log2l_reg[read_slot];
+  assign dec_log2l  = restart ? MAX_LOG2L : slot_log2l_reg[read_slot];
   assign dec_k      = slot_k_reg[read_slot];
   assign dec_crc11  = slot_crc11_reg[read_slot];
   assign dec_npc    = slot_npc_reg[read_slot];
@@ -421,7 +429,8 @@ module ogc_seq #(
 
   // Decode, traceback, result write, completion push
   ogc_seq_back #(
-      .ADDR_WIDTH(ADDR_WIDTH)
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .MAX_L     (MAX_L)
   ) u_back (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -437,7 +446,10 @@ module ogc_seq #(
       .pick_cw         (slot_cw_reg[pick_slot]),
       .pick_comb       (slot_comb_reg[pick_slot]),
       .pick_ctx        (slot_ctx_reg[pick_slot]),
-      .start           (dec_start),
+      .pick_adapt      (slot_adapt_reg[pick_slot]),
+      .pick_log2l      (slot_log2l_reg[pick_slot]),
+      .start           (start),
+      .restart         (restart),
       .skip_go         (skip_go),
       .be_slot         (be_slot),
       .read_slot       (read_slot),
@@ -464,6 +476,7 @@ module ogc_seq #(
       .dec_done_status (dec_done_status),
       .dec_done_crc    (dec_done_crc),
       .dec_done_seg    (dec_done_seg),
+      .dec_done_retry  (dec_done_retry),
       .dec_done_cycles (dec_done_cycles),
       .comb_end_valid  (comb_end_valid),
       .comb_end_ctx    (comb_end_ctx),
@@ -490,8 +503,6 @@ module ogc_seq #(
       .dec_cycles      (dec_cycles)
   );
 
-  // Adaptive list size, driven once the back end retries
-  assign dec_done_retry = 2'b00;
-  assign retry_event    = 1'b0;
+  assign retry_event = restart;
 
 endmodule

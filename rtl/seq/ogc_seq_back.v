@@ -3,7 +3,8 @@
 `include "ogc_defines.vh"
 
 module ogc_seq_back #(
-    parameter ADDR_WIDTH = 40
+    parameter ADDR_WIDTH = 40,
+    parameter MAX_L      = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,7 +23,10 @@ module ogc_seq_back #(
     input  wire                     pick_cw,
     input  wire                     pick_comb,
     input  wire [              4:0] pick_ctx,
+    input  wire                     pick_adapt,
+    input  wire [              1:0] pick_log2l,
     output wire                     start,
+    output wire                     restart,
     output wire                     skip_go,
 
     // Slot table, the slot being decoded
@@ -55,6 +59,7 @@ module ogc_seq_back #(
     output wire [`OGC_STATUS_W-1:0] dec_done_status,
     output wire [              1:0] dec_done_crc,
     output wire                     dec_done_seg,
+    output wire [              1:0] dec_done_retry,
     output wire [             31:0] dec_done_cycles,
 
     // Context release with the completion
@@ -90,26 +95,33 @@ module ogc_seq_back #(
 );
 
   // Back-end states
-  localparam [1:0] BE_IDLE = 2'd0;
-  localparam [1:0] BE_DEC = 2'd1;
-  localparam [1:0] BE_TB = 2'd2;
-  localparam [1:0] BE_ABORT = 2'd3;
+  localparam [2:0] BE_IDLE = 3'd0;
+  localparam [2:0] BE_DEC = 3'd1;
+  localparam [2:0] BE_TB = 3'd2;
+  localparam [2:0] BE_ABORT = 3'd3;
+  localparam [2:0] BE_STOP = 3'd4;
 
-  // A decode takes at most about 5,000 cycles and a segmented job twice that,
-  // so cycles are counted in 16 bits and reported zero-extended.
+  localparam [1:0] MAX_LOG2L = (MAX_L >= 8) ? 2'd3 : (MAX_L >= 4) ? 2'd2 : (MAX_L >= 2) ? 2'd1 : 2'd0;
+
+  // A decode pass takes at most about 5,000 cycles, and a segmented job with
+  // both codewords decoded twice four times that, so cycles are counted in 16
+  // bits and reported zero-extended.
   localparam CYCLE_W = 16;
-  localparam DONE_W = `OGC_JOB_W + `OGC_STATUS_W + 3 + CYCLE_W;
+  localparam DONE_W = `OGC_JOB_W + `OGC_STATUS_W + 5 + CYCLE_W;
   localparam PEND_W = DONE_W + 6;
   localparam PENDING_DEPTH = 2;
   localparam DONE_DEPTH = 4;
 
-  reg  [              1:0] be_state_reg;
+  reg  [              2:0] be_state_reg;
   reg                      be_slot_reg;
   reg                      be_abort_pulse_reg;
   reg  [      CYCLE_W-1:0] cycle_count_reg;
   reg  [   `OGC_JOB_W-1:0] be_id_reg;
   reg  [`OGC_STATUS_W-1:0] be_status_reg;
   reg  [              1:0] be_crc_reg;
+  reg  [              1:0] be_retry_reg;
+  reg                      retry_armed_reg;
+  reg                      second_pass_reg;
   reg                      be_seg_reg;
   reg                      be_comb_reg;
   reg  [              4:0] be_ctx_reg;
@@ -153,13 +165,25 @@ module ogc_seq_back #(
   // The decoder takes a pulse and stops without a verdict. A verdict in the
   // abort cycle is dropped with the job. A stopped first codeword of a
   // segmented job reports nothing itself, and its second codeword is then
-  // skipped and reports the job.
-  wire abort_be = dec_abort_valid && (be_state_reg == BE_DEC) && (be_id == dec_abort_id);
+  // skipped and reports the job. A codeword between its two passes is
+  // stopped the same way.
+  wire be_decoding = (be_state_reg == BE_DEC) || (be_state_reg == BE_STOP);
+  wire abort_be = dec_abort_valid && be_decoding && (be_id == dec_abort_id);
   wire be_stopped = (be_state_reg == BE_ABORT) && !dec_busy && !be_abort_pulse_reg;
   wire be_report = be_stopped && !be_first_half;
 
+  // Second pass at MAX_L
+  //
+  // A failing first-pass verdict of an armed codeword is not taken. The
+  // decoder and its traceback are stopped with the abort pulse, and once the
+  // decoder is idle the same slot starts again with no pick, so the slot,
+  // the join, the cycle count and the completion place stay as they are.
+  wire verdict_in = (be_state_reg == BE_DEC) && verdict_valid && !abort_be;
+  wire retry_take = verdict_in && retry_armed_reg && !verdict_pass;
+
   assign dec_abort     = be_abort_pulse_reg;
-  assign verdict_taken = (be_state_reg == BE_DEC) && verdict_valid && !abort_be;
+  assign verdict_taken = verdict_in && !retry_take;
+  assign restart       = (be_state_reg == BE_STOP) && !dec_busy && !be_abort_pulse_reg && !abort_be;
 
   // Abort of the payload after the verdict
   //
@@ -190,7 +214,7 @@ module ogc_seq_back #(
   assign skip_go = be_pick && pick_skip && (pick_first_half || push_skip);
 
   // Failure pushes report the cycles of a first codeword that did decode, and
-  // their CRC and segmented flags read 0
+  // their retry, CRC and segmented flags read 0
   wire [`OGC_STATUS_W-1:0] skip_status = (pick_seg && be_fail_reg) ? be_fail_status_reg : pick_status;
   wire [CYCLE_W-1:0] skip_cycles = (pick_seg && !be_fail_reg) ? be_cycles_reg : {CYCLE_W{1'b0}};
   wire [CYCLE_W-1:0] stop_cycles = be_seg ? be_cycles_reg : {CYCLE_W{1'b0}};
@@ -198,10 +222,10 @@ module ogc_seq_back #(
   assign done_in_valid = push_wr || push_drop || push_fe || push_be || push_skip;
   assign done_in_data  = push_wr ? {pend_out_data[PEND_W-1 -: `OGC_JOB_W], wr_status,
                                     pend_out_data[PEND_W-`OGC_JOB_W-`OGC_STATUS_W-1:6]} :
-                         push_drop ? {be_id_reg, `OGC_ST_ABORTED, 3'b000, be_cycles_reg} :
-                         push_fe ? {report_id, report_status, 3'b000, {CYCLE_W{1'b0}}} :
-                         push_be ? {be_id, `OGC_ST_ABORTED, 3'b000, stop_cycles} :
-                                   {pick_id, skip_status, 3'b000, skip_cycles};
+                         push_drop ? {be_id_reg, `OGC_ST_ABORTED, 5'b00000, be_cycles_reg} :
+                         push_fe ? {report_id, report_status, 5'b00000, {CYCLE_W{1'b0}}} :
+                         push_be ? {be_id, `OGC_ST_ABORTED, 5'b00000, stop_cycles} :
+                                   {pick_id, skip_status, 5'b00000, skip_cycles};
 
   // Release the combining context with the completion
   wire push_comb = push_wr ? pend_out_data[5] :
@@ -223,7 +247,7 @@ module ogc_seq_back #(
   assign start = be_pick && !pick_skip && join_ready &&
                  (queued < DONE_DEPTH - 2) && !(report_valid || be_report || drop_pending_reg);
 
-  // Decode, traceback and the stop after an abort
+  // Decode, traceback and the stop after an abort or a failing first pass
   always @(posedge clk) begin
     if (!rst_n) begin
       be_state_reg       <= BE_IDLE;
@@ -232,6 +256,8 @@ module ogc_seq_back #(
       be_fail_reg        <= 1'b0;
       drop_pending_reg   <= 1'b0;
       cycle_count_reg    <= {CYCLE_W{1'b0}};
+      retry_armed_reg    <= 1'b0;
+      second_pass_reg    <= 1'b0;
     end else begin
       if (join_dropped) begin
         drop_pending_reg <= 1'b1;
@@ -246,6 +272,8 @@ module ogc_seq_back #(
             be_slot_reg     <= pick_slot;
             be_state_reg    <= BE_DEC;
             cycle_count_reg <= {CYCLE_W{1'b0}};
+            retry_armed_reg <= pick_adapt && (pick_log2l < MAX_LOG2L);
+            second_pass_reg <= 1'b0;
           end
         end
         BE_DEC: begin
@@ -253,8 +281,22 @@ module ogc_seq_back #(
           if (abort_be) begin
             be_abort_pulse_reg <= 1'b1;
             be_state_reg       <= BE_ABORT;
+          end else if (retry_take) begin
+            be_abort_pulse_reg <= 1'b1;
+            be_state_reg       <= BE_STOP;
           end else if (verdict_valid) begin
             be_state_reg <= BE_TB;
+          end
+        end
+        BE_STOP: begin
+          // Keep the first pass's count, so the verdict reports both passes
+          if (abort_be) begin
+            be_abort_pulse_reg <= 1'b1;
+            be_state_reg       <= BE_ABORT;
+          end else if (restart) begin
+            retry_armed_reg <= 1'b0;
+            second_pass_reg <= 1'b1;
+            be_state_reg    <= BE_DEC;
           end
         end
         BE_TB: begin
@@ -307,13 +349,15 @@ module ogc_seq_back #(
       be_status_reg <= spill_err ? `OGC_ST_WRITE_ERR : both_pass ? `OGC_ST_OK : `OGC_ST_CRC_FAIL;
       be_spill_err_reg <= spill_err;
       be_crc_reg <= be_first_half || !be_seg ? {1'b0, verdict_pass} : {verdict_pass, be_crc_reg[0]};
+      be_retry_reg <= be_first_half || !be_seg ? {1'b0, second_pass_reg} : {second_pass_reg, be_retry_reg[0]};
       be_seg_reg <= be_seg;
       be_comb_reg <= be_comb;
       be_ctx_reg <= be_ctx;
     end
   end
 
-  // Present the picked slot in the start cycle, because the decoder latches it then
+  // Present the picked slot in the start cycle, because the decoder latches it
+  // then. A restart reads the slot already in decode.
   assign be_slot          = be_slot_reg;
   assign read_slot        = (be_state_reg == BE_IDLE) ? pick_slot : be_slot_reg;
 
@@ -324,6 +368,12 @@ module ogc_seq_back #(
   // whose first codeword never decoded has nothing held, and the join may be
   // writing another job's payload then, so cancel only a held payload.
   wire join_cancel = join_held && ((push_be && be_seg) || (push_skip && pick_seg));
+
+  // Pass traceback to the join only in traceback, so that nothing of a
+  // stopped pass can land in a held payload
+  wire tb_live = (be_state_reg == BE_TB);
+  wire join_tb_valid = tb_valid && tb_live;
+  wire join_tb_done = tb_done && tb_live;
 
   // Payload buffer and result write
   ogc_rrec_join #(
@@ -343,10 +393,10 @@ module ogc_seq_back #(
       .assembling   (join_assembling),
       .dropped      (join_dropped),
       .sent         (join_sent),
-      .tb_valid     (tb_valid),
+      .tb_valid     (join_tb_valid),
       .tb_index     (tb_index),
       .tb_bit       (tb_bit),
-      .tb_done      (tb_done),
+      .tb_done      (join_tb_done),
       .wr_cmd_valid (wr_cmd_valid),
       .wr_cmd_ready (wr_cmd_ready),
       .wr_cmd_addr  (wr_cmd_addr),
@@ -360,7 +410,14 @@ module ogc_seq_back #(
   // Jobs whose result write awaits its response
   assign pend_in_valid = join_sent;
   assign pend_in_data = {
-    be_id_reg, be_status_reg, be_seg_reg, be_crc_reg, be_cycles_reg, be_comb_reg, be_ctx_reg
+    be_id_reg,
+    be_status_reg,
+    be_retry_reg,
+    be_seg_reg,
+    be_crc_reg,
+    be_cycles_reg,
+    be_comb_reg,
+    be_ctx_reg
   };
 
   ogc_fifo #(
@@ -398,6 +455,7 @@ module ogc_seq_back #(
   assign dec_done_status = done_out_data[DONE_W-`OGC_JOB_W-1-:`OGC_STATUS_W];
   assign dec_done_crc    = done_out_data[CYCLE_W+1:CYCLE_W];
   assign dec_done_seg    = done_out_data[CYCLE_W+2];
+  assign dec_done_retry  = done_out_data[CYCLE_W+4:CYCLE_W+3];
   assign dec_done_cycles = {{(32 - CYCLE_W) {1'b0}}, done_out_data[CYCLE_W-1:0]};
 
 endmodule

@@ -510,7 +510,8 @@ module ogc_top #(
 
   // Sequence the decode jobs
   ogc_seq #(
-      .ADDR_WIDTH(ADDR_WIDTH)
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .MAX_L     (MAX_L)
   ) u_seq (
       .clk             (clk),
       .rst_n           (rst_n),
