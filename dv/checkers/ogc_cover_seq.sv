@@ -32,12 +32,18 @@ module ogc_cover_seq (
     input wire                    verdict_valid,
     input wire                    verdict_pass,
     input wire [           3:0]   fe_state,
-    input wire [           1:0]   be_state,
+    input wire [           2:0]   be_state,
     input wire [ `OGC_JOB_W-1:0]  be_job_id,
     input wire                    abort_fe,
     input wire                    abort_full,
     input wire                    abort_be,
-    input wire                    claim
+    input wire                    claim,
+    input wire                    restart,
+    input wire                    be_slot,
+    input wire                    be_seg,
+    input wire                    be_cw,
+    input wire                    retry_armed,
+    input wire                    second_pass
 );
 
   default clocking cb @(posedge clk);
@@ -51,7 +57,9 @@ module ogc_cover_seq (
   localparam [3:0] FE_RR_REQ = 4'd5;
   localparam [3:0] FE_RR_WAIT = 4'd6;
   localparam [3:0] FE_CLAIM = 4'd7;
-  localparam [1:0] BE_TB = 2'd2;
+  localparam [2:0] BE_DEC = 3'd1;
+  localparam [2:0] BE_TB = 3'd2;
+  localparam [2:0] BE_STOP = 3'd4;
 
   // List size and code length of every decode, and its verdict
   covergroup cg_dec_start @(posedge clk iff (rst_n && dec_start));
@@ -132,6 +140,17 @@ module ogc_cover_seq (
   cp_seq_abort_decode: cover property (abort_be);
   cp_seq_abort_traceback: cover property (dec_abort_valid && be_state == BE_TB && be_job_id == dec_abort_id);
 
+  // Second passes at MAX_L, by slot and codeword
+  cp_seq_retry_slot0: cover property (restart && !be_slot);
+  cp_seq_retry_slot1: cover property (restart && be_slot);
+  cp_seq_retry_seg_first: cover property (restart && be_seg && !be_cw);
+  cp_seq_retry_seg_second: cover property (restart && be_seg && be_cw);
+
+  // Abort of an adaptive codeword in either pass and between them
+  cp_seq_abort_retry_first: cover property (abort_be && be_state == BE_DEC && retry_armed);
+  cp_seq_abort_retry_restart: cover property (abort_be && be_state == BE_STOP);
+  cp_seq_abort_retry_second: cover property (abort_be && be_state == BE_DEC && second_pass);
+
 endmodule
 
 bind ogc_seq ogc_cover_seq u_cover_seq (
@@ -142,5 +161,11 @@ bind ogc_seq ogc_cover_seq u_cover_seq (
     .abort_full(abort_full0 || abort_full1),
     .abort_be  (u_back.abort_be),
     .claim     (claim),
+    .restart   (restart),
+    .be_slot   (u_back.be_slot_reg),
+    .be_seg    (u_back.be_seg),
+    .be_cw     (u_back.be_cw),
+    .retry_armed(u_back.retry_armed_reg),
+    .second_pass(u_back.second_pass_reg),
     .*
 );

@@ -1,7 +1,10 @@
 // Decode sequencer checker
 
+`include "ogc_defines.vh"
+
 module ogc_seq_chk #(
-    parameter ADDR_WIDTH = 40
+    parameter ADDR_WIDTH = 40,
+    parameter MAX_L      = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,7 +18,7 @@ module ogc_seq_chk #(
     input wire dec_busy,
     input wire dec_done_valid,
     input wire dec_done_ready,
-    input wire [26:0] done_out_data,
+    input wire [28:0] done_out_data,
     input wire tb_valid,
     input wire join_ready,
     input wire [2:0] join_state,
@@ -49,11 +52,32 @@ module ogc_seq_chk #(
     input wire slot_seg1,
     input wire slot_cw0,
     input wire slot_cw1,
-    input wire [1:0] be_state,
+    input wire [2:0] be_state,
     input wire be_slot,
     input wire [3:0] be_id,
     input wire join_seg,
-    input wire join_cw
+    input wire join_cw,
+
+    // Second pass at MAX_L
+    input wire start_new,
+    input wire restart,
+    input wire pick_slot,
+    input wire read_slot,
+    input wire [1:0] dec_log2l,
+    input wire slot_adapt0,
+    input wire slot_adapt1,
+    input wire [1:0] slot_log2l0,
+    input wire [1:0] slot_log2l1,
+    input wire verdict_valid,
+    input wire verdict_pass,
+    input wire verdict_taken,
+    input wire join_load,
+    input wire tb_done,
+    input wire dec_cycles_valid,
+    input wire [31:0] dec_cycles,
+    input wire [3:0] dec_done_status,
+    input wire dec_done_seg,
+    input wire [1:0] dec_done_retry
 );
 
   localparam [3:0] FE_IDLE = 4'd0;
@@ -66,8 +90,12 @@ module ogc_seq_chk #(
   localparam [3:0] FE_CLAIM = 4'd7;
   localparam [3:0] FE_REPORT = 4'd8;
   localparam [2:0] SL_FULL = 3'd2;
-  localparam [1:0] BE_DEC = 2'd1;
-  localparam [1:0] BE_TB = 2'd2;
+  localparam [2:0] SL_DEC = 3'd3;
+  localparam [2:0] BE_DEC = 3'd1;
+  localparam [2:0] BE_TB = 3'd2;
+  localparam [2:0] BE_ABORT = 3'd3;
+  localparam [2:0] BE_STOP = 3'd4;
+  localparam [1:0] MAX_LOG2L = (MAX_L >= 8) ? 2'd3 : (MAX_L >= 4) ? 2'd2 : (MAX_L >= 2) ? 2'd1 : 2'd0;
   localparam [2:0] JOIN_FILL = 3'd1;
   localparam [2:0] JOIN_HOLD = 3'd2;
   localparam [2:0] JOIN_DATA = 3'd7;
@@ -92,7 +120,7 @@ module ogc_seq_chk #(
   a_tb_buffer: assert property (tb_valid |-> !join_ready);
 
   // A second codeword decodes only onto its first codeword's held payload
-  a_second_held: assert property (dec_start && start_second |-> join_state == 3'd2);
+  a_second_held: assert property (start_new && start_second |-> join_state == 3'd2);
   a_cancel_idle: assert property (join_cancel |-> join_ready);
 
   // Completion held until taken
@@ -169,10 +197,79 @@ module ogc_seq_chk #(
   a_abort_seg_claimed: assert property ((first_dec || first_tb || first_held) |-> !second_none);
   a_abort_seg_order: assert property ((first_cc || first_rr || first_full) |-> !second_dec);
 
+  // Passes of the codeword in decode, counted from the decoder starts
+  reg [1:0] passes_reg;
+  reg first_slot_reg;
+  reg retry_due_reg;
+  reg [31:0] now_reg;
+  reg [31:0] pass_start_reg;
+  reg [31:0] cycles_sum_reg;
+
+  wire [2:0] slot_state_now = be_slot ? slot_state1 : slot_state0;
+  wire adapt_now = be_slot ? slot_adapt1 : slot_adapt0;
+  wire [1:0] log2l_now = be_slot ? slot_log2l1 : slot_log2l0;
+  wire pass_verdict = verdict_valid && (be_state == BE_DEC);
+  wire retry_due = pass_verdict && !verdict_pass && adapt_now && (log2l_now < MAX_LOG2L) && (passes_reg == 2'd1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      passes_reg     <= 2'd0;
+      retry_due_reg  <= 1'b0;
+      now_reg        <= 32'd0;
+      cycles_sum_reg <= 32'd0;
+    end else begin
+      now_reg <= now_reg + 32'd1;
+      if (start_new) begin
+        passes_reg     <= 2'd1;
+        first_slot_reg <= pick_slot;
+        retry_due_reg  <= 1'b0;
+        cycles_sum_reg <= 32'd0;
+      end else if (restart) begin
+        passes_reg    <= passes_reg + 2'd1;
+        retry_due_reg <= 1'b0;
+      end else if (retry_due) begin
+        retry_due_reg <= 1'b1;
+      end
+      if (dec_start) begin
+        pass_start_reg <= now_reg;
+      end
+      if (pass_verdict) begin
+        cycles_sum_reg <= cycles_sum_reg + (now_reg - pass_start_reg);
+      end
+    end
+  end
+
+  // A second pass follows a failing first verdict of an adaptive codeword below
+  // MAX_L, once per codeword, on the same slot at MAX_L
+  a_retry_cause: assert property (restart |-> retry_due_reg);
+  a_retry_once: assert property (restart |-> passes_reg == 2'd1);
+  a_retry_slot: assert property (restart |-> be_slot == first_slot_reg && read_slot == first_slot_reg &&
+                                 slot_state_now == SL_DEC && dec_log2l == MAX_LOG2L);
+  a_retry_no_pick: assert property (restart |-> !start_new);
+
+  // A first-pass verdict that leads to a retry frees nothing and reports nothing
+  a_retry_hold: assert property (retry_due |-> !verdict_taken && !join_load && !dec_cycles_valid);
+  a_retry_slot_kept: assert property (retry_due |=> slot_state_now == SL_DEC &&
+                                      (be_state == BE_STOP || be_state == BE_ABORT));
+
+  // Traceback reaches the back end only from a pass whose verdict was taken
+  a_tb_taken: assert property ((tb_valid || tb_done) |-> be_state == BE_TB);
+
+  // Decode cycles add each pass from its start to its verdict
+  a_retry_cycles: assert property (dec_cycles_valid |->
+                                   dec_cycles == cycles_sum_reg + (now_reg - pass_start_reg));
+
+  // Retry flags only on a decoded record, and the second only when segmented
+  wire decoded_status = (dec_done_status == `OGC_ST_OK) || (dec_done_status == `OGC_ST_CRC_FAIL) ||
+                        (dec_done_status == `OGC_ST_WRITE_ERR);
+  a_retry_flags_status: assert property (dec_done_valid && !decoded_status |-> dec_done_retry == 2'b00);
+  a_retry_flags_seg: assert property (dec_done_valid && !dec_done_seg |-> !dec_done_retry[1]);
+
 endmodule
 
 bind ogc_seq ogc_seq_chk #(
-    .ADDR_WIDTH(ADDR_WIDTH)
+    .ADDR_WIDTH(ADDR_WIDTH),
+    .MAX_L     (MAX_L)
 ) u_seq_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -220,5 +317,24 @@ bind ogc_seq ogc_seq_chk #(
     .be_slot       (u_back.be_slot_reg),
     .be_id         (u_back.be_id_reg),
     .join_seg      (u_back.u_join.load_seg_reg),
-    .join_cw       (u_back.u_join.cw_reg)
+    .join_cw       (u_back.u_join.cw_reg),
+    .start_new     (start),
+    .restart       (restart),
+    .pick_slot     (pick_slot),
+    .read_slot     (read_slot),
+    .dec_log2l     (dec_log2l),
+    .slot_adapt0   (slot_adapt_reg[0]),
+    .slot_adapt1   (slot_adapt_reg[1]),
+    .slot_log2l0   (slot_log2l_reg[0]),
+    .slot_log2l1   (slot_log2l_reg[1]),
+    .verdict_valid (verdict_valid),
+    .verdict_pass  (verdict_pass),
+    .verdict_taken (verdict_taken),
+    .join_load     (u_back.u_join.load_valid),
+    .tb_done       (tb_done),
+    .dec_cycles_valid(dec_cycles_valid),
+    .dec_cycles    (dec_cycles),
+    .dec_done_status(dec_done_status),
+    .dec_done_seg  (dec_done_seg),
+    .dec_done_retry(dec_done_retry)
 );
