@@ -808,6 +808,55 @@ construction, rate recovery or full, at every abort in every test that
 aborts decodes. ``c_abort_in_write`` covers an abort that arrives while the
 result writer still owes beats of a write command.
 
+Adaptive retry in the sequencer
+-------------------------------
+
+A decode with ``ADAPT`` whose first pass fails below ``MAX_L`` is stopped
+and started again on its slot (see the sequencer's section of the unit
+document). The sequencer's checker ``ogc_seq_chk`` asserts in every test
+that decodes:
+
+* a second pass starts only after a failing first-pass verdict of an
+  ``ADAPT`` codeword with L below ``MAX_L``, at most once per codeword, on
+  the slot of the first pass and at L = ``MAX_L``, and never together with a
+  pick of a ready slot (``a_retry_cause``, ``a_retry_once``,
+  ``a_retry_slot``, ``a_retry_no_pick``)
+* such a verdict loads no payload into the join, frees no slot and sets no
+  ``LAST_DEC_CYCLES`` (``a_retry_hold``, ``a_retry_slot_kept``)
+* traceback beats and their end reach the back end only after a verdict
+  that was taken, so none comes from a stopped first pass (``a_tb_taken``)
+* the cycles reported at every taken verdict equal the sum, over the passes
+  of the codeword, of the cycles from each decoder start to its verdict
+  (``a_retry_cycles``)
+* records with a status other than ``OK``, ``CRC_FAIL`` and ``WRITE_ERR``
+  carry no retry flag, and a record that is not segmented carries no
+  ``RETRY1`` (``a_retry_flags_status``, ``a_retry_flags_seg``)
+
+The cover points below mark where a retry or an abort of an adaptive
+codeword took place. The gap between the first verdict and the second start
+is two cycles long, so ``cp_seq_abort_retry_restart`` is reached only by an
+abort timed against the first verdict of a calibrated run.
+
+.. list-table:: Cover points of the adaptive retry
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``cp_seq_retry_slot0``
+     - A second pass starts on slot 0
+   * - ``cp_seq_retry_slot1``
+     - A second pass starts on slot 1
+   * - ``cp_seq_retry_seg_first``
+     - A second pass of the first codeword of a segmented job
+   * - ``cp_seq_retry_seg_second``
+     - A second pass of the second codeword of a segmented job
+   * - ``cp_seq_abort_retry_first``
+     - An abort during a first pass that would be retried on failure
+   * - ``cp_seq_abort_retry_restart``
+     - An abort between the failing first verdict and the second start
+   * - ``cp_seq_abort_retry_second``
+     - An abort during a second pass
+
 Formal proofs
 -------------
 

@@ -829,8 +829,9 @@ Sequencer
 ---------
 
 ``ogc_seq`` keeps the two channel-buffer slots with their records (job
-entry, A, K, n_PC, CRC length, code length, parity-check positions, L, output
-address, segmented flag, codeword index, context and status), the channel
+entry, A, K, n_PC, CRC length, code length, parity-check positions, L,
+``ADAPT``, output address, segmented flag, codeword index, context and
+status), the channel
 buffer and the mask RAM of both slots. Two parts work on the slots. The front
 end ``ogc_seq_front`` takes a job into a free slot and runs code
 construction, the context check and rate recovery for one codeword at a
@@ -850,7 +851,8 @@ The ports of ``ogc_seq`` are those of the tables above.
    * - ``SL_FULL``
      - The channel buffer is full and the codeword waits for the decoder.
    * - ``SL_DEC``
-     - The decoder runs on the slot. The slot is freed at the verdict.
+     - The decoder runs on the slot, in one pass or, for an adaptive
+       codeword, in two. The slot is freed at the final verdict.
    * - ``SL_SKIP``
      - A second codeword that failed in the front end, or a full codeword
        that was aborted. The back end reports it in order without decoding.
@@ -881,9 +883,32 @@ it never decodes before the first.
    * - ``pick_slot``, ``start``, ``skip_go``
      - back
      - Oldest ready slot, decode start on it, skip of it
+   * - ``restart``
+     - back
+     - Second pass started on the slot in decode, at ``MAX_L``
    * - ``be_slot``, ``read_slot``, ``verdict_taken``, ``be_release``
      - back
      - Slot in decode, slot that the decoder reads, verdict taken, slot freed after an abort
+
+The back end steps through these states:
+
+.. list-table:: Back-end states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - ``BE_IDLE``
+     - No codeword in the decoder. The back end picks the oldest ready slot
+       and starts or skips it.
+   * - ``BE_DEC``
+     - The decoder runs a pass on the slot in ``be_slot``.
+   * - ``BE_TB``
+     - The verdict was taken and traceback feeds ``ogc_rrec_join``.
+   * - ``BE_STOP``
+     - A failing first pass is being stopped before the second pass starts.
+   * - ``BE_ABORT``
+     - An aborted codeword is being stopped. The slot is freed once the
+       decoder is idle.
 
 The back end pushes at most one completion a cycle into a four-entry queue,
 in this order: a result write that was answered, a payload dropped after an
@@ -897,6 +922,50 @@ into one, without the filler bit, and writes it. When the second codeword
 fails or is aborted, the back end cancels the held payload. A cancel acts
 only on a held payload, so a job whose first codeword never decoded leaves
 the join alone.
+
+Adaptive retry
+~~~~~~~~~~~~~~
+
+A decode start arms a retry when the slot has ``ADAPT`` set and its L is
+below ``MAX_L``. When the verdict of an armed pass fails, the back end does
+not take it. The slot stays ``SL_DEC``, the join is not loaded,
+``dec_cycles_valid`` stays low and the completion entries are not touched.
+Instead the back end moves to ``BE_STOP`` and sends ``dec_abort`` in the next
+cycle, which clears the decoder's busy flag and its traceback in the cycle
+after. No traceback beat has left the decoder by then. Once ``dec_busy`` is
+low the back end starts the decoder again on ``be_slot`` with ``dec_log2l``
+set to log2(``MAX_L``), raises ``restart`` (which is ``retry_event``) and
+returns to ``BE_DEC`` with the retry disarmed. The second pass therefore
+starts two cycles after the failing verdict. It does not go through the pick
+of the oldest ready slot, because the other slot may be full and older. The
+front end writes only into a free slot, so the channel buffer and the mask of
+the slot still hold the codeword and no input read, code construction or rate
+recovery is repeated. Meanwhile the front end goes on with the other slot.
+
+The decision is taken from registers only: the armed flag is set at the
+start, and the failing verdict is one gate from the decoder's registered
+``verdict_valid`` and ``verdict_pass``.
+
+The cycle counter runs only in ``BE_DEC`` and is cleared only at a start
+from ``BE_IDLE``, so the count at the final verdict is the sum of both passes,
+each from its start to its verdict. ``LAST_DEC_CYCLES`` and the codeword's
+share of ``CYCLES`` are set once, at the final verdict.
+
+The second pass gives the codeword's verdict, traceback and payload. Its
+retry flag is kept per codeword next to the CRC flags and travels with the
+pending result write into the completion (``dec_done_retry`` bit 0 for the
+first codeword, bit 1 for the second). Completions pushed for a job that was
+aborted, skipped or ended in the front end carry retry flags 0, and a result
+write answered with an error keeps them. Each codeword of a segmented job
+arms its own retry at its own start.
+
+The combining context is released with the completion, so it stays busy
+through the second pass and the final status frees or keeps it. The place in
+the done queue that the first start reserved also holds, since the back end
+starts nothing else before the codeword completes.
+
+Traceback reaches the join only in ``BE_TB``, so a beat from a stopped pass
+cannot land in a held first-codeword payload.
 
 Result write
 ~~~~~~~~~~~~
@@ -926,10 +995,11 @@ Each codeword of the job acts on it where it stands:
        ``ABORTED``. A second codeword marks its slot ``SL_SKIP``.
    * - Full
      - The slot is marked ``SL_SKIP`` with status ``ABORTED``.
-   * - Decoding
+   * - Decoding, in either pass of an adaptive codeword or between them
      - ``dec_abort`` stops the decoder without a verdict and the slot is
        freed. A first codeword reports nothing, and its second codeword is
-       skipped and completes the job ``ABORTED``.
+       skipped and completes the job ``ABORTED``. An abort in the cycle of a
+       failing first-pass verdict takes precedence over the retry.
    * - Traceback, or the join packing the payload before its command
      - Traceback runs to its end and the join drops the payload instead of
        writing it. The back end completes the job ``ABORTED``. A first
