@@ -957,12 +957,12 @@ set to log2(``MAX_L``), raises ``restart`` (which is ``retry_event``) and
 returns to ``BE_DEC`` with the retry disarmed. The second pass therefore
 starts two cycles after the failing verdict. It does not go through the pick
 of the oldest ready slot, because the other slot may be full and older. The
-front end writes only into a free slot, so the channel buffer and the mask of
-the slot still hold the codeword and no input read, code construction or rate
+front end writes only into the slot that it fills, so the channel buffer and
+the mask of the slot still hold the codeword and no input read, code construction or rate
 recovery is repeated. Meanwhile the front end goes on with the other slot.
 
-The decision is taken from registers only: the armed flag is set at the
-start, and the failing verdict is one gate from the decoder's registered
+The retry decision adds no long path. The armed flag is set at the start,
+and a failing verdict is one gate away from the decoder's registered
 ``verdict_valid`` and ``verdict_pass``.
 
 The cycle counter runs only in ``BE_DEC`` and is cleared only at a start
