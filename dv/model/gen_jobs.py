@@ -15,7 +15,7 @@ from ogcmodel.construct import uci_params  # noqa: E402
 from ogcmodel.crc import attach_crc  # noqa: E402
 from ogcmodel.encoder import encode_block, encode_uci  # noqa: E402
 from ogcmodel.job import (BUILDS, OP_DECODE, OP_ENC_BCH, OP_ENC_DCI, make_descriptor,  # noqa: E402
-                          pack_bits, run_job)
+                          pack_bits, record_key, run_job)
 from ogcmodel.ratematch import channel_interleave, mother_index  # noqa: E402
 
 CASES_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
@@ -45,7 +45,7 @@ WANT_ATTEMPTS = 300
 DEFAULTS = {
     "op": "decode", "A": 40, "E": 200, "L": 8, "ibil": 1, "scale": 0, "snr": 3.0, "llr_scale": 2.0,
     "want": "any", "llr": "awgn", "rnti": 0, "comb_op": 0, "comb_ctx": 0, "opcode": None,
-    "ring": None, "cycles": None, "codeword": None, "twin": None,
+    "ring": None, "cycles": None, "codeword": None, "twin": None, "adapt": 0, "cycle_twins": 0,
 }
 OPCODES = {"decode": OP_DECODE, "dci": OP_ENC_DCI, "bch": OP_ENC_BCH}
 REVIEW_COPIES = [100, 100, -100, -60]
@@ -144,7 +144,7 @@ def make_job(fields, rng):
     log2l = {1: 0, 2: 1, 4: 2, 8: 3}[fields["L"]]
     words = make_descriptor(opcode, A=fields["A"], E=fields["E"], log2l=log2l, ibil=fields["ibil"],
                             scale=fields["scale"], comb_op=fields["comb_op"], comb_ctx=fields["comb_ctx"],
-                            rnti=fields["rnti"])
+                            rnti=fields["rnti"], adapt=fields["adapt"])
     if opcode == OP_DECODE:
         data = decode_input(fields, rng)
     else:
@@ -152,9 +152,50 @@ def make_job(fields, rng):
     return words, data
 
 
+# Outcomes of adaptive decodes: the codewords whose first pass fails, and whether their retries pass
+ADAPT_WANTS = {
+    "first_pass": ((), None),
+    "retry_pass": ("all", True),
+    "retry_fail": ("all", False),
+    "retry_cw0_only": ((0,), True),
+    "retry_cw1_only": ((1,), True),
+    "retry_both": ((0, 1), True),
+    "retry_both_fail": ((0, 1), False),
+}
+
+
+def adapt_wanted(want, words, data, store):
+    """Return True when an ADAPT decode has the wanted passes on every build that runs it.
+
+    The first pass is the same on both builds. A retry must pass (or fail)
+    on every build that decodes the codeword a second time.
+    """
+    if not jobmodel.parse_descriptor(words).adapt:
+        raise SystemExit(f"want={want} needs adapt=1")
+    failing, retry_passes = ADAPT_WANTS[want]
+    outcomes = [run_job(list(words), data, build, store.copy() if store else None) for build in BUILDS.values()]
+    outcomes = [outcome for outcome in outcomes if outcome.first]
+    if not outcomes:
+        return False
+    first_fail = tuple(index for index, result in enumerate(outcomes[0].first) if not result.crc_pass)
+    if failing == "all":
+        failing = tuple(range(len(outcomes[0].first)))
+    elif any(index >= len(outcomes[0].first) for index in failing):
+        raise SystemExit(f"want={want} needs a segmented job")
+    if first_fail != failing:
+        return False
+    for outcome in outcomes:
+        for index in failing:
+            if outcome.retry & (jobmodel.RETRY0 << index) and outcome.codewords[index].crc_pass != retry_passes:
+                return False
+    return True
+
+
 def wanted(outcome, want, words=None, data=None, store=None, fields=None):
     if want == "any":
         return True
+    if want in ADAPT_WANTS:
+        return adapt_wanted(want, words, data, store)
     if want in ("alone_fail", "comb_pass", "comb_fail"):
         alone = list(words)
         alone[0] &= ~0x3000
@@ -216,15 +257,38 @@ class JobWriter:
         for line in header:
             self.handle.write(f"# {line}\n")
 
-    def write(self, name, words, data, ring=None, cycles=None):
+    def write(self, name, words, data, ring=None, cycles=None, cycle_twins=False):
         results = {build: run_job(list(words), data, BUILDS[build]) for build in ("default", "small")}
-        same = all(tuple(results["default"][:3]) == tuple(results[b][:3]) for b in results)
+        twins = {build: cycle_twins_of(name, words, data, BUILDS[build], results[build]) if cycle_twins else None
+                 for build in results}
+        same = all(record_key(results["default"]) == record_key(results[b]) and twins["default"] == twins[b]
+                   for b in results)
         targets = [("any", results["default"])] if same and cycles is None else list(results.items())
         for build, result in targets:
-            self.emit(name, words, data, build, result, ring, cycles if build != "small" else None)
+            own = twins["default" if build == "any" else build]
+            sums = [twin[0] for twin in own] if own else None
+            self.emit(name, words, data, build, result, ring, cycles if build != "small" else None, sums=sums)
+        if cycle_twins:
+            self.write_twins(twins, ring)
         return results["default"]
 
-    def emit(self, name, words, data, build, result, ring, cycles, twin=None):
+    def write_twins(self, twins, ring):
+        """Write each twin once, under the builds whose sums name it."""
+        names = []
+        for build in ("default", "small"):
+            for twin in twins[build] or []:
+                if twin[0] not in names:
+                    names.append(twin[0])
+        for twin_name in names:
+            holders = {build: twin for build in twins for twin in twins[build] or [] if twin[0] == twin_name}
+            twin_words, twin_data = next(iter(holders.values()))[1:]
+            results = {build: run_job(list(twin_words), twin_data, BUILDS[build]) for build in holders}
+            if len(holders) == 2 and record_key(results["default"]) == record_key(results["small"]):
+                results = {"any": results["default"]}
+            for build, result in results.items():
+                self.emit(twin_name, twin_words, twin_data, build, result, ring, None)
+
+    def emit(self, name, words, data, build, result, ring, cycles, twin=None, sums=None):
         out = self.handle
         if build != self.build:
             out.write(f"build {build}\n")
@@ -244,6 +308,10 @@ class JobWriter:
         for line in hex_lines(result.out):
             out.write(line + "\n")
         out.write(f"expect_abort {'full' if len(jobmodel.abort_outputs(result)) > 1 else 'none'}\n")
+        if jobmodel.parse_descriptor(words).adapt or result.retry:
+            out.write(f"expect_retry {result.retry}\n")
+        if sums:
+            out.write(f"expect_cycles_sum {' '.join(sums)}\n")
         if cycles is not None:
             out.write(f"expect_cycles_max {cycles}\n")
         if twin is not None and result.status in (jobmodel.ST_OK, jobmodel.ST_CRC_FAIL):
@@ -253,6 +321,41 @@ class JobWriter:
 
     def close(self):
         self.handle.close()
+
+
+def cycle_twins_of(name, words, data, build, result):
+    """Return (name, words, data) of the one-pass twins whose CYCLES add up to those of an ADAPT decode.
+
+    The first twin is the job without ADAPT at its own L. A retried codeword
+    adds a twin at MAX_L on the same channel LLRs: the whole job when it has
+    one codeword, and a plain one-codeword job on that codeword's half of
+    the input (A = ceil(A / 2), E = floor(E / 2), the same code) when the job
+    is segmented. A job that does not decode, or that combines, has none.
+    """
+    desc = jobmodel.parse_descriptor(words)
+    if desc.opcode != OP_DECODE or not desc.adapt or desc.comb_op:
+        return None
+    if result.status not in (jobmodel.ST_OK, jobmodel.ST_CRC_FAIL):
+        return None
+    log2_max = build.max_l.bit_length() - 1
+    plain = list(words)
+    plain[0] &= ~(1 << 11)
+    twins = [(f"{name}_twin_l{1 << desc.log2l}", plain, data)]
+    params = uci_params(desc.A, desc.E)
+    for index in range(params.segments):
+        if not result.retry & (jobmodel.RETRY0 << index):
+            continue
+        if not params.segmented:
+            again = make_descriptor(OP_DECODE, A=desc.A, E=desc.E, log2l=log2_max, ibil=desc.ibil, scale=desc.scale)
+            twins.append((f"{name}_twin_l{build.max_l}", again, data))
+            continue
+        if uci_params(params.A_r, params.E_r).segmented:
+            raise SystemExit(f"{name}: one codeword of A = {params.A_r}, E = {params.E_r} would be segmented again")
+        part = data[index * params.E_r:(index + 1) * params.E_r]
+        again = make_descriptor(OP_DECODE, A=params.A_r, E=params.E_r, log2l=log2_max, ibil=desc.ibil,
+                                scale=desc.scale)
+        twins.append((f"{name}_twin_cw{index}_l{build.max_l}", again, part))
+    return twins
 
 
 ARM_KINDS = ("read_error", "write_error", "abort_prefetch", "abort_spill", "abort_queued", "reset_spill")
@@ -290,7 +393,8 @@ class StepWriter(JobWriter):
                 result = jobmodel.JobResult(jobmodel.ST_READ_ERR, 0, b"", [])
                 store.free(desc.comb_ctx)
             elif armed == "write_error":
-                result = jobmodel.JobResult(jobmodel.ST_WRITE_ERR, result.crc, result.out, result.codewords)
+                result = jobmodel.JobResult(jobmodel.ST_WRITE_ERR, result.crc, result.out, result.codewords,
+                                            result.retry, result.first)
                 store.free(desc.comb_ctx)
             elif armed == "abort_queued":
                 result = jobmodel.JobResult(jobmodel.ST_ABORTED, 0, b"", [])
@@ -305,7 +409,7 @@ class StepWriter(JobWriter):
                 store.claim(desc.comb_ctx)
             results[build] = result
         self.armed = None
-        same = tuple(results["default"][:3]) == tuple(results["small"][:3])
+        same = record_key(results["default"]) == record_key(results["small"])
         targets = [("any", results["default"])] if same else list(results.items())
         for build, result in targets:
             self.emit(name, words, data, build, result, fields["ring"], None, fields["twin"])
@@ -424,7 +528,7 @@ def write_directed(outdir, list_name):
                                 f"COMB_BUILT={jobmodel.COMB_BUILT} SEG_BUILT={jobmodel.SEG_BUILT}"])
     for name, fields in read_cases(path):
         words, data = build_case(name, fields, seed_directed)
-        result = writer.write(name, words, data, fields["ring"], fields["cycles"])
+        result = writer.write(name, words, data, fields["ring"], fields["cycles"], bool(fields["cycle_twins"]))
         print(f"[gen_jobs] {stem}: {name} -> {jobmodel.STATUS_NAMES[result.status]}", flush=True)
     writer.close()
     return target

@@ -479,6 +479,8 @@ module tb_top #(
   longint      def_cycles_max[$];
   string       def_twin[$];
   int          def_abort_full[$];
+  int          def_retry[$];
+  string       def_sum[$];
   byte unsigned in_pool[$];
   byte unsigned out_pool[$];
 
@@ -671,6 +673,8 @@ module tb_top #(
         def_cycles_max.push_back(0);
         def_twin.push_back("");
         def_abort_full.push_back(-1);
+        def_retry.push_back(0);
+        def_sum.push_back("");
       end else if (!in_job && word inside {"sync", "tick", "timeout", "ctx", "wait_busy", "arm"}) begin
         parse_step(path, line_no, line, word, build_ok);
       end else if (!in_job) begin
@@ -715,6 +719,13 @@ module tb_top #(
       end else if (word == "expect_cycles_twin") begin
         void'($sscanf(line, "expect_cycles_twin %s", word));
         def_twin[def_name.size() - 1] = word;
+      end else if (word == "expect_retry") begin
+        if ($sscanf(line, "expect_retry %d", value) != 1 || value < 0 || value > 3)
+          abort_test($sformatf("%s:%0d: bad expect_retry", path, line_no));
+        def_retry[def_name.size() - 1] = value;
+      end else if (word == "expect_cycles_sum") begin
+        if (line.len() <= 18) abort_test($sformatf("%s:%0d: expect_cycles_sum names no twin", path, line_no));
+        def_sum[def_name.size() - 1] = line.substr(18, line.len() - 1);
       end else if (word == "end") begin
         if (def_status[$] < 0) abort_test($sformatf("%s:%0d: job %s has no expect_status", path, line_no, name));
         in_job = 0;
@@ -743,6 +754,8 @@ module tb_top #(
           void'(def_cycles_max.pop_back());
           void'(def_twin.pop_back());
           void'(def_abort_full.pop_back());
+          void'(def_retry.pop_back());
+          void'(def_sum.pop_back());
           while (in_pool.size() > in_start) void'(in_pool.pop_back());
           while (out_pool.size() > out_start) void'(out_pool.pop_back());
         end

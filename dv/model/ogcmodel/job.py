@@ -31,6 +31,10 @@ CRC0 = 1
 CRC1 = 2
 SEG = 4
 
+# RETRY0 and RETRY1 (word 1 bits 27 and 28 shifted down)
+RETRY0 = 1
+RETRY1 = 2
+
 E_MAX = 8192
 DEC_A_MIN = 12
 DEC_A_MAX = 1706
@@ -44,16 +48,24 @@ DEFAULT_BUILD = Build("default", True, True, 8)
 SMALL_BUILD = Build("small", False, False, 4)
 BUILDS = {"default": DEFAULT_BUILD, "small": SMALL_BUILD}
 
-Descriptor = namedtuple("Descriptor", "opcode log2l ibil scale comb_op comb_ctx tag A E rnti")
+Descriptor = namedtuple("Descriptor", "opcode log2l ibil scale comb_op comb_ctx tag A E rnti adapt",
+                        defaults=(0,))
 
-JobResult = namedtuple("JobResult", "status crc out codewords")
+JobResult = namedtuple("JobResult", "status crc out codewords retry first", defaults=(0, ()))
 JobResult.__doc__ = """Expected completion of one job.
 
 ``status`` is the completion status code, ``crc`` the CRC0, CRC1 and SEG
 bits (word 1 bits 24 to 26 shifted down to bits 0 to 2), ``out`` the output
 bytes (empty when nothing is written) and ``codewords`` the DecodeResult of
-each decoded codeword.
+each decoded codeword, from its second pass where it had one. ``retry``
+holds RETRY0 and RETRY1 (word 1 bits 27 and 28 shifted down to bits 0 and
+1), and ``first`` the DecodeResult of the first pass of each codeword.
 """
+
+
+def record_key(result):
+    """Return the fields of a result that its completion record and output show."""
+    return (result.status, result.crc, bytes(result.out), result.retry)
 
 
 def pack_bits(bits):
@@ -84,12 +96,13 @@ def parse_descriptor(words):
         A=w2 & 0x7FF,
         E=(w2 >> 16) & 0x3FFF,
         rnti=w3 & 0xFFFF,
+        adapt=(w0 >> 11) & 0x1,
     )
 
 
-def make_descriptor(opcode, A=0, E=0, log2l=0, ibil=0, scale=0, comb_op=0, comb_ctx=0, tag=0, rnti=0):
+def make_descriptor(opcode, A=0, E=0, log2l=0, ibil=0, scale=0, comb_op=0, comb_ctx=0, tag=0, rnti=0, adapt=0):
     """Return descriptor words 0 to 3 from field values."""
-    w0 = ((opcode & 0xF) | ((log2l & 3) << 4) | ((ibil & 1) << 6) | ((scale & 7) << 8)
+    w0 = ((opcode & 0xF) | ((log2l & 3) << 4) | ((ibil & 1) << 6) | ((scale & 7) << 8) | ((adapt & 1) << 11)
           | ((comb_op & 3) << 12) | ((comb_ctx & 0x1F) << 16))
     w2 = (A & 0x7FF) | ((E & 0x3FFF) << 16)
     return [w0, tag & 0xFFFFFFFF, w2, rnti & 0xFFFF]
@@ -217,8 +230,13 @@ def decode_invalid(desc, build):
     return False
 
 
-def run_decode(desc, data, store):
-    """Return the JobResult of a valid decode descriptor."""
+def run_decode(desc, data, store, max_l=DEFAULT_BUILD.max_l):
+    """Return the JobResult of a valid decode descriptor.
+
+    With ADAPT a codeword whose CRC fails at L below ``max_l`` is decoded
+    again from the same channel LLRs at ``max_l``, and the second pass
+    gives its verdict and payload.
+    """
     params = uci_params(desc.A, desc.E)
     L = 1 << desc.log2l
     llrs = np.frombuffer(bytes(data[: desc.E]), dtype=np.int8).astype(np.int64)
@@ -229,6 +247,8 @@ def run_decode(desc, data, store):
 
     # Recover and decode each codeword
     results = []
+    first = []
+    retry = 0
     new_sums = []
     for index, code in enumerate(codes):
         part = llrs[index * params.E_r:(index + 1) * params.E_r]
@@ -237,7 +257,12 @@ def run_decode(desc, data, store):
             sums = combine(sums, store.stored(desc.comb_ctx, index))
         new_sums.append(sums)
         chan = channel_llrs(sums, carried, rate_match_mode(params.K_r, params.E_r, code.N))
-        results.append(decode(chan, code.N, params.K_r, code.mask, code.pc_pos, params.crc_len, L))
+        result = decode(chan, code.N, params.K_r, code.mask, code.pc_pos, params.crc_len, L)
+        first.append(result)
+        if desc.adapt and not result.crc_pass and L < max_l:
+            result = decode(chan, code.N, params.K_r, code.mask, code.pc_pos, params.crc_len, max_l)
+            retry |= RETRY0 << index
+        results.append(result)
 
     # Join the payloads
     payloads = [result.bits[: params.A_r] for result in results]
@@ -260,7 +285,7 @@ def run_decode(desc, data, store):
         else:
             store.write(desc.comb_ctx, key, new_sums, desc.comb_op == 1)
     status = ST_OK if passed else ST_CRC_FAIL
-    return JobResult(status, crc, pack_bits(payload), results)
+    return JobResult(status, crc, pack_bits(payload), results, retry, first)
 
 
 def run_job(words, data, build=DEFAULT_BUILD, store=None):
@@ -276,7 +301,7 @@ def run_job(words, data, build=DEFAULT_BUILD, store=None):
             return JobResult(ST_INVALID, 0, b"", [])
         if desc.comb_op and store is None:
             store = CombStore()
-        return run_decode(desc, data, store)
+        return run_decode(desc, data, store, build.max_l)
 
     if desc.opcode == OP_ENC_DCI and build.enable_enc:
         if desc.A < DCI_A_MIN or desc.A > DCI_A_MAX or desc.E < desc.A + 24 or desc.E > E_MAX:

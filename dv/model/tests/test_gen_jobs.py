@@ -55,8 +55,11 @@ def read_jobs(path):
             current[key] = b""
             if count:
                 pending = (key, count, [])
-        elif words[0] in ("expect_status", "expect_crc", "expect_cycles_max"):
+        elif words[0] in ("expect_status", "expect_crc", "expect_cycles_max", "expect_retry"):
             current[words[0]] = int(words[1])
+        elif words[0] == "expect_cycles_sum":
+            assert len(words) >= 2, where
+            current[words[0]] = words[1:]
         elif words[0] == "expect_abort":
             assert words[1] in ("full", "none"), where
             current[words[0]] = words[1]
@@ -93,6 +96,7 @@ def test_job_file_reads_back(job_dir, stem):
             result = run_job(job["desc"], job["in"], BUILDS[build])
             assert result.status == job["expect_status"], job["name"]
             assert result.crc == job["expect_crc"], job["name"]
+            assert result.retry == job.get("expect_retry", 0), job["name"]
             assert result.out == job["out"], job["name"]
             assert job["expect_abort"] == ("full" if len(abort_outputs(result)) > 1 else "none"), job["name"]
 
@@ -132,8 +136,8 @@ def test_build_mixes(build_mix_dir):
         store = CombStore()
         for job in jobs:
             result = run_job(job["desc"], job["in"], build, store)
-            assert (result.status, result.crc, result.out) == (
-                job["expect_status"], job["expect_crc"], job["out"]), (name, job["name"])
+            assert (result.status, result.crc, result.out, result.retry) == (
+                job["expect_status"], job["expect_crc"], job["out"], job.get("expect_retry", 0)), (name, job["name"])
 
             # Check the build options against the descriptor directly
             desc = parse_descriptor(job["desc"])
