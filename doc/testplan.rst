@@ -851,9 +851,9 @@ that decodes:
 
 * a second pass starts only after a failing first-pass verdict of an
   ``ADAPT`` codeword with L below ``MAX_L``, at most once per codeword, on
-  the slot of the first pass and at L = ``MAX_L``, and never together with a
-  pick of a ready slot (``a_retry_cause``, ``a_retry_once``,
-  ``a_retry_slot``, ``a_retry_no_pick``)
+  the slot of the first pass and at L = ``MAX_L``, whichever slot the pick
+  of the oldest ready slot would give (``a_retry_cause``, ``a_retry_once``,
+  ``a_retry_slot``)
 * such a verdict loads no payload into the join, frees no slot and sets no
   ``LAST_DEC_CYCLES`` (``a_retry_hold``, ``a_retry_slot_kept``)
 * traceback beats and their end reach the back end only after a verdict

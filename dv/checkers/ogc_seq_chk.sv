@@ -245,7 +245,6 @@ module ogc_seq_chk #(
   a_retry_once: assert property (restart |-> passes_reg == 2'd1);
   a_retry_slot: assert property (restart |-> be_slot == first_slot_reg && read_slot == first_slot_reg &&
                                  slot_state_now == SL_DEC && dec_log2l == MAX_LOG2L);
-  a_retry_no_pick: assert property (restart |-> !start_new);
 
   // A first-pass verdict that leads to a retry frees nothing and reports nothing
   a_retry_hold: assert property (retry_due |-> !verdict_taken && !join_load && !dec_cycles_valid);
