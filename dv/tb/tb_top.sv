@@ -807,6 +807,7 @@ module tb_top #(
   longint      inst_post_cycle[$];
   longint      inst_done_cycle[$];
   longint      inst_cycles[$];
+  int          inst_status[$];
   int          inst_in_region[$];
   int          inst_out_region[$];
   byte unsigned guard_pool[$];
@@ -889,6 +890,7 @@ module tb_top #(
     inst_post_cycle.push_back(0);
     inst_done_cycle.push_back(0);
     inst_cycles.push_back(0);
+    inst_status.push_back(-1);
     inst_in_region.push_back(add_region(in_addr, in_addr + (def_in_len[d] > 0 ? def_in_len[d] : 1),
                                         op == 1 ? `OGC_CLIENT_RREC : `OGC_CLIENT_ENC, DIR_READ,
                                         $sformatf("input of %s", def_name[d])));
@@ -1114,6 +1116,16 @@ module tb_top #(
   longint max_dec_cycles;
   longint last_dec_cycles;
   int     status_count[8];
+  longint retries_seen = 0;
+  longint retries_unsure = 0;
+
+  // CNT_RETRY restarts at every reset of the block, whoever asserts it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retries_seen <= 0;
+      retries_unsure <= 0;
+    end
+  end
 
   // Active error ranges, kept so that they can be put back after a clear
   longint err_lo[$];
@@ -1372,10 +1384,12 @@ module tb_top #(
     int index = int'(word1[7:0]);
     int status = int'(word1[19:16]);
     int crc = int'(word1[26:24]);
+    int retry = int'(word1[28:27]);
     int inst;
     int d;
     int exp_status;
     bit never_decoded;
+    bit kept_write_err;
     bit fetch_failed;
     string who;
 
@@ -1383,7 +1397,7 @@ module tb_top #(
       fail($sformatf("CQ_PROD passed slot %0d, but its record was not in memory", slot));
       return;
     end
-    check((word1 & ~32'h070F_03FF) == 0 && word3 == 0,
+    check((word1 & ~32'h1F0F_03FF) == 0 && word3 == 0,
           $sformatf("record %0d: reserved bits set (word1 0x%08h, word3 0x%08h)", slot, word1, word3));
     if (ring_open[ring].size() == 0) begin
       fail($sformatf("record %0d for ring %0d index %0d, which has no open job (status %0d tag 0x%08h)", slot,
@@ -1434,16 +1448,29 @@ module tb_top #(
     check(word0 == (fetch_failed ? 32'd0 : inst_tag[inst]),
           $sformatf("%s: tag 0x%08h, expected 0x%08h", who, word0, fetch_failed ? 0 : inst_tag[inst]));
 
-    // CRC flags and cycles
+    // CRC flags, retry flags and cycles
     never_decoded = exp_status inside {ST_INVALID, ST_FETCH_ERR, ST_READ_ERR, ST_COMB_ERR} || def_opcode(d) != 1;
-    if (exp_status == ST_OK || exp_status == ST_CRC_FAIL)
+    kept_write_err = exp_status == ST_WRITE_ERR && def_opcode(d) == 1 &&
+                     (def_status[d] == ST_WRITE_ERR || inst_force[inst] == ST_WRITE_ERR);
+    if (exp_status == ST_OK || exp_status == ST_CRC_FAIL) begin
       check(crc == def_crc[d], $sformatf("%s: CRC flags %0d, expected %0d", who, crc, def_crc[d]));
-    else if (never_decoded || exp_status == ST_ABORTED)
+      check(retry == def_retry[d], $sformatf("%s: RETRY1 RETRY0 %0d, expected %0d", who, retry, def_retry[d]));
+    end else if (never_decoded || exp_status == ST_ABORTED) begin
       check(crc == 0, $sformatf("%s: CRC flags %0d, expected 0 for status %0d", who, crc, exp_status));
-    else if (exp_status == ST_WRITE_ERR && def_status[d] == ST_WRITE_ERR) begin
+      check(retry == 0, $sformatf("%s: RETRY1 RETRY0 %0d, expected 0 for status %0d", who, retry, exp_status));
+    end else if (kept_write_err) begin
       check(crc == def_crc[d], $sformatf("%s: CRC flags %0d after a write error, expected %0d", who, crc, def_crc[d]));
+      check(retry == def_retry[d], $sformatf("%s: RETRY1 RETRY0 %0d after a write error, expected %0d", who, retry,
+                                             def_retry[d]));
       check(word2 != 0, $sformatf("%s: CYCLES 0 after a write error on a decode that finished", who));
+      last_dec_cycles = word2;
+    end else begin
+      check(retry == 0, $sformatf("%s: RETRY1 RETRY0 %0d, expected 0 for status %0d", who, retry, exp_status));
     end
+
+    // Retries that CNT_RETRY must have counted, and those it may have counted before an abort
+    if (exp_status == ST_OK || exp_status == ST_CRC_FAIL || kept_write_err) retries_seen += $countones(retry);
+    else if (exp_status == ST_ABORTED && def_opcode(d) == 1 && def_w0[d][11]) retries_unsure += 2;
     if (never_decoded) begin
       check(word2 == 0, $sformatf("%s: CYCLES %0d, expected 0", who, word2));
     end else if (exp_status == ST_OK || exp_status == ST_CRC_FAIL) begin
@@ -1454,6 +1481,7 @@ module tb_top #(
       last_dec_cycles = word2;
     end
     inst_cycles[inst] = word2;
+    inst_status[inst] = status;
 
     // Output bytes
     check_output(inst, exp_status);
@@ -1791,9 +1819,16 @@ module tb_top #(
 
   // Check that the counters agree with the records seen
   task automatic check_status_counters();
+    logic [31:0] data;
     for (int s = 0; s < loop_8; s++)
       axil_expect(`OGC_REG_CNT_BASE + 16'(4 * s), status_count[s], 32'hFFFF_FFFF,
                   $sformatf("CNT_STATUS %0d", s));
+
+    // An aborted adaptive decode may have started a second pass that its record does not show
+    axil_read(`OGC_REG_CNT_RETRY, data);
+    check(data >= retries_seen && data <= retries_seen + retries_unsure,
+          $sformatf("CNT_RETRY %0d, expected %0d from the records%s", data, retries_seen,
+                    retries_unsure > 0 ? $sformatf(" plus up to %0d of aborted jobs", retries_unsure) : ""));
   endtask
 
   // Random ring sizes, ring mode and job set from one file
@@ -1862,7 +1897,7 @@ module tb_top #(
     bit was_reset;
 
     high_mask = ADDR_WIDTH >= 64 ? 64'hFFFF_FFFF : ((64'd1 << (ADDR_WIDTH - 32)) - 1);
-    build_value = {16'd1, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
+    build_value = {16'd2, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
 
     // Reset values
     $display("[tb] reset values");
@@ -1897,6 +1932,7 @@ module tb_top #(
     table_add("CNT_FETCH_ERR", `OGC_REG_CNT_DESC_ERR, 0, 0, 4'h0, 0, '1);
     table_add("CNT_RD_ERR", `OGC_REG_CNT_RD_ERR, 0, 0, 4'h0, 0, '1);
     table_add("CNT_WR_ERR", `OGC_REG_CNT_WR_ERR, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_RETRY", `OGC_REG_CNT_RETRY, 0, 0, 4'h0, 0, '1);
     table_run();
     check(!irq, "irq high after reset");
 
@@ -1961,7 +1997,7 @@ module tb_top #(
     // Unmapped addresses answer SLVERR and change nothing
     $display("[tb] unmapped addresses");
     unmapped = '{16'h0008, 16'h000C, 16'h001C, 16'h0034, 16'h003C, 16'h0048, 16'h004C, 16'h0064, 16'h00FC,
-                 16'h011C, 16'h0180, 16'h01FC, 16'h022C, 16'h0230, 16'h0FFC, 16'h1000, 16'h1014, 16'h1100,
+                 16'h011C, 16'h0180, 16'h01FC, 16'h0230, 16'h0234, 16'h0FFC, 16'h1000, 16'h1014, 16'h1100,
                  16'h8014, 16'hFFFC};
     foreach (unmapped[i]) begin
       axil_read_resp(unmapped[i], data, resp);
@@ -2046,6 +2082,9 @@ module tb_top #(
     axil_expect(`OGC_REG_CNT_RD_ERR, 0, '1, "CNT_RD_ERR after a write");
     axil_write(`OGC_REG_CNT_WR_ERR, 32'h1234);
     axil_expect(`OGC_REG_CNT_WR_ERR, 0, '1, "CNT_WR_ERR after a write");
+    axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY after jobs without ADAPT");
+    axil_write(`OGC_REG_CNT_RETRY, 32'h1234);
+    axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY after a write");
 
     // The ring runs again after the halt was cleared
     reset_counts();
@@ -2176,6 +2215,7 @@ module tb_top #(
     end
     for (int s = 0; s < loop_8; s++)
       table_add($sformatf("CNT_STATUS %0d after reset", s), `OGC_REG_CNT_BASE + 16'(4 * s), 0, 0, 4'h0, 0, '1);
+    table_add("CNT_RETRY after reset", `OGC_REG_CNT_RETRY, 0, 0, 4'h0, 0, '1);
     table_run();
   endtask
 
@@ -2284,9 +2324,12 @@ module tb_top #(
     int enc[$];
     int inst;
     bit was_reset;
+    bit adaptive = arrangement == "adaptive";
     longint slot_start;
+    longint retries_before = retries_seen;
+    logic [31:0] data;
     for (int d = 0; d < def_name.size(); d++) begin
-      if (def_opcode(d) == 1) dec.push_back(d);
+      if (def_opcode(d) == 1 && def_w0[d][11] == adaptive) dec.push_back(d);
       if (def_opcode(d) == 2) enc.push_back(d);
     end
     if (dec.size() == 0 || enc.size() == 0) abort_test("the load job file needs decodes and DCI encodes");
@@ -2296,9 +2339,8 @@ module tb_top #(
       ring_todo[0].push_back(inst);
     end
     for (int k = 0; k < loop_24; k++) begin
-      make_instance(dec[k%dec.size()], arrangement == "separate" ? 1 : 0, inst);
-      if (arrangement == "separate") ring_todo[1].push_back(inst);
-      else ring_todo[0].push_back(inst);
+      make_instance(dec[k%dec.size()], arrangement == "one ring" ? 0 : 1, inst);
+      ring_todo[arrangement == "one ring" ? 0 : 1].push_back(inst);
     end
     expected_total = 72;
     slot_start = cycle;
@@ -2307,6 +2349,12 @@ module tb_top #(
     print_summary({"load, ", arrangement});
     $display("[tb] load (%s): last completion %0d cycles after the slot start (slot 160000)", arrangement,
              last_done_cycle - slot_start);
+    if (adaptive) begin
+      axil_read(`OGC_REG_CNT_RETRY, data);
+      $display("[tb] load (adaptive): %0d of 24 decodes at L = 2 retried at MAX_L by the records, CNT_RETRY %0d",
+               retries_seen - retries_before, data);
+      return;
+    end
     check(last_done_cycle - slot_start <= 160000,
           $sformatf("load (%s): last completion at %0d cycles, past the 160000-cycle slot", arrangement,
                     last_done_cycle - slot_start));
@@ -2590,7 +2638,217 @@ module tb_top #(
     end
     if (completed < expected_total) steps_sync();
     check_cycle_twins();
+    check_cycle_sums(0);
     print_summary("steps");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Adaptive list size
+  // ---------------------------------------------------------------------
+
+  // Split a line of names at spaces
+  function automatic void split_names(string line, ref string names[$]);
+    int start = 0;
+    names.delete();
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i == line.len() || line.getc(i) == " ") begin
+        if (i > start) names.push_back(line.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // An adaptive decode takes exactly the cycles of its one-pass twins, summed
+  task automatic check_cycle_sums(bit required);
+    string names[$];
+    string terms;
+    int twin;
+    int d;
+    int checked = 0;
+    bit complete;
+    longint total;
+    for (int i = 0; i < inst_def.size(); i++) begin
+      d = inst_def[i];
+      if (def_sum[d] == "" || inst_state[i] != STATE_DONE) continue;
+      if (!(inst_status[i] inside {ST_OK, ST_CRC_FAIL, ST_WRITE_ERR})) continue;
+      split_names(def_sum[d], names);
+      total = 0;
+      terms = "";
+      complete = 1;
+      foreach (names[n]) begin
+        twin = -1;
+        for (int k = 0; k < inst_def.size(); k++)
+          if (def_name[inst_def[k]] == names[n] && inst_state[k] == STATE_DONE &&
+              inst_status[k] inside {ST_OK, ST_CRC_FAIL})
+            twin = k;
+        if (twin < 0) begin
+          fail($sformatf("%s: its one-pass twin %s did not complete with a verdict", def_name[d], names[n]));
+          complete = 0;
+          continue;
+        end
+        total += inst_cycles[twin];
+        if (terms != "") terms = {terms, " + "};
+        terms = {terms, $sformatf("%0d (%s)", inst_cycles[twin], names[n])};
+      end
+      if (!complete) continue;
+      checked++;
+      $display("[tb] %s: CYCLES %0d, twins %s", def_name[d], inst_cycles[i], terms);
+      check(inst_cycles[i] == total, $sformatf("%s: CYCLES %0d, expected %0d, the sum of its one-pass twins %s",
+                                               def_name[d], inst_cycles[i], total, terms));
+    end
+    $display("[tb] CYCLES of %0d adaptive decodes compared with the sums of their twins", checked);
+    if (required) check(checked > 0, "no adaptive decode with twins completed, so no cycle sum was checked");
+  endtask
+
+  // LLR reads and result writes per instance, seen at the master port
+  bit     track_overlap = 0;
+  longint id1_ar_addr[$];
+  longint inst_llr_done[int];
+  longint inst_result_aw[int];
+
+  function automatic int inst_of_buffer(longint addr, bit output_buffer);
+    longint lo;
+    longint hi;
+    for (int i = 0; i < inst_def.size(); i++) begin
+      lo = output_buffer ? inst_out_addr[i] : inst_in_addr[i];
+      hi = lo + (output_buffer ? inst_out_span[i] : def_in_len[inst_def[i]]);
+      if (addr < hi && addr + 16 > (lo & ~64'hF)) return i;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    int inst;
+    if (!rst_n) begin
+      id1_ar_addr.delete();
+    end else if (track_overlap) begin
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == `OGC_CLIENT_RREC)
+        id1_ar_addr.push_back(longint'(m_axi_araddr));
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == `OGC_CLIENT_RREC && id1_ar_addr.size() > 0) begin
+        inst = inst_of_buffer(id1_ar_addr.pop_front(), 0);
+        if (inst >= 0) inst_llr_done[inst] = cycle;
+      end
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == `OGC_CLIENT_RES) begin
+        inst = inst_of_buffer(longint'(m_axi_awaddr), 1);
+        if (inst >= 0 && !inst_result_aw.exists(inst)) inst_result_aw[inst] = cycle;
+      end
+    end
+  end
+
+  // First one-codeword decode of the file whose record shows a retry
+  function automatic int retried_def(int after);
+    for (int d = after + 1; d < def_name.size(); d++)
+      if (def_opcode(d) == 1 && def_retry[d] == 1 && def_crc[d][2] == 0 && def_status[d] inside {ST_OK, ST_CRC_FAIL})
+        return d;
+    return -1;
+  endfunction
+
+  // LAST_DEC_CYCLES after a lone retried job holds the cycles of both passes
+  task automatic test_adapt_lone();
+    int d = retried_def(-1);
+    int inst;
+    bit was_reset;
+    logic [31:0] data;
+    if (d < 0) abort_test("the job file has no retried one-codeword decode for the LAST_DEC_CYCLES check");
+    $display("[tb] lone retried decode %s", def_name[d]);
+    reset_counts();
+    make_instance(d, 0, inst);
+    ring_todo[0].push_back(inst);
+    expected_total = 1;
+    run_jobs(0, was_reset);
+    axil_read(`OGC_REG_LAST_DEC_CYC, data);
+    $display("[tb] %s alone: CYCLES %0d, LAST_DEC_CYCLES %0d", def_name[d], inst_cycles[inst], data);
+    check(inst_status[inst] == def_status[d] && data == inst_cycles[inst],
+          $sformatf("%s alone: status %0d CYCLES %0d, LAST_DEC_CYCLES %0d, expected status %0d and equal cycles",
+                    def_name[d], inst_status[inst], inst_cycles[inst], data, def_status[d]));
+  endtask
+
+  // A write clears CNT_RETRY once it has counted
+  task automatic test_retry_counter_clear();
+    logic [31:0] data;
+    axil_read(`OGC_REG_CNT_RETRY, data);
+    check(data > 0 && data == retries_seen, $sformatf("CNT_RETRY %0d before the clear, expected %0d and above 0", data,
+                                                      retries_seen));
+    axil_write(`OGC_REG_CNT_RETRY, $urandom | 32'h1);
+    axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY after a write");
+    retries_seen = 0;
+  endtask
+
+  // The next decode's LLRs are read while a retried job is in its second pass
+  task automatic test_adapt_overlap();
+    int first = retried_def(-1);
+    int second = -1;
+    int a;
+    int b;
+    bit was_reset;
+    logic [31:0] data;
+    logic [31:0] prod;
+    longint start;
+    longint retry_cycle;
+    for (int d = 0; d < def_name.size(); d++)
+      if (d != first && def_opcode(d) == 1 && def_retry[d] == 0 && def_status[d] inside {ST_OK, ST_CRC_FAIL}) second = d;
+    if (first < 0 || second < 0) abort_test("the overlap test needs a retried decode and a decode without retry");
+    reset_counts();
+    track_overlap = 1;
+    axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY before the first job");
+    make_instance(first, 0, a);
+    ring_todo[0].push_back(a);
+    expected_total = 1;
+    post_jobs(0, 1);
+    $display("[tb] @%0d %s posted", cycle, def_name[first]);
+
+    // Wait for the second pass to start, or for the job to complete without one
+    start = cycle;
+    do begin
+      axil_read(`OGC_REG_CNT_RETRY, data);
+      axil_read(`OGC_REG_CQ_PROD, prod);
+    end while (data == 0 && prod == 0 && cycle - start < 200000);
+    retry_cycle = cycle;
+    check(data == 1, $sformatf("%s: CNT_RETRY %0d and CQ_PROD %0d %0d cycles after its post, expected a second pass under way",
+                               def_name[first], data, prod, cycle - start));
+    make_instance(second, 1, b);
+    ring_todo[1].push_back(b);
+    expected_total = 2;
+    post_jobs(1, 1);
+    $display("[tb] @%0d second pass of %s seen, %s posted", cycle, def_name[first], def_name[second]);
+    run_jobs(0, was_reset);
+    track_overlap = 0;
+
+    if (!inst_llr_done.exists(b) || !inst_result_aw.exists(a)) begin
+      fail($sformatf("overlap: no LLR read of %s (%0d) or no payload write of %s (%0d) seen", def_name[second],
+                     inst_llr_done.exists(b), def_name[first], inst_result_aw.exists(a)));
+      return;
+    end
+    $display("[tb] overlap: %s second pass seen at %0d, %s LLR reads done at %0d, %s payload write at %0d, %0d cycles of margin",
+             def_name[first], retry_cycle, def_name[second], inst_llr_done[b], def_name[first], inst_result_aw[a],
+             inst_result_aw[a] - inst_llr_done[b]);
+    check(inst_llr_done[b] < inst_result_aw[a],
+          $sformatf("overlap: the LLR reads of %s ended at cycle %0d, not before the payload write of %s at %0d",
+                    def_name[second], inst_llr_done[b], def_name[first], inst_result_aw[a]));
+  endtask
+
+  // Adaptive decodes whose payload write is answered with an error keep their flags and cycles
+  task automatic test_adapt_write_err();
+    int inst;
+    int forced = 0;
+    bit was_reset;
+    reset_counts();
+    for (int d = 0; d < def_name.size(); d++) begin
+      make_instance(d, def_ring[d], inst);
+      if (def_opcode(d) == 1 && def_w0[d][11] && def_status[d] inside {ST_OK, ST_CRC_FAIL} && def_out_len[d] > 0) begin
+        inst_force[inst] = ST_WRITE_ERR;
+        add_error_range(inst_out_addr[inst], inst_out_addr[inst] + def_out_len[d] - 1, 1,
+                        forced % 2 ? `OGC_RESP_DECERR : `OGC_RESP_SLVERR, inst);
+        forced++;
+      end
+      ring_todo[def_ring[d]].push_back(inst);
+      expected_total++;
+    end
+    run_jobs(0, was_reset);
+    print_summary("adaptive decodes with write errors");
+    check(forced > 0 && status_count[ST_WRITE_ERR] == forced,
+          $sformatf("%0d WRITE_ERR records for %0d payload writes answered with an error", status_count[ST_WRITE_ERR],
+                    forced));
   endtask
 
   `include "dv/tb/tb_top_queue_tests.svh"
@@ -2676,6 +2934,7 @@ module tb_top #(
         setup_all(cq_log2_arg > 0 ? cq_log2_arg : $urandom_range(10, 1), ring_log2_arg);
         run_file_pass(test_name, 0, def_name.size(), 0, was_reset);
         check_status_counters();
+        check_cycle_sums(0);
         if (test_name == "latency") begin
           axil_read(`OGC_REG_LAST_DEC_CYC, data);
           $display("[tb] latency: largest CYCLES %0d, LAST_DEC_CYCLES %0d, target 4600", max_dec_cycles, data);
@@ -2683,6 +2942,28 @@ module tb_top #(
                                                    last_dec_cycles));
           check(max_dec_cycles > 0 && max_dec_cycles <= 4600,
                 $sformatf("decode latency %0d cycles, target 4600", max_dec_cycles));
+        end
+      end
+
+      "adapt", "adapt_overlap", "adapt_write_err": begin
+        load_jobs(jobs_path);
+        configure_memory(mem_latency, mem_stall, mem_reorder);
+        setup_all(cq_log2_arg > 0 ? cq_log2_arg : $urandom_range(10, 2), ring_log2_arg);
+        axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY after reset");
+        if (test_name == "adapt") begin
+          run_file_pass(test_name, 0, def_name.size(), 0, was_reset);
+          check_status_counters();
+          check_cycle_sums(1);
+          test_adapt_lone();
+          check_status_counters();
+          test_retry_counter_clear();
+        end else if (test_name == "adapt_overlap") begin
+          test_adapt_overlap();
+          check_status_counters();
+        end else begin
+          test_adapt_write_err();
+          check_status_counters();
+          check_cycle_sums(1);
         end
       end
 
@@ -2719,6 +3000,16 @@ module tb_top #(
         @(posedge clk);
         setup_all(10, 7);
         test_load_pass("one ring");
+
+        // The adaptive run is reported against the slot, and its target stays that of the L = 8 runs
+        assert_reset(4);
+        retire_all();
+        for (int s = 0; s < loop_8; s++) status_count[s] = 0;
+        rst_n <= 1'b1;
+        @(posedge clk);
+        setup_all(10, 7);
+        test_load_pass("adaptive");
+        check_status_counters();
       end
 
       "queue_boot", "queue_word", "queue_counters", "queue_dma": begin
