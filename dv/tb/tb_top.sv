@@ -3012,13 +3012,14 @@ module tb_top #(
         check_status_counters();
       end
 
-      "queue_boot", "queue_word", "queue_counters", "queue_dma": begin
+      "queue_boot", "queue_word", "queue_counters", "queue_dma", "queue_fatal_next": begin
         load_jobs(jobs_path);
         configure_memory(mem_latency, mem_stall, mem_reorder);
         if (test_name == "queue_boot") test_queue_boot();
         else if (test_name == "queue_word") test_queue_word();
         else if (test_name == "queue_counters") test_queue_counters();
-        else test_queue_dma();
+        else if (test_name == "queue_dma") test_queue_dma();
+        else test_queue_fatal_next();
       end
 
       "abort_fetch": begin
