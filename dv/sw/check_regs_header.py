@@ -52,6 +52,9 @@ def width(value):
     return field.bit_length()
 
 
+# Register map version of BUILD bits 31:16
+SPEC_MAP_VERSION = 2
+
 # Header names with no define, each with its reason, and the value that doc/interface.rst gives
 SPEC_ONLY = {
     "OGC_REG_RING": ("ring register address helper, checked through the ring registers", None),
@@ -64,7 +67,6 @@ SPEC_ONLY = {
     "OGC_BUILD_MAX_L_MASK": ("BUILD bits 7:4", mask(7, 4)),
     "OGC_BUILD_VERSION_SHIFT": ("BUILD bits 31:16", 16),
     "OGC_BUILD_VERSION_MASK": ("BUILD bits 31:16", mask(31, 16)),
-    "OGC_MAP_VERSION": ("register map version in BUILD", 1),
     "OGC_FATAL_CPL_WRITE": ("FATAL bit 0", 0x1),
     "OGC_CQ_BASE_LO_MASK": ("CQ_BASE_LO bits 31:4", mask(31, 4)),
     "OGC_CQ_LOG2SIZE_MASK": ("CQ_LOG2SIZE bits 3:0", mask(3, 0)),
@@ -92,12 +94,6 @@ SPEC_ONLY = {
     "OGC_DESC_W_OUT_ADDR_HI": ("descriptor words 6 and 7, OUT_ADDR", 7),
     "OGC_CPL_W0_TAG": ("completion record word 0, TAG", 0),
     "OGC_CPL_W1": ("completion record word 1", 1),
-    "OGC_CPL_W1_INDEX_SHIFT": ("record word 1 bits 7:0", 0),
-    "OGC_CPL_W1_RING_SHIFT": ("record word 1 bits 9:8", 8),
-    "OGC_CPL_W1_STATUS_SHIFT": ("record word 1 bits 19:16", 16),
-    "OGC_CPL_W1_CRC0": ("record word 1 bit 24", 1 << 24),
-    "OGC_CPL_W1_CRC1": ("record word 1 bit 25", 1 << 25),
-    "OGC_CPL_W1_SEG": ("record word 1 bit 26", 1 << 26),
     "OGC_CPL_W2_CYCLES": ("completion record word 2, CYCLES", 2),
     "OGC_FIELD_GET": ("field helper, checked on sample fields", None),
     "OGC_FIELD_PUT": ("field helper, checked on sample fields", None),
@@ -269,6 +265,12 @@ def compare(header, defines):
         check.same(name)
     check.same("OGC_REG_LAST_DEC_CYCLES", "OGC_REG_LAST_DEC_CYC")
     check.same("OGC_REG_CNT_FETCH_ERR", "OGC_REG_CNT_DESC_ERR")
+    check.same("OGC_REG_CNT_RETRY")
+
+    # Map version, in both files and as the specification gives it
+    check.same("OGC_MAP_VERSION", "OGC_REG_MAP_VERSION")
+    check.run("OGC_MAP_VERSION", lambda: check.expect("OGC_MAP_VERSION against the specification",
+                                                      check.h("OGC_MAP_VERSION"), SPEC_MAP_VERSION))
 
     # Ring registers
     for name in ("BASE_LO", "BASE_HI", "LOG2SIZE", "PROD", "CONS", "CTRL", "STATUS"):
@@ -350,6 +352,7 @@ def compare(header, defines):
         check.expect("OGC_DESC_W0_IBIL_MASK against `OGC_D0_IBIL", check.h("OGC_DESC_W0_IBIL_MASK"),
                      1 << check.d("OGC_D0_IBIL"))))
     check.field("OGC_DESC_W0_SCALE", "OGC_D0_SCALE")
+    check.bit("OGC_DESC_W0_ADAPT", "OGC_D0_ADAPT")
     check.field("OGC_DESC_W0_COMB_OP", "OGC_D0_COMB_OP")
     check.field("OGC_DESC_W0_COMB_CTX", "OGC_D0_COMB_CTX")
     check.field("OGC_DESC_W2_A", "OGC_D2_A")
@@ -371,6 +374,11 @@ def compare(header, defines):
     check.same("OGC_COMB_CONTEXT_BYTES", "OGC_COMB_CTX_BYTES")
     check.same("OGC_COMB_SEGMENT_OFFSET", "OGC_COMB_CW_OFFSET")
     check.same("OGC_CPL_BYTES")
+    check.field("OGC_CPL_W1_INDEX", "OGC_C1_INDEX")
+    check.field("OGC_CPL_W1_RING", "OGC_C1_RING")
+    check.field("OGC_CPL_W1_STATUS", "OGC_C1_STATUS")
+    for name in ("CRC0", "CRC1", "SEG", "RETRY0", "RETRY1"):
+        check.bit(f"OGC_CPL_W1_{name}", f"OGC_C1_{name}")
 
     # Header names with no define, against the specification
     for name, (_, value) in SPEC_ONLY.items():
