@@ -28,16 +28,26 @@ Modules
    * - ``encoder``
      - DCI, broadcast and UCI encoders (the UCI encoder only builds test inputs)
    * - ``job``
-     - Descriptor fields, validation, build options, completion status, CRC flags and output bytes
+     - Descriptor fields, validation, build options, completion status, CRC and RETRY flags and output bytes
 
 ``job.run_job(words, data, build)`` takes descriptor words 0 to 3 and the
-input bytes and returns the status, the CRC0, CRC1 and SEG flags and the
-output bytes. The decoder returns, for each codeword, the decoded bits, the
+input bytes and returns the status, the CRC0, CRC1 and SEG flags, the RETRY0
+and RETRY1 flags and the output bytes. The decoder returns, for each codeword, the decoded bits, the
 verdict, the chosen slot, the final metrics, the live mask and the value of
 M. With ``trace=True`` it also returns one record per leaf, so that you can
 compare the RTL leaf by leaf. The metrics of a dead slot are not specified,
 so the model reports them as 0, and you should compare metrics under the live
 mask only.
+
+A decode with ``ADAPT`` decodes each codeword at its own L and, when its CRC
+fails and L is below the build's ``MAX_L``, again at ``MAX_L`` from the same
+channel LLRs. The second pass gives the codeword's verdict and payload, and
+the result's ``retry`` field holds RETRY0 and RETRY1 (word 1 bits 27 and 28
+shifted down to bits 0 and 1). ``first`` keeps the first pass of every
+codeword. A combining context is freed or kept by the final verdict. The
+result depends on ``MAX_L``, so ``run_job`` takes the build, and
+``record_key`` gives the fields that a record and an output buffer show
+(status, CRC flags, output bytes and RETRY bits) for comparing builds.
 
 Soft combining and two-codeword segmentation are modelled in full. The
 switches ``COMB_BUILT`` and ``SEG_BUILT`` in ``ogcmodel/job.py`` are True.
@@ -95,6 +105,47 @@ hold its whole output. Hand-written job files leave the line out, and the
 testbench then allows the whole output only for a job that completes ``OK``
 or ``CRC_FAIL`` with output bytes.
 
+Adaptive decodes take ``adapt=1`` in a case list or step file, and every
+case file accepts it. ``want`` then selects the passes, with the first pass
+the same on both builds and the second pass required on every build that
+runs it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``want``
+     - Codewords whose first pass fails
+     - Their second pass
+   * - ``first_pass``
+     - None
+     - None runs
+   * - ``retry_pass``
+     - Every codeword
+     - Passes
+   * - ``retry_fail``
+     - Every codeword
+     - Fails
+   * - ``retry_cw0_only``, ``retry_cw1_only``
+     - Codeword 0, or codeword 1, of a segmented job
+     - Passes
+   * - ``retry_both``, ``retry_both_fail``
+     - Both codewords of a segmented job
+     - Passes, or fails
+
+The job file gives ``expect_retry`` for every job with ``ADAPT`` set. The
+model does not predict the decoder's cycle count. It checks absolute cycle
+counts through twins instead. A case with ``cycle_twins=1`` is written with
+one-pass twin jobs on the same input and with ``expect_cycles_sum`` naming
+them, per build, and the testbench requires the job's ``CYCLES`` to equal the
+sum of their ``CYCLES``. The first twin is the job without ``ADAPT`` at its
+own L. A retried codeword adds a twin at ``MAX_L`` (L = 8 on the default
+build and 4 on the small build): the whole job for one codeword, and for a
+segmented job a plain job with A = ceil(A / 2) and E = floor(E / 2) on that
+codeword's half of the input, which has the same code as the codeword. A
+segmented job's ``CYCLES`` is therefore its twin's at L plus the one-codeword
+twin at ``MAX_L`` of each retried codeword. Combining jobs get no twins,
+because their decoded LLRs are the combined sums.
+
 ``gen_jobs.py OUTDIR --build-mix BUILD...`` writes only the job mixes of
 the named build combinations (``enc1-comb0-l4``, for example) from
 ``dv/tests/cases/build_mix.cases``, one file each. The jobs are drawn once
@@ -151,6 +202,13 @@ from TS 38.212 elsewhere.
      - The validation list of the interface specification
    * - Job files
      - Read back by a strict parser and recomputed
+   * - Adaptive list size
+     - A retried codeword against a plain decode at ``MAX_L`` on the same
+       input, a passing first pass against a plain decode at L, one pass at
+       ``MAX_L`` on both builds, segmented codewords against one-codeword
+       jobs on each half, ``ADAPT`` ignored by encodes and by validation,
+       the combining context freed by the final verdict only, every ``want``
+       value and the twins of a segmented job
    * - Output after an abort
      - ``abort_outputs`` against the interface specification (Abort): a
        decode with either verdict and an encode may leave their whole

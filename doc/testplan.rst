@@ -118,8 +118,14 @@ completion ring fills. For every record it checks:
      - As posted, tag 0 for ``FETCH_ERR``
    * - Status and CRC flags
      - As the job file, or as the injected error
+   * - ``RETRY0``, ``RETRY1``
+     - As the job file's ``expect_retry`` (0 when the line is absent) for
+       ``OK``, ``CRC_FAIL`` and a decode's ``WRITE_ERR``, and 0 for every
+       other status
    * - ``CYCLES``
-     - Nonzero for a finished decode, at most ``expect_cycles_max``, zero for encodes and jobs that never decoded
+     - Nonzero for a finished decode, at most ``expect_cycles_max``, zero for
+       encodes and jobs that never decoded, and with ``expect_cycles_sum``
+       equal to the sum of the named twins' ``CYCLES`` (below)
    * - Reserved bits
      - Word 1 outside its fields and word 3 are zero
    * - Output buffer
@@ -129,6 +135,15 @@ completion ring fills. For every record it checks:
        output (below), and every byte around it unchanged
    * - Memory record
      - Present in memory when ``CQ_PROD`` passes it
+
+The model does not predict absolute cycle counts. The testbench checks them
+through twins. An adaptive decode written with ``cycle_twins=1`` names, in
+``expect_cycles_sum``, one-pass twin jobs on the same input: the job without
+``ADAPT`` at its own L, and for each retried codeword a decode at ``MAX_L``
+(the whole job, or for a segmented job a one-codeword job of the same code on
+that codeword's half of the input). After the run the job's ``CYCLES`` must
+equal the sum of the twins' ``CYCLES`` exactly, and a twin that did not
+complete with a verdict fails the check. The model document gives the rule.
 
 A monitor on the master port checks every burst against the buffers that the
 testbench handed out. Each burst must carry the right AXI ID for its client.
@@ -206,7 +221,9 @@ Tests
        registers ignoring writes, ``SLVERR`` and zero data on unmapped
        addresses (including aliases above 0x0FFF), a read beside a write,
        abort of an unposted index, W1C and mask of ``IRQ_STATUS``, status and
-       error counters and their clearing, a descriptor fetch error halting a
+       error counters and their clearing (``CNT_RETRY`` included, which reads
+       0 after reset and after a write), map version 2 in ``BUILD``, a
+       descriptor fetch error halting a
        ring until it is re-enabled, and a sweep of a W1C of bit 0 across the
        cycle of a completion (set wins)
      - ``cp_regs_read``, ``cp_regs_write``, ``cp_regs_write_ro``,
@@ -425,8 +442,50 @@ Tests
        latency and random stalls, first on separate rings (encodes on ring 0,
        decodes on ring 1) and then 48 encodes ahead of 24 decodes on ring 0.
        Every job must complete, correct, within the slot. The log gives the
-       cycle of the last completion.
+       cycle of the last completion. A third run, after a reset, posts 24
+       adaptive decodes at L = 2 of the same code on ring 1 beside the 48
+       encodes. Two of its eight decode inputs fail their first pass and pass
+       at ``MAX_L``, so 6 of the 24 decodes retry. Its records are checked
+       like the others, ``CNT_RETRY`` must match them, and the log gives its
+       last completion and retry count without a target, because the slot
+       target is stated for L = 8.
      - ``cp_load_dec_beside_enc``, ``cp_load_dec_behind_enc``
+   * - ``test-top-adapt``, ``test-top-adapt-small``
+     - Adaptive decodes (``adapt_decodes.txt``) of N = 256 at L = 1, 2 and 4
+       whose first pass passes, whose retry passes and whose retry fails, a
+       parity-check code and an N = 1,024 code that retry, ``ADAPT`` at
+       L = ``MAX_L`` (one pass, RETRY 0, and ``INVALID`` at L = 8 on the
+       small build), and encodes with bit 11 set. Each decode runs with its
+       one-pass twins, and its ``CYCLES`` must equal their sum. Then
+       ``CNT_RETRY`` against the records, a retried one-codeword job alone
+       with ``LAST_DEC_CYCLES`` equal to its ``CYCLES``, and a write that
+       clears ``CNT_RETRY``
+     - None
+   * - ``test-top-adapt-seg``, ``test-top-adapt-seg-small``
+     - Segmented adaptive decodes (A = 400, E = 2,000) where neither
+       codeword, only the first, only the second and both retry, and where
+       both retries fail, with the cycle sums of their twins
+     - None
+   * - ``test-top-adapt-comb``
+     - Three adaptive transmissions of one codeword on context 6 at L = 1.
+       The first two fail after their retries and keep the context (count 1
+       and 2, tick of the last update), the third passes on its retry and
+       frees it. ``COMB_CTX_STATE`` and ``COMB_CTX_TICK`` are read after
+       each, and a first transmission at L = 8 decodes once
+     - None
+   * - ``test-top-adapt-overlap``, ``test-top-adapt-overlap-small``
+     - A decode at L = 1 (N = 1,024) that retries. Once ``CNT_RETRY`` reads
+       1 the testbench posts a second decode on ring 1. The last LLR beat of
+       the second job (ID 1) must arrive before the first job's payload
+       write address (ID 3). The log gives the three cycles and the margin
+     - None
+   * - ``test-top-adapt-write-err``, ``test-top-adapt-write-err-small``
+     - Adaptive decodes whose payload write is answered with ``SLVERR`` or
+       ``DECERR`` after a retry that passes, a retry that fails, no retry,
+       and a segmented job retrying its second codeword. Each completes
+       ``WRITE_ERR`` with its CRC flags, ``SEG``, RETRY bits and the
+       ``CYCLES`` sum of its twins, which run without errors
+     - None
 
 Abort sweeps
 ~~~~~~~~~~~~

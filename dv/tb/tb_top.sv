@@ -2954,8 +2954,10 @@ module tb_top #(
           run_file_pass(test_name, 0, def_name.size(), 0, was_reset);
           check_status_counters();
           check_cycle_sums(1);
-          test_adapt_lone();
-          check_status_counters();
+          if ($test$plusargs("lone")) begin
+            test_adapt_lone();
+            check_status_counters();
+          end
           test_retry_counter_clear();
         end else if (test_name == "adapt_overlap") begin
           test_adapt_overlap();

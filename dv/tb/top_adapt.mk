@@ -14,8 +14,8 @@ seed_adapt_write_err := 408
 seed_adapt_write_err_small := 409
 
 # Decodes at L = 1, 2, 4 and MAX_L with their twins, encodes with bit 11, CNT_RETRY and LAST_DEC_CYCLES
-$(eval $(call top_test,top-adapt,default,$(seed_adapt),+test=adapt $(TB_STRESS),$(TB_JOBS)/adapt_decodes.jobs,$(TB_MODEL_STAMP)))
-$(eval $(call top_test,top-adapt-small,small,$(seed_adapt_small),+test=adapt $(TB_STRESS),$(TB_JOBS)/adapt_decodes.jobs,$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-adapt,default,$(seed_adapt),+test=adapt +lone $(TB_STRESS),$(TB_JOBS)/adapt_decodes.jobs,$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-adapt-small,small,$(seed_adapt_small),+test=adapt +lone $(TB_STRESS),$(TB_JOBS)/adapt_decodes.jobs,$(TB_MODEL_STAMP)))
 
 # Segmented jobs retrying the first codeword, the second, both and neither
 $(eval $(call top_test,top-adapt-seg,default,$(seed_adapt_seg),+test=adapt $(TB_STRESS),$(TB_JOBS)/adapt_segmented.jobs,$(TB_MODEL_STAMP)))
