@@ -1122,8 +1122,8 @@ module tb_top #(
   // CNT_RETRY restarts at every reset of the block, whoever asserts it
   always @(posedge clk) begin
     if (!rst_n) begin
-      retries_seen <= 0;
-      retries_unsure <= 0;
+      retries_seen = 0;
+      retries_unsure = 0;
     end
   end
 

@@ -9,7 +9,7 @@ import pytest
 from ogcmodel.job import BUILDS, abort_outputs, run_job
 
 HERE = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-LISTS = ["decode_directed", "encode_directed", "invalid_directed", "landing_switches", "abort_sweeps"]
+LISTS = ["decode_directed", "encode_directed", "invalid_directed", "landing_switches", "abort_sweeps", "adapt_decodes"]
 
 
 def read_jobs(path):
@@ -99,6 +99,27 @@ def test_job_file_reads_back(job_dir, stem):
             assert result.retry == job.get("expect_retry", 0), job["name"]
             assert result.out == job["out"], job["name"]
             assert job["expect_abort"] == ("full" if len(abort_outputs(result)) > 1 else "none"), job["name"]
+
+
+def test_cycle_twins(job_dir):
+    from ogcmodel.job import parse_descriptor
+
+    # Every twin named by a sum is a one-pass job of the same build, at the job's L or at MAX_L
+    jobs = read_jobs(os.path.join(job_dir, "adapt_decodes.jobs"))
+    sums = 0
+    for build, max_l in (("default", 8), ("small", 4)):
+        visible = {job["name"]: job for job in jobs if job["build"] in ("any", build)}
+        for job in visible.values():
+            if "expect_cycles_sum" not in job:
+                continue
+            sums += 1
+            desc = parse_descriptor(job["desc"])
+            twins = [visible[name] for name in job["expect_cycles_sum"]]
+            assert len(twins) == 1 + bin(job["expect_retry"]).count("1"), job["name"]
+            levels = [1 << parse_descriptor(twin["desc"]).log2l for twin in twins]
+            assert levels == [1 << desc.log2l] + [max_l] * (len(twins) - 1), job["name"]
+            assert all(not parse_descriptor(twin["desc"]).adapt and twin["in"] == job["in"] for twin in twins)
+    assert sums >= 20
 
 
 def test_latency_case_present(job_dir):
