@@ -477,7 +477,10 @@ Tests
      - A decode at L = 1 (N = 1,024) that retries. Once ``CNT_RETRY`` reads
        1 the testbench posts a second decode on ring 1. The last LLR beat of
        the second job (ID 1) must arrive before the first job's payload
-       write address (ID 3). The log gives the three cycles and the margin
+       write address (ID 3). The log gives the three cycles and the margin.
+       The margin shrinks as memory latency grows (with 1,500 cycles the
+       reads end after the payload write), so the test holds the latency at
+       30 cycles without stalls
      - None
    * - ``test-top-adapt-write-err``, ``test-top-adapt-write-err-small``
      - Adaptive decodes whose payload write is answered with ``SLVERR`` or

@@ -1119,7 +1119,7 @@ module tb_top #(
   longint retries_seen = 0;
   longint retries_unsure = 0;
 
-  // CNT_RETRY restarts at every reset of the block, whoever asserts it
+  // Restart the retry tally at every reset of the block, whoever asserts it
   always @(posedge clk) begin
     if (!rst_n) begin
       retries_seen = 0;
@@ -1468,7 +1468,7 @@ module tb_top #(
       check(retry == 0, $sformatf("%s: RETRY1 RETRY0 %0d, expected 0 for status %0d", who, retry, exp_status));
     end
 
-    // Retries that CNT_RETRY must have counted, and those it may have counted before an abort
+    // Tally the retries that CNT_RETRY must have counted, and those that an abort may hide
     if (exp_status == ST_OK || exp_status == ST_CRC_FAIL || kept_write_err) retries_seen += $countones(retry);
     else if (exp_status == ST_ABORTED && def_opcode(d) == 1 && def_w0[d][11]) retries_unsure += 2;
     if (never_decoded) begin
@@ -2658,7 +2658,7 @@ module tb_top #(
     end
   endfunction
 
-  // An adaptive decode takes exactly the cycles of its one-pass twins, summed
+  // Compare the CYCLES of each adaptive decode with the sum of its one-pass twins
   task automatic check_cycle_sums(bit required);
     string names[$];
     string terms;
@@ -2700,7 +2700,7 @@ module tb_top #(
     if (required) check(checked > 0, "no adaptive decode with twins completed, so no cycle sum was checked");
   endtask
 
-  // LLR reads and result writes per instance, seen at the master port
+  // Note the LLR reads and result writes of each instance at the master port
   bit     track_overlap = 0;
   longint id1_ar_addr[$];
   longint inst_llr_done[int];
@@ -2735,7 +2735,7 @@ module tb_top #(
     end
   end
 
-  // First one-codeword decode of the file whose record shows a retry
+  // Find the first retried one-codeword decode of the file
   function automatic int retried_def(int after);
     for (int d = after + 1; d < def_name.size(); d++)
       if (def_opcode(d) == 1 && def_retry[d] == 1 && def_crc[d][2] == 0 && def_status[d] inside {ST_OK, ST_CRC_FAIL})
@@ -2743,7 +2743,7 @@ module tb_top #(
     return -1;
   endfunction
 
-  // LAST_DEC_CYCLES after a lone retried job holds the cycles of both passes
+  // Run a retried job alone and compare LAST_DEC_CYCLES with its CYCLES
   task automatic test_adapt_lone();
     int d = retried_def(-1);
     int inst;
@@ -2763,7 +2763,7 @@ module tb_top #(
                     def_name[d], inst_status[inst], inst_cycles[inst], data, def_status[d]));
   endtask
 
-  // A write clears CNT_RETRY once it has counted
+  // Clear CNT_RETRY by a write once it has counted
   task automatic test_retry_counter_clear();
     logic [31:0] data;
     axil_read(`OGC_REG_CNT_RETRY, data);
@@ -2774,7 +2774,7 @@ module tb_top #(
     retries_seen = 0;
   endtask
 
-  // The next decode's LLRs are read while a retried job is in its second pass
+  // Post a decode during a second pass and time its LLR reads
   task automatic test_adapt_overlap();
     int first = retried_def(-1);
     int second = -1;
@@ -2827,7 +2827,7 @@ module tb_top #(
                     def_name[second], inst_llr_done[b], def_name[first], inst_result_aw[a]));
   endtask
 
-  // Adaptive decodes whose payload write is answered with an error keep their flags and cycles
+  // Answer the payload writes of the adaptive decodes with errors
   task automatic test_adapt_write_err();
     int inst;
     int forced = 0;
@@ -3003,7 +3003,8 @@ module tb_top #(
         setup_all(10, 7);
         test_load_pass("one ring");
 
-        // The adaptive run is reported against the slot, and its target stays that of the L = 8 runs
+        // Run the adaptive decodes after a reset. Their time is reported and not checked, because the
+        // slot target is stated for L = 8.
         assert_reset(4);
         retire_all();
         for (int s = 0; s < loop_8; s++) status_count[s] = 0;
