@@ -793,8 +793,8 @@ the abort took effect:
 
 Bytes outside the job's output buffer are never written by an aborted job,
 except the stored sums of its combining context (see Soft combining). The
-record of an aborted job carries ``CRC0``, ``CRC1`` and ``SEG`` 0 in every
-case.
+record of an aborted job carries ``CRC0``, ``CRC1``, ``SEG``, ``RETRY0`` and
+``RETRY1`` 0 in every case.
 
 Soft combining
 ~~~~~~~~~~~~~~
