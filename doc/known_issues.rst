@@ -14,26 +14,6 @@ both meeting 320 MHz at the slow corner before placement (``make synth``).
 Every unit is within its allocation (see the unit interfaces, section
 "Area").
 
-Failing tests
--------------
-
-The decoder does not yet decode a second pass. Descriptor bit ``ADAPT``
-reaches the job queues, records carry ``RETRY0`` and ``RETRY1`` and
-``CNT_RETRY`` is mapped, but a codeword whose first pass fails its CRC
-completes with that pass. For example, ``adapt_l1_retry`` of
-``adapt_decodes.txt`` (A = 40, E = 200, L = 1, ``ADAPT``) must complete
-``OK`` with ``RETRY0`` set, the sent payload and ``CYCLES`` 1,492 (its twins
-at L = 1 and L = 8 take 746 each), and it completes ``CRC_FAIL`` with
-``RETRY0`` clear and ``CYCLES`` 746. Every test that runs a job whose first
-pass fails therefore fails, and ``dv/known_failures.txt`` lists them:
-``test-top-adapt``, ``test-top-adapt-small``, ``test-top-adapt-seg``,
-``test-top-adapt-seg-small``, ``test-top-adapt-comb``,
-``test-top-adapt-overlap``, ``test-top-adapt-overlap-small``,
-``test-top-adapt-write-err``, ``test-top-adapt-write-err-small`` and
-``test-top-load``, whose third run is adaptive. The first two runs of
-``test-top-load`` still meet the slot, as its log shows, but while the test is
-listed a regression there does not fail ``make test``.
-
 Soak runs
 ---------
 
