@@ -2930,6 +2930,8 @@ module tb_top #(
         load_jobs(jobs_path);
         if ($value$plusargs("jobs2=%s", jobs2)) load_jobs(jobs2);
         if (steps_other > 0) abort_test("the job file has register steps; run it with +test=steps");
+        // Fail a run that was given no job, because it would check nothing
+        if (def_name.size() == 0) abort_test("the job files hold no job for this build");
         configure_memory(mem_latency, mem_stall, mem_reorder);
         setup_all(cq_log2_arg > 0 ? cq_log2_arg : $urandom_range(10, 1), ring_log2_arg);
         run_file_pass(test_name, 0, def_name.size(), 0, was_reset);
