@@ -212,7 +212,7 @@ module ogc_jobq #(
   reg [       1:0] beat_reg;
   reg [       1:0] desc_reg;
   reg [ JOB_W-1:0] desc_id_reg;
-  reg [       8:0] desc_flags_reg;
+  reg [       9:0] desc_flags_reg;
   reg              check_valid_reg;
   reg              check_enc_reg;
   reg [ JOB_W-1:0] pending_id_reg   [0:3];
@@ -295,6 +295,7 @@ module ogc_jobq #(
     if (desc_first) begin
       desc_id_reg <= free_pick;
       desc_flags_reg <= {
+        rd_data[`OGC_D0_ADAPT],
         rd_data[`OGC_D0_COMB_CTX],
         rd_data[`OGC_D0_COMB_OP],
         rd_data[`OGC_D0_IBIL],
@@ -308,16 +309,16 @@ module ogc_jobq #(
     end
   end
 
-  // Store descriptor fields beat by beat
-  wire [46:0] desc_low = {
+  // Store descriptor fields beat by beat. ADAPT rides in the high word,
+  // because one more bit in the low word would no longer fit its RAM macro.
+  wire [45:0] desc_low = {
     rd_data[96+:16],
     rd_data[64+16+:`OGC_E_W],
     rd_data[64+:`OGC_A_W],
-    rd_data[`OGC_D0_ADAPT],
     rd_data[`OGC_D0_SCALE],
     rd_data[`OGC_D0_LOG2L]
   };
-  wire [2*AW+8:0] desc_high = {rd_data[64+:AW], rd_data[AW-1:0], desc_flags_reg};
+  wire [2*AW+9:0] desc_high = {rd_data[64+:AW], rd_data[AW-1:0], desc_flags_reg};
 
   // Release one committed descriptor per cycle
   wire [JOB_W-1:0] release_id = pending_id_reg[release_ptr_reg];

@@ -11,10 +11,10 @@ module ogc_jobq_dispatch #(
     // Descriptor store, written as the beats arrive
     input  wire                       low_wr_en,
     input  wire [     `OGC_JOB_W-1:0] low_wr_id,
-    input  wire [               46:0] low_wr_data,
+    input  wire [               45:0] low_wr_data,
     input  wire                       high_wr_en,
     input  wire [     `OGC_JOB_W-1:0] high_wr_id,
-    input  wire [   2*ADDR_WIDTH+8:0] high_wr_data,
+    input  wire [   2*ADDR_WIDTH+9:0] high_wr_data,
     // Released jobs
     input  wire                       release_dec,
     input  wire                       release_enc,
@@ -65,14 +65,13 @@ module ogc_jobq_dispatch #(
   localparam RING_W = `OGC_RING_W;
   localparam CTX_W = `OGC_COMB_CTX_W;
   localparam AW = ADDR_WIDTH;
-  localparam LOW_W = 47;
-  localparam HIGH_W = 2 * AW + 9;
+  localparam LOW_W = 46;
+  localparam HIGH_W = 2 * AW + 10;
 
   // Descriptor fields, low word
   localparam LOW_LOG2L = 0;
   localparam LOW_SCALE = 2;
-  localparam LOW_ADAPT = 5;
-  localparam LOW_A = 6;
+  localparam LOW_A = 5;
   localparam LOW_E = LOW_A + `OGC_A_W;
   localparam LOW_RNTI = LOW_E + `OGC_E_W;
 
@@ -81,8 +80,9 @@ module ogc_jobq_dispatch #(
   localparam HIGH_IBIL = 1;
   localparam HIGH_COMB_OP = 2;
   localparam HIGH_COMB_CTX = 4;
-  localparam HIGH_IN = 9;
-  localparam HIGH_OUT = 9 + AW;
+  localparam HIGH_ADAPT = 9;
+  localparam HIGH_IN = 10;
+  localparam HIGH_OUT = 10 + AW;
 
   genvar ring;
   integer              ring_index;
@@ -307,7 +307,7 @@ module ogc_jobq_dispatch #(
   assign dec_job_id       = dec_id_reg;
   assign dec_job_log2l    = dec_low_reg[LOW_LOG2L+:2];
   assign dec_job_scale    = dec_low_reg[LOW_SCALE+:3];
-  assign dec_job_adapt    = dec_low_reg[LOW_ADAPT];
+  assign dec_job_adapt    = dec_high_reg[HIGH_ADAPT];
   assign dec_job_a        = dec_low_reg[LOW_A+:`OGC_A_W];
   assign dec_job_e        = dec_low_reg[LOW_E+:`OGC_E_W];
   assign dec_job_ibil     = dec_high_reg[HIGH_IBIL];
