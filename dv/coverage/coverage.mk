@@ -17,7 +17,7 @@ COV_RUN_FILES :=
 .PHONY: coverage coverage-build coverage-runs
 
 # Build the top-level testbench for each shipped build
-$(COV_DIR)/%/Vtb_top: dv/coverage/cov_stop.cpp $(TB_CHECKERS) dv/tb/tb_top.sv dv/bfm/ogc_axi_mem.sv $(MODELS_V) $(wildcard rtl/*/*.v rtl/*/*.vh rtl/*.vh rtl/*/*.f) $(RTL_F)
+$(COV_DIR)/%/Vtb_top: dv/coverage/cov_stop.cpp $(TB_CHECKERS) dv/tb/tb_top.sv $(wildcard dv/tb/*.svh) dv/bfm/ogc_axi_mem.sv $(MODELS_V) $(wildcard rtl/*/*.v rtl/*/*.vh rtl/*.vh rtl/*/*.f) $(RTL_F)
 	@echo "[coverage] building the $* testbench"
 	@mkdir -p $(COV_DIR)
 	@verilator $(COV_VFLAGS) $(COV_PARAMS_$*) $(TB_FILES) --top-module tb_top -Mdir $(COV_DIR)/$* \
