@@ -27,7 +27,8 @@ UNITS = [
     ("jobq", r"rtl/top/ogc_regs\.v", "test-jobq test-jobq-small"),
     ("rrec", r"rtl/rrec/\w+\.v", "test-rrec"),
     ("comb", r"rtl/comb/\w+\.v", "test-comb test-comb-rand"),
-    ("seq", r"rtl/seq/\w+\.v", "test-top-dec-mix test-top-enc-mix test-top-errors-small test-top-comb-faults"),
+    ("seq", r"rtl/seq/\w+\.v", "test-top-dec-mix test-top-enc-mix test-top-errors-small test-top-comb-faults "
+                                  "test-top-adapt test-top-adapt-seg"),
 ]
 
 CONTROL_WORDS = re.compile(
