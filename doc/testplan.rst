@@ -965,7 +965,7 @@ assumptions written in that harness, and a script ``run.sh`` that prints its
 verdict. The same properties are written as concurrent assertions in the
 bound checkers, so every simulation checks them at full size. The times of
 the four job-queue targets come from a later run of just those targets
-(``make -j3``), 3 minutes 41 seconds in all, 6 minutes 20 seconds of
+(``make -j3``), 4 minutes 12 seconds in all, 7 minutes 4 seconds of
 processor time.
 
 .. list-table::
@@ -993,20 +993,20 @@ processor time.
        context is not busy.
      - ``ogc_jobq`` with its 16-entry table, rings 0 and 1 of 4 entries,
        a completion ring of 4 records, ``ABORT_INDEX_W`` = 2; abc ``bmc3``
-     - Bounded, 20 cycles from reset. 51 s
+     - Bounded, 20 cycles from reset. 45 s
    * - ``formal-jobq-found``
      - A job whose abort was reported found leaves one record, and it is
        ``ABORTED``, also when its descriptor read then fails. It runs as a
        separate check, so that a failure of it leaves the other properties
        checked.
      - As ``formal-jobq``
-     - Bounded, 20 cycles from reset. 23 s
+     - Bounded, 20 cycles from reset. 18 s
    * - ``formal-jobq-deep``
      - Every property of ``formal-jobq`` and ``formal-jobq-found``, and
        with record writes answered within the bounds below, the record of
        an answered oldest job leaves within 20 cycles.
      - As ``formal-jobq``, in the narrowed environment below; abc ``bmc3``
-     - Bounded, 40 cycles from reset. 221 s
+     - Bounded, 40 cycles from reset. 251 s
    * - ``formal-jobq-cover``
      - One trace that holds two records on each ring, an ``ABORTED``
        record of a job whose abort was found while it waited and that no
@@ -1016,7 +1016,7 @@ processor time.
        holds these sequences.
      - As ``formal-jobq-deep``, further narrowed; cover mode with btor
        ``btormc``, searched at step 39 only
-     - Reached at step 39 of 40. 86 s
+     - Reached at step 39 of 40. 105 s
    * - ``formal-comb-owner``
      - A context is busy exactly while one job holds it, from the cycle
        after its claim until its end is applied, and an end is applied
