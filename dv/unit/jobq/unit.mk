@@ -15,10 +15,17 @@ UNIT_TESTS += test-jobq-random-state
 test-jobq-random-state:
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(JOBQ_SRCS) $(call sim_rand_state,7,ogc_jobq),tb_jobq,7)
 
-FORMAL_TARGETS += formal-jobq formal-jobq-found
+# Completion checker, which the formal checks mirror
+JOBQ_SRCS += dv/checkers/ogc_jobq_progress_chk.sv
 
-.PHONY: formal-jobq formal-jobq-found
+FORMAL_TARGETS += formal-jobq formal-jobq-found formal-jobq-deep formal-jobq-cover
+
+.PHONY: formal-jobq formal-jobq-found formal-jobq-deep formal-jobq-cover
 formal-jobq:
 	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/jobq/run.sh bmc $(BUILD)/jobq/formal_bmc
 formal-jobq-found:
 	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/jobq/run.sh found $(BUILD)/jobq/formal_found
+formal-jobq-deep:
+	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/jobq/run.sh deep $(BUILD)/jobq/formal_deep
+formal-jobq-cover:
+	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/jobq/run.sh cover $(BUILD)/jobq/formal_cover
