@@ -21,6 +21,9 @@ module ogc_cover_regs (
     input wire [               1:0] abort_status,
     input wire                      rd_err_event,
     input wire                      wr_err_event,
+    input wire                      retry_event,
+    input wire                      retry_pending_reg,
+    input wire                      retry_clear,
     input wire [`OGC_IRQ_W-1:0]     irq_status,
     input wire [`OGC_IRQ_W-1:0]     irq_set,
     input wire [`OGC_IRQ_W-1:0]     irq_clear
@@ -89,6 +92,11 @@ module ogc_cover_regs (
 
   // Completion beside an error response
   cp_cnt_cpl_beside_err: cover property (cpl_event && (rd_err_event || wr_err_event));
+
+  // Retry held behind a completion, cleared in its own cycle, dropped by a clear
+  cp_cnt_retry_beside_cpl: cover property (retry_event && cpl_event);
+  cp_cnt_retry_clear_same: cover property (retry_event && retry_clear);
+  cp_cnt_retry_held_clear: cover property (retry_pending_reg && retry_clear);
 
 endmodule
 

@@ -20,11 +20,15 @@ module ogc_regs_chk (
     input wire [ 6:0] irq_mask_reg,
     input wire [ 6:0] irq_set,
     input wire        irq,
-    // Completion counter RAM
+    // Counter RAM
     input wire        cpl_event,
+    input wire [ 3:0] cpl_status,
     input wire        count_sweep_reg,
     input wire        count_write_reg,
-    input wire        count_clear
+    input wire        count_clear,
+    input wire        retry_event,
+    input wire        retry_pending_reg,
+    input wire        retry_clear
 );
 
   default clocking cb @(posedge clk);
@@ -74,6 +78,19 @@ module ogc_regs_chk (
   assert property (cpl_event |-> !count_sweep_reg);
   a_count_one_write :
   assert property (!(count_clear && count_write_reg));
+
+  // A completion status stays below the retry word of the counter RAM
+  a_count_status_word :
+  assert property (cpl_event |-> cpl_status < 4'd8);
+
+  // The held retry flag takes one count, so a new retry must not arrive before
+  // the held one is applied, unless a clear drops the held one in that cycle
+  a_retry_held_once :
+  assert property (retry_pending_reg && !retry_clear |-> !retry_event);
+
+  // No read is taken while a retry count waits for the RAM
+  a_retry_read_waits :
+  assert property (retry_event || retry_pending_reg |-> !s_axil_arready);
 
   // The interrupt is the registered masked status
   a_irq_level :

@@ -71,12 +71,12 @@ module ogc_regs #(
     output wire                                 irq
 );
 
-  localparam NUM_EVENT_COUNTERS = 4;
+  localparam NUM_EVENT_COUNTERS = 3;
   localparam CNT_FETCH = 0;
   localparam CNT_RD = 1;
   localparam CNT_WR = 2;
-  localparam CNT_RETRY = 3;
   localparam COUNT_AW = 4;
+  localparam [COUNT_AW-1:0] COUNT_RETRY_WORD = 4'd11;
   // Keep the high base bits below ADDR_WIDTH
   localparam [31:0] HIGH_MASK = (ADDR_WIDTH >= 64) ? 32'hFFFF_FFFF : (ADDR_WIDTH <= 32) ? 32'd0 :
       ~(32'hFFFF_FFFF << (ADDR_WIDTH - 32));
@@ -120,23 +120,24 @@ module ogc_regs #(
   reg     [  `OGC_NUM_RINGS-1:0] ring_enable_reg;
   reg     [                31:0] event_count_reg      [0:NUM_EVENT_COUNTERS-1];
 
-  // Completion counters, one RAM word per status
+  // Completion and retry counters, one RAM word each
   reg                            count_sweep_reg;
-  reg     [                 2:0] count_sweep_addr_reg;
   reg                            count_write_reg;
-  reg     [   `OGC_STATUS_W-1:0] count_write_addr_reg;
+  reg     [        COUNT_AW-1:0] count_write_addr_reg;
   reg                            count_missed_reg;
   reg                            count_cleared_reg;
   reg                            count_read_reg;
   reg                            count_read_zero_reg;
+  reg                            retry_pending_reg;
   wire    [                31:0] count_rd_data;
 
   // Drive the handshakes, all low in reset
   assign s_axil_bvalid = rst_n && b_valid_reg;
   assign s_axil_bresp = b_resp_reg;
-  // A read waits while a completion counter is updated, so that it returns the counter as it stands
+  // A read waits while a RAM counter is updated or a retry count is held, so that it returns
+  // the counter as it stands
   assign s_axil_arready = rst_n && !r_valid_reg && !stat_rd_reg && !stat_wait_reg && !count_read_reg &&
-      !cpl_event && !count_write_reg;
+      !cpl_event && !retry_event && !retry_pending_reg && !count_write_reg;
   assign s_axil_rvalid = rst_n && r_valid_reg;
   assign s_axil_rresp = r_resp_reg;
   assign s_axil_rdata = r_data_reg;
@@ -229,12 +230,13 @@ module ogc_regs #(
   wire [5:0] write_select = decode_select(write_addr);
 
   // Hold back a write that cannot take effect yet
-  // An abort request waits until the job queue can take it, and a completion
-  // counter clear waits while the counter RAM writes an increment.
+  // An abort request waits until the job queue can take it, and a clear of a
+  // RAM counter waits while the counter RAM writes an increment.
   wire [3:0] write_counter = write_addr[5:2];
-  wire write_status_counter = (write_select == SEL_COUNTER) && !write_counter[3];
+  wire write_ram_counter = (write_select == SEL_COUNTER) &&
+      (!write_counter[3] || write_counter == COUNT_RETRY_WORD);
   wire write_go = rst_n && s_axil_awvalid && s_axil_wvalid && !b_valid_reg &&
-      (write_select != SEL_ABORT_REQ || abort_req_ready) && !(write_status_counter && count_write_reg);
+      (write_select != SEL_ABORT_REQ || abort_req_ready) && !(write_ram_counter && count_write_reg);
 
   assign s_axil_awready = write_go;
   assign s_axil_wready  = write_go;
@@ -307,8 +309,9 @@ module ogc_regs #(
     endcase
   end
 
-  // Completion counters are read from their RAM and answer a cycle later
-  wire count_read = ar_fire && (read_select == SEL_COUNTER) && !read_counter[3];
+  // RAM counters answer a cycle later
+  wire count_read = ar_fire && (read_select == SEL_COUNTER) &&
+      (!read_counter[3] || read_counter == COUNT_RETRY_WORD);
 
   // Context reads go to the combining store and answer two cycles later
   wire stat_read = (ENABLE_COMB != 0) && ar_fire && (read_select == SEL_COMB_CTX);
@@ -500,14 +503,13 @@ module ogc_regs #(
     end
   endgenerate
 
-  // Count bus errors and second decode passes, each with its own incrementer
-  // because their events can fall in one cycle
+  // Count bus errors, each with its own incrementer because their events can
+  // fall in one cycle
   reg [NUM_EVENT_COUNTERS-1:0] counter_inc;
   always @(*) begin
     counter_inc[CNT_FETCH] = fetch_err_event;
     counter_inc[CNT_RD]    = rd_err_event;
     counter_inc[CNT_WR]    = wr_err_event;
-    counter_inc[CNT_RETRY] = retry_event;
   end
 
   generate
@@ -529,42 +531,54 @@ module ogc_regs #(
     end
   endgenerate
 
-  // Count the completions of every status
-  // A completion reads its status counter and writes it back a cycle later through
-  // one incrementer, which is enough because a record has one status. A read issued
-  // while the same counter is written returns the word before that write. After an
-  // increment the sum therefore adds 2, and after a clear the result is 1.
-  wire count_clear = wr_counter && !write_counter[3] && !count_sweep_reg;
-  wire count_missed = count_write_reg && count_write_addr_reg == cpl_status;
-  wire count_cleared = count_clear && write_counter == cpl_status;
+  // Count completions and retries in the counter RAM
+  // An increment reads its word and writes it back a cycle later through one
+  // incrementer. A read issued while the same word is written returns the word
+  // before that write, so the sum then adds 2, and after a clear the result is 1.
+  wire count_clear = wr_counter && write_ram_counter && !count_sweep_reg;
+
+  // Hold each retry for a cycle, then give it the RAM when no completion takes it
+  // A clear of CNT_RETRY drops a held count, whose event came before the clear.
+  // An event in the cycle of the clear is held after it, so it leaves 1.
+  wire retry_clear = wr_counter && write_counter == COUNT_RETRY_WORD;
+  wire retry_live = retry_event || (retry_pending_reg && !retry_clear);
+  wire retry_issue = retry_live && !cpl_event && !count_sweep_reg;
+  wire count_issue = cpl_event || retry_issue;
+  wire [COUNT_AW-1:0] count_issue_addr = cpl_event ? cpl_status : COUNT_RETRY_WORD;
+
+  wire count_missed = count_write_reg && count_write_addr_reg == count_issue_addr;
+  wire count_cleared = count_clear && write_counter == count_issue_addr;
   wire [32:0] count_sum = {1'b0, count_rd_data} + (count_missed_reg ? 33'd2 : 33'd1);
   wire [31:0] count_next = count_cleared_reg ? 32'd1 : count_sum[32] ? 32'hFFFF_FFFF : count_sum[31:0];
 
-  // Sweep the counter RAM after reset
+  // Sweep the counter RAM after reset up to the retry word, walking the write address
   always @(posedge clk) begin
     if (!rst_n) begin
       count_sweep_reg      <= 1'b1;
-      count_sweep_addr_reg <= 3'd0;
+      count_write_addr_reg <= {COUNT_AW{1'b0}};
       count_write_reg      <= 1'b0;
       count_read_reg       <= 1'b0;
+      retry_pending_reg    <= 1'b0;
     end else begin
       if (count_sweep_reg) begin
-        count_sweep_addr_reg <= count_sweep_addr_reg + 1'b1;
-        if (count_sweep_addr_reg == 3'd7) begin
+        count_write_addr_reg <= count_write_addr_reg + 1'b1;
+        if (count_write_addr_reg == COUNT_RETRY_WORD) begin
           count_sweep_reg <= 1'b0;
         end
+      end else if (count_issue) begin
+        count_write_addr_reg <= count_issue_addr;
       end
-      count_write_reg <= cpl_event;
-      count_read_reg  <= count_read;
+      count_write_reg   <= count_issue;
+      count_read_reg    <= count_read;
+      retry_pending_reg <= retry_live && !retry_issue;
     end
   end
 
-  // Latch the completion and the read
+  // Latch the increment and the read
   always @(posedge clk) begin
-    if (cpl_event) begin
-      count_write_addr_reg <= cpl_status;
-      count_missed_reg     <= count_missed;
-      count_cleared_reg    <= count_cleared;
+    if (count_issue) begin
+      count_missed_reg  <= count_missed;
+      count_cleared_reg <= count_cleared;
     end
     if (count_read) begin
       count_read_zero_reg <= count_sweep_reg;
@@ -579,11 +593,10 @@ module ogc_regs #(
   ) u_count_ram (
       .clk(clk),
       .wr_en(count_sweep_reg || count_write_reg || count_clear),
-      .wr_addr(count_sweep_reg ? {1'b0, count_sweep_addr_reg} :
-               count_write_reg ? count_write_addr_reg : write_counter),
+      .wr_addr((count_sweep_reg || count_write_reg) ? count_write_addr_reg : write_counter),
       .wr_data(count_write_reg ? count_next : 32'd0),
-      .rd_en(cpl_event || (count_read && !count_sweep_reg)),
-      .rd_addr(cpl_event ? cpl_status : read_counter),
+      .rd_en(count_issue || (count_read && !count_sweep_reg)),
+      .rd_addr(count_issue ? count_issue_addr : read_counter),
       .rd_data(count_rd_data)
   );
 
