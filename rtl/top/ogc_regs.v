@@ -340,21 +340,25 @@ module ogc_regs #(
     if (!rst_n) begin
       r_valid_reg <= 1'b0;
       r_resp_reg  <= `OGC_RESP_OKAY;
-      r_data_reg  <= 32'd0;
-    end else if (stat_wait_reg) begin
+    end else if (stat_wait_reg || count_read_reg) begin
       r_valid_reg <= 1'b1;
       r_resp_reg  <= `OGC_RESP_OKAY;
-      r_data_reg  <= stat_rd_data;
-    end else if (count_read_reg) begin
-      r_valid_reg <= 1'b1;
-      r_resp_reg  <= `OGC_RESP_OKAY;
-      r_data_reg  <= count_read_zero_reg ? 32'd0 : count_rd_data;
     end else if (ar_fire && !stat_read && !count_read) begin
       r_valid_reg <= 1'b1;
       r_resp_reg  <= (read_select == SEL_NONE) ? `OGC_RESP_SLVERR : `OGC_RESP_OKAY;
-      r_data_reg  <= read_value;
     end else if (r_valid_reg && s_axil_rready) begin
       r_valid_reg <= 1'b0;
+    end
+  end
+
+  // Load the read data, which is not reset because RDATA means nothing while RVALID is low
+  always @(posedge clk) begin
+    if (stat_wait_reg) begin
+      r_data_reg <= stat_rd_data;
+    end else if (count_read_reg) begin
+      r_data_reg <= count_read_zero_reg ? 32'd0 : count_rd_data;
+    end else if (ar_fire && !stat_read && !count_read) begin
+      r_data_reg <= read_value;
     end
   end
 
