@@ -273,14 +273,31 @@ and ``retry_event`` (pulse as a second pass starts) from ``ogc_seq``,
 ``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and gives
 ``comb_base``, ``comb_timeout`` and ``slot_tick`` to ``ogc_comb``.
 
-The eight completion counters (``CNT_STATUS``) sit in a 16 × 32 RAM, cleared
-by a sweep of 8 cycles after reset. Each ``cpl_event`` reads its status
-counter and writes it back incremented in the next cycle, so the counters share
-one incrementer. This is safe because a completion has only one status. A
-register read waits while a counter is updated, and a clear of a completion
-counter waits while an increment is written. The three error counters and
-``CNT_RETRY`` sit in flops. Their events can fall in one cycle, so each has
-its own incrementer, and a clear in the cycle of an increment leaves 1.
+The eight completion counters (``CNT_STATUS``) and ``CNT_RETRY`` sit in a
+16 × 32 RAM, at the words of their register offsets (0 to 7 and 11). A sweep
+of 12 cycles after reset clears words 0 to 11, and a counter read in that
+time returns 0. An increment reads its word and writes it back incremented in
+the next cycle, so all nine counters share one incrementer. A ``cpl_event``
+takes the RAM in its own cycle, which is safe because a completion has only
+one status. A ``retry_event`` is held in a
+one-count flag and takes the RAM in the first cycle without a ``cpl_event``
+after the sweep. A register read waits while a RAM counter is updated or a
+retry is held, and a clear of a RAM counter waits while an increment is
+written.
+
+The held retry keeps the clear-first rule of the register map. A clear taken
+in the cycle of ``retry_event`` leaves 1, and a clear taken while an earlier
+retry is still held drops it, because that retry came first. A retry that
+arrives after the sweep is held only behind a ``cpl_event``, whose increment
+holds a clear back, so only a retry that arrives during the sweep can be
+dropped this way. The flag holds one count, so a second ``retry_event``
+while it is set would be lost. That needs a ``cpl_event`` on every cycle from
+one retry to the next, whereas retries are a decode pass apart and only one
+completion-record write is open at a time. ``ogc_regs_chk`` asserts that it
+never happens.
+
+The three error counters sit in flops. Their events can fall in one cycle, so
+each has its own incrementer, and a clear in the cycle of an increment leaves 1.
 
 Context registers are read from ``ogc_comb`` through ``stat_rd_en``
 (pulse), ``stat_rd_ctx`` (5 bits) and ``stat_rd_word`` (1 bit).
