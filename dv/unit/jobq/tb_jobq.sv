@@ -653,6 +653,10 @@ module tb_jobq;
       0: a_cpl_event = 1'b1;
       1: a_halt_event = 4'b0001;
       3: a_retry_event = 1'b1;
+      4: begin
+        a_retry_event = 1'b1;
+        a_cpl_event   = 1'b1;
+      end
       default: a_fetch_err_event = 1'b1;
     endcase
     #1;
@@ -1417,8 +1421,8 @@ module tb_jobq;
                  "COMB_TIMEOUT after the overlapped write");
   endtask
 
-  // CNT_RETRY counts second decode passes with its own incrementer, so its
-  // events may fall in the cycles of the error counters' events
+  // CNT_RETRY shares the counter RAM with the completion counters, and its
+  // events may fall in the cycles of completions and of the error counters' events
   task automatic test_regs_retry_counter();
     $display("[tb] register file: CNT_RETRY beside the error counters, clear, saturation");
     alone_write(R_CNT_RETRY, 32'h0);
@@ -1451,7 +1455,7 @@ module tb_jobq;
     alone_expect(R_CNT_FETCH_ERR, 3, "CNT_FETCH_ERR untouched by the CNT_RETRY clear");
     // Preset the counter near its limit rather than run 2^32 events
     @(negedge clk);
-    u_regs_alone.event_count_reg[3] = 32'hFFFF_FFFD;
+    u_regs_alone.u_count_ram.g_macro.g_row[0].g_col[0].g_m.u_ram.u_model.mem[11] = 46'hFFFF_FFFD;
     repeat (4) begin
       a_retry_event = 1'b1;
       @(negedge clk);
@@ -1460,6 +1464,95 @@ module tb_jobq;
     alone_expect(R_CNT_RETRY, 32'hFFFF_FFFF, "CNT_RETRY saturates");
     alone_write(R_CNT_RETRY, 32'h0);
     alone_expect(R_CNT_RETRY, 0, "saturated CNT_RETRY clears");
+    test_regs_retry_beside_completions();
+  endtask
+
+  // A retry in the cycle of a completion, in a run of completions, and with a clear
+  task automatic test_regs_retry_beside_completions();
+    logic [31:0] status2;
+    $display("[tb] register file: CNT_RETRY beside completions and clears");
+    alone_write(R_CNT_RETRY, 32'h0);
+    alone_write(R_CNT_STATUS + 16'd8, 32'h0);
+    @(negedge clk);
+    a_cpl_status  = 4'd2;
+    a_cpl_event   = 1'b1;
+    a_retry_event = 1'b1;
+    @(negedge clk);
+    a_cpl_event   = 1'b0;
+    a_retry_event = 1'b0;
+    alone_expect(R_CNT_RETRY, 1, "CNT_RETRY after a retry in the cycle of a completion");
+    alone_expect(R_CNT_STATUS + 16'd8, 1, "CNT_STATUS 2 after that completion");
+
+    // A retry held through a run of completions on every cycle, then one beside
+    // completions on every other cycle
+    @(negedge clk);
+    for (int n = 0; n < 6; n++) begin
+      a_cpl_event   = 1'b1;
+      a_retry_event = (n == 1);
+      @(negedge clk);
+    end
+    for (int n = 0; n < 6; n++) begin
+      a_cpl_event   = (n % 2 == 0);
+      a_retry_event = (n == 2);
+      @(negedge clk);
+    end
+    a_cpl_event   = 1'b0;
+    a_retry_event = 1'b0;
+    alone_expect(R_CNT_RETRY, 3, "CNT_RETRY after retries inside runs of completions");
+    alone_expect(R_CNT_STATUS + 16'd8, 10, "CNT_STATUS 2 after the runs");
+
+    // Retry, completion and clear of CNT_RETRY in one cycle: the clear comes first
+    alone_write_with_event(R_CNT_RETRY, 32'h0, 4);
+    alone_expect(R_CNT_RETRY, 1, "clear with a retry and a completion in its cycle reads 1");
+    alone_expect(R_CNT_STATUS + 16'd8, 11, "CNT_STATUS 2 after the completion beside the clear");
+
+    // A clear offered in the cycle after a retry comes after it, so the counter reads 0
+    @(negedge clk);
+    a_cpl_event   = 1'b1;
+    a_retry_event = 1'b1;
+    @(negedge clk);
+    a_cpl_event   = 1'b0;
+    a_retry_event = 1'b0;
+    a_awaddr  = R_CNT_RETRY;
+    a_wdata   = 32'h0;
+    a_wstrb   = 4'hF;
+    a_awvalid = 1'b1;
+    a_wvalid  = 1'b1;
+    a_bready  = 1'b1;
+    while (!(a_awready && a_wready)) @(negedge clk);
+    @(negedge clk);
+    a_awvalid = 1'b0;
+    a_wvalid  = 1'b0;
+    while (!a_bvalid) @(negedge clk);
+    @(negedge clk);
+    a_bready = 1'b0;
+    alone_expect(R_CNT_RETRY, 0, "clear offered a cycle after a retry and a completion reads 0");
+    alone_read(R_CNT_STATUS + 16'd8, status2);
+    check_eq("CNT_STATUS 2 after the completion before the clear", status2, 12);
+
+    // Retries in the clearing sweep after reset wait for it, and a clear in the
+    // sweep drops a retry that came before it
+    $display("[tb] register file: CNT_RETRY events in the first cycles after reset");
+    alone_rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    alone_rst_n   = 1'b1;
+    a_retry_event = 1'b1;
+    @(negedge clk);
+    a_retry_event = 1'b0;
+    alone_expect(R_CNT_RETRY, 1, "retry in the first cycle after reset");
+    alone_rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    alone_rst_n   = 1'b1;
+    a_retry_event = 1'b1;
+    @(negedge clk);
+    a_retry_event = 1'b0;
+    alone_write(R_CNT_RETRY, 32'h0);
+    alone_expect(R_CNT_RETRY, 0, "retry in the first cycle after reset, then a clear");
+    alone_rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    alone_rst_n = 1'b1;
+    alone_write_with_event(R_CNT_RETRY, 32'h0, 3);
+    alone_expect(R_CNT_RETRY, 1, "clear with a retry in the first cycle after reset reads 1");
   endtask
 
   // Completion counters share one incrementer: events on every cycle, on one
