@@ -797,6 +797,16 @@ other abort waits for its answer: a job reported found must complete
        start after the error response (the limit of the interface
        specification, Errors).
      - ``cp_fatal``
+   * - ``test-jobq``, ``test-jobq-small``
+     - The job-queue unit testbench, with ``ogc_regs`` beside it. Among its
+       cases: ``ADAPT`` carried to the decoder on every dispatch, ``RETRY0``
+       and ``RETRY1`` kept or cleared with the CRC flags for every status, a
+       completion-record write answered with an error while later records
+       are ready (no further record command, ``CQ_PROD`` at the failed
+       record), and ``CNT_RETRY`` counting retries that meet a completion,
+       runs of completions and a clear in the same cycle, and saturating.
+     - ``cp_cnt_retry_beside_cpl``, ``cp_cnt_retry_clear_same``,
+       ``cp_cnt_retry_held_clear``
    * - ``test-regs-header``
      - Compiles ``sw/ogc_regs.h`` with the C compiler into a program that
        prints every value, every helper at every ring, counter and context
