@@ -55,9 +55,7 @@ module ogc_rrec_join #(
 
   reg  [               2:0] state_reg;
   reg  [      `OGC_A_W-1:0] a_reg;
-  reg  [      `OGC_A_W-1:0] bits_reg;
   reg  [      `OGC_A_W-1:0] dest_reg;
-  reg                       skip_reg;
   reg                       cw_reg;
   reg                       load_seg_reg;
   reg  [    ADDR_WIDTH-1:0] addr_reg;
@@ -65,21 +63,26 @@ module ogc_rrec_join #(
   reg  [        WORD_W-1:0] word_reg;
   reg                       drop_reg;
 
+  // Bits of the codeword, and the filler bit of an odd first half
+  wire [      `OGC_A_W-1:0] half_a = {1'b0, a_reg[`OGC_A_W-1:1]} + {{(`OGC_A_W - 1) {1'b0}}, a_reg[0]};
+  wire [      `OGC_A_W-1:0] bits = load_seg_reg ? half_a : a_reg;
+  wire                      skip = load_seg_reg && !cw_reg && a_reg[0];
+
   // Shift in payload bits, highest first
   wire [      `OGC_A_W-1:0] index_wide = {{(`OGC_A_W - `OGC_POS_W) {1'b0}}, tb_index};
-  wire                      payload_bit = (state_reg == ST_FILL) && tb_valid && (index_wide < bits_reg) &&
-                                          !(skip_reg && tb_index == {`OGC_POS_W{1'b0}});
+  wire                      payload_bit = (state_reg == ST_FILL) && tb_valid && (index_wide < bits) &&
+                                          !(skip && tb_index == {`OGC_POS_W{1'b0}});
   wire                      pad_bit = (state_reg == ST_PAD);
   wire                      shift = payload_bit || pad_bit;
   wire                      word_end = payload_bit && (dest_reg[BIT_INDEX_W-1:0] == {BIT_INDEX_W{1'b0}});
   wire [        WORD_W-1:0] word_next = {word_reg[WORD_W-2:0], payload_bit && tb_bit};
   wire                      aligned = (dest_reg[BIT_INDEX_W-1:0] == {BIT_INDEX_W{1'b1}});
 
-  // Size the joined payload
+  // Size the joined payload, with ceil(ceil(A / 8) / 16) - 1 taken as (A - 1) / 128
   wire [      `OGC_A_W+2:0] bytes_wide = {3'b000, a_reg} + 14'd7;
   wire [      `OGC_A_W-1:0] payload_bytes = bytes_wide[`OGC_A_W+2:3];
-  wire [      `OGC_A_W-1:0] beats_wide = payload_bytes + 11'd15;
-  wire [   WORD_ADDR_W-1:0] last_beat = beats_wide[WORD_ADDR_W+3:4] - 1'b1;
+  wire                      a_whole = (a_reg[BIT_INDEX_W-1:0] == {BIT_INDEX_W{1'b0}});
+  wire [   WORD_ADDR_W-1:0] last_beat = a_reg[`OGC_A_W-1:BIT_INDEX_W] - {{(WORD_ADDR_W - 1) {1'b0}}, a_whole};
   wire                      beat_done = wr_data_valid && wr_data_ready;
   wire                      cmd_done = wr_cmd_valid && wr_cmd_ready;
   wire [   WORD_ADDR_W-1:0] merge_word = {1'b0, a_reg[`OGC_A_W-1:BIT_INDEX_W+1]};
@@ -200,9 +203,8 @@ module ogc_rrec_join #(
     end
   end
 
-  // Capture the bit count and top bit place
+  // Capture the codeword and top bit place
   wire [`OGC_A_W-1:0] half_low = {1'b0, load_a[`OGC_A_W-1:1]};
-  wire [`OGC_A_W-1:0] half_high = half_low + {{(`OGC_A_W - 1) {1'b0}}, load_a[0]};
 
   always @(posedge clk) begin
     if (load_take) begin
@@ -210,16 +212,15 @@ module ogc_rrec_join #(
       load_seg_reg <= load_seg;
       cw_reg       <= load_cw;
       addr_reg     <= load_addr;
-      bits_reg     <= load_seg ? half_high : load_a;
-      skip_reg     <= load_seg && !load_cw && load_a[0];
     end
   end
 
+  // Count down from the top bit place, with one decrement for load and shift
+  wire [`OGC_A_W-1:0] dest_from = load_take ? ((load_seg && !load_cw) ? half_low : load_a) : dest_reg;
+
   always @(posedge clk) begin
-    if (load_take) begin
-      dest_reg <= ((load_seg && !load_cw) ? half_low : load_a) - 1'b1;
-    end else if (shift) begin
-      dest_reg <= dest_reg - 1'b1;
+    if (load_take || shift) begin
+      dest_reg <= dest_from - 1'b1;
     end
   end
 
