@@ -108,7 +108,12 @@ module ogc_seq_back #(
   // bits and reported zero-extended.
   localparam CYCLE_W = 16;
   localparam DONE_W = `OGC_JOB_W + `OGC_STATUS_W + 5 + CYCLE_W;
-  localparam PEND_W = DONE_W + 6;
+
+  // A pending write keeps its spill error instead of its status, because the
+  // status follows from that flag and the CRC flags
+  localparam PEND_FLAGS_W = 5 + CYCLE_W;
+  localparam PEND_W = `OGC_JOB_W + 1 + PEND_FLAGS_W + 6;
+  localparam PEND_SPILL = PEND_FLAGS_W + 6;
   localparam PENDING_DEPTH = 2;
   localparam DONE_DEPTH = 4;
 
@@ -117,7 +122,6 @@ module ogc_seq_back #(
   reg                      be_abort_pulse_reg;
   reg  [      CYCLE_W-1:0] cycle_count_reg;
   reg  [   `OGC_JOB_W-1:0] be_id_reg;
-  reg  [`OGC_STATUS_W-1:0] be_status_reg;
   reg  [              1:0] be_crc_reg;
   reg  [              1:0] be_retry_reg;
   reg                      retry_armed_reg;
@@ -194,8 +198,11 @@ module ogc_seq_back #(
 
   // Completion sources, one push a cycle, written result first
   wire skip_report = be_pick && pick_skip && !pick_first_half;
-  wire [`OGC_STATUS_W-1:0] wr_status = wr_done_err ? `OGC_ST_WRITE_ERR :
-                                       pend_out_data[PEND_W-`OGC_JOB_W-1 -: `OGC_STATUS_W];
+  wire [1:0] pend_crc = pend_out_data[CYCLE_W+7:CYCLE_W+6];
+  wire pend_seg = pend_out_data[CYCLE_W+8];
+  wire pend_pass = pend_crc[0] && (pend_crc[1] || !pend_seg);
+  wire [`OGC_STATUS_W-1:0] wr_status = (wr_done_err || pend_out_data[PEND_SPILL]) ? `OGC_ST_WRITE_ERR :
+                                       pend_pass ? `OGC_ST_OK : `OGC_ST_CRC_FAIL;
 
   // Every pending write and queued completion has a place in the done queue,
   // and a decode starts only when its own result write will find a place
@@ -221,7 +228,7 @@ module ogc_seq_back #(
 
   assign done_in_valid = push_wr || push_drop || push_fe || push_be || push_skip;
   assign done_in_data  = push_wr ? {pend_out_data[PEND_W-1 -: `OGC_JOB_W], wr_status,
-                                    pend_out_data[PEND_W-`OGC_JOB_W-`OGC_STATUS_W-1:6]} :
+                                    pend_out_data[PEND_SPILL-1:6]} :
                          push_drop ? {be_id_reg, `OGC_ST_ABORTED, 5'b00000, be_cycles_reg} :
                          push_fe ? {report_id, report_status, 5'b00000, {CYCLE_W{1'b0}}} :
                          push_be ? {be_id, `OGC_ST_ABORTED, 5'b00000, stop_cycles} :
@@ -340,13 +347,11 @@ module ogc_seq_back #(
   end
 
   // Capture the verdict for the completion, both CRCs for a segmented job
-  wire both_pass = verdict_pass && (!be_seg || be_crc_reg[0]);
   wire spill_err = be_spill_err || (be_seg && !be_first_half && be_spill_err_reg);
 
   always @(posedge clk) begin
     if (verdict_taken) begin
       be_id_reg <= be_id;
-      be_status_reg <= spill_err ? `OGC_ST_WRITE_ERR : both_pass ? `OGC_ST_OK : `OGC_ST_CRC_FAIL;
       be_spill_err_reg <= spill_err;
       be_crc_reg <= be_first_half || !be_seg ? {1'b0, verdict_pass} : {verdict_pass, be_crc_reg[0]};
       be_retry_reg <= be_first_half || !be_seg ? {1'b0, second_pass_reg} : {second_pass_reg, be_retry_reg[0]};
@@ -411,7 +416,7 @@ module ogc_seq_back #(
   assign pend_in_valid = join_sent;
   assign pend_in_data = {
     be_id_reg,
-    be_status_reg,
+    be_spill_err_reg,
     be_retry_reg,
     be_seg_reg,
     be_crc_reg,
