@@ -143,6 +143,11 @@ module ogc_seq #(
 );
 
   localparam SLOTS = 2;
+
+  // Parity-check bits come only with K of 25 or less, where N is at most 256
+  // (TS 38.212 section 5.3.1), so a slot keeps 8 bits of each position
+  localparam PC_POS_W = 8;
+  localparam PC_PAD_W = `OGC_POS_W - PC_POS_W;
   localparam [1:0] MAX_LOG2L = (MAX_L >= 8) ? 2'd3 : (MAX_L >= 4) ? 2'd2 : (MAX_L >= 2) ? 2'd1 : 2'd0;
 
   // Slot states
@@ -153,15 +158,16 @@ module ogc_seq #(
   localparam [2:0] SL_SKIP = 3'd4;
 
   // Slot records
+  //
+  // A skipped slot never decodes, so its code length field holds its end
+  // status instead.
   reg [2:0] slot_state_reg[0:SLOTS-1];
   reg slot_younger_reg[0:SLOTS-1];
-  reg [`OGC_STATUS_W-1:0] slot_status_reg[0:SLOTS-1];
   reg [`OGC_JOB_W-1:0] slot_id_reg[0:SLOTS-1];
   reg [`OGC_A_W-1:0] slot_a_reg[0:SLOTS-1];
   reg [`OGC_K_W-1:0] slot_k_reg[0:SLOTS-1];
-  reg slot_crc11_reg[0:SLOTS-1];
   reg [1:0] slot_npc_reg[0:SLOTS-1];
-  reg [3*`OGC_POS_W-1:0] slot_pc_pos_reg[0:SLOTS-1];
+  reg [3*PC_POS_W-1:0] slot_pc_pos_reg[0:SLOTS-1];
   reg [`OGC_LOG2N_W-1:0] slot_log2n_reg[0:SLOTS-1];
   reg [1:0] slot_log2l_reg[0:SLOTS-1];
   reg slot_adapt_reg[0:SLOTS-1];
@@ -205,10 +211,13 @@ module ogc_seq #(
   wire free0 = (slot_state_reg[0] == SL_FREE);
   wire free1 = (slot_state_reg[1] == SL_FREE);
   wire free_slot = free0 ? 1'b0 : 1'b1;
+  wire other_slot = !free_slot;
 
   // Abort of a full slot that waits for the decoder
   wire abort_full0 = dec_abort_valid && (slot_state_reg[0] == SL_FULL) && (slot_id_reg[0] == dec_abort_id);
   wire abort_full1 = dec_abort_valid && (slot_state_reg[1] == SL_FULL) && (slot_id_reg[1] == dec_abort_id);
+
+  wire [3*`OGC_POS_W-1:0] pc_pos_wide = cc_done_pc_pos;
 
   // Record the job and its code construction
   always @(posedge clk) begin
@@ -219,7 +228,6 @@ module ogc_seq #(
       slot_adapt_reg[free_slot]    <= dec_job_adapt;
       slot_out_addr_reg[free_slot] <= dec_job_out_addr;
       slot_k_reg[free_slot]        <= dec_job_k;
-      slot_crc11_reg[free_slot]    <= (dec_job_npc == 2'd0);
       slot_npc_reg[free_slot]      <= dec_job_npc;
       slot_seg_reg[free_slot]      <= dec_job_seg;
       slot_cw_reg[free_slot]       <= 1'b0;
@@ -227,39 +235,45 @@ module ogc_seq #(
       slot_ctx_reg[free_slot]      <= dec_job_comb_ctx;
     end
 
-    // Copy the job into the second codeword's slot
+    // Copy the job into the second codeword's slot. The first codeword holds
+    // the other slot until the claim, so the copy reads that one and needs no
+    // mux on the front-end slot.
     if (claim) begin
-      slot_id_reg[free_slot]       <= slot_id_reg[fe_slot];
-      slot_a_reg[free_slot]        <= slot_a_reg[fe_slot];
-      slot_log2l_reg[free_slot]    <= slot_log2l_reg[fe_slot];
-      slot_adapt_reg[free_slot]    <= slot_adapt_reg[fe_slot];
-      slot_out_addr_reg[free_slot] <= slot_out_addr_reg[fe_slot];
-      slot_k_reg[free_slot]        <= slot_k_reg[fe_slot];
-      slot_crc11_reg[free_slot]    <= slot_crc11_reg[fe_slot];
-      slot_npc_reg[free_slot]      <= slot_npc_reg[fe_slot];
+      slot_id_reg[free_slot]       <= slot_id_reg[other_slot];
+      slot_a_reg[free_slot]        <= slot_a_reg[other_slot];
+      slot_log2l_reg[free_slot]    <= slot_log2l_reg[other_slot];
+      slot_adapt_reg[free_slot]    <= slot_adapt_reg[other_slot];
+      slot_out_addr_reg[free_slot] <= slot_out_addr_reg[other_slot];
+      slot_k_reg[free_slot]        <= slot_k_reg[other_slot];
+      slot_npc_reg[free_slot]      <= slot_npc_reg[other_slot];
       slot_seg_reg[free_slot]      <= 1'b1;
       slot_cw_reg[free_slot]       <= 1'b1;
-      slot_comb_reg[free_slot]     <= slot_comb_reg[fe_slot];
-      slot_ctx_reg[free_slot]      <= slot_ctx_reg[fe_slot];
+      slot_comb_reg[free_slot]     <= slot_comb_reg[other_slot];
+      slot_ctx_reg[free_slot]      <= slot_ctx_reg[other_slot];
     end
 
     if (fe_cc_done) begin
-      slot_log2n_reg[fe_slot]  <= cc_done_log2n;
-      slot_pc_pos_reg[fe_slot] <= cc_done_pc_pos;
+      slot_log2n_reg[fe_slot] <= cc_done_log2n;
+      slot_pc_pos_reg[fe_slot] <= {
+        pc_pos_wide[2*`OGC_POS_W+:PC_POS_W],
+        pc_pos_wide[`OGC_POS_W+:PC_POS_W],
+        pc_pos_wide[0+:PC_POS_W]
+      };
     end
 
     if (fe_filled) begin
       slot_spill_err_reg[fe_slot] <= fe_spill_err;
     end
 
+    // Keep the end status of a skipped slot, over a code length answered in the same cycle
     if (fe_skip) begin
-      slot_status_reg[fe_slot] <= fe_end_status;
+      slot_log2n_reg[fe_slot] <= fe_end_status;
     end
     if (abort_full0) begin
-      slot_status_reg[0] <= `OGC_ST_ABORTED;
+      slot_log2n_reg[0] <= `OGC_ST_ABORTED;
     end
     if (abort_full1) begin
-      slot_status_reg[1] <= `OGC_ST_ABORTED;
+      slot_log2n_reg[1] <= `OGC_ST_ABORTED;
     end
   end
 
@@ -311,13 +325,20 @@ module ogc_seq #(
   end
 
   // Slot being started or decoded, at MAX_L in a second pass
-  assign dec_start  = start || restart;
-  assign dec_log2n  = slot_log2n_reg[read_slot];
-  assign dec_log2l  = restart ? MAX_LOG2L : slot_log2l_reg[read_slot];
-  assign dec_k      = slot_k_reg[read_slot];
-  assign dec_crc11  = slot_crc11_reg[read_slot];
-  assign dec_npc    = slot_npc_reg[read_slot];
-  assign dec_pc_pos = slot_pc_pos_reg[read_slot];
+  assign dec_start = start || restart;
+  assign dec_log2n = slot_log2n_reg[read_slot];
+  assign dec_log2l = restart ? MAX_LOG2L : slot_log2l_reg[read_slot];
+  assign dec_k = slot_k_reg[read_slot];
+  assign dec_crc11 = (slot_npc_reg[read_slot] == 2'd0);
+  assign dec_npc = slot_npc_reg[read_slot];
+  assign dec_pc_pos = {
+    {PC_PAD_W{1'b0}},
+    slot_pc_pos_reg[read_slot][2*PC_POS_W+:PC_POS_W],
+    {PC_PAD_W{1'b0}},
+    slot_pc_pos_reg[read_slot][PC_POS_W+:PC_POS_W],
+    {PC_PAD_W{1'b0}},
+    slot_pc_pos_reg[read_slot][0+:PC_POS_W]
+  };
 
   // Channel buffer, both slots
   ogc_ram_1r1w #(
@@ -441,7 +462,7 @@ module ogc_seq #(
       .pick_slot       (pick_slot),
       .pick_skipped    (slot_state_reg[pick_slot] == SL_SKIP),
       .pick_id         (slot_id_reg[pick_slot]),
-      .pick_status     (slot_status_reg[pick_slot]),
+      .pick_status     (slot_log2n_reg[pick_slot]),
       .pick_seg        (slot_seg_reg[pick_slot]),
       .pick_cw         (slot_cw_reg[pick_slot]),
       .pick_comb       (slot_comb_reg[pick_slot]),
