@@ -301,7 +301,7 @@ bind ogc_seq ogc_seq_chk #(
     .dec_abort_valid(dec_abort_valid),
     .dec_abort_id  (dec_abort_id),
     .fe_state      (u_front.fe_state_reg),
-    .fe_id         (u_front.fe_id_reg),
+    .fe_id         (slot_id_reg[u_front.fe_slot_reg]),
     .fe_seg        (u_front.fe_seg_reg),
     .fe_cw         (u_front.fe_cw_reg),
     .slot_state0   (slot_state_reg[0]),

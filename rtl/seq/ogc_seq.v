@@ -213,9 +213,13 @@ module ogc_seq #(
   wire free_slot = free0 ? 1'b0 : 1'b1;
   wire other_slot = !free_slot;
 
+  // Slots whose job the abort names, for the full slots here and the slots in
+  // the front end and the back end
+  wire [SLOTS-1:0] slot_named = {slot_id_reg[1] == dec_abort_id, slot_id_reg[0] == dec_abort_id};
+
   // Abort of a full slot that waits for the decoder
-  wire abort_full0 = dec_abort_valid && (slot_state_reg[0] == SL_FULL) && (slot_id_reg[0] == dec_abort_id);
-  wire abort_full1 = dec_abort_valid && (slot_state_reg[1] == SL_FULL) && (slot_id_reg[1] == dec_abort_id);
+  wire abort_full0 = dec_abort_valid && (slot_state_reg[0] == SL_FULL) && slot_named[0];
+  wire abort_full1 = dec_abort_valid && (slot_state_reg[1] == SL_FULL) && slot_named[1];
 
   wire [3*`OGC_POS_W-1:0] pc_pos_wide = cc_done_pc_pos;
 
@@ -378,17 +382,17 @@ module ogc_seq #(
       .rst_n           (rst_n),
       .dec_job_valid   (dec_job_valid),
       .dec_job_ready   (dec_job_ready),
-      .dec_job_id      (dec_job_id),
       .dec_job_e       (dec_job_e),
       .dec_job_seg     (dec_job_seg),
       .dec_job_ibil    (dec_job_ibil),
       .dec_job_scale   (dec_job_scale),
       .dec_job_comb_op (dec_job_comb_op),
-      .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
       .dec_abort_valid (dec_abort_valid),
-      .dec_abort_id    (dec_abort_id),
       .slot_free       ({free1, free0}),
+      .slot_named      (slot_named[fe_slot]),
+      .slot_id         (slot_id_reg[fe_slot]),
+      .slot_ctx        (slot_ctx_reg[fe_slot]),
       .slot_k          (slot_k_reg[fe_slot]),
       .slot_npc        (slot_npc_reg[fe_slot]),
       .slot_log2n      (slot_log2n_reg[fe_slot]),
@@ -461,27 +465,23 @@ module ogc_seq #(
       .slot0_younger   (slot_younger_reg[0]),
       .pick_slot       (pick_slot),
       .pick_skipped    (slot_state_reg[pick_slot] == SL_SKIP),
-      .pick_id         (slot_id_reg[pick_slot]),
-      .pick_status     (slot_log2n_reg[pick_slot]),
-      .pick_seg        (slot_seg_reg[pick_slot]),
-      .pick_cw         (slot_cw_reg[pick_slot]),
-      .pick_comb       (slot_comb_reg[pick_slot]),
-      .pick_ctx        (slot_ctx_reg[pick_slot]),
-      .pick_adapt      (slot_adapt_reg[pick_slot]),
-      .pick_log2l      (slot_log2l_reg[pick_slot]),
       .start           (start),
       .restart         (restart),
       .skip_go         (skip_go),
       .be_slot         (be_slot),
       .read_slot       (read_slot),
-      .be_id           (slot_id_reg[be_slot]),
       .be_a            (slot_a_reg[be_slot]),
       .be_out_addr     (slot_out_addr_reg[be_slot]),
-      .be_seg          (slot_seg_reg[be_slot]),
-      .be_cw           (slot_cw_reg[be_slot]),
-      .be_comb         (slot_comb_reg[be_slot]),
-      .be_ctx          (slot_ctx_reg[be_slot]),
       .be_spill_err    (slot_spill_err_reg[be_slot]),
+      .read_id         (slot_id_reg[read_slot]),
+      .read_named      (slot_named[read_slot]),
+      .read_status     (slot_log2n_reg[read_slot]),
+      .read_adapt      (slot_adapt_reg[read_slot]),
+      .read_log2l      (slot_log2l_reg[read_slot]),
+      .read_seg        (slot_seg_reg[read_slot]),
+      .read_cw         (slot_cw_reg[read_slot]),
+      .read_comb       (slot_comb_reg[read_slot]),
+      .read_ctx        (slot_ctx_reg[read_slot]),
       .verdict_taken   (verdict_taken),
       .be_release      (be_release),
       .report_valid    (report_valid),

@@ -13,35 +13,33 @@ module ogc_seq_back #(
     input wire [`OGC_JOB_W-1:0] dec_abort_id,
 
     // Slot table, ready slots and the picked slot
-    input  wire [              1:0] slot_ready,
-    input  wire                     slot0_younger,
-    output wire                     pick_slot,
-    input  wire                     pick_skipped,
-    input  wire [   `OGC_JOB_W-1:0] pick_id,
-    input  wire [`OGC_STATUS_W-1:0] pick_status,
-    input  wire                     pick_seg,
-    input  wire                     pick_cw,
-    input  wire                     pick_comb,
-    input  wire [              4:0] pick_ctx,
-    input  wire                     pick_adapt,
-    input  wire [              1:0] pick_log2l,
-    output wire                     start,
-    output wire                     restart,
-    output wire                     skip_go,
+    input  wire [1:0] slot_ready,
+    input  wire       slot0_younger,
+    output wire       pick_slot,
+    input  wire       pick_skipped,
+    output wire       start,
+    output wire       restart,
+    output wire       skip_go,
 
     // Slot table, the slot being decoded
     output wire                  be_slot,
     output wire                  read_slot,
-    input  wire [`OGC_JOB_W-1:0] be_id,
     input  wire [  `OGC_A_W-1:0] be_a,
     input  wire [ADDR_WIDTH-1:0] be_out_addr,
-    input  wire                  be_seg,
-    input  wire                  be_cw,
-    input  wire                  be_comb,
-    input  wire [           4:0] be_ctx,
     input  wire                  be_spill_err,
     output wire                  verdict_taken,
     output wire                  be_release,
+
+    // Slot table, the slot that read_slot names
+    input wire [   `OGC_JOB_W-1:0] read_id,
+    input wire                     read_named,
+    input wire [`OGC_STATUS_W-1:0] read_status,
+    input wire                     read_adapt,
+    input wire [              1:0] read_log2l,
+    input wire                     read_seg,
+    input wire                     read_cw,
+    input wire                     read_comb,
+    input wire [              4:0] read_ctx,
 
     // Job that ended in the front end
     input  wire                     report_valid,
@@ -159,6 +157,22 @@ module ogc_seq_back #(
   // Oldest ready slot, and what the back end does with it
   assign pick_slot = slot_ready[1] && (!slot_ready[0] || slot0_younger);
 
+  // The picked slot is read only in BE_IDLE and the slot in decode only
+  // outside it, so both come from the one read of read_slot
+  wire [`OGC_JOB_W-1:0] pick_id = read_id;
+  wire [`OGC_STATUS_W-1:0] pick_status = read_status;
+  wire pick_seg = read_seg;
+  wire pick_cw = read_cw;
+  wire pick_comb = read_comb;
+  wire [4:0] pick_ctx = read_ctx;
+  wire pick_adapt = read_adapt;
+  wire [1:0] pick_log2l = read_log2l;
+  wire [`OGC_JOB_W-1:0] be_id = read_id;
+  wire be_seg = read_seg;
+  wire be_cw = read_cw;
+  wire be_comb = read_comb;
+  wire [4:0] be_ctx = read_ctx;
+
   wire pick_skip = pick_skipped || (pick_seg && pick_cw && be_fail_reg);
   wire pick_first_half = pick_seg && !pick_cw;
   wire be_pick = (be_state_reg == BE_IDLE) && !dec_busy && (slot_ready != 2'b00) && !dec_abort_valid;
@@ -172,7 +186,7 @@ module ogc_seq_back #(
   // skipped and reports the job. A codeword between its two passes is
   // stopped the same way.
   wire be_decoding = (be_state_reg == BE_DEC) || (be_state_reg == BE_STOP);
-  wire abort_be = dec_abort_valid && be_decoding && (be_id == dec_abort_id);
+  wire abort_be = dec_abort_valid && be_decoding && read_named;
   wire be_stopped = (be_state_reg == BE_ABORT) && !dec_busy && !be_abort_pulse_reg;
   wire be_report = be_stopped && !be_first_half;
 

@@ -11,19 +11,21 @@ module ogc_seq_front #(
     // Decode jobs from the job queues
     input  wire                  dec_job_valid,
     output wire                  dec_job_ready,
-    input  wire [`OGC_JOB_W-1:0] dec_job_id,
     input  wire [  `OGC_E_W-1:0] dec_job_e,
     input  wire                  dec_job_seg,
     input  wire                  dec_job_ibil,
     input  wire [           2:0] dec_job_scale,
     input  wire [           1:0] dec_job_comb_op,
-    input  wire [           4:0] dec_job_comb_ctx,
     input  wire [ADDR_WIDTH-1:0] dec_job_in_addr,
     input  wire                  dec_abort_valid,
-    input  wire [`OGC_JOB_W-1:0] dec_abort_id,
 
-    // Slot table
+    // Slot table, and the record of the slot in the front end. The slot stays
+    // claimed until the codeword leaves the front end, so its job ID, context
+    // and abort match need no copy here.
     input  wire [              1:0] slot_free,
+    input  wire [   `OGC_JOB_W-1:0] slot_id,
+    input  wire                     slot_named,
+    input  wire [              4:0] slot_ctx,
     input  wire [     `OGC_K_W-1:0] slot_k,
     input  wire [              1:0] slot_npc,
     input  wire [ `OGC_LOG2N_W-1:0] slot_log2n,
@@ -105,7 +107,6 @@ module ogc_seq_front #(
   // Codeword in the front end
   reg  [              3:0] fe_state_reg;
   reg                      fe_slot_reg;
-  reg  [   `OGC_JOB_W-1:0] fe_id_reg;
   reg                      fe_cw_reg;
   reg                      fe_seg_reg;
   reg                      fe_abort_reg;
@@ -120,7 +121,6 @@ module ogc_seq_front #(
   reg                      fe_ibil_reg;
   reg  [              2:0] fe_scale_reg;
   reg  [              1:0] fe_comb_op_reg;
-  reg  [              4:0] fe_comb_ctx_reg;
   reg  [   ADDR_WIDTH-1:0] fe_in_addr_reg;
   reg  [              1:0] fe_rm_mode_reg;
 
@@ -138,7 +138,7 @@ module ogc_seq_front #(
   // the context check run to their answer first, and rate recovery and the
   // combining store are stopped together and drained before the job reports.
   wire abort_fe = dec_abort_valid && (fe_state_reg != FE_IDLE) && (fe_state_reg != FE_REPORT) &&
-                   (fe_id_reg == dec_abort_id);
+                   slot_named;
   wire fe_aborting = fe_abort_reg || abort_fe;
   wire fe_waiting = (fe_state_reg == FE_RR_WAIT);
   wire rr_err_now = rr_done_valid && rr_done_err;
@@ -289,14 +289,12 @@ module ogc_seq_front #(
 
   always @(posedge clk) begin
     if (accept) begin
-      fe_id_reg       <= dec_job_id;
-      fe_seg_reg      <= dec_job_seg;
-      fe_e_reg        <= dec_job_e;
-      fe_ibil_reg     <= dec_job_ibil;
-      fe_scale_reg    <= dec_job_scale;
-      fe_comb_op_reg  <= dec_job_comb_op;
-      fe_comb_ctx_reg <= dec_job_comb_ctx;
-      fe_in_addr_reg  <= dec_job_in_addr;
+      fe_seg_reg     <= dec_job_seg;
+      fe_e_reg       <= dec_job_e;
+      fe_ibil_reg    <= dec_job_ibil;
+      fe_scale_reg   <= dec_job_scale;
+      fe_comb_op_reg <= dec_job_comb_op;
+      fe_in_addr_reg <= dec_job_in_addr;
     end else if (claim) begin
       fe_in_addr_reg <= fe_in_addr_reg + {{(ADDR_WIDTH - `OGC_E_W) {1'b0}}, fe_cw_e};
     end
@@ -315,10 +313,10 @@ module ogc_seq_front #(
 
   // Report
   assign report_valid     = (fe_state_reg == FE_REPORT);
-  assign report_id        = fe_id_reg;
+  assign report_id        = slot_id;
   assign report_status    = fe_status_reg;
   assign report_comb      = (fe_comb_op_reg != `OGC_COMB_NONE);
-  assign report_ctx       = fe_comb_ctx_reg;
+  assign report_ctx       = slot_ctx;
   assign report_touched   = fe_touched_reg;
 
   // Code construction
@@ -331,7 +329,7 @@ module ogc_seq_front #(
 
   // Combining store
   assign comb_start_valid = (fe_state_reg == FE_CB_REQ) && !fe_aborting;
-  assign comb_start_ctx   = fe_comb_ctx_reg;
+  assign comb_start_ctx   = slot_ctx;
   assign comb_start_op    = fe_comb_op_reg;
   assign comb_start_cw    = fe_cw_reg;
   assign comb_start_log2n = slot_log2n;
@@ -349,7 +347,7 @@ module ogc_seq_front #(
   assign rr_ibil          = fe_ibil_reg;
   assign rr_scale         = fe_scale_reg;
   assign rr_comb_op       = fe_comb_op_reg;
-  assign rr_comb_ctx      = fe_comb_ctx_reg;
+  assign rr_comb_ctx      = slot_ctx;
   assign rr_cw            = fe_cw_reg;
 
 endmodule
