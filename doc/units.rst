@@ -848,9 +848,8 @@ Sequencer
 ---------
 
 ``ogc_seq`` keeps the two channel-buffer slots with their records (job
-entry, A, K, n_PC, CRC length, code length, parity-check positions, L,
-``ADAPT``, output address, segmented flag, codeword index, context and
-status), the channel
+entry, A, K, n_PC, code length, parity-check positions, L, ``ADAPT``,
+output address, segmented flag, codeword index and context), the channel
 buffer and the mask RAM of both slots. Two parts work on the slots. The front
 end ``ogc_seq_front`` takes a job into a free slot and runs code
 construction, the context check and rate recovery for one codeword at a
@@ -884,6 +883,24 @@ job, and reads its LLRs from E_r on. The second codeword is therefore
 claimed at the latest in the cycle its first codeword starts to decode, and
 it never decodes before the first.
 
+A few fields of the record are narrowed or shared:
+
+- The decoder's CRC length is not kept, because it follows from n_PC
+  (CRC11 when n_PC is 0).
+- A parity-check position is kept in 8 bits. Parity-check bits come only
+  with K of 25 or less, where N is at most 256 (TS 38.212 section 5.3.1).
+  The upper bits of ``dec_pc_pos`` read 0.
+- A skipped slot never decodes, so its code length field holds its end
+  status.
+- The claim copies the record from the slot that is not free. This is the
+  first codeword's slot, which is still claimed then.
+
+The front end reads the job entry, the context and the abort match from the
+record of its own slot instead of keeping copies, because the slot stays
+claimed until the codeword leaves the front end. The back end reads the
+picked slot only in ``BE_IDLE`` and the slot in decode only outside it, so
+one read through ``read_slot`` serves both.
+
 .. list-table:: Signals between the parts
    :header-rows: 1
 
@@ -907,7 +924,7 @@ it never decodes before the first.
      - Second pass started on the slot in decode, at ``MAX_L``
    * - ``be_slot``, ``read_slot``, ``verdict_taken``, ``be_release``
      - back
-     - Slot in decode, slot that the decoder reads, verdict taken, slot freed after an abort
+     - Slot in decode, slot that the decoder and the back end read (the picked slot in ``BE_IDLE``), verdict taken, slot freed after an abort
 
 The back end steps through these states:
 
@@ -933,7 +950,10 @@ The back end pushes at most one completion a cycle into a four-entry queue,
 in this order: a result write that was answered, a payload dropped after an
 abort, a job ended in the front end, a decode stopped by an abort, and a
 skipped slot. A decode starts only when the queue and the pending result
-writes leave a place for its own completion.
+writes leave a place for its own completion. A pending result write keeps
+its spill error flag instead of its status, and the status is formed again
+from that flag, the CRC flags and the segmented flag when the write is
+answered.
 
 A segmented job decodes its first codeword, and ``ogc_rrec_join`` holds that
 payload while the second one decodes. The join then packs both payloads
