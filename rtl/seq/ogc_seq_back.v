@@ -13,35 +13,33 @@ module ogc_seq_back #(
     input wire [`OGC_JOB_W-1:0] dec_abort_id,
 
     // Slot table, ready slots and the picked slot
-    input  wire [              1:0] slot_ready,
-    input  wire                     slot0_younger,
-    output wire                     pick_slot,
-    input  wire                     pick_skipped,
-    input  wire [   `OGC_JOB_W-1:0] pick_id,
-    input  wire [`OGC_STATUS_W-1:0] pick_status,
-    input  wire                     pick_seg,
-    input  wire                     pick_cw,
-    input  wire                     pick_comb,
-    input  wire [              4:0] pick_ctx,
-    input  wire                     pick_adapt,
-    input  wire [              1:0] pick_log2l,
-    output wire                     start,
-    output wire                     restart,
-    output wire                     skip_go,
+    input  wire [1:0] slot_ready,
+    input  wire       slot0_younger,
+    output wire       pick_slot,
+    input  wire       pick_skipped,
+    output wire       start,
+    output wire       restart,
+    output wire       skip_go,
 
     // Slot table, the slot being decoded
     output wire                  be_slot,
     output wire                  read_slot,
-    input  wire [`OGC_JOB_W-1:0] be_id,
     input  wire [  `OGC_A_W-1:0] be_a,
     input  wire [ADDR_WIDTH-1:0] be_out_addr,
-    input  wire                  be_seg,
-    input  wire                  be_cw,
-    input  wire                  be_comb,
-    input  wire [           4:0] be_ctx,
     input  wire                  be_spill_err,
     output wire                  verdict_taken,
     output wire                  be_release,
+
+    // Slot table, the slot that read_slot names
+    input wire [   `OGC_JOB_W-1:0] read_id,
+    input wire                     read_named,
+    input wire [`OGC_STATUS_W-1:0] read_status,
+    input wire                     read_adapt,
+    input wire [              1:0] read_log2l,
+    input wire                     read_seg,
+    input wire                     read_cw,
+    input wire                     read_comb,
+    input wire [              4:0] read_ctx,
 
     // Job that ended in the front end
     input  wire                     report_valid,
@@ -108,7 +106,12 @@ module ogc_seq_back #(
   // bits and reported zero-extended.
   localparam CYCLE_W = 16;
   localparam DONE_W = `OGC_JOB_W + `OGC_STATUS_W + 5 + CYCLE_W;
-  localparam PEND_W = DONE_W + 6;
+
+  // A pending write keeps its spill error instead of its status, because the
+  // status follows from that flag and the CRC flags
+  localparam PEND_FLAGS_W = 5 + CYCLE_W;
+  localparam PEND_W = `OGC_JOB_W + 1 + PEND_FLAGS_W + 6;
+  localparam PEND_SPILL = PEND_FLAGS_W + 6;
   localparam PENDING_DEPTH = 2;
   localparam DONE_DEPTH = 4;
 
@@ -117,7 +120,6 @@ module ogc_seq_back #(
   reg                      be_abort_pulse_reg;
   reg  [      CYCLE_W-1:0] cycle_count_reg;
   reg  [   `OGC_JOB_W-1:0] be_id_reg;
-  reg  [`OGC_STATUS_W-1:0] be_status_reg;
   reg  [              1:0] be_crc_reg;
   reg  [              1:0] be_retry_reg;
   reg                      retry_armed_reg;
@@ -155,6 +157,22 @@ module ogc_seq_back #(
   // Oldest ready slot, and what the back end does with it
   assign pick_slot = slot_ready[1] && (!slot_ready[0] || slot0_younger);
 
+  // The picked slot is read only in BE_IDLE and the slot in decode only
+  // outside it, so both come from the one read of read_slot
+  wire [`OGC_JOB_W-1:0] pick_id = read_id;
+  wire [`OGC_STATUS_W-1:0] pick_status = read_status;
+  wire pick_seg = read_seg;
+  wire pick_cw = read_cw;
+  wire pick_comb = read_comb;
+  wire [4:0] pick_ctx = read_ctx;
+  wire pick_adapt = read_adapt;
+  wire [1:0] pick_log2l = read_log2l;
+  wire [`OGC_JOB_W-1:0] be_id = read_id;
+  wire be_seg = read_seg;
+  wire be_cw = read_cw;
+  wire be_comb = read_comb;
+  wire [4:0] be_ctx = read_ctx;
+
   wire pick_skip = pick_skipped || (pick_seg && pick_cw && be_fail_reg);
   wire pick_first_half = pick_seg && !pick_cw;
   wire be_pick = (be_state_reg == BE_IDLE) && !dec_busy && (slot_ready != 2'b00) && !dec_abort_valid;
@@ -168,7 +186,7 @@ module ogc_seq_back #(
   // skipped and reports the job. A codeword between its two passes is
   // stopped the same way.
   wire be_decoding = (be_state_reg == BE_DEC) || (be_state_reg == BE_STOP);
-  wire abort_be = dec_abort_valid && be_decoding && (be_id == dec_abort_id);
+  wire abort_be = dec_abort_valid && be_decoding && read_named;
   wire be_stopped = (be_state_reg == BE_ABORT) && !dec_busy && !be_abort_pulse_reg;
   wire be_report = be_stopped && !be_first_half;
 
@@ -194,8 +212,11 @@ module ogc_seq_back #(
 
   // Completion sources, one push a cycle, written result first
   wire skip_report = be_pick && pick_skip && !pick_first_half;
-  wire [`OGC_STATUS_W-1:0] wr_status = wr_done_err ? `OGC_ST_WRITE_ERR :
-                                       pend_out_data[PEND_W-`OGC_JOB_W-1 -: `OGC_STATUS_W];
+  wire [1:0] pend_crc = pend_out_data[CYCLE_W+7:CYCLE_W+6];
+  wire pend_seg = pend_out_data[CYCLE_W+8];
+  wire pend_pass = pend_crc[0] && (pend_crc[1] || !pend_seg);
+  wire [`OGC_STATUS_W-1:0] wr_status = (wr_done_err || pend_out_data[PEND_SPILL]) ? `OGC_ST_WRITE_ERR :
+                                       pend_pass ? `OGC_ST_OK : `OGC_ST_CRC_FAIL;
 
   // Every pending write and queued completion has a place in the done queue,
   // and a decode starts only when its own result write will find a place
@@ -221,7 +242,7 @@ module ogc_seq_back #(
 
   assign done_in_valid = push_wr || push_drop || push_fe || push_be || push_skip;
   assign done_in_data  = push_wr ? {pend_out_data[PEND_W-1 -: `OGC_JOB_W], wr_status,
-                                    pend_out_data[PEND_W-`OGC_JOB_W-`OGC_STATUS_W-1:6]} :
+                                    pend_out_data[PEND_SPILL-1:6]} :
                          push_drop ? {be_id_reg, `OGC_ST_ABORTED, 5'b00000, be_cycles_reg} :
                          push_fe ? {report_id, report_status, 5'b00000, {CYCLE_W{1'b0}}} :
                          push_be ? {be_id, `OGC_ST_ABORTED, 5'b00000, stop_cycles} :
@@ -340,13 +361,11 @@ module ogc_seq_back #(
   end
 
   // Capture the verdict for the completion, both CRCs for a segmented job
-  wire both_pass = verdict_pass && (!be_seg || be_crc_reg[0]);
   wire spill_err = be_spill_err || (be_seg && !be_first_half && be_spill_err_reg);
 
   always @(posedge clk) begin
     if (verdict_taken) begin
       be_id_reg <= be_id;
-      be_status_reg <= spill_err ? `OGC_ST_WRITE_ERR : both_pass ? `OGC_ST_OK : `OGC_ST_CRC_FAIL;
       be_spill_err_reg <= spill_err;
       be_crc_reg <= be_first_half || !be_seg ? {1'b0, verdict_pass} : {verdict_pass, be_crc_reg[0]};
       be_retry_reg <= be_first_half || !be_seg ? {1'b0, second_pass_reg} : {second_pass_reg, be_retry_reg[0]};
@@ -411,7 +430,7 @@ module ogc_seq_back #(
   assign pend_in_valid = join_sent;
   assign pend_in_data = {
     be_id_reg,
-    be_status_reg,
+    be_spill_err_reg,
     be_retry_reg,
     be_seg_reg,
     be_crc_reg,
