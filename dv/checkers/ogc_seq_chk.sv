@@ -52,6 +52,9 @@ module ogc_seq_chk #(
     input wire slot_seg1,
     input wire slot_cw0,
     input wire slot_cw1,
+    input wire claim,
+    input wire claim_source,
+    input wire fe_slot,
     input wire [2:0] be_state,
     input wire be_slot,
     input wire [3:0] be_id,
@@ -89,6 +92,7 @@ module ogc_seq_chk #(
   localparam [3:0] FE_RR_WAIT = 4'd6;
   localparam [3:0] FE_CLAIM = 4'd7;
   localparam [3:0] FE_REPORT = 4'd8;
+  localparam [2:0] SL_FREE = 3'd0;
   localparam [2:0] SL_FULL = 3'd2;
   localparam [2:0] SL_DEC = 3'd3;
   localparam [2:0] BE_DEC = 3'd1;
@@ -195,6 +199,14 @@ module ogc_seq_chk #(
   // The second codeword is claimed by the time the first one decodes, and
   // never decodes ahead of it
   a_abort_seg_claimed: assert property ((first_dec || first_tb || first_held) |-> !second_none);
+
+  // The claim copies the job from the slot of its first codeword, which the
+  // front end has just filled
+  wire [2:0] source_state = claim_source ? slot_state1 : slot_state0;
+  wire source_seg = claim_source ? slot_seg1 : slot_seg0;
+  wire source_cw = claim_source ? slot_cw1 : slot_cw0;
+  a_claim_source: assert property (claim |-> source_state != SL_FREE && source_seg && !source_cw &&
+                                              fe_slot == claim_source);
   a_abort_seg_order: assert property ((first_cc || first_rr || first_full) |-> !second_dec);
 
   // Passes of the codeword in decode, counted from the decoder starts
@@ -312,6 +324,9 @@ bind ogc_seq ogc_seq_chk #(
     .slot_seg1     (slot_seg_reg[1]),
     .slot_cw0      (slot_cw_reg[0]),
     .slot_cw1      (slot_cw_reg[1]),
+    .claim         (claim),
+    .claim_source  (other_slot),
+    .fe_slot       (u_front.fe_slot_reg),
     .be_state      (u_back.be_state_reg),
     .be_slot       (u_back.be_slot_reg),
     .be_id         (u_back.be_id_reg),
