@@ -48,6 +48,13 @@ module ogc_axi_mem #(
   } error_region_t;
 
   typedef struct {
+    longint lo;
+    longint hi;
+    bit     is_write;
+    int     extra;
+  } slow_region_t;
+
+  typedef struct {
     int unsigned         tag;
     logic [ID_WIDTH-1:0] id;
     longint              addr;
@@ -92,6 +99,7 @@ module ogc_axi_mem #(
   bit log_writes = 1'b0;
   bit written[longint];
   error_region_t errors[$];
+  slow_region_t slow[$];
   burst_t rd_q[$];
   burst_t aw_q[$];
   burst_t b_q[$];
@@ -139,6 +147,28 @@ module ogc_axi_mem #(
   task automatic clear_errors();
     errors.delete();
   endtask
+
+  // Slow regions. A burst that starts in one gets its read data or its write
+  // response `extra` cycles late.
+  task automatic add_slow(longint lo, longint hi, bit is_write, int extra);
+    slow_region_t region;
+    region.lo       = lo;
+    region.hi       = hi;
+    region.is_write = is_write;
+    region.extra    = extra;
+    slow.push_back(region);
+  endtask
+
+  task automatic clear_slow();
+    slow.delete();
+  endtask
+
+  function automatic int slow_extra(longint addr, bit is_write);
+    foreach (slow[i]) begin
+      if (slow[i].is_write == is_write && addr >= slow[i].lo && addr <= slow[i].hi) return slow[i].extra;
+    end
+    return 0;
+  endfunction
 
   // Byte access
   task automatic write_byte(longint addr, byte data);
@@ -230,7 +260,8 @@ module ogc_axi_mem #(
         seen[longint'(queue[i].id)] = 1'b1;
         if (queue[i].due <= cycle) eligible.push_back(i);
       end
-      if (!reorder) break;
+      // Answer in order, except that a late burst lets other IDs pass
+      if (!reorder && (slow.size() == 0 || eligible.size() > 0)) break;
     end
     if (eligible.size() == 0) return -1;
     if (!reorder) return eligible[0];
@@ -269,7 +300,7 @@ module ogc_axi_mem #(
         $display("[%0t] ogc_axi_mem: write id %0d addr 0x%0h beats %0d resp %0d", $time, burst.id,
                  burst.addr, burst.len, burst.resp);
       end
-      burst.due = cycle + longint'(latency);
+      burst.due = cycle + longint'(latency) + longint'(slow_extra(burst.addr, 1'b1));
       b_q.push_back(burst);
     end
   endtask
@@ -322,7 +353,7 @@ module ogc_axi_mem #(
         burst.addr = longint'(s_axi_araddr);
         burst.len  = int'(s_axi_arlen) + 1;
         burst.beat = 0;
-        burst.due  = cycle + longint'(latency);
+        burst.due  = cycle + longint'(latency) + longint'(slow_extra(burst.addr, 1'b0));
         burst.resp = burst_resp(burst.addr, burst.len, 1'b0);
         check_request("AR", burst.addr, burst.len, s_axi_arsize, s_axi_arburst);
         rd_q.push_back(burst);
