@@ -30,6 +30,7 @@
   int     sw_aw_where[$];
   int     sw_b_where[16][$];
   int     sw_w_ahead = 0;
+  logic [31:0] sw_records[$];
 
   function automatic string sw_place_name(int where);
     case (where)
@@ -109,8 +110,12 @@
         end
       end
       if (m_axi_wvalid && m_axi_wready && m_axi_wlast) begin
-        if (sw_aw_where.size() > 0) sw_event(sw_aw_where.pop_front(), EV_LAST_DATA, 0);
-        else sw_w_ahead++;
+        if (sw_aw_where.size() > 0) begin
+          if (sw_aw_where[0] == WH_CQ) sw_records.push_back(m_axi_wdata[63:32]);
+          sw_event(sw_aw_where.pop_front(), EV_LAST_DATA, 0);
+        end else begin
+          sw_w_ahead++;
+        end
       end
       if (m_axi_bvalid && m_axi_bready && sw_b_where[m_axi_bid].size() > 0) begin
         where = sw_b_where[m_axi_bid].pop_front();
@@ -183,6 +188,119 @@
     end
   endtask
 
+  // Slow memory for one place of the jobs under test, set again for every run
+  int     sw_slow_place[$];
+  int     sw_slow_extra[$];
+
+  task automatic sw_apply_slow(int insts[$]);
+    longint lo;
+    longint hi;
+    int where;
+    int d;
+    u_mem.clear_slow();
+    foreach (sw_slow_place[k]) begin
+      where = sw_slow_place[k];
+      lo = -1;
+      if (where == WH_OUT_A) begin
+        // Every job of the run but the segmented one
+        foreach (insts[i]) begin
+          if (insts[i] == sw_inst_b) continue;
+          u_mem.add_slow(inst_out_addr[insts[i]] & ~64'hF, inst_out_addr[insts[i]] + inst_out_span[insts[i]] - 1, 1,
+                         sw_slow_extra[k]);
+          lo = 0;
+        end
+        if (lo < 0) abort_test("slow memory asked for the output of a job beside the segmented one, and there is none");
+        continue;
+      end
+      if (where == WH_IN_A && sw_inst_a >= 0) begin
+        d = inst_def[sw_inst_a];
+        lo = inst_in_addr[sw_inst_a] & ~64'hF;
+        hi = inst_in_addr[sw_inst_a] + def_in_len[d] - 1;
+      end else if (where >= WH_IN_B1 && where <= WH_OUT_B && sw_inst_b >= 0) begin
+        d = inst_def[sw_inst_b];
+        lo = where == WH_OUT_B ? inst_out_addr[sw_inst_b] & ~64'hF : inst_in_addr[sw_inst_b] & ~64'hF;
+        hi = where == WH_OUT_B ? inst_out_addr[sw_inst_b] + inst_out_span[sw_inst_b] - 1 :
+                                 inst_in_addr[sw_inst_b] + def_in_len[d] - 1;
+        if (where == WH_IN_B2) lo = (inst_in_addr[sw_inst_b] + def_in_len[d] / 2) & ~64'hF;
+        if (where == WH_IN_B1) hi = ((inst_in_addr[sw_inst_b] + def_in_len[d] / 2) & ~64'hF) - 1;
+      end else if (where == WH_CTX && sw_ctx >= 0) begin
+        lo = comb_lo + 2048 * sw_ctx;
+        hi = lo + 2047;
+      end
+      if (lo < 0) abort_test($sformatf("slow memory asked for %s, which no job of the run has", sw_place_name(where)));
+      u_mem.add_slow(lo, hi, where == WH_OUT_B, sw_slow_extra[k]);
+    end
+  endtask
+
+  // Register values seen by polling during a calibration run, as offsets from the doorbell
+  bit     sw_poll = 0;
+  bit     sw_poll_retry = 0;
+  bit     sw_poll_stop = 0;
+  bit     sw_poll_busy = 0;
+  longint sw_t0 = 0;
+  longint sw_dec_at[$];
+  int     sw_dec_value[$];
+  longint sw_retry_at[$];
+
+  task automatic sw_start_poll();
+    sw_dec_at.delete();
+    sw_dec_value.delete();
+    sw_retry_at.delete();
+    sw_poll_stop = 0;
+    sw_poll_busy = 1;
+    fork
+      begin
+        logic [31:0] dec_cycles;
+        logic [31:0] retries;
+        logic [31:0] dec_before;
+        logic [31:0] retries_before;
+        longint asked;
+        axil_read(`OGC_REG_LAST_DEC_CYC, dec_before);
+        if (sw_poll_retry) axil_read(`OGC_REG_CNT_RETRY, retries_before);
+        while (!sw_poll_stop) begin
+          asked = cycle;
+          axil_read(`OGC_REG_LAST_DEC_CYC, dec_cycles);
+          if (dec_cycles != dec_before) begin
+            sw_dec_at.push_back(asked - sw_t0);
+            sw_dec_value.push_back(int'(dec_cycles));
+            dec_before = dec_cycles;
+          end
+          if (!sw_poll_retry) continue;
+          asked = cycle;
+          axil_read(`OGC_REG_CNT_RETRY, retries);
+          if (retries != retries_before) begin
+            sw_retry_at.push_back(asked - sw_t0);
+            retries_before = retries;
+          end
+        end
+        sw_poll_busy = 0;
+      end
+    join_none
+  endtask
+
+  task automatic sw_stop_poll();
+    sw_poll_stop = 1;
+    while (sw_poll_busy) @(posedge clk);
+    foreach (sw_dec_at[k])
+      $display("[tb] calibration: LAST_DEC_CYCLES became %0d by +%0d", sw_dec_value[k], sw_dec_at[k]);
+    foreach (sw_retry_at[k]) $display("[tb] calibration: CNT_RETRY counted a second pass by +%0d", sw_retry_at[k]);
+  endtask
+
+  // An invalid descriptor posted after a run, which completes without touching memory
+  int sw_pad_def = -1;
+
+  task automatic sw_pad();
+    int inst;
+    int records = sw_records.size();
+    refresh_cons(0);
+    make_instance(sw_pad_def, 0, inst);
+    ring_todo[0].push_back(inst);
+    expected_total++;
+    post_jobs(0, 1);
+    sw_wait_done("ring padding");
+    while (sw_records.size() > records) void'(sw_records.pop_back());
+  endtask
+
   // One run of the job list on ring 0 with one doorbell. Job `target` is aborted `offset` cycles after the
   // doorbell's write response, or never when offset is negative. The buffers take the same addresses in
   // every run so that the timing repeats.
@@ -207,24 +325,29 @@
       expected_total++;
     end
     sw_inst_b = seg_pos >= 0 ? insts[seg_pos] : -1;
-    sw_inst_a = seg_pos == 0 && insts.size() > 1 ? insts[1] : insts[0];
+    sw_inst_a = seg_pos == 0 ? (insts.size() > 1 ? insts[1] : -1) : insts[0];
     sw_ctx = -1;
     foreach (defs[k]) if (sw_ctx < 0 && def_comb_op(defs[k]) != 0) sw_ctx = int'(def_w0[defs[k]][20:16]);
     for (int w = 0; w < WH_COUNT; w++) for (int k = 0; k < EV_COUNT; k++) ev_at[w][k] = -1;
     u_mem.written.delete();
     u_mem.log_writes = 1;
     axil_write(`OGC_REG_IRQ_STATUS, 32'h40);
+    sw_apply_slow(insts);
+    sw_records.delete();
 
     // Doorbell, then the abort at its offset
     post_jobs(0, defs.size());
     t0 = cycle;
+    sw_t0 = t0;
     answer = 0;
+    if (offset < 0 && sw_poll) sw_start_poll();
     if (offset >= 0) begin
       while (cycle < t0 + offset) @(posedge clk);
       sw_abort(insts[target], answer);
       axil_write(`OGC_REG_IRQ_STATUS, 32'h40);
     end
     sw_wait_done(what);
+    if (offset < 0 && sw_poll) sw_stop_poll();
     if (offset >= 0)
       $display("[tb] %s: %s, every record by +%0d", what, answer == 2 ? "found" : "not found", cycle - t0);
     sw_check_writes(insts, what);
@@ -247,6 +370,9 @@
         end
       end
     end
+
+    // Bring a run of three jobs to four ring slots, so that every run starts on slot 0
+    if (sw_pad_def >= 0) sw_pad();
 
     // Forget the buffers of the run, which the next run takes again
     while (rg_lo.size() > regions) begin
@@ -430,6 +556,32 @@
     void'($value$plusargs("sweep_after=%d", after));
     void'($value$plusargs("sweep_coarse=%d", coarse));
     void'($value$plusargs("sweep_tolerance=%d", tolerance));
+
+    // Directed aborts of sequencer states and of the adaptive decode
+    case (kind)
+      "seg_held": begin
+        test_abort_seg_held();
+        return;
+      end
+      "seg_wait": begin
+        test_abort_seg_wait();
+        return;
+      end
+      "rr_start": begin
+        test_abort_rr_start();
+        return;
+      end
+      "prefetch_enc": begin
+        test_abort_prefetch_enc();
+        return;
+      end
+      "adapt": begin
+        test_abort_adapt();
+        return;
+      end
+      default: ;
+    endcase
+
     if (kind == "decspill") begin
       d = sw_find_def("abort_sweep_spill");
       plain = sw_find_def("abort_seg_plain");
@@ -530,5 +682,519 @@
 
     // Then the random mix
     run_file_pass("jobs", 0, def_name.size(), 0, was_reset);
+    check_status_counters();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Directed aborts of sequencer states
+  // ---------------------------------------------------------------------
+
+  // Sequencer states at an abort, as the bound checkers define them
+  localparam int SQ_CC_NONE = 0;
+  localparam int SQ_RR_NONE = 1;
+  localparam int SQ_FULL_NONE = 2;
+  localparam int SQ_FULL_FILL = 3;
+  localparam int SQ_FULL_FULL = 4;
+  localparam int SQ_DEC_FILL = 5;
+  localparam int SQ_DEC_FULL = 6;
+  localparam int SQ_TB_FILL = 7;
+  localparam int SQ_TB_FULL = 8;
+  localparam int SQ_HELD_FILL = 9;
+  localparam int SQ_HELD_FULL = 10;
+  localparam int SQ_HELD_DEC = 11;
+  localparam int SQ_BETWEEN = 12;
+  localparam int SQ_RR_START = 13;
+  localparam int SQ_PREFETCH_ENC = 14;
+  localparam int SQ_COUNT = 15;
+
+  int sq_hits[SQ_COUNT];
+
+  function automatic string sq_name(int point);
+    case (point)
+      SQ_CC_NONE: return "c_abort_seg_cc_none";
+      SQ_RR_NONE: return "c_abort_seg_rr_none";
+      SQ_FULL_NONE: return "c_abort_seg_full_none";
+      SQ_FULL_FILL: return "c_abort_seg_full_fill";
+      SQ_FULL_FULL: return "c_abort_seg_full_full";
+      SQ_DEC_FILL: return "c_abort_seg_dec_fill";
+      SQ_DEC_FULL: return "c_abort_seg_dec_full";
+      SQ_TB_FILL: return "c_abort_seg_tb_fill";
+      SQ_TB_FULL: return "c_abort_seg_tb_full";
+      SQ_HELD_FILL: return "c_abort_seg_held_fill";
+      SQ_HELD_FULL: return "c_abort_seg_held_full";
+      SQ_HELD_DEC: return "c_abort_seg_held_dec";
+      SQ_BETWEEN: return "cp_seq_abort_between";
+      SQ_RR_START: return "cp_seq_abort_rr_start";
+      default: return "cp_comb_prefetch_beside_enc";
+    endcase
+  endfunction
+
+  // Count the cycles in which a cover point of the checkers holds. The
+  // simulator of make test prints no cover counts, so the testbench reads the
+  // conditions of the bound checkers. A netlist has no checkers inside.
+`ifndef OGC_NETLIST
+  always @(posedge clk) begin
+    if (rst_n && sw_on) begin
+      if (u_dut.u_seq.u_seq_chk.first_cc && u_dut.u_seq.u_seq_chk.second_none) sq_hits[SQ_CC_NONE]++;
+      if (u_dut.u_seq.u_seq_chk.first_rr && u_dut.u_seq.u_seq_chk.second_none) sq_hits[SQ_RR_NONE]++;
+      if (u_dut.u_seq.u_seq_chk.first_full && u_dut.u_seq.u_seq_chk.second_none) sq_hits[SQ_FULL_NONE]++;
+      if (u_dut.u_seq.u_seq_chk.first_full && u_dut.u_seq.u_seq_chk.second_fill) sq_hits[SQ_FULL_FILL]++;
+      if (u_dut.u_seq.u_seq_chk.first_full && u_dut.u_seq.u_seq_chk.second_full) sq_hits[SQ_FULL_FULL]++;
+      if (u_dut.u_seq.u_seq_chk.first_dec && u_dut.u_seq.u_seq_chk.second_fill) sq_hits[SQ_DEC_FILL]++;
+      if (u_dut.u_seq.u_seq_chk.first_dec && u_dut.u_seq.u_seq_chk.second_full) sq_hits[SQ_DEC_FULL]++;
+      if (u_dut.u_seq.u_seq_chk.first_tb && u_dut.u_seq.u_seq_chk.second_fill) sq_hits[SQ_TB_FILL]++;
+      if (u_dut.u_seq.u_seq_chk.first_tb && u_dut.u_seq.u_seq_chk.second_full) sq_hits[SQ_TB_FULL]++;
+      if (u_dut.u_seq.u_seq_chk.first_held && u_dut.u_seq.u_seq_chk.second_fill) sq_hits[SQ_HELD_FILL]++;
+      if (u_dut.u_seq.u_seq_chk.first_held && u_dut.u_seq.u_seq_chk.second_full) sq_hits[SQ_HELD_FULL]++;
+      if (u_dut.u_seq.u_seq_chk.first_held && u_dut.u_seq.u_seq_chk.second_dec) sq_hits[SQ_HELD_DEC]++;
+      if (u_dut.u_seq.u_cover_seq.abort_fe && u_dut.u_seq.u_cover_seq.fe_state == 4'd7) sq_hits[SQ_BETWEEN]++;
+      if (u_dut.u_seq.u_cover_seq.abort_fe && u_dut.u_seq.u_cover_seq.fe_state == 4'd5) sq_hits[SQ_RR_START]++;
+      if (u_dut.u_cover_top.sums_open && u_dut.u_cover_top.reads_open_reg[`OGC_CLIENT_ENC] != 6'd0)
+        sq_hits[SQ_PREFETCH_ENC]++;
+    end
+  end
+`endif
+
+  // Names of the points that a run reached, from the counts before it
+  function automatic string sq_reached(int counts[SQ_COUNT]);
+    string text = "";
+    for (int p = 0; p < SQ_COUNT; p++)
+      if (sq_hits[p] != counts[p]) text = {text, text.len() > 0 ? ", " : "", sq_name(p)};
+    return text.len() > 0 ? text : "no point of the list";
+  endfunction
+
+  // One abort of a planned state, logged with the points that it reached
+  task automatic sq_abort_run(int defs[$], int seg_pos, int target, longint offset, string plan, string what,
+                              ref int found);
+    int counts[SQ_COUNT];
+    int answer;
+    counts = sq_hits;
+    sw_run(defs, seg_pos, target, offset, $sformatf("%s, %s, abort at +%0d", what, plan, offset), answer);
+    sq_check_records($sformatf("%s, abort at +%0d", what, offset), defs.size());
+    if (offset < 0) return;
+    if (answer == 2) found++;
+    $display("[tb] %s, %s, abort at +%0d: %s, reached %s", what, plan, offset, answer == 2 ? "found" : "not found",
+             sq_reached(counts));
+  endtask
+
+  // One record a job, and word 1 of an ABORTED record carries no CRC, SEG or RETRY bit
+  function automatic void sq_check_records(string what, int jobs);
+    check(sw_records.size() == jobs, $sformatf("%s: %0d completion records written for %0d jobs", what,
+                                               sw_records.size(), jobs));
+    foreach (sw_records[k])
+      if (int'(sw_records[k][`OGC_C1_STATUS]) == ST_ABORTED)
+        check(sw_records[k][`OGC_C1_RETRY1:`OGC_C1_CRC0] == 5'd0,
+              $sformatf("%s: ABORTED record with word 1 0x%08h, CRC, SEG and RETRY bits must be 0", what,
+                        sw_records[k]));
+  endfunction
+
+  // Report the points that the test aims at and fail for one it missed
+  task automatic sq_report(string what, int aims[$]);
+`ifndef OGC_NETLIST
+    for (int p = 0; p < SQ_COUNT; p++)
+      if (sq_hits[p] > 0) $display("[tb] %s: %s true in %0d cycles", what, sq_name(p), sq_hits[p]);
+    foreach (aims[k])
+      check(sq_hits[aims[k]] > 0, $sformatf("%s: no abort reached %s", what, sq_name(aims[k])));
+`endif
+  endtask
+
+  // Segmented decode alone, with the second codeword's input read late, so that it fills while the first
+  // decodes, traces back and waits in the payload buffer. The decoder states come from LAST_DEC_CYCLES,
+  // polled in the calibration run: the first codeword's verdict, its decode cycles and, from the result
+  // write, the length of a traceback.
+  task automatic test_abort_seg_held();
+    int seg = sw_find_def("abort_states_segmented");
+    int defs[$];
+    int answer;
+    int found = 0;
+    int runs = 0;
+    int extra = 2600;
+    int window = 24;
+    longint first_full_at;
+    longint verdict0;
+    longint cycles0;
+    longint second_start;
+    longint traceback;
+    longint held_at;
+    int aims[$];
+    string what = "held first codeword";
+    void'($value$plusargs("sweep_extra=%d", extra));
+    void'($value$plusargs("sweep_window=%d", window));
+    check(def_status[seg] == ST_OK, "abort_states_segmented must decode with CRC pass");
+    sw_setup();
+    defs.push_back(seg);
+    sw_slow_place.push_back(WH_IN_B2);
+    sw_slow_extra.push_back(extra);
+    $display("[tb] %s: reads of the second codeword answered %0d cycles late", what, extra);
+
+    // Calibrate, polling the decode cycles register
+    sw_poll = 1;
+    sw_run(defs, 0, 0, -1, {what, " calibration"}, answer);
+    sw_poll = 0;
+    sw_print_calibration(what);
+    check(sw_dec_at.size() >= 1, $sformatf("%s: LAST_DEC_CYCLES never changed in the calibration run", what));
+    if (sw_dec_at.size() < 1) return;
+
+    // The first codeword decodes as soon as it is full, the second as soon as it is full too, because the
+    // decoder is idle by then. Both fill the same way after their last read.
+    verdict0 = sw_dec_at[0];
+    cycles0 = sw_dec_value[0];
+    first_full_at = verdict0 - cycles0;
+    second_start = ev_cal[WH_IN_B2][EV_LAST_DATA] + (first_full_at - ev_cal[WH_IN_B1][EV_LAST_DATA]);
+    traceback = ev_cal[WH_OUT_B][EV_FIRST_ADDR] - (second_start + cycles0);
+    held_at = verdict0 + traceback;
+    $display("[tb] %s: first codeword decodes from about +%0d to its verdict at +%0d, traces back for about %0d cycles, second starts at about +%0d",
+             what, first_full_at, verdict0, traceback, second_start);
+    check(second_start > held_at + 32,
+          $sformatf("%s: the second codeword is full at about +%0d, before the first is held at +%0d, so the late reads no longer leave it filling",
+                    what, second_start, held_at));
+    check(traceback > 8 && traceback < 2000, $sformatf("%s: traceback of %0d cycles is out of the expected range", what,
+                                                       traceback));
+
+    // One abort in each phase, then every cycle before the second codeword starts
+    sq_abort_run(defs, 0, 0, first_full_at + cycles0 / 2, "first decoding, second filling", what, found);
+    sq_abort_run(defs, 0, 0, verdict0 + traceback / 2, "first in traceback, second filling", what, found);
+    sq_abort_run(defs, 0, 0, (held_at + second_start) / 2, "first held, second filling", what, found);
+    sq_abort_run(defs, 0, 0, second_start + cycles0 / 2, "first held, second decoding", what, found);
+    runs = 4;
+    for (longint o = second_start - window; o <= second_start + 4; o++) begin
+      sq_abort_run(defs, 0, 0, o, "second turning full", what, found);
+      runs++;
+    end
+    check(found == runs, $sformatf("%s: %0d of %0d aborts found, every one lands before the result write", what,
+                                   found, runs));
+    sw_check_drift(what, 0);
+    aims.push_back(SQ_DEC_FILL);
+    aims.push_back(SQ_TB_FILL);
+    aims.push_back(SQ_HELD_FILL);
+    aims.push_back(SQ_HELD_DEC);
+    if (sq_hits[SQ_HELD_FULL] > 0 || !$test$plusargs("sweep_held_full_optional")) aims.push_back(SQ_HELD_FULL);
+    sq_report(what, aims);
+    print_summary({"aborts of the ", what});
+    check_status_counters();
+  endtask
+
+  // Plain decodes ahead of the segmented one, with the write responses of their results late. The
+  // segmented job's first codeword waits full while its second waits for a slot, claims it and fills, and
+  // both then wait full while the decoder holds off for the two unanswered results.
+  task automatic test_abort_seg_wait();
+    int seg = sw_find_def("abort_states_segmented");
+    int plain = sw_find_def("abort_states_plain");
+    int defs[$];
+    int found = 0;
+    int runs = 0;
+    int hold = 3000;
+    int aims[$];
+    longint lo;
+    longint hi;
+    longint plan[$];
+    string plan_name[$];
+    string what = "waiting first codeword";
+    void'($value$plusargs("sweep_extra=%d", hold));
+    check(def_status[seg] == ST_OK && def_status[plain] == ST_OK, "the abort_states jobs must decode with CRC pass");
+    sw_setup();
+    defs.push_back(plain);
+    defs.push_back(plain);
+    defs.push_back(seg);
+    sw_pad_def = sw_find_def("abort_states_invalid");
+    sw_slow_place.push_back(WH_OUT_A);
+    sw_slow_extra.push_back(hold);
+    $display("[tb] %s: two plain decodes ahead, their write responses %0d cycles late", what, hold);
+
+    sq_abort_run(defs, 2, 2, -1, "calibration", what, found);
+    sw_print_calibration(what);
+    check(ev_cal[WH_IN_B2][EV_FIRST_ADDR] > ev_cal[WH_IN_B1][EV_LAST_DATA] + 256,
+          $sformatf("%s: the second codeword was read right after the first, so it never waited for a slot", what));
+    check(ev_cal[WH_OUT_A][EV_FIRST_B] > ev_cal[WH_IN_B2][EV_LAST_DATA] + 256,
+          $sformatf("%s: the first plain result was answered at +%0d, too soon after the second codeword's read at +%0d",
+                    what, ev_cal[WH_OUT_A][EV_FIRST_B], ev_cal[WH_IN_B2][EV_LAST_DATA]));
+
+    // Points of each phase that the ports show
+    lo = ev_cal[WH_IN_B1][EV_LAST_DATA] + 256;
+    hi = ev_cal[WH_IN_B2][EV_FIRST_ADDR] - 64;
+    plan.push_back(lo);
+    plan.push_back((lo + hi) / 2);
+    plan.push_back(hi);
+    repeat (3) plan_name.push_back("first full, second waiting for a slot");
+    plan.push_back(ev_cal[WH_IN_B2][EV_FIRST_ADDR] - 16);
+    plan_name.push_back("second claiming a slot");
+    plan.push_back((ev_cal[WH_IN_B2][EV_FIRST_ADDR] + ev_cal[WH_IN_B2][EV_LAST_DATA]) / 2);
+    plan_name.push_back("second reading its input");
+    lo = ev_cal[WH_IN_B2][EV_LAST_DATA] + 192;
+    hi = ev_cal[WH_OUT_A][EV_FIRST_B] - 32;
+    plan.push_back(lo);
+    plan.push_back((lo + hi) / 2);
+    plan.push_back(hi);
+    repeat (3) plan_name.push_back("both read, first plain result unanswered");
+    plan.push_back(ev_cal[WH_OUT_A][EV_FIRST_B] + 64);
+    plan_name.push_back("first plain result answered");
+    foreach (plan[k]) begin
+      sq_abort_run(defs, 2, 2, plan[k], plan_name[k], what, found);
+      runs++;
+    end
+    sw_pad_def = -1;
+    check(found == runs, $sformatf("%s: %0d of %0d aborts found", what, found, runs));
+    sw_check_drift(what, 0);
+    aims.push_back(SQ_FULL_NONE);
+    aims.push_back(SQ_BETWEEN);
+    aims.push_back(SQ_FULL_FILL);
+    aims.push_back(SQ_FULL_FULL);
+    sq_report(what, aims);
+    print_summary({"aborts of the ", what});
+    check_status_counters();
+  endtask
+
+  // Plain decode aborted at every cycle before its first input read, across the start of rate recovery
+  task automatic test_abort_rr_start();
+    int plain = sw_find_def("abort_states_plain");
+    int defs[$];
+    int answer;
+    int found = 0;
+    int runs = 0;
+    int window = 48;
+    int aims[$];
+    longint first_read;
+    string what = "rate recovery start";
+    void'($value$plusargs("sweep_window=%d", window));
+    sw_setup();
+    defs.push_back(plain);
+    sw_run(defs, -1, 0, -1, {what, " calibration"}, answer);
+    sw_print_calibration(what);
+    first_read = ev_cal[WH_IN_A][EV_FIRST_ADDR];
+    check(first_read > window, $sformatf("%s: first input read at +%0d", what, first_read));
+    for (longint o = first_read - window; o <= first_read + 2; o++) begin
+      sq_abort_run(defs, -1, 0, o, "before the first input read", what, found);
+      runs++;
+    end
+    check(found == runs, $sformatf("%s: %0d of %0d aborts found", what, found, runs));
+    sw_check_drift(what, 0);
+    aims.push_back(SQ_RR_START);
+    sq_report(what, aims);
+    print_summary({"aborts at the ", what});
+    check_status_counters();
+  endtask
+
+  // Accumulate whose prefetch of stored sums is answered late while an encode on ring 1 reads its payload,
+  // first run to its end and then aborted in the middle of the prefetch
+  task automatic test_abort_prefetch_enc();
+    int first = sw_find_def("prefetch_first");
+    int second = sw_find_def("prefetch_second");
+    int enc = sw_find_def("prefetch_encode");
+    int ctx = int'(def_w0[second][`OGC_D0_COMB_CTX]);
+    int extra = 600;
+    int defs[$];
+    int answer;
+    int inst_second;
+    int inst_enc;
+    int seen_before;
+    int insts[$];
+    int aims[$];
+    int regions;
+    logic [31:0] state;
+    string what = "prefetch beside an encode";
+    void'($value$plusargs("sweep_extra=%d", extra));
+    if (!ENABLE_COMB || !ENABLE_ENC) begin
+      check(def_status[second] == ST_INVALID, $sformatf("%s: the accumulate must be INVALID in this build", what));
+      return;
+    end
+    sw_setup();
+    comb_guard_fill();
+    comb_used[ctx] = 1;
+    for (int pass = 0; pass < 2; pass++) begin
+      // First transmission, kept because it fails
+      defs.delete();
+      defs.push_back(first);
+      sw_run(defs, -1, 0, -1, $sformatf("%s, first transmission %0d", what, pass), answer);
+
+      // Accumulate on ring 0, the encode on ring 1 once the prefetch is open
+      next_free = sw_free_base;
+      regions = rg_lo.size();
+      refresh_cons(0);
+      refresh_cons(1);
+      sw_ctx = ctx;
+      sw_records.delete();
+      u_mem.written.delete();
+      u_mem.log_writes = 1;
+      make_instance(second, 0, inst_second);
+      make_instance(enc, 1, inst_enc);
+      ring_todo[0].push_back(inst_second);
+      ring_todo[1].push_back(inst_enc);
+      expected_total += 2;
+      u_mem.clear_slow();
+      u_mem.add_slow(comb_lo + 2048 * ctx, comb_lo + 2048 * ctx + 2047, 0, extra);
+      seen_before = comb_ar_seen[ctx];
+      post_jobs(0, 1);
+      while (comb_ar_seen[ctx] == seen_before) @(posedge clk);
+      $display("[tb] %s, pass %0d: prefetch of context %0d issued at cycle %0d, encode posted", what, pass, ctx,
+               cycle);
+      post_jobs(1, 1);
+      if (pass == 1) begin
+        repeat (extra / 2) @(posedge clk);
+        sw_abort(inst_second, answer);
+        check(answer == 2, $sformatf("%s: abort in the prefetch not found", what));
+        axil_write(`OGC_REG_IRQ_STATUS, 32'h40);
+      end
+      sw_wait_done(what);
+      u_mem.clear_slow();
+      insts.delete();
+      insts.push_back(inst_second);
+      insts.push_back(inst_enc);
+      sw_check_writes(insts, what);
+      u_mem.log_writes = 0;
+      while (rg_lo.size() > regions) begin
+        void'(rg_lo.pop_back());
+        void'(rg_hi.pop_back());
+        void'(rg_id.pop_back());
+        void'(rg_dir.pop_back());
+        void'(rg_live.pop_back());
+        void'(rg_what.pop_back());
+      end
+      sq_check_records($sformatf("%s, pass %0d", what, pass), 2);
+
+      // The context holds the accumulate's result, or nothing after the abort
+      axil_read(`OGC_REG_COMB_CTX_BASE + 16'(8 * ctx), state);
+      if (pass == 1) check(state == 0, $sformatf("%s: COMB_CTX_STATE %0d is 0x%08h after the aborted accumulate, expected 0",
+                                                 what, ctx, state));
+      if (def_status[second] == ST_OK) check(state == 0, $sformatf("%s: context %0d not freed by a CRC pass", what, ctx));
+    end
+    comb_guard_check(what);
+    aims.push_back(SQ_PREFETCH_ENC);
+    sq_report(what, aims);
+    print_summary({"runs of the ", what});
+    check_status_counters();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Abort across an adaptive decode
+  // ---------------------------------------------------------------------
+
+  localparam int AP_COUNT = 7;
+
+  function automatic string ap_name(int phase);
+    case (phase)
+      0: return "before the input read";
+      1: return "during the input read";
+      2: return "in the first pass";
+      3: return "around the first verdict and the restart";
+      4: return "in the second pass";
+      5: return "during the result write";
+      default: return "after the result write";
+    endcase
+  endfunction
+
+  // Every ADAPT decode of the job file whose first pass fails, one after the other, aborted at a sweep of
+  // offsets. The second pass starts where CNT_RETRY counts it in the calibration run.
+  task automatic test_abort_adapt();
+    int picks[$];
+    int defs[$];
+    int step = 16;
+    int fine = 8;
+    int lead = 32;
+    int answer;
+    int found;
+    int runs;
+    longint retry_at;
+    longint last;
+    longint ends[AP_COUNT];
+    longint offsets[$];
+    bit want[longint];
+    int phase;
+    int phase_runs[AP_COUNT];
+    int phase_found[AP_COUNT];
+    int unchanged_before;
+    int whole_before;
+    longint start_cycle;
+    string what;
+    void'($value$plusargs("sweep_step=%d", step));
+    void'($value$plusargs("sweep_fine=%d", fine));
+    void'($value$plusargs("sweep_before=%d", lead));
+    for (int d = 0; d < def_name.size(); d++)
+      if (def_name[d].substr(0, 10) == "abort_adapt" && def_opcode(d) == 1 && def_w0[d][`OGC_D0_ADAPT])
+        picks.push_back(d);
+    check(picks.size() > 0, "the job file holds no ADAPT decode named abort_adapt_*");
+    if (picks.size() == 0) return;
+    sw_setup();
+    start_cycle = cycle;
+
+    foreach (picks[k]) begin
+      what = $sformatf("adaptive decode %s (L = %0d)", def_name[picks[k]], 1 << def_w0[picks[k]][`OGC_D0_LOG2L]);
+      check(def_status[picks[k]] == ST_OK || def_status[picks[k]] == ST_CRC_FAIL,
+            $sformatf("%s: completes %0d in this build, so it never decodes", what, def_status[picks[k]]));
+      defs.delete();
+      defs.push_back(picks[k]);
+
+      // Calibrate, polling CNT_RETRY for the start of the second pass
+      sw_poll = 1;
+      sw_poll_retry = 1;
+      sw_run(defs, -1, 0, -1, {what, ", calibration"}, answer);
+      sw_poll = 0;
+      sw_poll_retry = 0;
+      sw_print_calibration(what);
+      sq_check_records({what, ", calibration"}, 1);
+      check(sw_records.size() == 1 && sw_records[0][`OGC_C1_RETRY0],
+            $sformatf("%s: the calibration record shows no second pass (RETRY0 0), so the case no longer fails its first pass",
+                      what));
+      check(sw_retry_at.size() == 1, $sformatf("%s: CNT_RETRY counted %0d second passes, expected 1", what,
+                                               sw_retry_at.size()));
+      if (sw_retry_at.size() == 0) continue;
+      retry_at = sw_retry_at[0];
+      last = ev_cal[WH_CQ][EV_LAST_B];
+      ends[0] = ev_cal[WH_IN_A][EV_FIRST_ADDR];
+      ends[1] = ev_cal[WH_IN_A][EV_LAST_DATA] + 1;
+      ends[2] = retry_at - lead;
+      ends[3] = retry_at + fine + 1;
+      ends[4] = ev_cal[WH_OUT_A][EV_FIRST_ADDR];
+      ends[5] = ev_cal[WH_OUT_A][EV_LAST_B] + 1;
+      ends[6] = last + 33;
+      check(ends[1] < ends[2] && ends[3] < ends[4],
+            $sformatf("%s: second pass counted at +%0d, too close to the input read or the result write", what, retry_at));
+
+      // Every step-th cycle, every cycle before and just after the restart, and near every port event
+      want.delete();
+      for (longint o = 1; o <= last + 32; o += step) want[o] = 1;
+      for (longint o = retry_at - lead; o <= retry_at + fine; o++) want[o] = 1;
+      for (int w = 1; w < WH_COUNT; w++)
+        for (int e = 0; e < EV_COUNT; e++)
+          if (ev_cal[w][e] >= 0)
+            for (longint o = ev_cal[w][e] - fine; o <= ev_cal[w][e] + fine; o++) if (o >= 1) want[o] = 1;
+      offsets.delete();
+      foreach (want[o]) offsets.push_back(o);
+      $display("[tb] %s: second pass counted by +%0d, %0d aborts from +1 to +%0d", what, retry_at, offsets.size(),
+               last + 32);
+
+      found = 0;
+      runs = 0;
+      for (int p = 0; p < AP_COUNT; p++) begin
+        phase_runs[p] = 0;
+        phase_found[p] = 0;
+      end
+      sw_drift_runs = 0;
+      sw_drift_max = 0;
+      unchanged_before = abort_left_unchanged;
+      whole_before = abort_left_full;
+      foreach (offsets[i]) begin
+        sw_run(defs, -1, 0, offsets[i], $sformatf("%s, abort at +%0d", what, offsets[i]), answer);
+        sq_check_records($sformatf("%s, abort at +%0d", what, offsets[i]), 1);
+        phase = 0;
+        while (phase < AP_COUNT - 1 && offsets[i] >= ends[phase]) phase++;
+        phase_runs[phase]++;
+        runs++;
+        if (answer == 2) begin
+          found++;
+          phase_found[phase]++;
+        end
+        if (runs % 50 == 0 || runs == offsets.size())
+          $display("[tb] %s: %0d of %0d aborts done, %0d found", what, runs, offsets.size(), found);
+      end
+      for (int p = 0; p < AP_COUNT; p++)
+        $display("[tb] %s: %0d aborts %s, %0d found", what, phase_runs[p], ap_name(p), phase_found[p]);
+      $display("[tb] %s: found aborts left the output unchanged %0d times and whole %0d times", what,
+               abort_left_unchanged - unchanged_before, abort_left_full - whole_before);
+      for (int p = 2; p <= 4; p++)
+        check(phase_found[p] > 0, $sformatf("%s: no abort found %s", what, ap_name(p)));
+      sw_check_drift(what, 0);
+    end
+    $display("[tb] adaptive abort sweep: %0d cycles", cycle - start_cycle);
+    print_summary("abort sweep of the adaptive decodes");
     check_status_counters();
   endtask
