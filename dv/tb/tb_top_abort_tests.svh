@@ -852,11 +852,14 @@
                                                        traceback));
 
     // One abort in each phase, then every cycle before the second codeword starts
+    sq_abort_run(defs, 0, 0, ev_cal[WH_IN_B1][EV_FIRST_ADDR] - 100, "first in code construction", what, found);
+    sq_abort_run(defs, 0, 0, (ev_cal[WH_IN_B1][EV_FIRST_ADDR] + ev_cal[WH_IN_B1][EV_LAST_DATA]) / 2,
+                 "first reading its input", what, found);
     sq_abort_run(defs, 0, 0, first_full_at + cycles0 / 2, "first decoding, second filling", what, found);
     sq_abort_run(defs, 0, 0, verdict0 + traceback / 2, "first in traceback, second filling", what, found);
     sq_abort_run(defs, 0, 0, (held_at + second_start) / 2, "first held, second filling", what, found);
     sq_abort_run(defs, 0, 0, second_start + cycles0 / 2, "first held, second decoding", what, found);
-    runs = 4;
+    runs = 6;
     for (longint o = second_start - window; o <= second_start + 4; o++) begin
       sq_abort_run(defs, 0, 0, o, "second turning full", what, found);
       runs++;
@@ -864,6 +867,8 @@
     check(found == runs, $sformatf("%s: %0d of %0d aborts found, every one lands before the result write", what,
                                    found, runs));
     sw_check_drift(what, 0);
+    aims.push_back(SQ_CC_NONE);
+    aims.push_back(SQ_RR_NONE);
     aims.push_back(SQ_DEC_FILL);
     aims.push_back(SQ_TB_FILL);
     aims.push_back(SQ_HELD_FILL);
@@ -888,6 +893,8 @@
     longint lo;
     longint hi;
     longint plan[$];
+    longint verdict0;
+    longint traceback;
     string plan_name[$];
     string what = "waiting first codeword";
     void'($value$plusargs("sweep_extra=%d", hold));
@@ -901,8 +908,13 @@
     sw_slow_extra.push_back(hold);
     $display("[tb] %s: two plain decodes ahead, their write responses %0d cycles late", what, hold);
 
+    sw_poll = 1;
     sq_abort_run(defs, 2, 2, -1, "calibration", what, found);
+    sw_poll = 0;
     sw_print_calibration(what);
+    check(sw_dec_at.size() >= 2, $sformatf("%s: LAST_DEC_CYCLES changed %0d times, expected at the plain and segmented verdicts",
+                                           what, sw_dec_at.size()));
+    if (sw_dec_at.size() < 2) return;
     check(ev_cal[WH_IN_B2][EV_FIRST_ADDR] > ev_cal[WH_IN_B1][EV_LAST_DATA] + 256,
           $sformatf("%s: the second codeword was read right after the first, so it never waited for a slot", what));
     check(ev_cal[WH_OUT_A][EV_FIRST_B] > ev_cal[WH_IN_B2][EV_LAST_DATA] + 256,
@@ -928,6 +940,16 @@
     repeat (3) plan_name.push_back("both read, first plain result unanswered");
     plan.push_back(ev_cal[WH_OUT_A][EV_FIRST_B] + 64);
     plan_name.push_back("first plain result answered");
+
+    // The two codewords decode back to back, so the result write comes two tracebacks and a decode after the
+    // first verdict, which is the last change of LAST_DEC_CYCLES
+    verdict0 = sw_dec_at[sw_dec_at.size() - 1];
+    traceback = (ev_cal[WH_OUT_B][EV_FIRST_ADDR] - verdict0 - sw_dec_value[sw_dec_value.size() - 1]) / 2;
+    $display("[tb] %s: first codeword's verdict by +%0d, tracebacks of about %0d cycles", what, verdict0, traceback);
+    check(traceback > 8 && traceback < 2000, $sformatf("%s: traceback of %0d cycles is out of the expected range", what,
+                                                       traceback));
+    plan.push_back(verdict0 + traceback / 2);
+    plan_name.push_back("first in traceback, second full");
     foreach (plan[k]) begin
       sq_abort_run(defs, 2, 2, plan[k], plan_name[k], what, found);
       runs++;
@@ -939,6 +961,7 @@
     aims.push_back(SQ_BETWEEN);
     aims.push_back(SQ_FULL_FILL);
     aims.push_back(SQ_FULL_FULL);
+    aims.push_back(SQ_TB_FULL);
     sq_report(what, aims);
     print_summary({"aborts of the ", what});
     check_status_counters();
