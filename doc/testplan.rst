@@ -259,11 +259,12 @@ Tests
    * - ``test-top-abort-dec``
      - The same aborts on the directed and random decodes and the
        segmented and combining jobs of ``landing_switches``, so that aborts
-       reach the sequencer with either slot full, between the two codewords
-       of a segmented job and during a context check.
+       reach the sequencer with either slot full and during a context
+       check. The random times rarely meet the one cycle in which rate
+       recovery starts or a second codeword that waits for a slot, and the
+       directed tests below aim at those.
      - ``cp_seq_abort_construct``, ``cp_seq_abort_check``,
-       ``cp_seq_abort_rr_start``, ``cp_seq_abort_fetch``,
-       ``cp_seq_abort_between``, ``cp_seq_abort_full``,
+       ``cp_seq_abort_fetch``, ``cp_seq_abort_full``,
        ``cp_seq_abort_decode``, ``cp_seq_abort_traceback``
    * - ``test-top-abort-fetch``, ``test-top-abort-fetch-small``
      - Four decodes posted on ring 1 while it is disabled, every descriptor
@@ -312,6 +313,43 @@ Tests
        plain decode completes ``ABORTED`` with its output unchanged, and the
        combining job completes with its model status and stored sums.
      - ``cp_comb_abort_decode_spill``
+   * - ``test-top-abort-held``, ``test-top-abort-held-small``
+     - The segmented decode of ``abort_states.txt`` (A = 380, E = 1,100,
+       L = 1, two codewords of N = 512) alone, with the read data of its
+       second codeword 2,600 cycles late, so that the second fills while the
+       first decodes, traces back and waits as a held payload. One abort in
+       code construction, in the first input read, in the first decode, in
+       its traceback, while it is held and in the second decode, then every
+       cycle from 24 cycles before the second decode starts to 4 after it
+       (see Directed aborts of sequencer states).
+     - ``c_abort_seg_cc_none``, ``c_abort_seg_rr_none``,
+       ``c_abort_seg_tb_fill``, ``c_abort_seg_held_fill``,
+       ``c_abort_seg_held_full``, ``c_abort_seg_held_dec``
+   * - ``test-top-abort-wait``, ``test-top-abort-wait-small``
+     - Two plain decodes (A = 100, E = 280, L = 4) ahead of the same
+       segmented decode, with the write responses of their results
+       3,000 cycles late. The first codeword waits full while the second
+       waits for a slot, then the second claims the freed slot and fills,
+       then both wait full while the decoder holds off for the two
+       unanswered results, then the first traces back beside a full
+       second. Ten aborts spread over these phases.
+     - ``c_abort_seg_full_none``, ``c_abort_seg_full_fill``,
+       ``c_abort_seg_full_full``, ``c_abort_seg_tb_full``,
+       ``cp_seq_abort_between``
+   * - ``test-top-abort-rr-start``, ``test-top-abort-rr-start-small``
+     - The plain decode aborted at every cycle from 48 cycles before its
+       first input read to 2 after it
+     - ``cp_seq_abort_rr_start``
+   * - ``test-top-abort-prefetch-enc``
+     - ``abort_prefetch.steps``: a first transmission on context 12 that
+       fails, then an accumulate on it whose prefetch of stored sums is
+       answered 600 cycles late, with a DCI encode posted on ring 1 as soon
+       as the prefetch is issued. The pair runs twice, the second time with
+       the accumulate aborted in the middle of its prefetch. It must
+       complete ``ABORTED`` with its output unchanged, the encode must
+       complete with the model's codeword, and ``COMB_CTX_STATE`` of
+       context 12 must read 0.
+     - ``cp_comb_prefetch_beside_enc``
    * - ``test-top-fatal``
      - A completion-record write error: ``FATAL``, interrupt bit 5,
        ``RING_STATUS`` bit 1 on every ring, ``CQ_PROD`` stays, no later record
@@ -403,8 +441,7 @@ Tests
        on context 17 between DCI and broadcast encodes with E up to 8,192 and
        long decodes, on rings of four entries so that descriptor fetches run
        throughout, with 60-cycle memory latency, 60 % stalls and reordering
-     - ``cp_comb_prefetch_beside_desc``, ``cp_comb_prefetch_beside_llr``,
-       ``cp_comb_prefetch_beside_enc``
+     - ``cp_comb_prefetch_beside_desc``, ``cp_comb_prefetch_beside_llr``
    * - ``test-top-comb-faults``
      - ``comb_faults.steps``: a read error on a prefetch, write errors on
        spills (CRC fail and pass), an abort during a prefetch, an abort
@@ -487,6 +524,41 @@ After every run the testbench takes the memory model's log of written bytes
 and fails if any byte outside the jobs' outputs (those that may be written),
 the job's own combining context and the completion ring was written.
 
+Directed aborts of sequencer states
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some states of the sequencer last only while memory is slow, or for a single
+cycle, so the sweeps above meet them by chance or not at all. The directed
+tests (``+sweep=seg_held``, ``seg_wait``, ``rr_start`` and
+``prefetch_enc``) slow one place of memory down and place their aborts from
+a calibration run of the same jobs. The memory model answers a read burst
+that starts in a slow region, or the write response of a burst that starts
+in one, a set number of cycles late (``+sweep_extra``), and lets the bursts
+of other IDs pass it. Jobs are read and written at the same addresses and
+ring slots in every run. A run of three jobs is followed by an invalid
+descriptor, so that every run starts on the same slot of the 4-entry ring.
+
+The ports do not show when a codeword starts to decode. The calibration run
+therefore polls ``LAST_DEC_CYCLES``: it changes at a verdict, and its value
+is the decode time, so the decode start is the verdict less that value. Two
+codewords of one code take the same time, so their verdicts give one
+change, and the plain decode beside the segmented one uses another length
+of code. A segmented codeword that is full decodes as soon as the decoder is
+free, and the second codeword fills in the same time as the first after its
+last read. From these the test places the first codeword's traceback and the
+start of the second decode. Each test checks the ordering of port events
+that its states need (for example that the second codeword's last read
+comes after the first codeword's traceback ends) and fails when the
+calibration no longer gives it.
+
+The simulator of ``make test`` prints no cover counts, so the testbench
+reads the conditions of the cover points in the bound checkers
+(``ogc_seq_chk``, ``ogc_cover_seq`` and ``ogc_cover_top``) and logs which of
+them each abort reached. A test fails when one of the points that it aims at
+was not reached. Every abort must be found, the job must complete
+``ABORTED`` with one record, and the record must carry ``CRC0``, ``CRC1``,
+``SEG``, ``RETRY0`` and ``RETRY1`` 0.
+
 Build combinations
 ------------------
 
@@ -553,12 +625,16 @@ The testbench takes these plusargs:
      - Fixed ring sizes instead of random ones
    * - ``+watchdog=N``, ``+stall_limit=N``
      - Cycle limits of the whole test and between completions
-   * - ``+sweep=enc|dec|spill``, ``+sweep_step=N``, ``+sweep_fine=N``,
-       ``+sweep_before=N``, ``+sweep_after=N``, ``+sweep_coarse=N``,
-       ``+sweep_tolerance=N``, ``+sweep_orders=N``
+   * - ``+sweep=enc|dec|spill|decspill``, ``+sweep_step=N``,
+       ``+sweep_fine=N``, ``+sweep_before=N``, ``+sweep_after=N``,
+       ``+sweep_coarse=N``, ``+sweep_tolerance=N``, ``+sweep_orders=N``
      - Abort sweeps: the write swept, the spacing of the aborts, the window
        around the write, the allowed drift and the job orders of the
        segmented sweep
+   * - ``+sweep=seg_held|seg_wait|rr_start|prefetch_enc``,
+       ``+sweep_extra=N``, ``+sweep_window=N``
+     - Directed aborts of sequencer states: the cycles that the slow region
+       adds, and the window swept at every cycle
 
 Measured figures
 ----------------
@@ -801,6 +877,15 @@ The other twelve pairs cannot occur, for these reasons:
   every older job has then decoded or been skipped, so the second is claimed
   by then and is never unclaimed while the first decodes, traces back or is
   held (three pairs).
+
+``make coverage`` leaves ``test-top-abort-seg`` out for its length. It
+counts these twelve points from ``test-top-abort-held`` and
+``test-top-abort-wait`` (and ``c_abort_seg_dec_fill`` and
+``c_abort_seg_dec_full`` also from other runs), which reach every pair of
+the table on both builds. Two full codewords of one job need a decoder
+that is free but does not start. In the runs the decoder held off while the
+results of two earlier decodes were unanswered, and the directed test uses
+that.
 
 ``a_abort_seg_claimed`` asserts the last rule, and ``a_abort_seg_order`` that
 the second codeword is not decoding while the first is in code
