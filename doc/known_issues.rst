@@ -44,20 +44,19 @@ Weaknesses
        a port event (see the test plan, Abort sweeps). It runs 13.4 million
        cycles a build, about three minutes in the simulator of
        ``make test`` and about an hour in the unoptimized coverage build, so
-       ``make coverage`` leaves it out and excludes the ten
-       ``c_abort_seg_*`` points that only it aims at. One coverage run of
+       ``make coverage`` leaves it out. One coverage run of
        ``test-top-abort-seg-small`` outside that target (56 minutes) reached
-       8 of the 12 points: ``cc_none``, ``rr_none``, ``full_none``,
-       ``full_fill``, ``dec_fill``, ``dec_full``, ``tb_full`` and
-       ``held_dec``. It did not reach ``full_full``, ``tb_fill``,
-       ``held_fill`` and ``held_full``. With memory that never stalls, the
-       second codeword fills in far less time than the first decodes, and a
-       second codeword that is full starts to decode as soon as the first
-       one's traceback ends, so these pairs need slower memory or longer
-       rate recovery than the sweep's job pair has. The same run reached
-       ``cp_seq_abort_rr_start`` and ``cp_seq_abort_between``, which the
-       runs of ``make coverage`` do not. The default build's run was
-       stopped unfinished.
+       8 of its 12 points and missed ``full_full``, ``tb_fill``,
+       ``held_fill`` and ``held_full``, because with memory that never
+       stalls the second codeword fills far sooner than the first decodes.
+       ``test-top-abort-held`` and ``test-top-abort-wait`` now reach all 12
+       on both builds with slow memory, and coverage counts them from those
+       runs. ``c_abort_seg_held_full`` holds for one cycle there and is met
+       by one offset of a 29-cycle window, and ``c_abort_seg_full_full`` was
+       only seen while the decoder held off for two unanswered result
+       writes. A change of a few cycles in the sequencer's timing can
+       therefore move either point out of reach, and the test then fails
+       and names the point.
    * - Layout sign-off scope
      - The slack after layout comes from the flow's extraction with the
        platform's RC rules, and the RAM macros are timed with their one
@@ -152,17 +151,16 @@ Weaknesses
        synthesized.
    * - Cover points that no coverage run reaches
      - ``make coverage`` reaches every cover point of the test plan except
-       these, which ``dv/coverage/exclusions.txt`` excludes with their
-       reasons. No test of that target times an abort to the cycle in which
-       rate recovery starts (``cp_seq_abort_rr_start``) or to a second
-       codeword waiting for a slot (``cp_seq_abort_between``), although the
-       plan's row of ``test-top-abort-dec`` names the last. In
-       ``test-top-comb-stall`` no encoder read is open beside a prefetch of
-       stored sums (``cp_comb_prefetch_beside_enc``).
-       ``test-top-comb-tick-wrap`` is not run by ``make coverage``, so
-       ``cp_comb_tick_wrap`` is not counted, and neither are the ten
-       ``c_abort_seg_*`` points that only ``test-top-abort-seg`` aims at
-       (see the reach of the segmented abort sweep above).
+       ``cp_comb_tick_wrap``, because ``test-top-comb-tick-wrap`` is not run
+       by that target. ``dv/coverage/exclusions.txt`` gives the reason.
+   * - Cover counts in the directed abort tests
+     - The simulator of ``make test`` prints no cover counts, so the
+       directed abort tests read the conditions of the cover points from
+       the bound checkers by hierarchical name. A renamed wire in
+       ``ogc_seq_chk``, ``ogc_cover_seq`` or ``ogc_cover_top`` stops the
+       testbench from compiling until the names in
+       ``dv/tb/tb_top_abort_tests.svh`` follow. The netlist simulation
+       leaves these reads out.
    * - Races hit by chance
      - ``test-top-queue-word`` and ``test-top-queue-counters`` meet an abort
        and a fetch on one RAM word, and counter events in one cycle, by
