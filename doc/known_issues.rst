@@ -77,15 +77,16 @@ Weaknesses
        pins by a via on the M5 track just inside the macro, and it routes
        clean at 35 %, which is its setting. A later netlist can meet such a
        case again, and ``make pnr`` then fails on the DRC count.
-   * - Record offered before a fatal completion-write error
-     - A completion record whose write command is already offered when an
-       earlier record's write is answered with an error is still written,
-       because an offered command is never withdrawn and an accepted one is
-       never cancelled. With ``ogc_dma`` this needs the error response to
-       arrive while the offered command waits for the address of the record
-       before it, a window of a few cycles. ``test-jobq``, whose DMA model
-       stalls commands at random, counted one such record command when its
-       random sequence was shifted by an added case. No test forces it.
+   * - Descriptor reads after a fatal error
+     - A descriptor read requested before a completion-record write is
+       answered with an error can still start on the master port after the
+       error, because a requested read is never withdrawn. With seed 221 of
+       ``test-top-fatal-halt`` two reads started after the error response,
+       one of them 200 cycles later, after ``RING_STATUS`` already showed
+       the halt. The interface specification (Errors) allows at most four
+       and the test checks that limit. Its first version failed on any read
+       once the halt read back, a rule that the specification did not state,
+       and the design was not changed to meet it.
    * - Scope of the netlist checks
      - The top-level test and the reset test run at zero delay, so they show
        nothing of timing. The top-level test is one short mix of ten jobs
