@@ -1127,12 +1127,15 @@
     int unchanged_before;
     int whole_before;
     longint start_cycle;
+    string only = "";
     string what;
     void'($value$plusargs("sweep_step=%d", step));
     void'($value$plusargs("sweep_fine=%d", fine));
     void'($value$plusargs("sweep_before=%d", lead));
+    void'($value$plusargs("sweep_only=%s", only));
     for (int d = 0; d < def_name.size(); d++)
-      if (def_name[d].substr(0, 10) == "abort_adapt" && def_opcode(d) == 1 && def_w0[d][`OGC_D0_ADAPT])
+      if (def_name[d].substr(0, 10) == "abort_adapt" && def_opcode(d) == 1 && def_w0[d][`OGC_D0_ADAPT] &&
+          (only == "" || def_name[d] == only))
         picks.push_back(d);
     check(picks.size() > 0, "the job file holds no ADAPT decode named abort_adapt_*");
     if (picks.size() == 0) return;
