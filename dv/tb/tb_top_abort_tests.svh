@@ -873,7 +873,7 @@
     aims.push_back(SQ_TB_FILL);
     aims.push_back(SQ_HELD_FILL);
     aims.push_back(SQ_HELD_DEC);
-    if (sq_hits[SQ_HELD_FULL] > 0 || !$test$plusargs("sweep_held_full_optional")) aims.push_back(SQ_HELD_FULL);
+    aims.push_back(SQ_HELD_FULL);
     sq_report(what, aims);
     print_summary({"aborts of the ", what});
     check_status_counters();
