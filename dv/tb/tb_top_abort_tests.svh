@@ -188,7 +188,8 @@
     end
   endtask
 
-  // Slow memory for one place of the jobs under test, set again for every run
+  // Slow memory for places of the jobs under test, set again for every run.
+  // Output A here means the outputs of every job but the segmented one.
   int     sw_slow_place[$];
   int     sw_slow_extra[$];
 
@@ -202,7 +203,6 @@
       where = sw_slow_place[k];
       lo = -1;
       if (where == WH_OUT_A) begin
-        // Every job of the run but the segmented one
         foreach (insts[i]) begin
           if (insts[i] == sw_inst_b) continue;
           u_mem.add_slow(inst_out_addr[insts[i]] & ~64'hF, inst_out_addr[insts[i]] + inst_out_span[insts[i]] - 1, 1,
