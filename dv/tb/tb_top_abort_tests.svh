@@ -705,7 +705,10 @@
   localparam int SQ_BETWEEN = 12;
   localparam int SQ_RR_START = 13;
   localparam int SQ_PREFETCH_ENC = 14;
-  localparam int SQ_COUNT = 15;
+  localparam int SQ_RETRY_FIRST = 15;
+  localparam int SQ_RETRY_RESTART = 16;
+  localparam int SQ_RETRY_SECOND = 17;
+  localparam int SQ_COUNT = 18;
 
   int sq_hits[SQ_COUNT];
 
@@ -725,6 +728,9 @@
       SQ_HELD_DEC: return "c_abort_seg_held_dec";
       SQ_BETWEEN: return "cp_seq_abort_between";
       SQ_RR_START: return "cp_seq_abort_rr_start";
+      SQ_RETRY_FIRST: return "cp_seq_abort_retry_first";
+      SQ_RETRY_RESTART: return "cp_seq_abort_retry_restart";
+      SQ_RETRY_SECOND: return "cp_seq_abort_retry_second";
       default: return "cp_comb_prefetch_beside_enc";
     endcase
   endfunction
@@ -751,6 +757,13 @@
       if (u_dut.u_seq.u_cover_seq.abort_fe && u_dut.u_seq.u_cover_seq.fe_state == 4'd5) sq_hits[SQ_RR_START]++;
       if (u_dut.u_cover_top.sums_open && u_dut.u_cover_top.reads_open_reg[`OGC_CLIENT_ENC] != 6'd0)
         sq_hits[SQ_PREFETCH_ENC]++;
+      if (u_dut.u_seq.u_cover_seq.abort_be && u_dut.u_seq.u_cover_seq.be_state == 3'd1 &&
+          u_dut.u_seq.u_cover_seq.retry_armed)
+        sq_hits[SQ_RETRY_FIRST]++;
+      if (u_dut.u_seq.u_cover_seq.abort_be && u_dut.u_seq.u_cover_seq.be_state == 3'd4) sq_hits[SQ_RETRY_RESTART]++;
+      if (u_dut.u_seq.u_cover_seq.abort_be && u_dut.u_seq.u_cover_seq.be_state == 3'd1 &&
+          u_dut.u_seq.u_cover_seq.second_pass)
+        sq_hits[SQ_RETRY_SECOND]++;
     end
   end
 `endif
@@ -1126,6 +1139,7 @@
     int phase_found[AP_COUNT];
     int unchanged_before;
     int whole_before;
+    int aims[$];
     longint start_cycle;
     string only = "";
     string what;
@@ -1220,6 +1234,10 @@
         check(phase_found[p] > 0, $sformatf("%s: no abort found %s", what, ap_name(p)));
       sw_check_drift(what, 0);
     end
+    aims.push_back(SQ_RETRY_FIRST);
+    aims.push_back(SQ_RETRY_RESTART);
+    aims.push_back(SQ_RETRY_SECOND);
+    sq_report("adaptive abort sweep", aims);
     $display("[tb] adaptive abort sweep: %0d cycles", cycle - start_cycle);
     print_summary("abort sweep of the adaptive decodes");
     check_status_counters();
