@@ -38,9 +38,10 @@ $(COV_RUNS)/$(1).dat: $(TOP_DEPS_$(1)) | $(COV_DIR)/$(TOP_BUILD_$(1))/Vtb_top
 endef
 
 # Every top-level test but the slot-tick wrap, which spends 3 million cycles on
-# ticks, and the segmented abort sweeps, whose 13.4 million cycles a build take
-# about an hour in the coverage build
-COV_LEFT_OUT := top-comb-tick-wrap top-abort-seg top-abort-seg-small
+# ticks, the segmented abort sweeps, whose 13.4 million cycles a build take
+# about an hour in the coverage build, and the adaptive abort sweeps, whose
+# coarser runs top-abort-adapt-coarse stand in for them
+COV_LEFT_OUT := top-comb-tick-wrap top-abort-seg top-abort-seg-small top-abort-adapt top-abort-adapt-small
 COV_TOP_RUNS := $(filter-out $(COV_LEFT_OUT),$(TOP_RUNS))
 $(foreach run,$(COV_TOP_RUNS),$(eval $(call cov_test,$(run))))
 

@@ -28,3 +28,20 @@ $(eval $(call top_test,top-abort-rr-start-small,small,$(seed_abort_rr_start_smal
 
 # Prefetch of stored sums answered late beside an encode, then aborted
 $(eval $(call top_test,top-abort-prefetch-enc,default,$(seed_abort_prefetch_enc),+test=abort_sweep +sweep=prefetch_enc $(TBA_MEM),$(TB_JOBS)/abort_prefetch.jobs,$(TB_MODEL_STAMP)))
+
+# Aborts swept across an adaptive decode whose first pass fails
+$(eval $(call top_test,top-abort-adapt,default,$(seed_abort_adapt),+test=abort_sweep +sweep=adapt $(TBA_MEM),$(TB_JOBS)/abort_adapt.jobs,$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-abort-adapt-small,small,$(seed_abort_adapt_small),+test=abort_sweep +sweep=adapt $(TBA_MEM),$(TB_JOBS)/abort_adapt.jobs,$(TB_MODEL_STAMP)))
+
+# The same sweep of one job at a coarser spacing, which the coverage build runs in their place
+TBA_ADAPT_COARSE := +test=abort_sweep +sweep=adapt +sweep_only=abort_adapt_l1 +sweep_step=64 +sweep_fine=2 +sweep_before=32
+define abort_coverage_run
+TOP_RUNS += $(1)
+TOP_BUILD_$(1) := $(2)
+TOP_SEED_$(1) := $(3)
+TOP_ARGS_$(1) := $(TBA_ADAPT_COARSE) $(TBA_MEM)
+TOP_FILES_$(1) := $(TB_JOBS)/abort_adapt.jobs
+TOP_DEPS_$(1) := $(TB_MODEL_STAMP)
+endef
+$(eval $(call abort_coverage_run,top-abort-adapt-coarse,default,$(seed_abort_adapt)))
+$(eval $(call abort_coverage_run,top-abort-adapt-coarse-small,small,$(seed_abort_adapt_small)))
