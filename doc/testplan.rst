@@ -367,6 +367,13 @@ Tests
        complete with the model's codeword, and ``COMB_CTX_STATE`` of
        context 12 must read 0.
      - ``cp_comb_prefetch_beside_enc``
+   * - ``test-top-abort-adapt``, ``test-top-abort-adapt-small``
+     - The two ``ADAPT`` decodes of ``abort_adapt.txt`` (A = 40, E = 200,
+       first pass at L = 1 and at L = 2), whose first pass fails and whose
+       second pass at ``MAX_L`` passes, each swept on its own (see Abort
+       sweep of adaptive decodes)
+     - ``cp_seq_abort_retry_first``, ``cp_seq_abort_retry_restart``,
+       ``cp_seq_abort_retry_second``
    * - ``test-top-fatal``
      - A completion-record write error: ``FATAL``, interrupt bit 5,
        ``RING_STATUS`` bit 1 on every ring, ``CQ_PROD`` stays, no later record
@@ -586,6 +593,30 @@ After every run the testbench takes the memory model's log of written bytes
 and fails if any byte outside the jobs' outputs (those that may be written),
 the job's own combining context and the completion ring was written.
 
+Abort sweep of adaptive decodes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``+sweep=adapt`` takes every ``ADAPT`` decode named ``abort_adapt_*`` in
+the job file (``+sweep_only`` picks one) and sweeps the abort across it at
+the fixed memory timing of the other sweeps. The ports show the restart,
+because ``CNT_RETRY`` counts a second pass when it starts, and the
+calibration run polls that register. The abort is offered every 16th cycle
+from the doorbell to 32 cycles past the record (``+sweep_step``), every
+cycle from 32 cycles before the second pass is counted to 8 after it
+(``+sweep_before``, ``+sweep_fine``), which takes in the failing verdict and
+the restart between the passes, and every cycle within 8 of each port event.
+The calibration record must carry ``RETRY0``, so a case that stops failing
+its first pass fails the test. Every run must write one record, a found
+abort must complete ``ABORTED`` with ``CRC0``, ``CRC1``, ``SEG``,
+``RETRY0`` and ``RETRY1`` 0 and the output unchanged or whole, and one that
+is not found must complete as the job file gives it. The log counts the
+aborts and the found ones in each phase (input read, first pass, around the
+restart, second pass, result write), and each of the first pass, the
+restart and the second pass must have a found abort. The two jobs take 251
+aborts each, about 594,000 cycles on either build and 15 seconds in the
+simulator of ``make test``. The coverage build runs the first job alone
+every 64th cycle instead (``top-abort-adapt-coarse``).
+
 Directed aborts of sequencer states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -693,10 +724,11 @@ The testbench takes these plusargs:
      - Abort sweeps: the write swept, the spacing of the aborts, the window
        around the write, the allowed drift and the job orders of the
        segmented sweep
-   * - ``+sweep=seg_held|seg_wait|rr_start|prefetch_enc``,
-       ``+sweep_extra=N``, ``+sweep_window=N``
-     - Directed aborts of sequencer states: the cycles that the slow region
-       adds, and the window swept at every cycle
+   * - ``+sweep=seg_held|seg_wait|rr_start|prefetch_enc|adapt``,
+       ``+sweep_extra=N``, ``+sweep_window=N``, ``+sweep_only=NAME``
+     - Directed aborts of sequencer states and the adaptive sweep: the
+       cycles that the slow region adds, the window swept at every cycle,
+       and the one job swept
 
 Measured figures
 ----------------
