@@ -154,6 +154,14 @@ Weaknesses
      - ``make coverage`` reaches every cover point of the test plan except
        ``cp_comb_tick_wrap``, because ``test-top-comb-tick-wrap`` is not run
        by that target. ``dv/coverage/exclusions.txt`` gives the reason.
+   * - Reach of the adaptive abort sweep
+     - ``test-top-abort-adapt`` sweeps the abort across one plain
+       (unsegmented) ``ADAPT`` decode at a time, with memory that never
+       stalls. No test sweeps an abort across a segmented job whose
+       codewords are retried, or across an adaptive accumulate while its
+       context waits for the final verdict. Both jobs of the sweep decode in
+       the same number of cycles at L = 1 and L = 2, so the second job moves
+       no abort to a new cycle of the sequencer.
    * - Cover counts in the directed abort tests
      - The simulator of ``make test`` prints no cover counts, so the
        directed abort tests read the conditions of the cover points from
