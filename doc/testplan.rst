@@ -615,7 +615,9 @@ restart, second pass, result write), and each of the first pass, the
 restart and the second pass must have a found abort. The two jobs take 251
 aborts each, about 594,000 cycles on either build and 15 seconds in the
 simulator of ``make test``. The coverage build runs the first job alone
-every 64th cycle instead (``top-abort-adapt-coarse``).
+with every 64th cycle and a margin of 2 cycles around port events instead
+(``top-abort-adapt-coarse`` and ``top-abort-adapt-coarse-small``, 97
+aborts and 117,830 cycles, about a minute there).
 
 Directed aborts of sequencer states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
