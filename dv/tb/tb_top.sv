@@ -2169,7 +2169,7 @@ module tb_top #(
 
   // Combining registers of either build, and a context that times out with no job
   task automatic test_comb_regs();
-    logic [31:0] build_value = {16'd1, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
+    logic [31:0] build_value = {16'd2, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
     logic [1:0] resp;
     $display("[tb] combining registers, ENABLE_COMB = %0d", ENABLE_COMB);
     table_clear();
