@@ -6,6 +6,7 @@ SOAK_TIMEOUT ?= 3600
 # The segmented sweeps take about five minutes a run, so they go last
 SOAK_TESTS   ?= top-abort top-abort-dec top-abort-sweep-enc top-abort-sweep-dec top-abort-sweep-dec-small \
                 top-abort-sweep-spill top-abort-fetch top-abort-fetch-small top-errors top-errors-small top-reset top-reset-small top-load \
+                top-adapt top-adapt-small top-abort-adapt top-abort-adapt-small top-fatal-next top-fatal-next-small \
                 top-abort-seg top-abort-seg-small
 SOAK_RUNS    :=
 
