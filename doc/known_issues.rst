@@ -14,6 +14,13 @@ both meeting 320 MHz at the slow corner before placement (``make synth``).
 Every unit is within its allocation (see the unit interfaces, section
 "Area").
 
+Features not yet built
+----------------------
+
+Simplified-node decoding (rate-0, repetition, rate-1 and single parity check
+nodes in the list decoder) is not built. Every decode runs leaf by leaf, and
+descriptor bit 7 is ignored.
+
 Soak runs
 ---------
 
@@ -176,6 +183,24 @@ Weaknesses
        testbench from compiling until the names in
        ``dv/tb/tb_top_abort_tests.svh`` follow. The netlist simulation
        leaves these reads out.
+   * - Cycle counts of adaptive decodes
+     - The reference model does not predict decode cycles. The ``CYCLES`` of
+       an adaptive job is checked against the sum of the ``CYCLES`` of twin
+       jobs without ``ADAPT`` on the same input (one at the job's L and one
+       at ``MAX_L`` for each retried codeword), which the same design
+       decodes. Combining jobs get no twins, so their ``CYCLES`` is only
+       checked to be nonzero and within the range of a plain job.
+   * - Adaptive combining and load
+     - ``test-top-adapt-comb`` reads the context state after each job, but
+       does not read it during the second pass to show that it stays busy.
+       The adaptive run of ``test-top-load`` fixes its quarter of failing
+       first passes by choosing the noise draws (``want=``) of 2 of its 8
+       inputs, not by the SNR alone.
+   * - Proofs and adaptive list size
+     - The job-queue proofs tie the engines' retry flags to 0 and leave
+       ``dec_job_adapt`` open, so no proof covers the retry. The sequencer's
+       retry rules are checked by the assertions of ``ogc_seq_chk`` in
+       simulation only.
    * - Races hit by chance
      - ``test-top-queue-word`` and ``test-top-queue-counters`` meet an abort
        and a fetch on one RAM word, and counter events in one cycle, by
