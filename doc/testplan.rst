@@ -764,8 +764,10 @@ Soak runs
 ``make soak`` runs the abort, error, reset and load tests on more seeds than CI
 does, outside CI: ``test-top-abort``, ``test-top-abort-dec``, the output
 sweeps, ``test-top-abort-fetch``, ``test-top-errors``, ``test-top-reset``,
-``test-top-load`` and last the segmented sweep, each on both builds where the
-test has a small-build target, with the plusargs of its CI target and seeds 301
+``test-top-load``, the adaptive decode mixes ``test-top-adapt``, the
+adaptive abort sweep ``test-top-abort-adapt``, the completion-record error
+rounds ``test-top-fatal-next`` and last the segmented sweep, each on both
+builds where the test has a small-build target, with the plusargs of its CI target and seeds 301
 to 320. The seed sets the random start state, the memory model's stalls and the
 testbench's choices. The rules are in ``dv/tb/top_soak.mk``, and you can set
 ``SOAK_TESTS``, ``SOAK_SEEDS`` and ``SOAK_TIMEOUT`` (seconds, 3,600 by default)
