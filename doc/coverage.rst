@@ -120,14 +120,19 @@ by name at the end of the report, and unnamed ones are left out.
 Runs
 ----
 
-Every top-level test declared in ``dv/tb/top.mk`` and ``dv/tb/top_queue.mk``
-runs with the build, seed, plusargs and job files of its ``make test``
-target, because both targets come from one declaration (``top_test``). The
-exceptions are ``test-top-comb-tick-wrap``, which spends three million
-cycles on slot ticks, and ``test-top-abort-seg`` with
-``test-top-abort-seg-small``, which run 13.4 million cycles a build and take
-about an hour in the unoptimized coverage build. They are left out for their
-length.
+Every top-level test declared in the make files of ``dv/tb/`` runs with the
+build, seed, plusargs and job files of its ``make test`` target, because both
+targets come from one declaration (``top_test``). The exceptions are
+``test-top-comb-tick-wrap``, which spends three million cycles on slot ticks,
+``test-top-abort-seg`` with ``test-top-abort-seg-small``, which run 13.4
+million cycles a build and take about an hour in the unoptimized coverage
+build, and the adaptive abort sweeps ``test-top-abort-adapt`` and
+``test-top-abort-adapt-small``. They are left out for their length. Two runs
+of coverage alone, ``top-abort-adapt-coarse`` and
+``top-abort-adapt-coarse-small``, sweep the abort across one adaptive decode
+every 64 cycles and at every second cycle near the restart, in place of the
+adaptive sweeps. The segmented abort pairs are reached by the shorter
+directed runs ``test-top-abort-held`` and ``test-top-abort-wait``.
 
 The unit runs are ``test-dma-*`` (all eight), ``test-jobq`` and
 ``test-jobq-random-state`` (default parameters), ``test-prune-l8`` and

@@ -8,8 +8,8 @@ known weakness, with its reason. Failing tests listed here are named in
 Missed targets
 --------------
 
-The block's own targets are met. The default build synthesizes to 101,724
-standard cells (under 150,000) and the small build to 57,279 (under 80,000),
+The block's own targets are met. The default build synthesizes to 102,129
+standard cells (under 150,000) and the small build to 56,897 (under 80,000),
 both meeting 320 MHz at the slow corner before placement (``make synth``).
 Every unit is within its allocation (see the unit interfaces, section
 "Area").
