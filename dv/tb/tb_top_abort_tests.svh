@@ -896,7 +896,8 @@
   // segmented job's first codeword waits full while its second waits for a slot, claims it and fills, and
   // both then wait full while the decoder holds off for the two unanswered results.
   task automatic test_abort_seg_wait();
-    int seg = sw_find_def("abort_states_segmented");
+    string seg_name = "abort_states_segmented";
+    int seg;
     int plain = sw_find_def("abort_states_plain");
     int defs[$];
     int found = 0;
@@ -911,6 +912,9 @@
     string plan_name[$];
     string what = "waiting first codeword";
     void'($value$plusargs("sweep_extra=%d", hold));
+    void'($value$plusargs("sweep_seg=%s", seg_name));
+    seg = sw_find_def(seg_name);
+    $display("[tb] %s: segmented job %s", what, seg_name);
     check(def_status[seg] == ST_OK && def_status[plain] == ST_OK, "the abort_states jobs must decode with CRC pass");
     sw_setup();
     defs.push_back(plain);

@@ -8,6 +8,7 @@ seed_abort_held := 151
 seed_abort_held_small := 152
 seed_abort_wait := 153
 seed_abort_wait_small := 154
+seed_abort_wait_comb := 160
 seed_abort_rr_start := 155
 seed_abort_rr_start_small := 156
 seed_abort_prefetch_enc := 157
@@ -21,6 +22,10 @@ $(eval $(call top_test,top-abort-held-small,small,$(seed_abort_held_small),+test
 # Plain decode ahead with its result write held: first codeword full, second waiting for a slot and filling
 $(eval $(call top_test,top-abort-wait,default,$(seed_abort_wait),+test=abort_sweep +sweep=seg_wait $(TBA_MEM),$(TBA_STATES),$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-abort-wait-small,small,$(seed_abort_wait_small),+test=abort_sweep +sweep=seg_wait $(TBA_MEM),$(TBA_STATES),$(TB_MODEL_STAMP)))
+
+# The same aborts of a segmented job that combines on context 7, each run
+# reposting it, so that a context left busy stops the next run
+$(eval $(call top_test,top-abort-wait-comb,default,$(seed_abort_wait_comb),+test=abort_sweep +sweep=seg_wait +sweep_seg=abort_states_segmented_comb $(TBA_MEM),$(TBA_STATES),$(TB_MODEL_STAMP)))
 
 # Every cycle before the first input read of a plain decode
 $(eval $(call top_test,top-abort-rr-start,default,$(seed_abort_rr_start),+test=abort_sweep +sweep=rr_start $(TBA_MEM),$(TBA_STATES),$(TB_MODEL_STAMP)))
