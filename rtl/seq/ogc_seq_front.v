@@ -200,9 +200,14 @@ module ogc_seq_front #(
         fe_abort_reg <= 1'b1;
       end
 
+      // Clear the pending flags here too, because the done pulse that
+      // settles a stopped codeword comes in this cycle and the state case
+      // below does not run. A flag left set would hold the next codeword.
       if (fe_end) begin
-        fe_status_reg <= fe_end_status;
-        fe_state_reg  <= fe_cw_reg ? FE_IDLE : FE_REPORT;
+        fe_status_reg     <= fe_end_status;
+        fe_state_reg      <= fe_cw_reg ? FE_IDLE : FE_REPORT;
+        fe_rr_pending_reg <= 1'b0;
+        fe_cb_pending_reg <= 1'b0;
       end else begin
         case (fe_state_reg)
           FE_IDLE: begin
