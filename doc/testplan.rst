@@ -353,6 +353,14 @@ Tests
      - ``c_abort_seg_full_none``, ``c_abort_seg_full_fill``,
        ``c_abort_seg_full_full``, ``c_abort_seg_tb_full``,
        ``cp_seq_abort_between``
+   * - ``test-top-abort-wait-comb``
+     - The aborts of ``test-top-abort-wait`` with the segmented decode as a
+       first transmission on context 7, reposted after each abort without a
+       reset, so that a pending flag or a context left busy by one abort
+       stops the next run under the stall limit. It found a rate-recovery
+       pending flag that a combining codeword aborted during its spill left
+       set, which held the next codeword for ever.
+     - none beyond those of ``test-top-abort-wait``
    * - ``test-top-abort-rr-start``, ``test-top-abort-rr-start-small``
      - The plain decode aborted at every cycle from 48 cycles before its
        first input read to 2 after it
