@@ -4,9 +4,10 @@ Mutants
 The mutants are deliberate test bugs. Each is a one-line fault in the RTL,
 planted in a copy of the RTL under ``build/mutants/<id>/`` and never in
 ``rtl/`` itself, and the test named for it must fail. The table
-``dv/mutants/mutants.tsv`` holds 34 of them. The first draw gave 30, 15 in
-control logic and 15 in the datapath, and a later draw added 4 rows of the
-combining store.
+``dv/mutants/mutants.tsv`` holds 44 of them. The first draw gave 30, 15 in
+control logic and 15 in the datapath, a later draw added 4 rows of the
+combining store, and a third added 10 rows over the lines of adaptive list
+size.
 
 Drawing the table
 -----------------
@@ -55,7 +56,8 @@ does not build or its line is gone. Run ``python3 dv/mutants/draw.py --drop
 command draws new rows in their place from the current RTL. Earlier rows are
 kept, so a later draw only adds rows. ``--add N --units U ...`` draws N more
 rows, half of them control, from the named units only, for a unit built
-after the first draw.
+after the first draw, and ``--since REV`` draws only from lines added or
+changed since revision REV.
 
 Running the mutants
 -------------------
@@ -157,6 +159,16 @@ m31 was drawn in its place. Rows m06, m08, m10, m16 and m17 left when the
 job queues, the DMA write engine and the rate-recovery gather were rewritten
 for area, and m32 to m36 were drawn in their place. Rows m37 to m40 were
 drawn from ``rtl/comb/`` once the combining store was built.
+
+Rows m41 to m50 were drawn with ``--since 140ac1f --add 10`` over the lines
+that adaptive list size, the one-record completion writer and ``CNT_RETRY``
+added or changed, five in control logic and five in the datapath. From then
+on a sequencer row also names ``test-top-adapt`` and ``test-top-adapt-seg``.
+Row m50 forces the context of a skipped codeword to 0 in ``ogc_seq_back``.
+It survived every test of its row, because no test aborted a full codeword
+of a combining job and then used its context again.
+``test-top-abort-wait-comb`` was written for it, found a separate fault of
+the front end on its first run, and names it.
 
 Rows m05 and m25 name ``ogc_dma_wr_client.v`` and ``ogc_dma_rd_client.v``.
 Their lines moved there unchanged when the DMA engines were split at their
