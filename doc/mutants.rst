@@ -138,9 +138,10 @@ top-level tests.
 Results
 -------
 
-The table's status column holds the result of each row from ``make mutants``
-with ``MUTANT_FLAGS=--update-table``. That run ends with ``33 passed, 0
-failed`` and one waived row.
+The table's status column holds the result of each row from ``make mutants``.
+The last run, in ``.ci/run`` on a clean clone of this revision, ended with
+``43 passed, 0 failed`` and one waived row, and its results of rows m41 to
+m50 were copied into the table.
 
 .. list-table::
    :header-rows: 1
@@ -148,7 +149,7 @@ failed`` and one waived row.
    * - Result
      - Rows
    * - killed
-     - 31
+     - 41
    * - equivalent (eqy)
      - 2 (m03, m14)
    * - survived, waived
