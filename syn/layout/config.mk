@@ -32,10 +32,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Size the floorplan
 # The small build gets more empty core. At 40 % the router left six
 # violations at two pins of a DMA write-buffer macro, which it entered from
-# an M5 track inside the macro, and with the sequencer's netlist of adaptive
-# list size it left three at one such pin at 35 %. At 33 % it routes clean.
+# an M5 track inside the macro. With the netlists of adaptive list size it
+# left three at one such pin at 35 % and again at 33 %, and at 31 % it routes
+# clean.
 ifeq ($(FLOW_VARIANT),small)
-export CORE_UTILIZATION ?= 33
+export CORE_UTILIZATION ?= 31
 else
 export CORE_UTILIZATION ?= 40
 endif
