@@ -30,6 +30,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the floorplan
+# The default build's final netlist left 69 violations at 40 % and 3 at 38 %,
+# all at pins of a DMA write-buffer macro (see the known issues).
 # The small build gets more empty core. At 40 % the router left six
 # violations at two pins of a DMA write-buffer macro, which it entered from
 # an M5 track inside the macro. With the netlists of adaptive list size it
@@ -38,7 +40,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(FLOW_VARIANT),small)
 export CORE_UTILIZATION ?= 31
 else
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= 38
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
