@@ -8,6 +8,21 @@ known weakness, with its reason. Failing tests listed here are named in
 Missed targets
 --------------
 
+``make pnr`` does not pass on the default build. The router leaves 3
+violations (a short to VDD, a metal spacing and an end-of-line spacing) at
+one M4 pin of a DMA write-buffer macro (``u_dma/u_wr/u_buf``), the same kind
+of fault that the macro-placement hook below addresses. This is the best of
+two settings on this revision's netlist: 69 violations at 40 % core
+utilization and 3 at 38 %, which is the setting now. Because of these faults
+the flow's extraction stops before the final report, so the default build
+has no routed netlist, no slack after layout and no equivalence check of a
+routed netlist on this revision. Its synthesized netlist passes the
+equivalence check, the top-level test and the reset from unknown values
+(``make signoff-equiv-synth-default``, ``signoff-gate-default``,
+``signoff-reset-default``). The small build routes clean at 31 % (``make
+pnr-small``), after 3 violations at 35 % and at 33 % on netlists of this
+work.
+
 The block's own targets are met. The default build synthesizes to 102,129
 standard cells (under 150,000) and the small build to 56,897 (under 80,000),
 both meeting 320 MHz at the slow corner before placement (``make synth``).
@@ -24,15 +39,17 @@ descriptor bit 7 is ignored.
 Soak runs
 ---------
 
-``make soak`` ran with seeds 301 to 320 for every test in its list (see the
-test plan, Soak runs) on the revision before the last merge of the FIFO
-checker. Of these runs, 291 finished and 277 passed. ``test-top-abort-seg-small``
-with seeds 312 to 320 did not run, because the soak was stopped for lack of
-time. The 14 failures (``test-top-reset`` seeds 303, 304, 307, 312, 315,
-317, 318 and 320, ``test-top-reset-small`` seeds 303, 304, 310, 316, 318 and
-320) all came from ``a_out_stable`` of the FIFO checker in the cycle of a
-mid-traffic reset. With the corrected checker these 14 runs pass. The other
-tests of the soak were not rerun after that change.
+``make -j4 soak`` ran with seeds 301 to 320 for every test in its list (see
+the test plan, Soak runs) on the RTL and testbench of this revision. 391 of
+the 420 runs finished, and all 391 passed. The runs of
+``test-top-abort-seg`` with seeds 312 to 320 and of
+``test-top-abort-seg-small`` with every seed did not run, because the soak
+was stopped for lack of time. The segmented sweeps come last in the list and
+take several minutes a run.
+
+A full soak of the same list, 420 runs, all passed on the revision just
+before the fix of the front end's pending flags (see the test plan,
+``test-top-abort-wait-comb``), which is the only RTL change between the two.
 
 Weaknesses
 ----------
