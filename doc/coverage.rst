@@ -146,9 +146,9 @@ Results
 -------
 
 These figures were measured by ``make coverage`` in one run of ``.ci/run`` on
-a clean clone of this revision, after the exclusions below. Every one of the 57 runs passed,
-and the target took 717 s with eight jobs at a time, while two longer
-simulations of other work shared the machine.
+a clean clone of this revision, after the exclusions below. Every one of the 79 runs passed,
+and the target took 1,461 s with eight jobs at a time, while a soak and two
+layout runs of the same revision shared the machine.
 
 .. list-table::
    :header-rows: 1
@@ -189,52 +189,37 @@ simulations of other work shared the machine.
      - 191
      - 100.0%
    * - jobq
-     - 353
+     - 376
      - 100.0%
-     - 452
+     - 478
      - 100.0%
    * - rrec
      - 332
-     - 99.4%
-     - 151
-     - 98.7%
-   * - seq
-     - 311
-     - 99.0%
-     - 210
-     - 98.1%
-   * - top
-     - 198
      - 100.0%
-     - 236
-     - 99.6%
-   * - Total
-     - 3,214
-     - 99.7%
-     - 2,610
+     - 151
      - 99.3%
+   * - seq
+     - 328
+     - 100.0%
+     - 321
+     - 99.1%
+   * - top
+     - 202
+     - 100.0%
+     - 242
+     - 100.0%
+   * - Total
+     - 3,258
+     - 99.8%
+     - 2,753
+     - 99.5%
 
 The requirement of 90% is met in total and in every file.
 
-The test plan names 142 cover points, which expand to 289 with the bins of
-their covergroups. Runs reached 275 of them. The other 14 are excluded with
-their reasons and listed in ``doc/known_issues.rst``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover points
-     - Reason
-   * - ``cp_seq_abort_rr_start``, ``cp_seq_abort_between``
-     - No test of this target times an abort to these states of the
-       sequencer's front end
-   * - ``cp_comb_prefetch_beside_enc``
-     - ``test-top-comb-stall`` has no encoder read open beside a prefetch
-   * - ``cp_comb_tick_wrap``
-     - ``test-top-comb-tick-wrap`` is left out of this target
-   * - ten ``c_abort_seg_*`` points
-     - ``test-top-abort-seg``, the one test that reaches them, is left out
-       of this target for its length
+The test plan names 152 cover points, which expand to 299 with the bins of
+their covergroups. Runs reached 298 of them. The other one,
+``cp_comb_tick_wrap``, is excluded because ``test-top-comb-tick-wrap`` is
+left out of this target, and ``doc/known_issues.rst`` lists it.
 
 Exclusions
 ----------
@@ -257,50 +242,14 @@ kinds, and none of them holds code that a test fails to reach:
 Lines and branches not reached
 ------------------------------
 
-``build/coverage/missed.txt`` lists them. At this revision they fall in
-these groups.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Not reached
-     - Test that would reach it
-   * - seq
-     - The combining store not ready for a start (``ogc_seq_front.v`` line
-       229), an abort in the cycle that the front end starts rate recovery
-       (lines 244 to 246), the back end stopping the first codeword of a
-       segmented job (``ogc_seq_back.v`` lines 287 and 288), a held payload
-       cancelled (``ogc_rrec_join.v`` lines 164 and 165) and the join waiting
-       for its write command to be taken (line 187)
-     - ``test-top-abort-dec`` reaches the other abort paths of the
-       sequencer. These need an abort timed to one cycle, a busy combining
-       store, or write back-pressure at the end of a decode, which no test
-       of this target arranges.
-   * - comb
-     - The context table waiting for its RAM port while a timeout sweep or a
-       register read holds it (``ogc_comb_table.v`` lines 181 to 209), and a
-       spill command that waits for the DMA (``ogc_comb_engine.v`` line 282)
-     - A context check or a kept context in the cycle of a slot tick or a
-       context read, and a spill behind a busy write engine. ``test-comb``
-       is not run here, and whether it reaches them was not checked.
-   * - rrec
-     - Abort while placing nulls (``ogc_rrec.v`` lines 137 and 138), abort
-       after the last read beat arrived (line 145), and a read error on the
-       last beat seen while the fetch ends (line 149)
-     - ``test-rrec`` covers these phases at the unit level and is not run
-       here.
-   * - enc
-     - Abort in the cycle that hands a job to ``ogc_enc_core`` (lines 419 to
-       428), the payload ending before the last read beat
-       (``ogc_enc_front.v`` lines 221 to 226), and a flush that waits for the
-       packer (``ogc_enc_pack.v`` lines 126 and 131)
-     - ``test-top-abort`` with more aborts timed on encodes. The read case of
-       ``ogc_enc_front`` needs an input whose last beat starts after the
-       payload, which no job file holds and which was not analysed further.
-   * - top
-     - A counter read in the cycle that a write clears it (``ogc_regs.v``
-       line 347)
-     - A register test that reads and clears one counter back to back.
-
-The suggested tests were not written or run.
+``build/coverage/missed.txt`` lists them. The last run left 20: the
+combining store's waits for its RAM port and for the DMA
+(``ogc_comb_table.v`` lines 183 to 211, ``ogc_comb_engine.v`` line 283), an
+abort in the cycle that hands a job to ``ogc_enc_core`` (lines 430 to 432),
+a payload that ends before the last read beat in ``ogc_enc_front.v`` (lines
+223 to 228), flushes that wait for the encoder's packer (``ogc_enc_pack.v``
+lines 127 and 132), a read error on the last beat as rate recovery's fetch
+ends (``ogc_rrec.v`` line 149), the join waiting for its write command to be
+taken (``ogc_rrec_join.v`` line 190), and two front-end waits of the
+sequencer (``ogc_seq_front.v`` lines 234 and 251). No test of this target
+arranges these one-cycle timings, and no new test was written for them.

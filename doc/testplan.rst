@@ -752,19 +752,24 @@ Measured figures
      - Make target
    * - ``CYCLES`` of the N = 1,024, L = 8, K = 512 decode
      - 4,600
-     - 3,914
+     - 4,009
      - ``test-top-latency``
    * - Last completion after the slot start, encodes and decodes on separate rings
      - 160,000
-     - 108,009
+     - 110,539
      - ``test-top-load``
    * - Last completion after the slot start, 48 encodes ahead of 24 decodes on one ring
      - 160,000
-     - 141,333
+     - 147,931
+     - ``test-top-load``
+   * - Last completion after the slot start, 24 adaptive decodes at L = 2 (6 retried) and 48 encodes
+     - none set
+     - 134,556
      - ``test-top-load``
 
-The load test simulates both slots (about 250,000 cycles) in about 11
-seconds, so it runs in CI.
+The load test simulates its three slots (about 390,000 cycles) in about 31
+seconds, so it runs in CI. The figures are those of the clean-clone run of
+``.ci/run`` on this revision.
 
 Soak runs
 ---------
