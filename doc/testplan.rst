@@ -360,7 +360,7 @@ Tests
        stops the next run under the stall limit. It found a rate-recovery
        pending flag that a combining codeword aborted during its spill left
        set, which held the next codeword for ever.
-     - none beyond those of ``test-top-abort-wait``
+     - none beyond those of the row above
    * - ``test-top-abort-rr-start``, ``test-top-abort-rr-start-small``
      - The plain decode aborted at every cycle from 48 cycles before its
        first input read to 2 after it
