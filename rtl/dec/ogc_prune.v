@@ -123,6 +123,7 @@ module ogc_prune #(
   ) u_filter (
       .clk      (clk),
       .cand_rank(cand_rank_reg),
+      .below_l  (below_l_reg),
       .surv_key (surv_key)
   );
 

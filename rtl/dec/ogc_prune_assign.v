@@ -32,7 +32,7 @@ module ogc_prune_assign #(
     for (out = 0; out < MAX_L; out = out + 1) begin
       out_index = surv_index[out*INDEX_W+:INDEX_W];
       for (parent = 0; parent < MAX_L; parent = parent + 1) begin
-        if (below_l[out] && surv_valid[out] && out_index[INDEX_W-1:1] == parent[INDEX_W-2:0]) begin
+        if (surv_valid[out] && out_index[INDEX_W-1:1] == parent[INDEX_W-2:0]) begin
           if (out_index[0]) split[parent] = 1'b1;
           else keep[parent] = 1'b1;
         end

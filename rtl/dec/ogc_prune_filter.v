@@ -10,6 +10,7 @@ module ogc_prune_filter #(
 ) (
     input  wire                      clk,
     input  wire [2*MAX_L*RANK_W-1:0] cand_rank,
+    input  wire [         MAX_L-1:0] below_l,
     output wire [   MAX_L*KEY_W-1:0] surv_key
 );
 
@@ -61,6 +62,7 @@ module ogc_prune_filter #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [POSITIONS*KEY_W-1:0] mid_key_reg;
   reg  [    MAX_L*KEY_W-1:0] surv_key_reg;
+  reg  [    MAX_L*KEY_W-1:0] surv_key_next;
 
   genvar p, n;
   generate
@@ -99,9 +101,20 @@ module ogc_prune_filter #(
 
   assign last_key = layer_out[LAYERS-1];
 
+  // Drop the outputs at and past the run-time L
+  // The mask is applied here rather than in the slot assignment, because the
+  // L mask fans out to every survivor compare there and was the worst path.
+  integer out;
+  always @* begin
+    surv_key_next = last_key[MAX_L*KEY_W-1:0];
+    for (out = 0; out < MAX_L; out = out + 1) begin
+      if (!below_l[out]) surv_key_next[out*KEY_W+KEY_W-1] = 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     mid_key_reg  <= layer_out[FIRST_STAGE-1];
-    surv_key_reg <= last_key[MAX_L*KEY_W-1:0];
+    surv_key_reg <= surv_key_next;
   end
 
   assign surv_key = surv_key_reg;

@@ -56,6 +56,7 @@ module ogc_prune_formal #(
   wire checking = steps_reg >= 2'd2;
 
   wire [MAX_L*KEY_W-1:0] surv_key;
+  wire [MAX_L-1:0] below_a = (1 << (1 << log2l_a_reg)) - 1;
 
   ogc_prune_filter #(
       .MAX_L  (MAX_L),
@@ -65,6 +66,7 @@ module ogc_prune_formal #(
   ) u_filter (
       .clk      (clk),
       .cand_rank(cand_rank),
+      .below_l  (below_a),
       .surv_key (surv_key)
   );
 
@@ -91,6 +93,7 @@ module ogc_prune_formal #(
       valid_ref = 0;
       for (o = 0; o < MAX_L; o = o + 1) begin
         if (o < (1 << log2l_b_reg) && !sorted_key[o][KEY_W-1]) valid_ref = valid_ref + 1;
+        if (o >= (1 << log2l_b_reg)) assert (surv_key[o*KEY_W+KEY_W-1]);
         if (o < (1 << log2l_b_reg) && !surv_key[o*KEY_W+KEY_W-1]) begin
           valid_out = valid_out + 1;
           found = 1'b0;
