@@ -171,6 +171,12 @@ of a combining job and then used its context again.
 ``test-top-abort-wait-comb`` was written for it, found a separate fault of
 the front end on its first run, and names it.
 
+Rows m51 and m52 were drawn with ``--since c62c2ea --add 2`` over the lines
+of the top-L filter and the slot assignment that changed when the run-time L
+mask moved into the filter's output register, one in control logic and one
+in the datapath. Both were killed by ``test-prune-l8`` in a run of those two
+rows alone.
+
 Rows m05 and m25 name ``ogc_dma_wr_client.v`` and ``ogc_dma_rd_client.v``.
 Their lines moved there unchanged when the DMA engines were split at their
 client ports.
