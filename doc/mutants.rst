@@ -149,7 +149,7 @@ m50 were copied into the table.
    * - Result
      - Rows
    * - killed
-     - 41
+     - 43
    * - equivalent (eqy)
      - 2 (m03, m14)
    * - survived, waived
