@@ -104,3 +104,79 @@ foreach inst [$block getInsts] {
   }
 }
 puts "Macro pin columns aligned between tracks: $moved of $macros macros moved"
+
+# Block the layer above the pins on the inside of each pin column
+# The macros obstruct M4 only from 100 nm inside their pin edge, and nothing
+# above it. The router then dropped vias on the first track inside the edge,
+# whose landing pad bridged the 24 nm gap between a pin and the macro's own
+# M4 power pin. Two tracks of blockage inside the column leave every pin to be
+# entered on its own layer from outside the macro.
+set blocked 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { ![$master isBlock] } {
+    continue
+  }
+  set low {}
+  set high {}
+  set pin_layer {}
+  foreach iterm [$inst getITerms] {
+    if { [$iterm getSigType] in {POWER GROUND} } {
+      continue
+    }
+    foreach mpin [[$iterm getMTerm] getMPins] {
+      foreach box [$mpin getGeometry] {
+        set pin_layer [$box getTechLayer]
+      }
+    }
+    set pin [$iterm getBBox]
+    if { [$pin_layer getDirection] eq "HORIZONTAL" } {
+      set pin_low [$pin xMin]
+      set pin_high [$pin xMax]
+    } else {
+      set pin_low [$pin yMin]
+      set pin_high [$pin yMax]
+    }
+    if { $low eq {} || $pin_low < $low } {
+      set low $pin_low
+    }
+    if { $high eq {} || $pin_high > $high } {
+      set high $pin_high
+    }
+  }
+  if { $pin_layer eq {} } {
+    continue
+  }
+  set above [$tech findRoutingLayer [expr { [$pin_layer getRoutingLevel] + 1 }]]
+  lassign [track_pattern $block $above] origin step
+  if { $high - $low > $step / 2 } {
+    continue
+  }
+
+  # Find the inside of the column from the macro's extent
+  set box [$inst getBBox]
+  if { [$pin_layer getDirection] eq "HORIZONTAL" } {
+    set edge_low [$box xMin]
+    set edge_high [$box xMax]
+  } else {
+    set edge_low [$box yMin]
+    set edge_high [$box yMax]
+  }
+  if { $low - $edge_low <= $edge_high - $high } {
+    set band_low $high
+    set band_high [expr { $high + 2 * $step }]
+  } else {
+    set band_low [expr { $low - 2 * $step }]
+    set band_high $low
+  }
+  if { [llength [tracks_crossing [list $origin $step] $band_low $band_high]] == 0 } {
+    error "macro [$inst getName]: no [$above getName] track inside its pin column"
+  }
+  if { [$pin_layer getDirection] eq "HORIZONTAL" } {
+    odb::dbObstruction_create $block $above $band_low [$box yMin] $band_high [$box yMax]
+  } else {
+    odb::dbObstruction_create $block $above [$box xMin] $band_low [$box xMax] $band_high
+  }
+  incr blocked
+}
+puts "Macro pin columns blocked on the inside: $blocked of $macros macros"
