@@ -11,7 +11,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ogcmodel import job as jobmodel  # noqa: E402
-from ogcmodel.construct import uci_params  # noqa: E402
+from ogcmodel.construct import construct, uci_params  # noqa: E402
 from ogcmodel.crc import attach_crc  # noqa: E402
 from ogcmodel.encoder import encode_block, encode_uci  # noqa: E402
 from ogcmodel.job import (BUILDS, OP_DECODE, OP_ENC_BCH, OP_ENC_DCI, make_descriptor,  # noqa: E402
@@ -375,6 +375,7 @@ class StepWriter(JobWriter):
         self.stores = {build: jobmodel.CombStore() for build in BUILDS}
         self.pending = {build: {} for build in BUILDS}
         self.armed = None
+        self.last_job = None
 
     def step_job(self, name, fields, seed):
         words, data = build_case(name, fields, seed, self.stores["default"])
@@ -407,6 +408,8 @@ class StepWriter(JobWriter):
             if moved:
                 self.pending[build].setdefault(desc.comb_ctx, desc.comb_op)
                 store.claim(desc.comb_ctx)
+            if build == "default":
+                self.last_job = (words, before, result)
             results[build] = result
         self.armed = None
         same = record_key(results["default"]) == record_key(results["small"])
@@ -466,6 +469,44 @@ class StepWriter(JobWriter):
             raise SystemExit(f"wait_busy {ctx}: no job on the context since the last sync")
         self.command(f"wait_busy {ctx}", "default")
 
+    def step_watch(self, ctx, ticks):
+        """Give the context registers of the adaptive job just posted, while it runs and once it ends.
+
+        From its context check to its end the context shows the job's
+        fields with busy set, and its tick stays that of the last update
+        before the job. ``ticks`` slot ticks come during the job, so they
+        age the busy context without freeing it.
+        """
+        if self.last_job is None:
+            raise SystemExit(f"watch {ctx}: no job before it")
+        words, before, result = self.last_job
+        desc = jobmodel.parse_descriptor(words)
+        if not (desc.opcode == OP_DECODE and desc.adapt and desc.comb_op and desc.comb_ctx == ctx):
+            raise SystemExit(f"watch {ctx}: the job before it is not an adaptive combining decode on it")
+        if ctx not in self.pending["default"] or result.status not in (jobmodel.ST_OK, jobmodel.ST_CRC_FAIL):
+            raise SystemExit(f"watch {ctx}: the job before it does not run to a verdict")
+        if not result.retry:
+            raise SystemExit(f"watch {ctx}: the job before it decodes no codeword twice")
+        params = uci_params(desc.A, desc.E)
+        codes = [construct(params.K_r, params.E_r, params.n_pc, True) for _ in range(params.segments)]
+        key = (tuple(code.N for code in codes), desc.E, params.segmented, desc.scale)
+        running = before.copy()
+        running.write(ctx, key, [], desc.comb_op == 1)
+        running.claim(ctx)
+        run_state, run_mask, _, _ = running.state(ctx)
+        if desc.comb_op == 2:
+            run_tick, run_tick_mask = before.contexts[ctx].tick, jobmodel.TICK_MASK
+        else:
+            run_tick, run_tick_mask = 0, 0
+        for build in BUILDS:
+            for _ in range(ticks):
+                self.stores[build].slot_tick()
+        ended = self.stores["default"].copy()
+        ended.release(ctx)
+        end = ended.state(ctx)
+        values = " ".join(f"{value:08x}" for value in (run_state, run_mask, run_tick, run_tick_mask) + end)
+        self.command(f"watch {ctx} {ticks} {values}", "default")
+
     def step_arm(self, kind, ctx):
         if kind not in ARM_KINDS:
             raise SystemExit(f"unknown arm kind '{kind}'")
@@ -510,6 +551,8 @@ def write_steps(outdir, step_name):
                 writer.step_ctx(int(item, 0))
         elif verb == "wait_busy" and len(items) == 1:
             writer.step_wait_busy(int(items[0], 0))
+        elif verb == "watch" and len(items) in (1, 2):
+            writer.step_watch(int(items[0], 0), int(items[1], 0) if len(items) == 2 else 0)
         elif verb == "arm" and len(items) == 2:
             writer.step_arm(items[0], int(items[1], 0))
         else:
