@@ -7,10 +7,12 @@ module ogc_cover_seq (
     input wire                    rst_n,
     input wire                    dec_job_valid,
     input wire                    dec_job_ready,
+    input wire [ `OGC_JOB_W-1:0]  dec_job_id,
     input wire [  `OGC_A_W-1:0]   dec_job_a,
     input wire [  `OGC_E_W-1:0]   dec_job_e,
     input wire                    dec_job_seg,
     input wire [           1:0]   dec_job_comb_op,
+    input wire [           4:0]   dec_job_comb_ctx,
     input wire                    dec_abort_valid,
     input wire [ `OGC_JOB_W-1:0]  dec_abort_id,
     input wire                    dec_done_valid,
@@ -18,6 +20,11 @@ module ogc_cover_seq (
     input wire [           1:0]   dec_done_crc,
     input wire                    dec_done_seg,
     input wire [`OGC_STATUS_W-1:0] dec_done_status,
+    input wire [ `OGC_JOB_W-1:0]  dec_done_id,
+    input wire [           1:0]   dec_done_retry,
+    input wire                    comb_end_valid,
+    input wire [           4:0]   comb_end_ctx,
+    input wire [           1:0]   comb_end_code,
     input wire                    cc_req_valid,
     input wire                    cc_req_ready,
     input wire [  `OGC_K_W-1:0]   cc_req_k,
@@ -145,6 +152,49 @@ module ogc_cover_seq (
   cp_seq_retry_slot1: cover property (restart && be_slot);
   cp_seq_retry_seg_first: cover property (restart && be_seg && !be_cw);
   cp_seq_retry_seg_second: cover property (restart && be_seg && be_cw);
+
+  // Accumulates and their contexts by job entry
+  localparam JOBS = 1 << `OGC_JOB_W;
+  reg       acc_job_reg[0:JOBS-1];
+  reg [4:0] job_ctx_reg[0:JOBS-1];
+  integer entry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < JOBS; entry = entry + 1) acc_job_reg[entry] <= 1'b0;
+    end else if (accept) begin
+      acc_job_reg[dec_job_id] <= dec_job_comb_op == `OGC_COMB_ACC;
+      job_ctx_reg[dec_job_id] <= dec_job_comb_ctx;
+    end
+  end
+
+  // Hold the end of each context until its job's completion is taken, which
+  // comes a cycle or more after the end
+  reg [31:0] end_held_reg;
+  reg [ 1:0] end_code_reg[0:31];
+  wire done_fire = dec_done_valid && dec_done_ready;
+  wire [4:0] done_ctx = job_ctx_reg[dec_done_id];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      end_held_reg <= 32'd0;
+    end else begin
+      if (done_fire && acc_job_reg[dec_done_id]) end_held_reg[done_ctx] <= 1'b0;
+      if (comb_end_valid) begin
+        end_held_reg[comb_end_ctx] <= 1'b1;
+        end_code_reg[comb_end_ctx] <= comb_end_code;
+      end
+    end
+  end
+
+  // End of a retried accumulate at its completion
+  wire retry_acc_end = done_fire && dec_done_retry != 2'b00 && acc_job_reg[dec_done_id] && end_held_reg[done_ctx];
+  wire retry_acc_free = retry_acc_end && end_code_reg[done_ctx] == `OGC_COMB_END_FREE &&
+                        dec_done_status == `OGC_ST_OK;
+  wire retry_acc_keep = retry_acc_end && end_code_reg[done_ctx] == `OGC_COMB_END_KEEP &&
+                        dec_done_status == `OGC_ST_CRC_FAIL;
+  cp_comb_retry_end_free: cover property (retry_acc_free);
+  cp_comb_retry_end_keep: cover property (retry_acc_keep);
 
   // Abort of an adaptive codeword in either pass and between them
   cp_seq_abort_retry_first: cover property (abort_be && be_state == BE_DEC && retry_armed);

@@ -38,7 +38,16 @@ module ogc_cover_top #(
     input wire                  seq_abort_decode,
     input wire                  dispatch_blocked,
     input wire [3:0]            seq_fe_state,
-    input wire                  seq_fe_seg
+    input wire                  seq_fe_seg,
+    input wire                  dec_job_fire,
+    input wire [`OGC_JOB_W-1:0] dec_job_id,
+    input wire [1:0]            dec_job_comb_op,
+    input wire [4:0]            dec_job_comb_ctx,
+    input wire [2:0]            seq_be_state,
+    input wire [`OGC_JOB_W-1:0] seq_be_job,
+    input wire                  seq_retry_armed,
+    input wire                  seq_second_pass,
+    input wire [31:0]           comb_busy
 );
 
   default clocking cb @(posedge clk);
@@ -47,6 +56,8 @@ module ogc_cover_top #(
 
   localparam [3:0] FE_IDLE = 4'd0;
   localparam [3:0] FE_REPORT = 4'd8;
+  localparam [2:0] BE_DEC = 3'd1;
+  localparam [2:0] BE_STOP = 3'd4;
 
   // Register codes, 0 for an unmapped address
   localparam [6:0] R_NONE = 7'd0;
@@ -265,6 +276,50 @@ module ogc_cover_top #(
   cp_comb_wait_seg: cover property (dispatch_blocked && seq_fe_seg && seq_fe_state != FE_IDLE &&
                                     seq_fe_state != FE_REPORT);
 
+  // Context of each dispatched decode, by job entry
+  localparam JOBS = 1 << `OGC_JOB_W;
+  reg [4:0] job_ctx_reg [0:JOBS-1];
+  reg       job_comb_reg[0:JOBS-1];
+  integer entry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < JOBS; entry = entry + 1) job_comb_reg[entry] <= 1'b0;
+    end else if (dec_job_fire) begin
+      job_ctx_reg[dec_job_id]  <= dec_job_comb_ctx;
+      job_comb_reg[dec_job_id] <= dec_job_comb_op != `OGC_COMB_NONE;
+    end
+  end
+
+  // Context state read while the decoder runs a pass of a retried combining codeword on it
+  wire [4:0] read_ctx = s_axil_araddr[7:3];
+  wire comb_in_decode = seq_be_state == BE_DEC && job_comb_reg[seq_be_job] && job_ctx_reg[seq_be_job] == read_ctx;
+  wire ctx_state_read = ar_fire && read_code == R_CTX_STATE;
+  reg read_first_reg;
+  reg read_second_reg;
+  reg [4:0] read_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_first_reg  <= 1'b0;
+      read_second_reg <= 1'b0;
+    end else begin
+      read_first_reg  <= ctx_state_read && comb_in_decode && seq_retry_armed;
+      read_second_reg <= ctx_state_read && comb_in_decode && seq_second_pass;
+    end
+    read_ctx_reg <= read_ctx;
+  end
+
+  // The register returns the context one cycle after its address is taken
+  wire retry_read_busy_first = read_first_reg && comb_busy[read_ctx_reg];
+  wire retry_read_busy_second = read_second_reg && comb_busy[read_ctx_reg];
+  cp_comb_retry_read_busy: cover property (retry_read_busy_second);
+
+  // Combining codeword between its failing first verdict and its second pass
+  wire [4:0] be_ctx = job_ctx_reg[seq_be_job];
+  wire retry_stop_comb = seq_be_state == BE_STOP && job_comb_reg[seq_be_job];
+  wire retry_stop_busy = retry_stop_comb && comb_busy[be_ctx];
+
   // Context registers read in each build
   wire ctx_read = ar_fire && (read_code == R_CTX_STATE || read_code == R_CTX_TICK);
   generate
@@ -285,5 +340,14 @@ bind ogc_top ogc_cover_top #(
     .dispatch_blocked(u_jobq.u_dispatch.dec_blocked),
     .seq_fe_state    (u_seq.u_front.fe_state_reg),
     .seq_fe_seg      (u_seq.u_front.fe_seg_reg),
+    .dec_job_fire    (u_seq.dec_job_valid && u_seq.dec_job_ready),
+    .dec_job_id      (u_seq.dec_job_id),
+    .dec_job_comb_op (u_seq.dec_job_comb_op),
+    .dec_job_comb_ctx(u_seq.dec_job_comb_ctx),
+    .seq_be_state    (u_seq.u_back.be_state_reg),
+    .seq_be_job      (u_seq.slot_id_reg[u_seq.u_back.be_slot_reg]),
+    .seq_retry_armed (u_seq.u_back.retry_armed_reg),
+    .seq_second_pass (u_seq.u_back.second_pass_reg),
+    .comb_busy       (u_jobq.comb_busy),
     .*
 );
