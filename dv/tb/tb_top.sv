@@ -269,6 +269,7 @@ module tb_top #(
   int          read_done = 0;
   logic [31:0] read_data[int];
   logic [1:0]  read_resp[int];
+  longint      read_taken[int];
   event        read_kick;
 
   task automatic axil_write_resp(input logic [15:0] addr, input logic [31:0] data,
@@ -284,6 +285,9 @@ module tb_top #(
     write_resp.delete(ticket);
   endtask
 
+  // Cycle in which the address of the latest read was taken
+  longint      last_read_taken = 0;
+
   task automatic axil_read_resp(input logic [15:0] addr, output logic [31:0] data,
                                 output logic [1:0] resp);
     int ticket;
@@ -293,8 +297,10 @@ module tb_top #(
     while (read_done <= ticket) @(posedge clk);
     data = read_data[ticket];
     resp = read_resp[ticket];
+    last_read_taken = read_taken[ticket];
     read_data.delete(ticket);
     read_resp.delete(ticket);
+    read_taken.delete(ticket);
   endtask
 
   // Write driver
@@ -367,6 +373,7 @@ module tb_top #(
         @(posedge clk);
         if (++wait_cycles > AXIL_TIMEOUT) abort_test($sformatf("register read 0x%04h: no ARREADY", addr));
       end while (!s_axil_arready);
+      read_taken[read_done] = cycle;
       axil_arvalid <= 1'b0;
       axil_araddr  <= 16'($urandom);
       repeat (axil_delay()) @(posedge clk);
@@ -492,6 +499,7 @@ module tb_top #(
   localparam int ACT_CTX = 4;
   localparam int ACT_WAIT_BUSY = 5;
   localparam int ACT_ARM = 6;
+  localparam int ACT_WATCH = 7;
 
   int          act_kind[$];
   int          act_arg[$];
@@ -501,6 +509,11 @@ module tb_top #(
   logic [31:0] act_tick_mask[$];
   string       act_name[$];
   int          steps_other = 0;
+
+  // Expected context registers of a watch step: 0 to 3 while its job runs, 4 to 7 once it has ended
+  int          watch_ctx[$];
+  int          watch_ticks[$];
+  logic [31:0] watch_expect[$];
 
   function automatic void add_step(int kind, int arg, logic [31:0] state, logic [31:0] state_mask,
                                    logic [31:0] tick, logic [31:0] tick_mask, string name);
@@ -577,6 +590,8 @@ module tb_top #(
     logic [31:0] state, state_mask, tick, tick_mask;
     string kind;
     int fields;
+    int ticks;
+    logic [31:0] expected[8];
     if (word == "sync") begin
       fields = 1;
       value = 0;
@@ -585,6 +600,10 @@ module tb_top #(
       fields = fields && value >= 0 && value < 32;
     end else if (word == "arm") begin
       fields = $sscanf(line, "arm %s %d", kind, value) == 2;
+    end else if (word == "watch") begin
+      fields = $sscanf(line, "watch %d %d %h %h %h %h %h %h %h %h", value, ticks, expected[0], expected[1],
+                       expected[2], expected[3], expected[4], expected[5], expected[6], expected[7]) == 10;
+      fields = fields && value >= 0 && value < 32 && ticks >= 0;
     end else begin
       fields = $sscanf(line, "%s %d", kind, value) == 2 && value >= 0;
     end
@@ -596,6 +615,12 @@ module tb_top #(
       "timeout": add_step(ACT_TIMEOUT, value, 0, 0, 0, 0, "");
       "ctx": add_step(ACT_CTX, value, state, state_mask, tick, tick_mask, "");
       "wait_busy": add_step(ACT_WAIT_BUSY, value, 0, 0, 0, 0, "");
+      "watch": begin
+        add_step(ACT_WATCH, watch_ctx.size(), 0, 0, 0, 0, "");
+        watch_ctx.push_back(value);
+        watch_ticks.push_back(ticks);
+        for (int k = 0; k < loop_8; k++) watch_expect.push_back(expected[k]);
+      end
       default: add_step(ACT_ARM, value, 0, 0, 0, 0, kind);
     endcase
   endtask
@@ -675,7 +700,7 @@ module tb_top #(
         def_abort_full.push_back(-1);
         def_retry.push_back(0);
         def_sum.push_back("");
-      end else if (!in_job && word inside {"sync", "tick", "timeout", "ctx", "wait_busy", "arm"}) begin
+      end else if (!in_job && word inside {"sync", "tick", "timeout", "ctx", "wait_busy", "arm", "watch"}) begin
         parse_step(path, line_no, line, word, build_ok);
       end else if (!in_job) begin
         abort_test($sformatf("%s:%0d: '%s' outside a job", path, line_no, line));
@@ -2576,6 +2601,228 @@ module tb_top #(
                     tick_mask));
   endtask
 
+  // Port events of the job under watch: first LLR read, first payload write and its answer
+  int     watch_inst = -1;
+  longint watch_llr_cycle = -1;
+  longint watch_aw_cycle = -1;
+  longint watch_b_cycle = -1;
+  longint id3_aw_addr[$];
+
+  function automatic bit in_buffer(longint addr, longint lo, int len);
+    return addr < lo + len && addr + 16 > (lo & ~64'hF);
+  endfunction
+
+  always @(posedge clk) begin
+    longint addr;
+    if (!rst_n) begin
+      id3_aw_addr.delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == `OGC_CLIENT_RES)
+        id3_aw_addr.push_back(longint'(m_axi_awaddr));
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == `OGC_CLIENT_RES && id3_aw_addr.size() > 0) begin
+        addr = id3_aw_addr.pop_front();
+        if (watch_inst >= 0 && watch_b_cycle < 0 &&
+            in_buffer(addr, inst_out_addr[watch_inst], inst_out_span[watch_inst]))
+          watch_b_cycle = cycle;
+      end
+      if (watch_inst >= 0) begin
+        if (watch_llr_cycle < 0 && m_axi_arvalid && m_axi_arready && m_axi_arid == `OGC_CLIENT_RREC &&
+            in_buffer(longint'(m_axi_araddr), inst_in_addr[watch_inst], def_in_len[inst_def[watch_inst]]))
+          watch_llr_cycle = cycle;
+        if (watch_aw_cycle < 0 && m_axi_awvalid && m_axi_awready && m_axi_awid == `OGC_CLIENT_RES &&
+            in_buffer(longint'(m_axi_awaddr), inst_out_addr[watch_inst], inst_out_span[watch_inst]))
+          watch_aw_cycle = cycle;
+      end
+    end
+  end
+
+  // Context reads that the checkers place in either pass of a retried combining codeword, and the ends of
+  // retried accumulates. A netlist has no checkers inside.
+  bit watch_on = 0;
+  int watch_pass_reads[2];
+  int watch_pass_busy[2];
+  int watch_end_free = 0;
+  int watch_end_keep = 0;
+  int watch_stop_cycles = 0;
+  int watch_stop_busy = 0;
+
+`ifndef OGC_NETLIST
+  always @(posedge clk) begin
+    if (rst_n && watch_on) begin
+      if (u_dut.u_cover_top.read_first_reg) watch_pass_reads[0]++;
+      if (u_dut.u_cover_top.read_second_reg) watch_pass_reads[1]++;
+      if (u_dut.u_cover_top.retry_read_busy_first) watch_pass_busy[0]++;
+      if (u_dut.u_cover_top.retry_read_busy_second) watch_pass_busy[1]++;
+      if (u_dut.u_seq.u_cover_seq.retry_acc_free) watch_end_free++;
+      if (u_dut.u_seq.u_cover_seq.retry_acc_keep) watch_end_keep++;
+      if (u_dut.u_cover_top.retry_stop_comb) watch_stop_cycles++;
+      if (u_dut.u_cover_top.retry_stop_busy) watch_stop_busy++;
+    end
+  end
+`endif
+
+  // Compare a context register read with the value while the job runs, after it, or either
+  function automatic void watch_compare(string what, logic [31:0] value, logic [31:0] run_value,
+                                        logic [31:0] run_mask, logic [31:0] end_value, logic [31:0] end_mask,
+                                        int phase);
+    bit as_run = (value & run_mask) == (run_value & run_mask);
+    bit as_end = (value & end_mask) == (end_value & end_mask);
+    case (phase)
+      1: check(as_run, $sformatf("%s while the job runs: 0x%08h, expected 0x%08h under mask 0x%08h", what, value,
+                                 run_value, run_mask));
+      2: check(as_run || as_end,
+               $sformatf("%s between the payload write response and the record: 0x%08h, expected 0x%08h under mask 0x%08h or 0x%08h under mask 0x%08h",
+                         what, value, run_value, run_mask, end_value, end_mask));
+      3: check(as_end, $sformatf("%s after the record: 0x%08h, expected 0x%08h under mask 0x%08h", what, value,
+                                 end_value, end_mask));
+      default: ;
+    endcase
+  endfunction
+
+  // Poll a context through both passes of the adaptive job just posted and read it once after its record.
+  // Phases of a read by the cycle its address was taken: 0 before the first LLR read (no check), 1 up to the
+  // answer of the payload write (busy with the job's fields), 2 up to the record (either), 3 after the record.
+  task automatic steps_watch(int w);
+    int ctx = watch_ctx[w];
+    int inst = inst_def.size() - 1;
+    int d;
+    logic [31:0] run_state = watch_expect[8*w];
+    logic [31:0] run_mask = watch_expect[8*w+1];
+    logic [31:0] run_tick = watch_expect[8*w+2];
+    logic [31:0] run_tick_mask = watch_expect[8*w+3];
+    logic [31:0] end_state = watch_expect[8*w+4];
+    logic [31:0] end_mask = watch_expect[8*w+5];
+    logic [31:0] end_tick = watch_expect[8*w+6];
+    logic [31:0] end_tick_mask = watch_expect[8*w+7];
+    logic [31:0] retry;
+    logic [31:0] prod;
+    logic [31:0] state;
+    logic [31:0] tick;
+    longint state_taken;
+    longint tick_taken;
+    longint start = cycle;
+    longint second_cycle = 0;
+    longint last_busy = 0;
+    longint gap_max = 0;
+    int phase;
+    int reads[4];
+    int before_retry = 0;
+    int after_retry = 0;
+    bit second = 0;
+    bit pending_first = 0;
+    bit ticked = 0;
+    bit ended = 0;
+    string name;
+    if (inst < 0) abort_test($sformatf("watch %0d: no job posted before it", ctx));
+    d = inst_def[inst];
+    name = def_name[d];
+    if (!(def_opcode(d) == 1 && def_w0[d][11] && def_comb_op(d) != 0 && int'(def_w0[d][20:16]) == ctx))
+      abort_test($sformatf("watch %0d: %s is not an adaptive combining decode on the context", ctx, name));
+    if (completed != expected_total - 1)
+      abort_test($sformatf("watch %0d: %s must run alone, but %0d jobs are open", ctx, name,
+                           expected_total - completed));
+    foreach (reads[p]) reads[p] = 0;
+    watch_pass_reads = '{0, 0};
+    watch_pass_busy = '{0, 0};
+    watch_end_free = 0;
+    watch_end_keep = 0;
+    watch_stop_cycles = 0;
+    watch_stop_busy = 0;
+    watch_llr_cycle = -1;
+    watch_aw_cycle = -1;
+    watch_b_cycle = -1;
+    watch_inst = inst;
+    watch_on = 1;
+    $display("[tb] @%0d watching context %0d through %s", cycle, ctx, name);
+
+    while (!ended) begin
+      if (cycle - start > stall_limit) abort_test($sformatf("watch %0d: %s has no record after %0d cycles", ctx, name,
+                                                            stall_limit));
+
+      // The second pass has started once CNT_RETRY counts past the records
+      axil_read(`OGC_REG_CNT_RETRY, retry);
+      if (pending_first && retry == retries_seen) before_retry++;
+      pending_first = 0;
+      if (!second && retry > retries_seen) begin
+        second = 1;
+        second_cycle = cycle;
+        $display("[tb] @%0d %s: CNT_RETRY %0d, a second pass has started", cycle, name, retry);
+      end
+
+      // Slot ticks during the second pass must not free the busy context
+      if (second && !ticked && watch_ticks[w] > 0) begin
+        for (int k = 0; k < watch_ticks[w]; k++) axil_write(`OGC_REG_SLOT_TICK, $urandom);
+        ticked = 1;
+        $display("[tb] @%0d %s: %0d slot ticks written during the second pass", cycle, name, watch_ticks[w]);
+        check(watch_aw_cycle < 0,
+              $sformatf("%s: the slot tick came after the payload write, not during the second pass", name));
+      end
+
+      // Reads after the record has been seen must show the end state
+      axil_read(`OGC_REG_CQ_PROD, prod);
+      if (int'(prod) != cq_seen) ended = 1;
+      axil_read(`OGC_REG_COMB_CTX_BASE + 16'(8 * ctx), state);
+      state_taken = last_read_taken;
+      axil_read(`OGC_REG_COMB_CTX_BASE + 16'(8 * ctx + 4), tick);
+      tick_taken = last_read_taken;
+
+      if (ended) phase = 3;
+      else if (watch_llr_cycle < 0 || state_taken < watch_llr_cycle) phase = 0;
+      else if (watch_b_cycle < 0 || state_taken < watch_b_cycle) phase = 1;
+      else phase = 2;
+      reads[phase]++;
+      watch_compare($sformatf("COMB_CTX_STATE %0d of %s", ctx, name), state, run_state, run_mask, end_state,
+                    end_mask, phase);
+      if (phase == 1) begin
+        if (second) after_retry++;
+        else pending_first = 1;
+        if (last_busy > 0 && state_taken - last_busy > gap_max) gap_max = state_taken - last_busy;
+        last_busy = state_taken;
+      end
+
+      if (ended) phase = 3;
+      else if (watch_llr_cycle < 0 || tick_taken < watch_llr_cycle) phase = 0;
+      else if (watch_b_cycle < 0 || tick_taken < watch_b_cycle) phase = 1;
+      else phase = 2;
+      watch_compare($sformatf("COMB_CTX_TICK %0d of %s", ctx, name), tick, run_tick, run_tick_mask, end_tick,
+                    end_tick_mask, phase);
+    end
+    watch_on = 0;
+    watch_inst = -1;
+
+    $display("[tb] %s: context %0d read %0d times before the first LLR read, %0d busy before and %0d after CNT_RETRY counted, %0d after the payload write, %0d after the record; longest gap %0d cycles",
+             name, ctx, reads[0], before_retry, after_retry, reads[2], reads[3], gap_max);
+    $display("[tb] %s: first LLR read @%0d, second pass seen @%0d, payload write @%0d answered @%0d", name,
+             watch_llr_cycle, second_cycle, watch_aw_cycle, watch_b_cycle);
+    check(second, $sformatf("%s: CNT_RETRY never counted its second pass", name));
+    check(before_retry > 0 && after_retry > 0,
+          $sformatf("%s: context %0d read busy %0d times before CNT_RETRY counted and %0d times after, expected some of each",
+                    name, ctx, before_retry, after_retry));
+    check(reads[3] == 1, $sformatf("%s: %0d reads after the record, expected 1", name, reads[3]));
+    if (watch_ticks[w] > 0) check(ticked, $sformatf("%s: the slot ticks were never written", name));
+`ifndef OGC_NETLIST
+    $display("[tb] %s: the checkers place %0d reads in a first pass (%0d busy) and %0d in a second pass (%0d busy)",
+             name, watch_pass_reads[0], watch_pass_busy[0], watch_pass_reads[1], watch_pass_busy[1]);
+    check(watch_pass_reads[0] > 0 && watch_pass_reads[1] > 0,
+          $sformatf("%s: %0d context reads fell in a first pass and %0d in a second pass, expected some in each", name,
+                    watch_pass_reads[0], watch_pass_reads[1]));
+    check(watch_pass_busy[0] == watch_pass_reads[0] && watch_pass_busy[1] == watch_pass_reads[1],
+          $sformatf("%s: the context was busy at %0d of %0d reads in a first pass and %0d of %0d in a second pass",
+                    name, watch_pass_busy[0], watch_pass_reads[0], watch_pass_busy[1], watch_pass_reads[1]));
+    // No register read can land in the two cycles from the failing verdict to the restart, so read busy there
+    $display("[tb] %s: context busy in %0d of %0d cycles between a failing first verdict and its second pass", name,
+             watch_stop_busy, watch_stop_cycles);
+    check(watch_stop_cycles > 0 && watch_stop_busy == watch_stop_cycles,
+          $sformatf("%s: context busy in %0d of %0d cycles between a failing first verdict and its second pass, expected all and some",
+                    name, watch_stop_busy, watch_stop_cycles));
+    if (def_comb_op(d) == 2) begin
+      check(end_state[0] ? watch_end_keep == 1 && watch_end_free == 0 : watch_end_free == 1 && watch_end_keep == 0,
+            $sformatf("%s: the accumulate ended with %0d frees and %0d keeps of its context, expected one %s", name,
+                      watch_end_free, watch_end_keep, end_state[0] ? "keep" : "free"));
+    end
+`endif
+  endtask
+
   // A segmented job decodes two codewords, each of the same code as its twin
   task automatic check_cycle_twins();
     int twin;
@@ -2622,6 +2869,7 @@ module tb_top #(
         end
         ACT_TIMEOUT: axil_write(`OGC_REG_COMB_TIMEOUT, act_arg[t]);
         ACT_CTX: steps_ctx(t);
+        ACT_WATCH: steps_watch(act_arg[t]);
         ACT_WAIT_BUSY: begin
           start = cycle;
           polls = 0;
