@@ -219,7 +219,10 @@ The requirement of 90% is met in total and in every file.
 The test plan names 152 cover points, which expand to 299 with the bins of
 their covergroups. Runs reached 298 of them. The other one,
 ``cp_comb_tick_wrap``, is excluded because ``test-top-comb-tick-wrap`` is
-left out of this target, and ``doc/known_issues.rst`` lists it.
+left out of this target, and ``doc/known_issues.rst`` lists it. The three
+cover points of ``test-top-adapt-comb-busy`` (``cp_comb_retry_read_busy``,
+``cp_comb_retry_end_free`` and ``cp_comb_retry_end_keep``) were added after
+that run, so these figures do not count them.
 
 Exclusions
 ----------

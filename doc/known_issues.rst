@@ -29,6 +29,37 @@ both meeting 320 MHz at the slow corner before placement (``make synth``).
 Every unit is within its allocation (see the unit interfaces, section
 "Area").
 
+Failing tests
+-------------
+
+``test-top-adapt-comb-busy`` fails because a first transmission does not
+show its fields while it runs. The interface specification (Soft combining)
+says that ``COMB_CTX_STATE`` shows the job's N, E, segmented flag, ``SCALE``
+and transmission count from the moment its context check passes, while the
+context is still busy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Expected from the first LLR read to the payload write
+     - Seen
+   * - ``busy_tx1``: decode, A = 40, E = 200, L = 1, ``ADAPT``,
+       ``COMB_OP`` = 1 on context 12, free before the job
+     - ``0x00C81803`` (valid, busy, log2 N = 8, count 1, E = 200)
+     - ``0x00000002`` at all 71 reads, and ``0x00C81801`` after the record
+       as expected
+   * - ``busy_seg_tx1``: segmented decode, A = 400, E = 2,000, L = 1,
+       ``ADAPT``, ``COMB_OP`` = 1 on context 30, free before the job
+     - ``0x07D01A07`` (valid, busy, segmented, log2 N = 10, count 1,
+       E = 2,000)
+     - ``0x00000002`` at all 526 reads
+
+The accumulates of the same test show their fields, count and previous tick
+while they run. Only first transmissions on free contexts under ``ADAPT``
+were read this way. No test reads the fields of a first transmission without
+``ADAPT``, or one that overwrites a valid context, while it runs.
+
 Features not yet built
 ----------------------
 
@@ -208,8 +239,18 @@ Weaknesses
        decodes. Combining jobs get no twins, so their ``CYCLES`` is only
        checked to be nonzero and within the range of a plain job.
    * - Adaptive combining and load
-     - ``test-top-adapt-comb`` reads the context state after each job, but
-       does not read it during the second pass to show that it stays busy.
+     - ``test-top-adapt-comb-busy`` reads ``COMB_CTX_STATE`` and
+       ``COMB_CTX_TICK`` throughout five retried combining jobs (first
+       transmissions and accumulates, plain and segmented, kept and freed by
+       the final verdict, one with a slot tick during its second pass) and
+       once after each record. No register read can land in the two cycles
+       between a failing first verdict and the second start, so busy there
+       is checked only through the checkers' signals by hierarchical name,
+       and only in that test. Each watched job runs alone, so no test reads
+       a context during a second pass while a decode of another job fills
+       the other slot, and none aborts or injects an error into a watched
+       job. The three cover points of that test were added after the last
+       ``make coverage`` run and have not been counted by it.
        The adaptive run of ``test-top-load`` fixes its quarter of failing
        first passes by choosing the noise draws (``want=``) of 2 of its 8
        inputs, not by the SNR alone.

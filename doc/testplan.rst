@@ -58,6 +58,11 @@ on a ring of its own choosing, and these steps between them:
      - Poll ``COMB_CTX_STATE`` until the busy bit of context c is set
    * - ``arm kind c``
      - Apply a fault to the next job, on the 2 KiB of context c (below)
+   * - ``watch c [n]``
+     - Poll context c through the adaptive job just posted, which must run
+       alone and retry, write ``SLOT_TICK`` n times once its second pass has
+       started, and read the context once after its record (see
+       ``test-top-adapt-comb-busy``)
 
 The model (``gen_jobs.py``) replays the steps on its combining store and
 writes the expected record of every job and the expected context registers
@@ -525,6 +530,28 @@ Tests
        frees it. ``COMB_CTX_STATE`` and ``COMB_CTX_TICK`` are read after
        each, and a first transmission at L = 8 decodes once
      - None
+   * - ``test-top-adapt-comb-busy``
+     - ``adapt_comb_busy.steps``: adaptive jobs on context 12 at L = 1 and 2
+       (a first transmission whose retry fails, an accumulate whose retry
+       fails with a slot tick at ``COMB_TIMEOUT`` = 0 during its second pass,
+       and an accumulate whose retry passes after one more tick), then on
+       context 30 a segmented first transmission whose two retries fail and
+       an accumulate whose two retries pass. Each runs alone under a
+       ``watch``, which reads ``CNT_RETRY``, ``CQ_PROD``, ``COMB_CTX_STATE``
+       and ``COMB_CTX_TICK`` in a loop and sorts each context read by the
+       cycle its address was taken. From the job's first LLR read to the
+       answer of its payload write the context must read busy with the
+       job's fields and count, and with the tick of its last update before
+       the job for an accumulate. Up to the record it may read either that
+       or its end state, and after the record exactly the end state from the
+       model (kept with the tick of the job's end, or freed). There must be
+       busy reads both before and after ``CNT_RETRY`` counts the second
+       pass, and through the checkers' conditions by hierarchical name, reads
+       in a first and in a second pass, every one busy, busy in each cycle
+       between the failing first verdict and the second start, and one free
+       or keep of each accumulate at its completion
+     - ``cp_comb_retry_read_busy``, ``cp_comb_retry_end_free``,
+       ``cp_comb_retry_end_keep``
    * - ``test-top-adapt-overlap``, ``test-top-adapt-overlap-small``
      - A decode at L = 1 (N = 1,024) that retries. Once ``CNT_RETRY`` reads
        1 the testbench posts a second decode on ring 1. The last LLR beat of
@@ -1095,6 +1122,15 @@ abort timed against the first verdict of a calibrated run.
      - An abort between the failing first verdict and the second start
    * - ``cp_seq_abort_retry_second``
      - An abort during a second pass
+   * - ``cp_comb_retry_read_busy``
+     - ``COMB_CTX_STATE`` of a context read while the decoder runs the second
+       pass of a combining codeword on it, and the context busy one cycle
+       after the address (``ogc_cover_top``)
+   * - ``cp_comb_retry_end_free``
+     - A retried accumulate completes ``OK`` and its end frees the context
+   * - ``cp_comb_retry_end_keep``
+     - A retried accumulate completes ``CRC_FAIL`` and its end keeps the
+       context
 
 Formal proofs
 -------------
