@@ -275,6 +275,7 @@ module ogc_comb_table (
       wire claimed = claim_valid && (claim_ctx == ID);
       wire expired = ((ID[0] == 1'b0) ? old0 : old1) && (sweep_eval_word_reg == ID[CTX_W-1:1]);
       wire ended = end_pop && (head_ctx == ID);
+      wire checked = check_wr && (check_ctx == ID);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -288,6 +289,11 @@ module ogc_comb_table (
 
           if (claimed) begin
             busy_reg[ctx] <= 1'b1;
+          end
+
+          // Show the checked fields while the job runs
+          if (checked) begin
+            valid_reg[ctx] <= 1'b1;
           end
 
           if (ended) begin
