@@ -29,37 +29,6 @@ both meeting 320 MHz at the slow corner before placement (``make synth``).
 Every unit is within its allocation (see the unit interfaces, section
 "Area").
 
-Failing tests
--------------
-
-``test-top-adapt-comb-busy`` fails because a first transmission does not
-show its fields while it runs. The interface specification (Soft combining)
-says that ``COMB_CTX_STATE`` shows the job's N, E, segmented flag, ``SCALE``
-and transmission count from the moment its context check passes, while the
-context is still busy.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Job
-     - Expected from the first LLR read to the payload write
-     - Seen
-   * - ``busy_tx1``: decode, A = 40, E = 200, L = 1, ``ADAPT``,
-       ``COMB_OP`` = 1 on context 12, free before the job
-     - ``0x00C81803`` (valid, busy, log2 N = 8, count 1, E = 200)
-     - ``0x00000002`` at all 71 reads, and ``0x00C81801`` after the record
-       as expected
-   * - ``busy_seg_tx1``: segmented decode, A = 400, E = 2,000, L = 1,
-       ``ADAPT``, ``COMB_OP`` = 1 on context 30, free before the job
-     - ``0x07D01A07`` (valid, busy, segmented, log2 N = 10, count 1,
-       E = 2,000)
-     - ``0x00000002`` at all 526 reads
-
-The accumulates of the same test show their fields, count and previous tick
-while they run. Only first transmissions on free contexts under ``ADAPT``
-were read this way. No test reads the fields of a first transmission without
-``ADAPT``, or one that overwrites a valid context, while it runs.
-
 Features not yet built
 ----------------------
 
@@ -259,6 +228,15 @@ Weaknesses
        ``dec_job_adapt`` open, so no proof covers the retry. The sequencer's
        retry rules are checked by the assertions of ``ogc_seq_chk`` in
        simulation only.
+   * - Context fields of a first transmission while it runs
+     - A first transmission on a free context showed only its busy bit in
+       ``COMB_CTX_STATE`` until its record, because the context became
+       valid only when its job ended. ``test-top-adapt-comb-busy`` found it,
+       and the context table now marks the context valid when its check
+       writes the fields. The test reads first transmissions on free
+       contexts under ``ADAPT`` only. No test reads a first transmission
+       without ``ADAPT``, or one that overwrites a valid context, while it
+       runs.
    * - Races hit by chance
      - ``test-top-queue-word`` and ``test-top-queue-counters`` meet an abort
        and a fetch on one RAM word, and counter events in one cycle, by
