@@ -149,7 +149,7 @@ m50 were copied into the table.
    * - Result
      - Rows
    * - killed
-     - 43
+     - 45
    * - equivalent (eqy)
      - 2 (m03, m14)
    * - survived, waived
@@ -176,6 +176,10 @@ of the top-L filter and the slot assignment that changed when the run-time L
 mask moved into the filter's output register, one in control logic and one
 in the datapath. Both were killed by ``test-prune-l8`` in a run of those two
 rows alone.
+
+Rows m53 and m54 were drawn with ``--since d665d76 --add 2`` over the lines
+that mark a checked context valid in ``ogc_comb_table``, and both were killed
+by ``test-comb``.
 
 Rows m05 and m25 name ``ogc_dma_wr_client.v`` and ``ogc_dma_rd_client.v``.
 Their lines moved there unchanged when the DMA engines were split at their
