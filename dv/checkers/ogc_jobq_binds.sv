@@ -15,3 +15,5 @@ bind ogc_jobq ogc_jobq_chk #(
 );
 
 bind ogc_regs ogc_regs_chk u_regs_chk (.*);
+
+bind ogc_jobq ogc_jobq_retry_chk u_jobq_retry_chk (.*);

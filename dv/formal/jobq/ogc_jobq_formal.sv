@@ -25,6 +25,8 @@ module ogc_jobq_formal #(
     input wire [1:0] desc_comb_op,
     input wire       desc_comb_ctx,
     input wire       desc_bad,
+    input wire       desc_adapt,
+    input wire       desc_long,
     input wire       rd_data_last,
     input wire       rd_data_err,
     input wire       wr_cmd_ready,
@@ -37,6 +39,7 @@ module ogc_jobq_formal #(
     input wire                      dec_done_valid,
     input wire [    `OGC_JOB_W-1:0] dec_done_id,
     input wire [ `OGC_STATUS_W-1:0] dec_done_status,
+    input wire [                1:0] dec_done_retry,
     input wire [`OGC_COMB_CTXS-1:0] comb_busy,
     input wire                      enc_job_ready,
     input wire                      enc_done_valid,
@@ -99,12 +102,23 @@ module ogc_jobq_formal #(
   wire [1:0] beat_in_desc = beat_reg[1:0];
 
   // Descriptor beats from a few free fields. A = 32 and E = 200 pass every
-  // opcode's checks, E = 0 fails them all. The tag and the input address
-  // carry the slot, so records and dispatched jobs name their descriptor.
-  wire [`OGC_A_W-1:0] desc_a = `OGC_A_W'd32;
-  wire [`OGC_E_W-1:0] desc_e = desc_bad ? `OGC_E_W'd0 : `OGC_E_W'd200;
+  // opcode's checks, E = 0 fails them all. A long descriptor (A = 360,
+  // E = 1,088) is a valid segmented decode and an invalid encode. The tag and
+  // the input address carry the slot, so records and dispatched jobs name
+  // their descriptor.
+  wire [`OGC_A_W-1:0] desc_a = desc_long ? `OGC_A_W'd360 : `OGC_A_W'd32;
+  wire [`OGC_E_W-1:0] desc_e = desc_bad ? `OGC_E_W'd0 : desc_long ? `OGC_E_W'd1088 : `OGC_E_W'd200;
   wire [31:0] desc_word0 = {
-    11'd0, 4'd0, desc_comb_ctx, 2'd0, desc_comb_op, 6'd0, desc_log2l, 2'd0, desc_opcode
+    11'd0,
+    4'd0,
+    desc_comb_ctx,
+    2'd0,
+    desc_comb_op,
+    desc_adapt,
+    5'd0,
+    desc_log2l,
+    2'd0,
+    desc_opcode
   };
   wire [31:0] desc_tag = {28'd0, 1'b1, beat_slot};
   wire [31:0] desc_word2 = {2'd0, desc_e, 5'd0, desc_a};
@@ -133,6 +147,8 @@ module ogc_jobq_formal #(
   wire wr_data_last;
   wire dec_job_valid;
   wire [JOB_W-1:0] dec_job_id;
+  wire dec_job_seg;
+  wire dec_job_adapt;
   wire [1:0] dec_job_comb_op;
   wire [4:0] dec_job_comb_ctx;
   wire [AW-1:0] dec_job_in_addr;
@@ -203,13 +219,13 @@ module ogc_jobq_formal #(
       .dec_job_id      (dec_job_id),
       .dec_job_a       (),
       .dec_job_e       (),
-      .dec_job_seg     (),
+      .dec_job_seg     (dec_job_seg),
       .dec_job_k       (),
       .dec_job_npc     (),
       .dec_job_log2l   (),
       .dec_job_ibil    (),
       .dec_job_scale   (),
-      .dec_job_adapt   (),
+      .dec_job_adapt   (dec_job_adapt),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
@@ -220,7 +236,7 @@ module ogc_jobq_formal #(
       .dec_done_status (dec_done_status),
       .dec_done_crc    (2'd0),
       .dec_done_seg    (1'b0),
-      .dec_done_retry  (2'd0),
+      .dec_done_retry  (dec_done_retry),
       .dec_done_cycles (32'd0),
       .dec_abort_valid (dec_abort_valid),
       .dec_abort_id    (dec_abort_id),
@@ -251,6 +267,9 @@ module ogc_jobq_formal #(
   wire [`OGC_STATUS_W-1:0] record_status = wr_data[48+:`OGC_STATUS_W];
   wire record_aborted = record && (record_status == `OGC_ST_ABORTED);
   wire [2:0] record_slot = {record_ring[0], record_index[1:0]};
+  wire [1:0] record_retry = {wr_data[32+`OGC_C1_RETRY1], wr_data[32+`OGC_C1_RETRY0]};
+  wire record_keeps_flags = record_status == `OGC_ST_OK || record_status == `OGC_ST_CRC_FAIL ||
+      record_status == `OGC_ST_WRITE_ERR;
 
   // Software ring state: producer, and the next index whose record is due
   reg [SIZE_W-1:0] prod_reg[0:USED_RINGS-1];
@@ -327,6 +346,14 @@ module ogc_jobq_formal #(
   reg [SLOTS-1:0] dispatched_reg;
   reg [SLOTS-1:0] answered_reg;
   wire commit_beat = read_beat && beat_in_desc == 2'd2;
+
+  // Retry state of every slot: whether its descriptor is a decode with
+  // ADAPT, the ADAPT and segmented flags its decode was dispatched with, and
+  // the retry flags of its engine answer (0 for an encode)
+  reg [SLOTS-1:0] adaptive_reg;
+  reg [SLOTS-1:0] job_adapt_reg;
+  reg [SLOTS-1:0] job_seg_reg;
+  reg [1:0] answer_retry_reg[0:SLOTS-1];
 
   // Abort bookkeeping
   reg abort_pending_reg;
@@ -420,6 +447,14 @@ module ogc_jobq_formal #(
     if (enc_wait_reg) begin
       assume (enc_done_valid && enc_done_id == enc_wait_id_reg &&
               enc_done_status == enc_wait_status_reg);
+    end
+
+    // The decoder retries only a job it took with ADAPT, and the second
+    // codeword only of a segmented one. Its flags are free otherwise, with
+    // every status.
+    if (dec_done_valid && dec_done_retry[0]) assume (job_adapt_reg[dec_done_slot]);
+    if (dec_done_valid && dec_done_retry[1]) begin
+      assume (job_adapt_reg[dec_done_slot] && job_seg_reg[dec_done_slot]);
     end
   end
 
@@ -583,6 +618,27 @@ module ogc_jobq_formal #(
     end
   end
 
+  // Follow the retry flags of every slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adaptive_reg  <= {SLOTS{1'b0}};
+      job_adapt_reg <= {SLOTS{1'b0}};
+      job_seg_reg   <= {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) answer_retry_reg[i] <= 2'd0;
+    end else begin
+      if (read_beat && beat_in_desc == 2'd0) begin
+        adaptive_reg[beat_slot] <= desc_adapt && {2'd0, desc_opcode} == `OGC_OP_DECODE;
+      end
+      if (dec_accept) begin
+        job_adapt_reg[dec_job_slot] <= dec_job_adapt;
+        job_seg_reg[dec_job_slot]   <= dec_job_seg;
+      end
+      if (dec_done) answer_retry_reg[dec_done_slot] <= dec_done_retry;
+      if (enc_done) answer_retry_reg[enc_done_slot] <= 2'd0;
+      if (record && record_ring < USED_RINGS) answer_retry_reg[record_slot] <= 2'd0;
+    end
+  end
+
   // Follow the abort request and what the records say of its job
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -646,16 +702,27 @@ module ogc_jobq_formal #(
     assume (abort_req_index < 4);
   end
 
-  // Reach marks: two records per ring and an ABORTED record of each kind
+  // The decoder gives ABORTED with its retry flags 0, so a retried job
+  // recorded ABORTED here was answered OK
+  always @* begin
+    if (dec_done_valid && dec_done_status == `OGC_ST_ABORTED) assume (dec_done_retry == 2'd0);
+  end
+
+  // Reach marks: two records per ring, an ABORTED record of each kind, a
+  // record with both retry flags and a retried job recorded ABORTED
   reg [1:0] records_reg[0:USED_RINGS-1];
   reg aborted_waiting_reg;
   reg aborted_running_reg;
+  reg retry_both_reg;
+  reg retry_aborted_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (r = 0; r < USED_RINGS; r = r + 1) records_reg[r] <= 2'd0;
       aborted_waiting_reg <= 1'b0;
       aborted_running_reg <= 1'b0;
+      retry_both_reg <= 1'b0;
+      retry_aborted_reg <= 1'b0;
     end else begin
       if (record && record_ring < USED_RINGS && records_reg[record_ring[0]] != 2'd3) begin
         records_reg[record_ring[0]] <= records_reg[record_ring[0]] + 1'b1;
@@ -666,6 +733,12 @@ module ogc_jobq_formal #(
       if (record_aborted && found_running_reg[record_slot]) begin
         aborted_running_reg <= 1'b1;
       end
+      if (record && record_keeps_flags && record_retry == 2'b11) begin
+        retry_both_reg <= 1'b1;
+      end
+      if (record_aborted && answer_retry_reg[record_slot] != 2'd0 && record_retry == 2'd0) begin
+        retry_aborted_reg <= 1'b1;
+      end
     end
   end
 
@@ -675,6 +748,8 @@ module ogc_jobq_formal #(
     if (started_reg && rst_n) begin
       c_two_per_ring_both_aborts :
       cover (two_per_ring && aborted_waiting_reg && aborted_running_reg);
+      c_retry_both : cover (retry_both_reg);
+      c_retry_aborted : cover (retry_aborted_reg);
     end
   end
 `endif
@@ -745,6 +820,26 @@ module ogc_jobq_formal #(
         a_not_found_untouched : assert (!abort_recorded_unflagged_reg);
         a_not_found_untouched_now :
         assert (!(abort_hits_record && record_aborted && !found_reg[record_slot]));
+      end
+
+      // Decodes get the ADAPT bit of their own descriptor
+      if (dec_accept) begin
+        a_dec_adapt : assert (dec_job_adapt == adaptive_reg[dec_job_slot]);
+      end
+
+      // A record whose status keeps flags carries the retry flags of its own
+      // job's engine answer, and any other record carries them 0
+      if (record && record_keeps_flags) begin
+        a_retry_answered : assert (answered_reg[record_slot]);
+        a_retry_kept : assert (record_retry == answer_retry_reg[record_slot]);
+      end
+      if (record && !record_keeps_flags) begin
+        a_retry_cleared : assert (record_retry == 2'd0);
+      end
+
+      // Only the record of a decode with ADAPT has a retry flag set
+      if (record && record_retry != 2'd0) begin
+        a_retry_adapt : assert (adaptive_reg[record_slot]);
       end
 
       // A decode claims only a context that no other job holds

@@ -9,13 +9,13 @@ cd "$here/../../.." || exit 1
 mkdir -p "$(dirname "$out_dir")"
 case $task in
   bmc) name=formal-jobq
-    what="one record per posted job in index order with its own tag, dispatch once, record after the engine's answer, bounded progress, abort reports, free contexts claimed" ;;
+    what="one record per posted job in index order with its own tag, dispatch once, record after the engine's answer, bounded progress, abort reports, free contexts claimed, each job's own ADAPT and retry flags" ;;
   found) name=formal-jobq-found
     what="a job whose abort was found completes ABORTED" ;;
   deep) name=formal-jobq-deep
     what="bounded progress of answered jobs, with memory bounded and without" ;;
   cover) name=formal-jobq-cover
-    what="two records per ring and ABORTED records of a waiting and a running job reached in one trace" ;;
+    what="two records per ring and ABORTED records of a waiting and a running job in one trace, a record with both retry flags, and retry flags cleared by an abort" ;;
   *) echo "FAIL formal-jobq: unknown task '$task'"; exit 1 ;;
 esac
 depth=$(sed -n "s/^$task: depth *//p" "$here/jobq.sby")
