@@ -154,13 +154,14 @@ Weaknesses
        of two rings and both kinds of abort in 40 cycles, but only for one
        sequence of posts (two jobs per ring right after reset) with memory
        and engines answering within bounds. A full table, a wrapped ring, a
-       full completion ring and rings 2 and 3 are not reached. Progress is
-       proved only from an engine's answer to the record, so a job lost
-       before any engine takes it, or a dropped job whose record never
-       leaves, is caught only by the testbenches, which wait for every
-       record under a cycle watchdog. ``formal-comb-owner`` is unbounded but
-       uses 4 of the 32 contexts and no accumulate checks, and does not
-       prove that every context end is applied. The bound for the context
+       full completion ring and rings 2 and 3 are not reached. The decoder's
+       retry flags are free, but its CRC flags, ``SEG`` and cycle count are
+       tied to 0. Progress is proved only from an engine's answer to the
+       record, so a job lost before any engine takes it, or a dropped job
+       whose record never leaves, is caught only by the testbenches, which
+       wait for every record under a cycle watchdog. ``formal-comb-owner``
+       is unbounded but uses 4 of the 32 contexts and no accumulate checks,
+       and does not prove that every context end is applied. The bound for the context
        ends did not finish under abc ``pdr``. ``ogc_comb_owner_chk`` covers
        it at full size in every test.
    * - Expected values of the combining unit test
@@ -214,8 +215,16 @@ Weaknesses
        first passes by choosing the noise draws (``want=``) of 2 of its 8
        inputs, not by the SNR alone.
    * - Proofs and adaptive list size
-     - The job-queue proofs tie the engines' retry flags to 0 and leave
-       ``dec_job_adapt`` open, so no proof covers the retry. The sequencer's
+     - ``formal-jobq`` and ``formal-jobq-deep`` drive the decoder's retry
+       flags from free inputs and prove, within their bounds, that a
+       decode is offered with its own descriptor's ``ADAPT``, that a record
+       keeps its own job's retry flags with ``OK``, ``CRC_FAIL`` and
+       ``WRITE_ERR`` and carries them 0 with every other status, and that
+       only a decode with ``ADAPT`` has one set. They assume that the
+       decoder sets a retry flag only for a job taken with ``ADAPT``, and
+       ``RETRY1`` only for a segmented one. The engines' CRC flags, ``SEG``
+       and cycle count are still tied to 0, so no proof covers their
+       masking, which the unit and top-level tests check. The sequencer's
        retry rules are checked by the assertions of ``ogc_seq_chk`` in
        simulation only.
    * - Races hit by chance

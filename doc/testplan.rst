@@ -1108,9 +1108,11 @@ one ``make formal`` on a shared machine with simulations running beside it,
 assumptions written in that harness, and a script ``run.sh`` that prints its
 verdict. The same properties are written as concurrent assertions in the
 bound checkers, so every simulation checks them at full size. The times of
-the four job-queue targets come from a later run of just those targets
-(``make -j3``), 4 minutes 12 seconds in all, 7 minutes 4 seconds of
-processor time.
+the four job-queue targets come from runs of each target alone on this
+revision, at most two at a time, while the machine was loaded with other
+work (load average 5 to 20 on 8 cores), so they vary by up to a fifth from
+run to run. Before the retry flags were freed, the same targets took 51 to
+60 s, 23 s, 349 s and 136 s on that machine at that time.
 
 .. list-table::
    :header-rows: 1
@@ -1134,33 +1136,42 @@ processor time.
        job that has not completed normally, and not found leaves an
        ``ABORTED`` record to no job. Every abort request ends with one
        report. A decode is dispatched on a combining context only while the
-       context is not busy.
+       context is not busy. A decode is offered with the ``ADAPT`` bit of
+       its own descriptor. A record whose status is ``OK``, ``CRC_FAIL`` or
+       ``WRITE_ERR`` carries the retry flags of its own job's engine answer,
+       any other record carries ``RETRY0`` and ``RETRY1`` 0, and only the
+       record of a decode with ``ADAPT`` has one set.
      - ``ogc_jobq`` with its 16-entry table, rings 0 and 1 of 4 entries,
        a completion ring of 4 records, ``ABORT_INDEX_W`` = 2; abc ``bmc3``
-     - Bounded, 20 cycles from reset. 45 s
+     - Bounded, 20 cycles from reset. 82 s
    * - ``formal-jobq-found``
      - A job whose abort was reported found leaves one record, and it is
        ``ABORTED``, also when its descriptor read then fails. It runs as a
        separate check, so that a failure of it leaves the other properties
        checked.
      - As ``formal-jobq``
-     - Bounded, 20 cycles from reset. 18 s
+     - Bounded, 20 cycles from reset. 31 s
    * - ``formal-jobq-deep``
      - Every property of ``formal-jobq`` and ``formal-jobq-found``, and
        with record writes answered within the bounds below, the record of
        an answered oldest job leaves within 20 cycles.
      - As ``formal-jobq``, in the narrowed environment below; abc ``bmc3``
-     - Bounded, 40 cycles from reset. 251 s
+     - Bounded, 40 cycles from reset. 566 s and 594 s in two runs
    * - ``formal-jobq-cover``
      - One trace that holds two records on each ring, an ``ABORTED``
        record of a job whose abort was found while it waited and that no
        engine ever took, and one of a job whose abort was found while an
-       engine held it (``c_two_per_ring_both_aborts``). It must be reached
+       engine held it (``c_two_per_ring_both_aborts``). Two more covers
+       reach a record with ``RETRY0`` and ``RETRY1`` set (``c_retry_both``)
+       and an ``ABORTED`` record, with both flags 0, of a job that the
+       decoder answered ``OK`` with a retry flag set (``c_retry_aborted``).
+       Each must be reached
        within 40 cycles, which shows that the depth of ``formal-jobq-deep``
        holds these sequences.
      - As ``formal-jobq-deep``, further narrowed; cover mode with btor
        ``btormc``, searched at step 39 only
-     - Reached at step 39 of 40. 105 s
+     - Each reached at step 39 of 40. 353 s, about 110 s per cover,
+       because the solver searches for each cover alone
    * - ``formal-comb-owner``
      - A context is busy exactly while one job holds it, from the cycle
        after its claim until its end is applied, and an end is applied
@@ -1176,15 +1187,26 @@ slot of each ring empty, does not post on a ring while an abort of that ring
 is in progress, and moves ``CQ_CONS`` freely. Memory answers descriptor reads
 in order with four beats per descriptor and answers only records that have
 both their command and their data. A descriptor is built from free opcode,
-list size, combining fields and one bit that makes it valid (A = 32, E = 200)
-or invalid (E = 0). Its tag and its input address carry its ring and index,
-so that the harness knows every record and every dispatched job by its
-descriptor. Ring 1 starts at 0x100, so a read address names its ring. With
+list size, ``ADAPT``, combining fields, one bit that makes it invalid (E = 0)
+and one that makes it long. A short descriptor (A = 32, E = 200) passes the
+checks of every opcode. A long one (A = 360, E = 1,088) is a valid segmented
+decode and an invalid encode. Its tag and its input address carry its ring
+and index, so that the harness knows every record and every dispatched job
+by its descriptor. Ring 1 starts at 0x100, so a read address names its ring. With
 ``ABORT_INDEX_W`` = 2 the abort-bit sweep after reset takes 2 cycles instead
 of 32.
 Engines return only jobs they hold and say ``ABORTED`` only after an abort of
 that job, and a context turns busy only in the cycle after a claim. Errors on
-reads and on record writes are free.
+reads and on record writes are free. The decoder's retry flags are free with
+every status, except that it sets one only for a job that it took with
+``dec_job_adapt`` set, and ``RETRY1`` only for one that it took with
+``dec_job_seg`` set (the unit interfaces, Adaptive retry). The harness does
+not assume that the first pass ran below ``MAX_L``, nor that a status other
+than ``OK``, ``CRC_FAIL`` and ``WRITE_ERR`` comes with the flags 0, so the
+proof also covers the masking of flags that the decoder should not send.
+``ogc_seq_chk`` checks the decoder's side in simulation (``a_retry_cause``,
+``a_retry_flags_status``, ``a_retry_flags_seg``). The engines' CRC flags,
+``SEG`` and cycle count are still tied to 0.
 
 ``ogc_jobq_progress_chk`` carries the job-queue properties that
 ``ogc_jobq_chk`` lacks as concurrent assertions at full size: dispatch at
@@ -1193,6 +1215,13 @@ only after the engine's answer, and the progress bound with all four rings
 (16 cycles in which the writer does not wait). It is bound to ``ogc_jobq``
 in the unit and top-level testbenches. With its bound set to 0, ``a_progress``
 fired in ``test-jobq`` and ``test-top-zero``, which shows that both run it.
+``ogc_jobq_retry_chk``, bound to ``ogc_jobq`` in the same testbenches,
+carries the retry properties of ``formal-jobq`` at full size, with each job
+named by its table entry instead of its ring slot. ``a_retry_adapt`` holds
+only while the engine sets retry flags for ``ADAPT`` jobs alone, as the
+decoder contract says and the unit test's engine model does. That model
+sends the flags with every status but ``ABORTED``, and ``RETRY1`` for
+one-codeword jobs too, so that the masking is seen.
 
 A wide check of this kind grows too hard for the solver beyond about 20
 cycles, where each added cycle roughly doubles the solver time, while the
@@ -1211,13 +1240,15 @@ instead. These assumptions are written as ``assume`` statements under
   and no record write fails.
 * Engines take every offered job at once and, while they hold jobs, answer
   one within 6 cycles of their previous answer, with ``OK``, or ``ABORTED``
-  after an abort of that job.
-* Descriptors keep free opcode and validity but use no combining context and
-  L = 1.
+  after an abort of that job. The decoder's retry flags stay as free as in
+  ``formal-jobq``.
+* Descriptors keep free opcode, validity, length and ``ADAPT`` but use no
+  combining context and L = 1.
 
 ``formal-jobq-cover`` narrows this once more (memory answering at once
-without errors, abort indices within the ring), so that every trace it finds
-is also a trace of ``formal-jobq-deep``. Its marks stay set once reached, so
+without errors, abort indices within the ring, and the decoder answering
+``ABORTED`` with its retry flags 0), so that every trace it finds is also a
+trace of ``formal-jobq-deep``. Its marks stay set once reached, so
 the search looks at the last step only, which saves the solver the proof
 that the earlier steps cannot reach them.
 
@@ -1256,7 +1287,10 @@ of the mutant table. The second and third job-queue bugs were run before
 that failed is in ``formal-jobq``. In simulation the same kind of bug fires a
 checker assertion. ``a_found_aborted`` fires in ``test-jobq`` with an abort
 that does not flag its job, and ``a_held_busy`` fires in ``test-comb`` with a
-claim that does not set busy.
+claim that does not set busy. The three retry bugs below fire
+``a_retry_cleared``, ``a_retry_kept`` and ``a_dec_adapt`` (with
+``a_retry_adapt``) of ``ogc_jobq_retry_chk`` in ``test-jobq``, and the
+swapped flags fire ``a_retry_kept`` in ``test-top-adapt`` as well.
 
 .. list-table::
    :header-rows: 1
@@ -1276,6 +1310,17 @@ claim that does not set busy.
      - ``ogc_jobq_dispatch``: a decode is offered without looking at its
        context's busy bit
      - Fails, a second job claims a busy context
+   * - ``formal-jobq``
+     - ``ogc_jobq_cpl``: a record keeps the engine's flags after its abort
+       was found
+     - Fails, ``a_retry_cleared`` at cycle 18 (47 s)
+   * - ``formal-jobq``
+     - ``ogc_jobq_cpl``: ``RETRY0`` and ``RETRY1`` swapped in the record
+     - Fails, ``a_retry_kept`` at cycle 18 (47 s)
+   * - ``formal-jobq``
+     - ``ogc_jobq_dispatch``: ``dec_job_adapt`` taken from the descriptor
+       store bit below ``ADAPT``
+     - Fails, ``a_dec_adapt`` at cycle 13 (26 s)
    * - ``formal-jobq-deep``
      - ``ogc_jobq``: a decode answered ``OK`` leaves its entry active, so
        its record never leaves
