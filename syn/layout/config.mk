@@ -30,30 +30,24 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the floorplan
-# The default build's final netlist left 69 violations at 40 % and 3 at 38 %,
-# all at pins of a DMA write-buffer macro (see the known issues).
-# The small build gets more empty core. At 40 % the router left six
-# violations at two pins of a DMA write-buffer macro, which it entered from
-# an M5 track inside the macro. With the netlists of adaptive list size it
-# left three at one such pin at 35 % and again at 33 %, and at 31 % it routes
-# clean.
+# Both builds also routed clean two points above these settings (44 % and
+# 39 %), so that a later netlist has some margin before routing fails.
 ifeq ($(FLOW_VARIANT),small)
-export CORE_UTILIZATION ?= 31
+export CORE_UTILIZATION ?= 37
 else
-export CORE_UTILIZATION ?= 38
+export CORE_UTILIZATION ?= 42
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
-# Align the pin column of every macro between M5 tracks
+# Align and guard the pin column of every macro
 # The RAM macros have their signal pins on M4 along one edge, each 24 nm short
-# of an M4 power pin of the macro. Where an M5 track crossed that column, the
-# router dropped a via into each pin, padded it with M4 toward the power pins
-# and left a violation at nearly every pin of the macro. The hook moves each
-# macro by less than one track after macro placement, so that its pins are
-# entered on M4 from outside the macro.
+# of an M4 power pin of the macro, and no obstruction above M4. The hook moves
+# each macro by less than one M5 track so that no track crosses its pins, and
+# blocks M5 for two tracks inside the pin column, so that every pin is entered
+# on M4 from outside the macro.
 export POST_MACRO_PLACE_TCL = $(LAYOUT_HOME)/macro_snap.tcl
 
 # Repair every failing end
