@@ -8,20 +8,9 @@ known weakness, with its reason. Failing tests listed here are named in
 Missed targets
 --------------
 
-``make pnr`` does not pass on the default build. The router leaves 3
-violations (a short to VDD, a metal spacing and an end-of-line spacing) at
-one M4 pin of a DMA write-buffer macro (``u_dma/u_wr/u_buf``), the same kind
-of fault that the macro-placement hook below addresses. This is the best of
-two settings on this revision's netlist: 69 violations at 40 % core
-utilization and 3 at 38 %, which is the setting now. Because of these faults
-the flow's extraction stops before the final report, so the default build
-has no routed netlist, no slack after layout and no equivalence check of a
-routed netlist on this revision. Its synthesized netlist passes the
-equivalence check, the top-level test and the reset from unknown values
-(``make signoff-equiv-synth-default``, ``signoff-gate-default``,
-``signoff-reset-default``). The small build routes clean at 31 % (``make
-pnr-small``), after 3 violations at 35 % and at 33 % on netlists of this
-work.
+No target is missed on this revision. Both builds lay out clean and pass
+sign-off (``make pnr``, ``make signoff``), see the synthesis guide, section
+Layout.
 
 The block's own targets are met. The default build synthesizes to 102,129
 standard cells (under 150,000) and the small build to 56,897 (under 80,000),
@@ -88,19 +77,16 @@ Weaknesses
        DRC run on the layout. The GDS has not been run through the flow's
        KLayout DRC deck, and no LVS has been run.
    * - Macro placement in layout
-     - The flow's macro placer may put two macros with their pin edges facing
-       across a narrow channel, or a macro's pin column under an M5 track,
-       and the router cannot always clear either. The hook
-       ``syn/layout/macro_snap.tcl`` moves every RAM macro so that no M5
-       track crosses its column of M4 pins. That rule was drawn from the
-       routed layouts of this design, not from a rule of the platform. Of
-       six write- and read-buffer macros (``fakeregfile_128x64``) whose pins
-       an M5 track crossed, three were left with a violation at nearly every
-       pin and three routed clean. With the hook the small build still left
-       six violations at 40 % core utilization, where the router entered two
-       pins by a via on the M5 track just inside the macro, and it routes
-       clean at 35 %, which is its setting. A later netlist can meet such a
-       case again, and ``make pnr`` then fails on the DRC count.
+     - The RAM macros have no obstruction above their M4 pins, and the
+       router reached pins by vias that shorted to the macros' own power
+       pins. The hook ``syn/layout/macro_snap.tcl`` moves every RAM macro so
+       that no M5 track crosses its pin column and blocks M5 for two tracks
+       inside the column, so that pins are entered on M4 from outside. That
+       rule was drawn from the routed layouts of this design, not from a
+       rule of the platform. Both builds routed clean at their settings and
+       at two points above (44 % default, 39 % small), but the flow's macro
+       placer can still put two macros with their pin edges facing across a
+       narrow channel, which no run of this revision showed.
    * - Descriptor reads after a fatal error
      - A descriptor read requested before a completion-record write is
        answered with an error can still start on the master port after the
