@@ -7,9 +7,11 @@ module ogc_cover_seq (
     input wire                    rst_n,
     input wire                    dec_job_valid,
     input wire                    dec_job_ready,
+    input wire [ `OGC_JOB_W-1:0]  dec_job_id,
     input wire [  `OGC_A_W-1:0]   dec_job_a,
     input wire [  `OGC_E_W-1:0]   dec_job_e,
     input wire                    dec_job_seg,
+    input wire                    dec_job_adapt,
     input wire [           1:0]   dec_job_comb_op,
     input wire                    dec_abort_valid,
     input wire [ `OGC_JOB_W-1:0]  dec_abort_id,
@@ -150,6 +152,31 @@ module ogc_cover_seq (
   cp_seq_abort_retry_first: cover property (abort_be && be_state == BE_DEC && retry_armed);
   cp_seq_abort_retry_restart: cover property (abort_be && be_state == BE_STOP);
   cp_seq_abort_retry_second: cover property (abort_be && be_state == BE_DEC && second_pass);
+
+  // Mark adaptive accumulates by job entry at acceptance
+  localparam JOBS = 1 << `OGC_JOB_W;
+  reg [JOBS-1:0] adapt_acc_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adapt_acc_reg <= {JOBS{1'b0}};
+    end else if (accept) begin
+      adapt_acc_reg[dec_job_id] <= dec_job_adapt && dec_job_comb_op == `OGC_COMB_ACC;
+    end
+  end
+
+  // Abort of a retried segmented codeword, and of an adaptive accumulate past its failing first verdict
+  wire abort_restart = abort_be && be_state == BE_STOP;
+  wire abort_second = abort_be && be_state == BE_DEC && second_pass;
+  wire abort_seg_restart0 = abort_restart && be_seg && !be_cw;
+  wire abort_seg_restart1 = abort_restart && be_seg && be_cw;
+  wire abort_seg_second0 = abort_second && be_seg && !be_cw;
+  wire abort_seg_second1 = abort_second && be_seg && be_cw;
+  wire abort_acc_wait = (abort_restart || abort_second) && adapt_acc_reg[be_job_id];
+  cp_seq_abort_retry_seg_restart0: cover property (abort_seg_restart0);
+  cp_seq_abort_retry_seg_restart1: cover property (abort_seg_restart1);
+  cp_seq_abort_retry_seg_second0: cover property (abort_seg_second0);
+  cp_seq_abort_retry_seg_second1: cover property (abort_seg_second1);
+  cp_seq_abort_retry_acc_wait: cover property (abort_acc_wait);
 
 endmodule
 
