@@ -31,6 +31,7 @@
   int     sw_b_where[16][$];
   int     sw_w_ahead = 0;
   logic [31:0] sw_records[$];
+  logic [31:0] sw_cycles[$];
 
   function automatic string sw_place_name(int where);
     case (where)
@@ -111,7 +112,10 @@
       end
       if (m_axi_wvalid && m_axi_wready && m_axi_wlast) begin
         if (sw_aw_where.size() > 0) begin
-          if (sw_aw_where[0] == WH_CQ) sw_records.push_back(m_axi_wdata[63:32]);
+          if (sw_aw_where[0] == WH_CQ) begin
+            sw_records.push_back(m_axi_wdata[63:32]);
+            sw_cycles.push_back(m_axi_wdata[95:64]);
+          end
           sw_event(sw_aw_where.pop_front(), EV_LAST_DATA, 0);
         end else begin
           sw_w_ahead++;
@@ -299,6 +303,7 @@
     post_jobs(0, 1);
     sw_wait_done("ring padding");
     while (sw_records.size() > records) void'(sw_records.pop_back());
+    while (sw_cycles.size() > records) void'(sw_cycles.pop_back());
   endtask
 
   // One run of the job list on ring 0 with one doorbell. Job `target` is aborted `offset` cycles after the
@@ -334,6 +339,7 @@
     axil_write(`OGC_REG_IRQ_STATUS, 32'h40);
     sw_apply_slow(insts);
     sw_records.delete();
+    sw_cycles.delete();
 
     // Doorbell, then the abort at its offset
     post_jobs(0, defs.size());
@@ -579,6 +585,14 @@
         test_abort_adapt();
         return;
       end
+      "adapt_seg": begin
+        test_abort_adapt_seg();
+        return;
+      end
+      "adapt_comb": begin
+        test_abort_adapt_comb();
+        return;
+      end
       default: ;
     endcase
 
@@ -708,7 +722,12 @@
   localparam int SQ_RETRY_FIRST = 15;
   localparam int SQ_RETRY_RESTART = 16;
   localparam int SQ_RETRY_SECOND = 17;
-  localparam int SQ_COUNT = 18;
+  localparam int SQ_SEG_RESTART0 = 18;
+  localparam int SQ_SEG_RESTART1 = 19;
+  localparam int SQ_SEG_SECOND0 = 20;
+  localparam int SQ_SEG_SECOND1 = 21;
+  localparam int SQ_ACC_WAIT = 22;
+  localparam int SQ_COUNT = 23;
 
   int sq_hits[SQ_COUNT];
 
@@ -731,6 +750,11 @@
       SQ_RETRY_FIRST: return "cp_seq_abort_retry_first";
       SQ_RETRY_RESTART: return "cp_seq_abort_retry_restart";
       SQ_RETRY_SECOND: return "cp_seq_abort_retry_second";
+      SQ_SEG_RESTART0: return "cp_seq_abort_retry_seg_restart0";
+      SQ_SEG_RESTART1: return "cp_seq_abort_retry_seg_restart1";
+      SQ_SEG_SECOND0: return "cp_seq_abort_retry_seg_second0";
+      SQ_SEG_SECOND1: return "cp_seq_abort_retry_seg_second1";
+      SQ_ACC_WAIT: return "cp_seq_abort_retry_acc_wait";
       default: return "cp_comb_prefetch_beside_enc";
     endcase
   endfunction
@@ -764,6 +788,11 @@
       if (u_dut.u_seq.u_cover_seq.abort_be && u_dut.u_seq.u_cover_seq.be_state == 3'd1 &&
           u_dut.u_seq.u_cover_seq.second_pass)
         sq_hits[SQ_RETRY_SECOND]++;
+      if (u_dut.u_seq.u_cover_seq.abort_seg_restart0) sq_hits[SQ_SEG_RESTART0]++;
+      if (u_dut.u_seq.u_cover_seq.abort_seg_restart1) sq_hits[SQ_SEG_RESTART1]++;
+      if (u_dut.u_seq.u_cover_seq.abort_seg_second0) sq_hits[SQ_SEG_SECOND0]++;
+      if (u_dut.u_seq.u_cover_seq.abort_seg_second1) sq_hits[SQ_SEG_SECOND1]++;
+      if (u_dut.u_seq.u_cover_seq.abort_acc_wait) sq_hits[SQ_ACC_WAIT]++;
     end
   end
 `endif
@@ -1053,6 +1082,7 @@
       refresh_cons(1);
       sw_ctx = ctx;
       sw_records.delete();
+      sw_cycles.delete();
       u_mem.written.delete();
       u_mem.log_writes = 1;
       make_instance(second, 0, inst_second);
@@ -1244,5 +1274,417 @@
     sq_report("adaptive abort sweep", aims);
     $display("[tb] adaptive abort sweep: %0d cycles", cycle - start_cycle);
     print_summary("abort sweep of the adaptive decodes");
+    check_status_counters();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Abort across a retried segmented decode and an adaptive accumulate
+  // ---------------------------------------------------------------------
+
+  // Offsets every step-th cycle from 1 to last, every cycle of each window, and every cycle within fine of a
+  // calibrated port event up to last
+  function automatic void sw_plan_offsets(longint last, int step, int fine, longint window_lo[$],
+                                          longint window_hi[$], ref longint offsets[$]);
+    bit want[longint];
+    for (longint o = 1; o <= last; o += step) want[o] = 1;
+    foreach (window_lo[k]) for (longint o = window_lo[k]; o <= window_hi[k]; o++) if (o >= 1) want[o] = 1;
+    for (int w = 1; w < WH_COUNT; w++)
+      for (int e = 0; e < EV_COUNT; e++)
+        if (ev_cal[w][e] >= 0)
+          for (longint o = ev_cal[w][e] - fine; o <= ev_cal[w][e] + fine; o++) if (o >= 1 && o <= last) want[o] = 1;
+    offsets.delete();
+    foreach (want[o]) offsets.push_back(o);
+  endfunction
+
+  // Log the cover points that one abort reached, if any
+  function automatic void sw_log_reached(string what, int counts[SQ_COUNT]);
+    for (int p = 0; p < SQ_COUNT; p++) begin
+      if (sq_hits[p] != counts[p]) begin
+        $display("[tb] %s: reached %s", what, sq_reached(counts));
+        return;
+      end
+    end
+  endfunction
+
+  // Phase of an offset against the ends of the phases
+  function automatic int sw_phase_of(longint offset, longint ends[$]);
+    int phase = 0;
+    while (phase < ends.size() && offset >= ends[phase]) phase++;
+    return phase;
+  endfunction
+
+  localparam int AS_COUNT = 10;
+
+  function automatic string as_name(int phase);
+    case (phase)
+      0: return "before the first codeword is read";
+      1: return "in the first codeword's first pass";
+      2: return "around the first codeword's failing verdict and restart";
+      3: return "in the first codeword's second pass";
+      4: return "between the codewords";
+      5: return "in the second codeword's first pass";
+      6: return "around the second codeword's failing verdict and restart";
+      7: return "in the second codeword's second pass and traceback";
+      8: return "during the result write";
+      default: return "after the result write";
+    endcase
+  endfunction
+
+  // Segmented ADAPT decode whose codewords both fail their first pass and pass at MAX_L, with a plain decode
+  // behind it on the same doorbell, aborted at a sweep of offsets. The restarts are where CNT_RETRY counts
+  // them in the calibration run, and the first codeword's final verdict is where LAST_DEC_CYCLES changes.
+  task automatic test_abort_adapt_seg();
+    int seg = sw_find_def("adapt_seg_swept");
+    int behind = sw_find_def("adapt_seg_behind");
+    int defs[$];
+    int step = 32;
+    int fine = 4;
+    int lead = 32;
+    int tolerance = 0;
+    int answer;
+    int found = 0;
+    int runs = 0;
+    int phase;
+    int phase_runs[AS_COUNT];
+    int phase_found[AS_COUNT];
+    int aims[$];
+    longint retry0;
+    longint retry1;
+    longint verdict0;
+    longint first_len;
+    longint last;
+    longint ends[$];
+    longint window_lo[$];
+    longint window_hi[$];
+    longint offsets[$];
+    longint start_cycle;
+    int counts[SQ_COUNT];
+    string what = "segmented adaptive decode";
+    void'($value$plusargs("sweep_step=%d", step));
+    void'($value$plusargs("sweep_fine=%d", fine));
+    void'($value$plusargs("sweep_before=%d", lead));
+    void'($value$plusargs("sweep_tolerance=%d", tolerance));
+    check(def_status[seg] == ST_OK && def_retry[seg] == 3,
+          $sformatf("%s: adapt_seg_swept must retry both codewords and pass (status %0d, RETRY %0d in the job file)",
+                    what, def_status[seg], def_retry[seg]));
+    check(def_status[behind] == ST_OK, $sformatf("%s: adapt_seg_behind must pass", what));
+    sw_setup();
+    start_cycle = cycle;
+    defs.push_back(seg);
+    defs.push_back(behind);
+
+    // Calibrate, polling CNT_RETRY and LAST_DEC_CYCLES
+    sw_poll = 1;
+    sw_poll_retry = 1;
+    sw_run(defs, 0, 0, -1, {what, ", calibration"}, answer);
+    sw_poll = 0;
+    sw_poll_retry = 0;
+    sw_print_calibration(what);
+    sq_check_records({what, ", calibration"}, 2);
+    check(sw_records.size() == 2 && sw_records[0][`OGC_C1_RETRY1:`OGC_C1_RETRY0] == 2'b11,
+          $sformatf("%s: the calibration record does not show both codewords retried", what));
+    check(sw_retry_at.size() == 2, $sformatf("%s: CNT_RETRY counted %0d second passes, expected 2", what,
+                                             sw_retry_at.size()));
+    check(sw_dec_at.size() >= 1, $sformatf("%s: LAST_DEC_CYCLES never changed in the calibration run", what));
+    if (sw_retry_at.size() != 2 || sw_dec_at.size() < 1) return;
+
+    // Both codewords are of one code, so their first passes take the same time
+    retry0 = sw_retry_at[0];
+    retry1 = sw_retry_at[1];
+    verdict0 = sw_dec_at[0];
+    first_len = sw_dec_value[0] - (verdict0 - retry0);
+    last = ev_cal[WH_CQ][EV_FIRST_B] + 32;
+    $display("[tb] %s: first codeword restarts by +%0d and ends by +%0d, second restarts by +%0d, first passes of about %0d cycles",
+             what, retry0, verdict0, retry1, first_len);
+    ends.push_back(ev_cal[WH_IN_B1][EV_LAST_DATA] + 1);
+    ends.push_back(retry0 - lead);
+    ends.push_back(retry0 + fine + 1);
+    ends.push_back(verdict0);
+    ends.push_back(retry1 - first_len);
+    ends.push_back(retry1 - lead);
+    ends.push_back(retry1 + fine + 1);
+    ends.push_back(ev_cal[WH_OUT_B][EV_FIRST_ADDR]);
+    ends.push_back(ev_cal[WH_OUT_B][EV_LAST_B] + 1);
+    for (int p = 1; p < ends.size(); p++)
+      check(ends[p] > ends[p-1], $sformatf("%s: the calibration puts the end of phase '%s' at +%0d, after the end of the next at +%0d",
+                                           what, as_name(p - 1), ends[p-1], ends[p]));
+
+    // Every step-th cycle, every cycle around each restart, and near every port event
+    window_lo.push_back(retry0 - lead);
+    window_hi.push_back(retry0 + fine);
+    window_lo.push_back(retry1 - lead);
+    window_hi.push_back(retry1 + fine);
+    sw_plan_offsets(last, step, fine, window_lo, window_hi, offsets);
+    $display("[tb] %s: %0d aborts from +1 to +%0d, every %0d cycles, every cycle from %0d before each restart to %0d after it and within %0d of a port event",
+             what, offsets.size(), last, step, lead, fine, fine);
+
+    for (int p = 0; p < AS_COUNT; p++) begin
+      phase_runs[p] = 0;
+      phase_found[p] = 0;
+    end
+    sw_drift_runs = 0;
+    sw_drift_max = 0;
+    foreach (offsets[i]) begin
+      counts = sq_hits;
+      sw_run(defs, 0, 0, offsets[i], $sformatf("%s, abort at +%0d", what, offsets[i]), answer);
+      sq_check_records($sformatf("%s, abort at +%0d", what, offsets[i]), 2);
+      sw_log_reached($sformatf("%s, abort at +%0d", what, offsets[i]), counts);
+      phase = sw_phase_of(offsets[i], ends);
+      phase_runs[phase]++;
+      runs++;
+      if (answer == 2) begin
+        found++;
+        phase_found[phase]++;
+        if (offsets[i] < ev_cal[WH_IN_B1][EV_FIRST_ADDR] && sw_cycles.size() > 0)
+          check(sw_cycles[0] == 0, $sformatf("%s, abort at +%0d: CYCLES %0d in the record of a job aborted before its input was read",
+                                             what, offsets[i], sw_cycles[0]));
+      end
+      if (runs % 50 == 0 || runs == offsets.size())
+        $display("[tb] %s: %0d of %0d aborts done, %0d found", what, runs, offsets.size(), found);
+    end
+    for (int p = 0; p < AS_COUNT; p++)
+      $display("[tb] %s: %0d aborts %s, %0d found", what, phase_runs[p], as_name(p), phase_found[p]);
+    for (int p = 1; p <= 7; p++) check(phase_found[p] > 0, $sformatf("%s: no abort found %s", what, as_name(p)));
+    sw_check_drift(what, tolerance);
+    aims.push_back(SQ_RETRY_FIRST);
+    aims.push_back(SQ_RETRY_RESTART);
+    aims.push_back(SQ_RETRY_SECOND);
+    aims.push_back(SQ_SEG_RESTART0);
+    aims.push_back(SQ_SEG_RESTART1);
+    aims.push_back(SQ_SEG_SECOND0);
+    aims.push_back(SQ_SEG_SECOND1);
+    sq_report(what, aims);
+    $display("[tb] %s: %0d aborts in %0d cycles", what, runs, cycle - start_cycle);
+    print_summary({"abort sweep of the ", what});
+    check_status_counters();
+  endtask
+
+  // Step of a step file that gives the context registers after job d
+  function automatic int sw_ctx_step(int d, int ctx);
+    bit seen = 0;
+    foreach (act_kind[t]) begin
+      if (act_kind[t] == ACT_JOB && seen) return -1;
+      if (act_kind[t] == ACT_JOB && act_arg[t] == d) seen = 1;
+      if (seen && act_kind[t] == ACT_CTX && act_arg[t] == ctx) return t;
+    end
+    return -1;
+  endfunction
+
+  // Read a context's registers and compare them with a ctx step, or with a free context when step is negative
+  task automatic sw_ctx_expect(int ctx, int step, string what, output logic [31:0] state);
+    logic [31:0] tick;
+    logic [31:0] expected = step >= 0 ? act_state[step] : 0;
+    logic [31:0] mask = step >= 0 ? act_state_mask[step] : '1;
+    logic [31:0] tick_expected = step >= 0 ? act_tick[step] : 0;
+    logic [31:0] tick_mask = step >= 0 ? act_tick_mask[step] : '1;
+    axil_read(`OGC_REG_COMB_CTX_BASE + 16'(8 * ctx), state);
+    axil_read(`OGC_REG_COMB_CTX_BASE + 16'(8 * ctx + 4), tick);
+    check((state & mask) == (expected & mask),
+          $sformatf("%s: COMB_CTX_STATE %0d is 0x%08h, expected 0x%08h under mask 0x%08h", what, ctx, state, expected,
+                    mask));
+    check((tick & tick_mask) == (tick_expected & tick_mask),
+          $sformatf("%s: COMB_CTX_TICK %0d is 0x%08h, expected 0x%08h under mask 0x%08h", what, ctx, tick,
+                    tick_expected, tick_mask));
+  endtask
+
+  localparam int AC_COUNT = 6;
+
+  function automatic string ac_name(int phase);
+    case (phase)
+      0: return "before the context's sums or the input are read";
+      1: return "in the first pass";
+      2: return "around the failing verdict and the restart";
+      3: return "in the second pass";
+      4: return "during the result write";
+      default: return "after the result write";
+    endcase
+  endfunction
+
+  // Adaptive accumulate on a context that a failing first transmission keeps. Each run posts the first
+  // transmission, then the accumulate with its abort, reads the context and posts a job behind it on the
+  // context: the accumulate again when the context was kept, or one that must find it invalid.
+  task automatic test_abort_adapt_comb();
+    int first = sw_find_def("adapt_comb_swept_first");
+    int acc = sw_find_def("adapt_comb_swept");
+    int after = sw_find_def("adapt_comb_swept_after");
+    int ctx = int'(def_w0[acc][`OGC_D0_COMB_CTX]);
+    int kept_step;
+    int defs[$];
+    int step = 16;
+    int fine = 8;
+    int lead = 32;
+    int answer;
+    int inst;
+    int found = 0;
+    int runs = 0;
+    int kept = 0;
+    int freed_before = 0;
+    int freed_after = 0;
+    int phase;
+    int phase_runs[AC_COUNT];
+    int phase_found[AC_COUNT];
+    int aims[$];
+    longint cal[WH_COUNT][EV_COUNT];
+    longint retry_at;
+    longint touch;
+    longint first_read;
+    longint last;
+    longint ends[$];
+    longint window_lo[$];
+    longint window_hi[$];
+    longint offsets[$];
+    longint start_cycle;
+    logic [31:0] state;
+    string run_name;
+    int counts[SQ_COUNT];
+    string what = "adaptive accumulate";
+    void'($value$plusargs("sweep_step=%d", step));
+    void'($value$plusargs("sweep_fine=%d", fine));
+    void'($value$plusargs("sweep_before=%d", lead));
+    if (!ENABLE_COMB) begin
+      check(def_status[acc] == ST_INVALID, $sformatf("%s: the accumulate must be INVALID in this build", what));
+      return;
+    end
+    check(def_status[first] == ST_CRC_FAIL && def_status[acc] == ST_OK && def_retry[acc] == 1 &&
+          def_status[after] == ST_COMB_ERR,
+          $sformatf("%s: the job file must give CRC_FAIL, OK with RETRY0 and COMB_ERR (it gives %0d, %0d with RETRY %0d, %0d)",
+                    what, def_status[first], def_status[acc], def_retry[acc], def_status[after]));
+    kept_step = sw_ctx_step(first, ctx);
+    check(kept_step >= 0 && act_state[kept_step][0],
+          $sformatf("%s: the job file gives no valid context %0d after the first transmission", what, ctx));
+    if (kept_step < 0) return;
+    sw_setup();
+    comb_guard_fill();
+    comb_used[ctx] = 1;
+    start_cycle = cycle;
+
+    // Calibrate the accumulate, polling CNT_RETRY for its restart
+    defs.push_back(first);
+    sw_run(defs, -1, 0, -1, {what, ", first transmission"}, answer);
+    sw_ctx_expect(ctx, kept_step, {what, ", after the first transmission"}, state);
+    defs.delete();
+    defs.push_back(acc);
+    sw_poll = 1;
+    sw_poll_retry = 1;
+    sw_run(defs, -1, 0, -1, {what, ", calibration"}, answer);
+    sw_poll = 0;
+    sw_poll_retry = 0;
+    sw_print_calibration(what);
+    cal = ev_cal;
+    sq_check_records({what, ", calibration"}, 1);
+    check(sw_records.size() == 1 && sw_records[0][`OGC_C1_RETRY0],
+          $sformatf("%s: the calibration record shows no second pass (RETRY0 0)", what));
+    check(sw_retry_at.size() == 1, $sformatf("%s: CNT_RETRY counted %0d second passes, expected 1", what,
+                                             sw_retry_at.size()));
+    check(cal[WH_CTX][EV_FIRST_ADDR] > 0 && cal[WH_IN_A][EV_FIRST_ADDR] > 0,
+          $sformatf("%s: the calibration saw no read of the stored sums or of the input", what));
+    if (sw_retry_at.size() != 1 || cal[WH_CTX][EV_FIRST_ADDR] <= 0 || cal[WH_IN_A][EV_FIRST_ADDR] <= 0) return;
+    sw_ctx_expect(ctx, -1, {what, ", after a final CRC pass"}, state);
+    defs.delete();
+    defs.push_back(after);
+    sw_run(defs, -1, 0, -1, {what, ", accumulate on the freed context"}, answer);
+    sw_ctx_expect(ctx, -1, {what, ", after an accumulate on the freed context"}, state);
+
+    // The context check lies before the first read of its sums or of the input, which the ports show
+    retry_at = sw_retry_at[0];
+    first_read = cal[WH_IN_A][EV_FIRST_ADDR];
+    touch = cal[WH_CTX][EV_FIRST_ADDR] < first_read ? cal[WH_CTX][EV_FIRST_ADDR] : first_read;
+    last = cal[WH_CQ][EV_LAST_B] + 32;
+    $display("[tb] %s: stored sums read from +%0d, input from +%0d, second pass counted by +%0d, record answered at +%0d",
+             what, cal[WH_CTX][EV_FIRST_ADDR], first_read, retry_at, cal[WH_CQ][EV_LAST_B]);
+    ends.push_back(touch);
+    ends.push_back(retry_at - lead);
+    ends.push_back(retry_at + fine + 1);
+    ends.push_back(cal[WH_OUT_A][EV_FIRST_ADDR]);
+    ends.push_back(cal[WH_OUT_A][EV_LAST_B] + 1);
+    for (int p = 1; p < ends.size(); p++)
+      check(ends[p] > ends[p-1], $sformatf("%s: the calibration puts the end of phase '%s' at +%0d, after the end of the next at +%0d",
+                                           what, ac_name(p - 1), ends[p-1], ends[p]));
+    window_lo.push_back(retry_at - lead);
+    window_hi.push_back(retry_at + fine);
+    sw_plan_offsets(last, step, fine, window_lo, window_hi, offsets);
+    $display("[tb] %s: %0d aborts from +1 to +%0d", what, offsets.size(), last);
+
+    for (int p = 0; p < AC_COUNT; p++) begin
+      phase_runs[p] = 0;
+      phase_found[p] = 0;
+    end
+    sw_drift_runs = 0;
+    sw_drift_max = 0;
+    foreach (offsets[i]) begin
+      run_name = $sformatf("%s, abort at +%0d", what, offsets[i]);
+
+      // First transmission, kept
+      defs.delete();
+      defs.push_back(first);
+      sw_run(defs, -1, 0, -1, {run_name, ", first transmission"}, answer);
+      sq_check_records({run_name, ", first transmission"}, 1);
+
+      // Accumulate aborted at the offset, against the calibration of the accumulate
+      ev_cal = cal;
+      defs.delete();
+      defs.push_back(acc);
+      counts = sq_hits;
+      sw_run(defs, -1, 0, offsets[i], run_name, answer);
+      inst = inst_def.size() - 1;
+      sw_log_reached(run_name, counts);
+      sq_check_records(run_name, 1);
+      phase = sw_phase_of(offsets[i], ends);
+      phase_runs[phase]++;
+      runs++;
+
+      // The context as it was, or freed once the sums were touched or the final verdict passed
+      if (answer == 2) begin
+        found++;
+        phase_found[phase]++;
+        if (offsets[i] < first_read && sw_cycles.size() > 0)
+          check(sw_cycles[0] == 0, $sformatf("%s: CYCLES %0d in the record of a job aborted before its input was read",
+                                             run_name, sw_cycles[0]));
+        if (inst_early.exists(inst)) begin
+          sw_ctx_expect(ctx, kept_step, {run_name, ", found before its descriptor was read"}, state);
+          kept++;
+        end else if (offsets[i] >= touch) begin
+          sw_ctx_expect(ctx, -1, {run_name, ", found after the sums or the input were read"}, state);
+          freed_after++;
+        end else begin
+          axil_read(`OGC_REG_COMB_CTX_BASE + 16'(8 * ctx), state);
+          if (state[0]) begin
+            sw_ctx_expect(ctx, kept_step, {run_name, ", found before the context was touched"}, state);
+            kept++;
+          end else begin
+            sw_ctx_expect(ctx, -1, {run_name, ", found before the context was touched"}, state);
+            freed_before++;
+          end
+        end
+      end else begin
+        sw_ctx_expect(ctx, -1, {run_name, ", not found, after a final CRC pass"}, state);
+      end
+
+      // The next job on the context: the accumulate again, or one that finds the context invalid
+      defs.delete();
+      defs.push_back(state[0] ? acc : after);
+      sw_run(defs, -1, 0, -1, {run_name, state[0] ? ", accumulate again" : ", accumulate on the freed context"},
+             answer);
+      sq_check_records({run_name, ", job behind"}, 1);
+      sw_ctx_expect(ctx, -1, {run_name, ", after the job behind"}, state);
+      if (runs % 50 == 0 || runs == offsets.size())
+        $display("[tb] %s: %0d of %0d aborts done, %0d found", what, runs, offsets.size(), found);
+    end
+    for (int p = 0; p < AC_COUNT; p++)
+      $display("[tb] %s: %0d aborts %s, %0d found", what, phase_runs[p], ac_name(p), phase_found[p]);
+    $display("[tb] %s: found aborts kept the context %0d times and freed it %0d times before the first read and %0d times after",
+             what, kept, freed_before, freed_after);
+    for (int p = 1; p <= 3; p++) check(phase_found[p] > 0, $sformatf("%s: no abort found %s", what, ac_name(p)));
+    check(kept > 0, $sformatf("%s: no found abort left the context as it was", what));
+    check(freed_after > 0, $sformatf("%s: no found abort after the first read freed the context", what));
+    sw_check_drift(what, 0);
+    comb_guard_check(what);
+    aims.push_back(SQ_RETRY_FIRST);
+    aims.push_back(SQ_RETRY_RESTART);
+    aims.push_back(SQ_RETRY_SECOND);
+    aims.push_back(SQ_ACC_WAIT);
+    sq_report(what, aims);
+    $display("[tb] %s: %0d aborts in %0d cycles", what, runs, cycle - start_cycle);
+    print_summary({"abort sweep of the ", what});
     check_status_counters();
   endtask
