@@ -126,12 +126,16 @@ targets come from one declaration (``top_test``). The exceptions are
 ``test-top-comb-tick-wrap``, which spends three million cycles on slot ticks,
 ``test-top-abort-seg`` with ``test-top-abort-seg-small``, which run 13.4
 million cycles a build and take about an hour in the unoptimized coverage
-build, and the adaptive abort sweeps ``test-top-abort-adapt`` and
-``test-top-abort-adapt-small``. They are left out for their length. Two runs
-of coverage alone, ``top-abort-adapt-coarse`` and
-``top-abort-adapt-coarse-small``, sweep the abort across one adaptive decode
-every 64 cycles and at every second cycle near the restart, in place of the
-adaptive sweeps. The segmented abort pairs are reached by the shorter
+build, and the adaptive abort sweeps ``test-top-abort-adapt``,
+``test-top-abort-adapt-seg`` (each with its small-build target) and
+``test-top-abort-adapt-comb``. They are left out for their length. Runs of
+coverage alone sweep the same jobs more coarsely in their place.
+``top-abort-adapt-coarse`` and ``top-abort-adapt-coarse-small`` abort one
+adaptive decode every 64 cycles and at every second cycle near the restart,
+``top-abort-adapt-seg-coarse`` and ``top-abort-adapt-seg-coarse-small`` the
+segmented job every 1,024 cycles and at every cycle near each restart, and
+``top-abort-adapt-comb-coarse`` the accumulate every 128 cycles and at every
+cycle near the restart. The segmented abort pairs are reached by the shorter
 directed runs ``test-top-abort-held`` and ``test-top-abort-wait``.
 
 The unit runs are ``test-dma-*`` (all eight), ``test-jobq`` and

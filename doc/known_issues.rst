@@ -185,13 +185,26 @@ Weaknesses
        ``cp_comb_tick_wrap``, because ``test-top-comb-tick-wrap`` is not run
        by that target. ``dv/coverage/exclusions.txt`` gives the reason.
    * - Reach of the adaptive abort sweep
-     - ``test-top-abort-adapt`` sweeps the abort across one plain
-       (unsegmented) ``ADAPT`` decode at a time, with memory that never
-       stalls. No test sweeps an abort across a segmented job whose
-       codewords are retried, or across an adaptive accumulate while its
-       context waits for the final verdict. Both jobs of the sweep decode in
-       the same number of cycles at L = 1 and L = 2, so the second job moves
-       no abort to a new cycle of the sequencer.
+     - Three sweeps abort adaptive decodes, all with memory that never
+       stalls. ``test-top-abort-adapt`` sweeps one plain ``ADAPT`` decode at
+       a time. ``test-top-abort-adapt-seg`` sweeps a segmented job whose two
+       codewords both retry, across each codeword's first pass, restart and
+       second pass and the time between them, with a plain decode behind it.
+       ``test-top-abort-adapt-comb`` sweeps an adaptive accumulate on a kept
+       context through both passes and reads the context after each abort.
+       These are not swept: a segmented job that retries only one codeword,
+       a retry whose second pass fails, a segmented job that combines and
+       retries, a retry beside a combining job that spills in the other
+       slot, and any of these with slow or stalling memory. The segmented
+       sweep aborts every 32nd cycle away from the restarts and the port
+       events, so a state that lasts less than that elsewhere can be
+       missed. A first and a second pass of one code take about the same
+       number of cycles (about 3,100 at N = 1,024 on both builds), so no
+       sweep meets a short first pass beside a long second one. Between the
+       context check and the first burst on the stored sums, the ports do
+       not show whether an abort came before or after the check, so the
+       accumulate sweep accepts the context either as it was or freed
+       there.
    * - Cover counts in the directed abort tests
      - The simulator of ``make test`` prints no cover counts, so the
        directed abort tests read the conditions of the cover points from

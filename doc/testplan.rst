@@ -382,6 +382,23 @@ Tests
        sweep of adaptive decodes)
      - ``cp_seq_abort_retry_first``, ``cp_seq_abort_retry_restart``,
        ``cp_seq_abort_retry_second``
+   * - ``test-top-abort-adapt-seg``, ``test-top-abort-adapt-seg-small``
+     - The segmented ``ADAPT`` decode of ``abort_adapt_seg.txt`` (A = 400,
+       E = 2,000, L = 1, two codewords of N = 1,024), whose codewords both
+       fail their first pass and pass at ``MAX_L``, with a plain decode
+       (A = 40, E = 200) behind it on the same doorbell, swept across both
+       codewords' passes and restarts (see Abort sweep of adaptive decodes)
+     - ``cp_seq_abort_retry_seg_restart0``,
+       ``cp_seq_abort_retry_seg_restart1``,
+       ``cp_seq_abort_retry_seg_second0``,
+       ``cp_seq_abort_retry_seg_second1``
+   * - ``test-top-abort-adapt-comb``
+     - ``abort_adapt_comb.steps``: a first transmission on context 5 that
+       fails and keeps it, then an ``ADAPT`` accumulate at L = 1 that fails
+       its first pass and passes at L = 8, swept with the abort. After each
+       abort the context is read and one more job is posted on it (see Abort
+       sweep of adaptive decodes)
+     - ``cp_seq_abort_retry_acc_wait``
    * - ``test-top-fatal``
      - A completion-record write error: ``FATAL``, interrupt bit 5,
        ``RING_STATUS`` bit 1 on every ring, ``CQ_PROD`` stays, no later record
@@ -627,6 +644,55 @@ with every 64th cycle and a margin of 2 cycles around port events instead
 (``top-abort-adapt-coarse`` and ``top-abort-adapt-coarse-small``, 97
 aborts and 117,830 cycles, about a minute there).
 
+``+sweep=adapt_seg`` runs the segmented job of ``abort_adapt_seg.txt``
+with a plain decode behind it, both posted with one doorbell. The
+calibration run polls ``CNT_RETRY``, which counts each codeword's restart,
+and ``LAST_DEC_CYCLES``, which changes at the first codeword's final
+verdict. Both codewords are of one code, so the second one's first pass
+starts a first pass's length before its restart. The abort is offered
+every 32nd cycle from the doorbell to 32 cycles past the segmented job's
+record, every cycle from 32 cycles before each restart to 4 after it, and
+every cycle within 4 of each port event. The log counts the aborts and the
+found ones in ten phases (first codeword's input, its first pass, its
+restart, its second pass, between the codewords, and the same for the
+second codeword, the result write and after it), and each phase from the
+first codeword's first pass to the second codeword's second pass must have
+a found abort. Each run must write two records. The segmented job must
+complete as the job file gives it or ``ABORTED`` under the output rule,
+and the decode behind it must complete as the job file gives it. A found
+abort offered before the first input read must carry ``CYCLES`` 0. The
+sweep takes 593 aborts and 4.76 million cycles on the default build, 68
+seconds in the simulator of ``make test`` (595 aborts, 4.78 million cycles
+and 45 seconds on the small build).
+
+``+sweep=adapt_comb`` runs the jobs of ``abort_adapt_comb.steps`` on the
+default build. Each run posts the first transmission, then the accumulate
+with its abort, and reads ``COMB_CTX_STATE`` and ``COMB_CTX_TICK`` of
+context 5 once the accumulate has completed. An accumulate that was not
+found has passed, so the context must read 0. A found one must leave the
+context as the model gives it after the first transmission when it was
+found before its descriptor was read, and free it (both registers 0) when
+the abort was offered at or after the first burst on its stored sums or its
+input. Between the two, either is accepted, and the log counts both. Then
+the run posts one more job on the context: the accumulate again, which
+must complete as the job file gives it, when the context is still valid,
+or else ``adapt_comb_swept_after``, which must complete ``COMB_ERR``. The
+context must read 0 after it. The offsets are those of ``+sweep=adapt``
+(every 16th cycle, every cycle from 32 before the restart to 8 after it and
+within 8 of each port event), and each of the first pass, the restart and
+the second pass must have a found abort. At least one found abort must
+have kept the context and one must have freed it after the first burst. The
+sweep takes 201 aborts and 539,000 cycles, 15 to 26 seconds in the
+simulator of ``make test`` on a shared machine.
+
+In the full runs the aborts that reach the restart are offered 7 to 9
+cycles before ``CNT_RETRY`` is seen to count. ``make coverage`` runs both
+sweeps at a coarser spacing in their place: ``top-abort-adapt-seg-coarse``
+and ``top-abort-adapt-seg-coarse-small`` abort every 1,024th cycle, every
+cycle from 20 before each restart to the restart and at each port event,
+and ``top-abort-adapt-comb-coarse`` every 128th cycle, every cycle from 16
+before the restart to 1 after it and within 1 of each port event.
+
 Directed aborts of sequencer states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -734,9 +800,9 @@ The testbench takes these plusargs:
      - Abort sweeps: the write swept, the spacing of the aborts, the window
        around the write, the allowed drift and the job orders of the
        segmented sweep
-   * - ``+sweep=seg_held|seg_wait|rr_start|prefetch_enc|adapt``,
+   * - ``+sweep=seg_held|seg_wait|rr_start|prefetch_enc|adapt|adapt_seg|adapt_comb``,
        ``+sweep_extra=N``, ``+sweep_window=N``, ``+sweep_only=NAME``
-     - Directed aborts of sequencer states and the adaptive sweep: the
+     - Directed aborts of sequencer states and the adaptive sweeps: the
        cycles that the slow region adds, the window swept at every cycle,
        and the one job swept
 
@@ -778,8 +844,9 @@ Soak runs
 does, outside CI: ``test-top-abort``, ``test-top-abort-dec``, the output
 sweeps, ``test-top-abort-fetch``, ``test-top-errors``, ``test-top-reset``,
 ``test-top-load``, the adaptive decode mixes ``test-top-adapt``, the
-adaptive abort sweep ``test-top-abort-adapt``, the completion-record error
-rounds ``test-top-fatal-next`` and last the segmented sweep, each on both
+adaptive abort sweeps ``test-top-abort-adapt``, ``test-top-abort-adapt-seg``
+and ``test-top-abort-adapt-comb``, the completion-record error rounds
+``test-top-fatal-next`` and last the segmented sweep, each on both
 builds where the test has a small-build target, with the plusargs of its CI target and seeds 301
 to 320. The seed sets the random start state, the memory model's stalls and the
 testbench's choices. The rules are in ``dv/tb/top_soak.mk``, and you can set
@@ -1095,6 +1162,20 @@ abort timed against the first verdict of a calibrated run.
      - An abort between the failing first verdict and the second start
    * - ``cp_seq_abort_retry_second``
      - An abort during a second pass
+   * - ``cp_seq_abort_retry_seg_restart0``
+     - An abort between the failing first verdict and the second start of
+       the first codeword of a segmented job
+   * - ``cp_seq_abort_retry_seg_restart1``
+     - The same for the second codeword
+   * - ``cp_seq_abort_retry_seg_second0``
+     - An abort during the second pass of the first codeword of a segmented
+       job
+   * - ``cp_seq_abort_retry_seg_second1``
+     - An abort during the second pass of the second codeword
+   * - ``cp_seq_abort_retry_acc_wait``
+     - An abort of an adaptive accumulate between its failing first verdict
+       and its final verdict, while its context is busy and waits for the
+       final verdict
 
 Formal proofs
 -------------
