@@ -691,7 +691,11 @@ sweeps at a coarser spacing in their place: ``top-abort-adapt-seg-coarse``
 and ``top-abort-adapt-seg-coarse-small`` abort every 1,024th cycle, every
 cycle from 20 before each restart to the restart and at each port event,
 and ``top-abort-adapt-comb-coarse`` every 128th cycle, every cycle from 16
-before the restart to 1 after it and within 1 of each port event.
+before the restart to 1 after it and within 1 of each port event. The
+segmented one took 66 aborts and 546,647 cycles on the default build (3
+minutes 17 seconds in the coverage build) and 546,037 cycles on the small
+build (about 2 minutes). The accumulate took 41 aborts and 113,634 cycles
+(46 seconds). Each reached every cover point that its full sweep aims at.
 
 Directed aborts of sequencer states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
