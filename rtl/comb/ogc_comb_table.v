@@ -152,11 +152,11 @@ module ogc_comb_table (
   wire [COUNT_W-1:0] old_count = held[F_COUNT+:COUNT_W];
   wire [COUNT_W-1:0] new_count = (check_op == `OGC_COMB_FIRST) ? {{(COUNT_W - 1) {1'b0}}, 1'b1} :
                             (&old_count) ? old_count : old_count + 1'b1;
-  wire [FIELDS_W-1:0] checked = {
+  wire [FIELDS_W-1:0] checked_half = {
     held[F_TICK+:TICK_W], new_count, check_scale, check_seg, check_e, check_log2n
   };
   wire [FIELDS_W-1:0] kept = {tick_reg, held[F_TICK-1:0]};
-  wire [FIELDS_W-1:0] new_half = (state_reg == T_KEEP_WR) ? kept : checked;
+  wire [FIELDS_W-1:0] new_half = (state_reg == T_KEEP_WR) ? kept : checked_half;
 
   assign ram_wdata = op_ctx[0] ? {new_half, hold_reg[0+:FIELDS_W]} : {hold_reg[FIELDS_W+:FIELDS_W], new_half};
 
