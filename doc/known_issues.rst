@@ -12,8 +12,8 @@ No target is missed on this revision. Both builds lay out clean and pass
 sign-off (``make pnr``, ``make signoff``), see the synthesis guide, section
 Layout.
 
-The block's own targets are met. The default build synthesizes to 102,129
-standard cells (under 150,000) and the small build to 56,897 (under 80,000),
+The block's own targets are met. The default build synthesizes to 102,264
+standard cells (under 150,000) and the small build to 57,082 (under 80,000),
 both meeting 320 MHz at the slow corner before placement (``make synth``).
 Every unit is within its allocation (see the unit interfaces, section
 "Area").
@@ -87,6 +87,14 @@ Weaknesses
        at two points above (44 % default, 39 % small), but the flow's macro
        placer can still put two macros with their pin edges facing across a
        narrow channel, which no run of this revision showed.
+   * - Timing margin before placement
+     - The default build meets the clock before placement by 8.9 ps
+       (``make synth-default``), on the path from the top-L filter's output
+       register to the partial sums. The same RTL missed by 11.1 ps before
+       the run-time L mask moved into that register, and synthesis trades
+       spare time for area, so a small change in the decoder can show a
+       miss here again. After layout the path has 147.0 ps of slack at WC
+       (``make pnr``).
    * - Descriptor reads after a fatal error
      - A descriptor read requested before a completion-record write is
        answered with an error can still start on the master port after the
