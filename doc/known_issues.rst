@@ -90,11 +90,11 @@ Weaknesses
    * - Timing margin before placement
      - The default build meets the clock before placement by 8.9 ps
        (``make synth-default``), on the path from the top-L filter's output
-       register to the partial sums. The same RTL missed by 11.1 ps before
+       register to the partial sums. The decoder missed by 11.1 ps before
        the run-time L mask moved into that register, and synthesis trades
        spare time for area, so a small change in the decoder can show a
-       miss here again. After layout the path has 147.0 ps of slack at WC
-       (``make pnr``).
+       miss here again. After layout the worst setup slack at WC is
+       147.0 ps (``make pnr``).
    * - Descriptor reads after a fatal error
      - A descriptor read requested before a completion-record write is
        answered with an error can still start on the master port after the
