@@ -203,7 +203,6 @@ module ogc_cover_seq (
   cp_seq_abort_retry_second: cover property (abort_be && be_state == BE_DEC && second_pass);
 
   // Mark adaptive accumulates by job entry at acceptance
-  localparam JOBS = 1 << `OGC_JOB_W;
   reg [JOBS-1:0] adapt_acc_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
