@@ -29,8 +29,15 @@ proc tracks_crossing { pattern low high } {
 }
 
 # Shift every macro so that its pin column sits midway between two tracks of
-# the layer above its pins, where no via can land in a pin
+# the layer above its pins, where no via can land in a pin, then block that
+# layer on the inside of the column
+# The macros obstruct M4 only from 100 nm inside their pin edge, and nothing
+# above it. The router then dropped vias on the first track inside the edge,
+# whose landing pad bridged the 24 nm gap between a pin and the macro's own
+# M4 power pin. Two tracks of blockage inside the column leave every pin to be
+# entered on its own layer from outside the macro.
 set moved 0
+set blocked 0
 set macros 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -82,75 +89,24 @@ foreach inst [$block getInsts] {
   set centre [expr { ($low + $high) / 2 }]
   set offset [expr { ($centre - $origin) % $step }]
   set shift [expr { $step / 2 - $offset }]
-  if { $shift == 0 } {
-    continue
+  if { $shift != 0 } {
+    set status [$inst getPlacementStatus]
+    set location [$inst getLocation]
+    $inst setPlacementStatus PLACED
+    if { [$pin_layer getDirection] eq "HORIZONTAL" } {
+      $inst setLocation [expr { [lindex $location 0] + $shift }] [lindex $location 1]
+    } else {
+      $inst setLocation [lindex $location 0] [expr { [lindex $location 1] + $shift }]
+    }
+    $inst setPlacementStatus $status
+    incr moved
   }
-  set status [$inst getPlacementStatus]
-  set location [$inst getLocation]
-  $inst setPlacementStatus PLACED
-  if { [$pin_layer getDirection] eq "HORIZONTAL" } {
-    $inst setLocation [expr { [lindex $location 0] + $shift }] [lindex $location 1]
-  } else {
-    $inst setLocation [lindex $location 0] [expr { [lindex $location 1] + $shift }]
-  }
-  $inst setPlacementStatus $status
-  incr moved
+  set low [expr { $low + $shift }]
+  set high [expr { $high + $shift }]
 
   # Check that no track of the layer above crosses the pins any more
-  set pin_low [expr { $low + $shift }]
-  set pin_high [expr { $high + $shift }]
-  if { [llength [tracks_crossing [list $origin $step] $pin_low $pin_high]] > 0 } {
+  if { [llength [tracks_crossing [list $origin $step] $low $high]] > 0 } {
     error "macro [$inst getName]: a [$above getName] track still crosses its pins"
-  }
-}
-puts "Macro pin columns aligned between tracks: $moved of $macros macros moved"
-
-# Block the layer above the pins on the inside of each pin column
-# The macros obstruct M4 only from 100 nm inside their pin edge, and nothing
-# above it. The router then dropped vias on the first track inside the edge,
-# whose landing pad bridged the 24 nm gap between a pin and the macro's own
-# M4 power pin. Two tracks of blockage inside the column leave every pin to be
-# entered on its own layer from outside the macro.
-set blocked 0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if { ![$master isBlock] } {
-    continue
-  }
-  set low {}
-  set high {}
-  set pin_layer {}
-  foreach iterm [$inst getITerms] {
-    if { [$iterm getSigType] in {POWER GROUND} } {
-      continue
-    }
-    foreach mpin [[$iterm getMTerm] getMPins] {
-      foreach box [$mpin getGeometry] {
-        set pin_layer [$box getTechLayer]
-      }
-    }
-    set pin [$iterm getBBox]
-    if { [$pin_layer getDirection] eq "HORIZONTAL" } {
-      set pin_low [$pin xMin]
-      set pin_high [$pin xMax]
-    } else {
-      set pin_low [$pin yMin]
-      set pin_high [$pin yMax]
-    }
-    if { $low eq {} || $pin_low < $low } {
-      set low $pin_low
-    }
-    if { $high eq {} || $pin_high > $high } {
-      set high $pin_high
-    }
-  }
-  if { $pin_layer eq {} } {
-    continue
-  }
-  set above [$tech findRoutingLayer [expr { [$pin_layer getRoutingLevel] + 1 }]]
-  lassign [track_pattern $block $above] origin step
-  if { $high - $low > $step / 2 } {
-    continue
   }
 
   # Find the inside of the column from the macro's extent
@@ -179,4 +135,5 @@ foreach inst [$block getInsts] {
   }
   incr blocked
 }
+puts "Macro pin columns aligned between tracks: $moved of $macros macros moved"
 puts "Macro pin columns blocked on the inside: $blocked of $macros macros"
