@@ -702,7 +702,9 @@ in flops, and their fields (log2 N, E, segmented flag, ``SCALE``,
 transmission count, tick) in a 16-word single-port RAM, two contexts a word.
 A register read has the RAM port in its own cycle. Checks, kept contexts and
 the timeout sweep use the port in the other cycles, one step at a time, and
-the sweep reads two contexts a cycle.
+the sweep reads two contexts a cycle. A check that passes writes the job's
+fields and sets valid in the same cycle, so a register read shows them while
+the context is busy. The job's end then keeps or frees the context.
 ``ogc_comb_engine`` holds the 64 × 128-bit prefetch RAM (beat 2r holds the
 lower half of row r, beat 2r + 1 the upper half) and adds one half row a
 cycle.
