@@ -28,17 +28,18 @@ descriptor bit 7 is ignored.
 Soak runs
 ---------
 
-``make -j4 soak`` ran with seeds 301 to 320 for every test in its list (see
-the test plan, Soak runs) on the RTL and testbench of this revision. 391 of
-the 420 runs finished, and all 391 passed. The runs of
-``test-top-abort-seg`` with seeds 312 to 320 and of
-``test-top-abort-seg-small`` with every seed did not run, because the soak
-was stopped for lack of time. The segmented sweeps come last in the list and
-take several minutes a run.
+``make soak`` ran every test of its list with seeds 301 to 320 on both
+builds, 480 runs, and all of them passed. It ran in two parts:
 
-A full soak of the same list, 420 runs, all passed on the revision just
-before the fix of the front end's pending flags (see the test plan,
-``test-top-abort-wait-comb``), which is the only RTL change between the two.
+* The 21 tests that the list held before the adaptive sweeps were added,
+  420 runs with the segmented sweeps first (``make -j4 soak`` with
+  ``SOAK_TESTS`` reordered). Their RTL differs from this revision's only by
+  the name of one wire of the context table, and synthesis writes the same
+  netlist for both. Their testbench lacks the job-queue retry checker and
+  the new sequencer cover points of this revision.
+* The three adaptive sweeps ``top-abort-adapt-seg``,
+  ``top-abort-adapt-seg-small`` and ``top-abort-adapt-comb``, 60 runs, on
+  the RTL and testbench of this revision.
 
 Weaknesses
 ----------
