@@ -453,6 +453,7 @@ subtraction, so a gap can differ by 0.01 dB from the difference of the
 rounded columns. The two points around each crossing ran 3,000 to 31,000
 frames. ``make accuracy`` took 115 s with its 8 workers on the 8 cores
 (637 s of CPU), while two other simulations shared the machine, and gave the
-table above again.
+table above again. A later run took 352 s (769 s of CPU) on a machine loaded
+by layout and soak runs, and gave the same table.
 Only the LLR step of 0.5 was measured. The gap depends on the LLR scaling of
 the demapper, which the specifications leave open.
