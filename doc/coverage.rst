@@ -150,9 +150,8 @@ Results
 -------
 
 These figures were measured by ``make coverage`` in one run of ``.ci/run`` on
-a clean clone of this revision, after the exclusions below. Every one of the 79 runs passed,
-and the target took 1,461 s with eight jobs at a time, while a soak and two
-layout runs of the same revision shared the machine.
+a clean clone of this revision, after the exclusions below. Every one of the
+83 runs passed, while a soak of the same RTL shared the machine.
 
 .. list-table::
    :header-rows: 1
@@ -163,19 +162,19 @@ layout runs of the same revision shared the machine.
      - Branches
      - Branch coverage
    * - comb
-     - 236
+     - 238
      - 100.0%
-     - 126
-     - 96.0%
+     - 128
+     - 96.1%
    * - common
      - 42
      - 100.0%
      - 50
      - 100.0%
    * - dec
-     - 459
+     - 463
      - 100.0%
-     - 564
+     - 569
      - 100.0%
    * - dma
      - 370
@@ -213,20 +212,17 @@ layout runs of the same revision shared the machine.
      - 242
      - 100.0%
    * - Total
-     - 3,258
+     - 3,264
      - 99.8%
-     - 2,753
+     - 2,760
      - 99.5%
 
 The requirement of 90% is met in total and in every file.
 
-The test plan names 152 cover points, which expand to 299 with the bins of
-their covergroups. Runs reached 298 of them. The other one,
+The test plan names 160 cover points, which expand to 307 with the bins of
+their covergroups. Runs reached 306 of them. The other one,
 ``cp_comb_tick_wrap``, is excluded because ``test-top-comb-tick-wrap`` is
-left out of this target, and ``doc/known_issues.rst`` lists it. The three
-cover points of ``test-top-adapt-comb-busy`` (``cp_comb_retry_read_busy``,
-``cp_comb_retry_end_free`` and ``cp_comb_retry_end_keep``) were added after
-that run, so these figures do not count them.
+left out of this target, and ``doc/known_issues.rst`` lists it.
 
 Exclusions
 ----------

@@ -140,8 +140,8 @@ Results
 
 The table's status column holds the result of each row from ``make mutants``.
 The last run, in ``.ci/run`` on a clean clone of this revision, ended with
-``43 passed, 0 failed`` and one waived row, and its results of rows m41 to
-m50 were copied into the table.
+``47 passed, 0 failed`` and one waived row, and matched the status column of
+every row.
 
 .. list-table::
    :header-rows: 1
