@@ -227,8 +227,7 @@ Weaknesses
        and only in that test. Each watched job runs alone, so no test reads
        a context during a second pass while a decode of another job fills
        the other slot, and none aborts or injects an error into a watched
-       job. The three cover points of that test were added after the last
-       ``make coverage`` run and have not been counted by it.
+       job.
        The adaptive run of ``test-top-load`` fixes its quarter of failing
        first passes by choosing the noise draws (``want=``) of 2 of its 8
        inputs, not by the SNR alone.
