@@ -54,8 +54,8 @@ module ogc_prune_filter #(
   endfunction
 
   wire [POSITIONS*KEY_W-1:0] wired_key;
-  wire [POSITIONS*KEY_W-1:0] layer_in     [0:LAYERS-1];
-  wire [POSITIONS*KEY_W-1:0] layer_out    [0:LAYERS-1];
+  wire [POSITIONS*KEY_W-1:0] layer_in      [0:LAYERS-1];
+  wire [POSITIONS*KEY_W-1:0] layer_out     [0:LAYERS-1];
   // The final layer's upper half is the discarded maxima
   /* verilator lint_off UNUSEDSIGNAL */
   wire [POSITIONS*KEY_W-1:0] last_key;
