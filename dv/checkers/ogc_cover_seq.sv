@@ -154,18 +154,23 @@ module ogc_cover_seq (
   cp_seq_retry_seg_first: cover property (restart && be_seg && !be_cw);
   cp_seq_retry_seg_second: cover property (restart && be_seg && be_cw);
 
-  // Accumulates and their contexts by job entry
+  // Accumulates, their contexts and ADAPT by job entry
   localparam JOBS = 1 << `OGC_JOB_W;
-  reg       acc_job_reg[0:JOBS-1];
-  reg [4:0] job_ctx_reg[0:JOBS-1];
+  reg       acc_job_reg  [0:JOBS-1];
+  reg       adapt_job_reg[0:JOBS-1];
+  reg [4:0] job_ctx_reg  [0:JOBS-1];
   integer entry;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (entry = 0; entry < JOBS; entry = entry + 1) acc_job_reg[entry] <= 1'b0;
+      for (entry = 0; entry < JOBS; entry = entry + 1) begin
+        acc_job_reg[entry]   <= 1'b0;
+        adapt_job_reg[entry] <= 1'b0;
+      end
     end else if (accept) begin
-      acc_job_reg[dec_job_id] <= dec_job_comb_op == `OGC_COMB_ACC;
-      job_ctx_reg[dec_job_id] <= dec_job_comb_ctx;
+      acc_job_reg[dec_job_id]   <= dec_job_comb_op == `OGC_COMB_ACC;
+      adapt_job_reg[dec_job_id] <= dec_job_adapt;
+      job_ctx_reg[dec_job_id]   <= dec_job_comb_ctx;
     end
   end
 
@@ -198,28 +203,18 @@ module ogc_cover_seq (
   cp_comb_retry_end_keep: cover property (retry_acc_keep);
 
   // Abort of an adaptive codeword in either pass and between them
-  cp_seq_abort_retry_first: cover property (abort_be && be_state == BE_DEC && retry_armed);
-  cp_seq_abort_retry_restart: cover property (abort_be && be_state == BE_STOP);
-  cp_seq_abort_retry_second: cover property (abort_be && be_state == BE_DEC && second_pass);
-
-  // Mark adaptive accumulates by job entry at acceptance
-  reg [JOBS-1:0] adapt_acc_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      adapt_acc_reg <= {JOBS{1'b0}};
-    end else if (accept) begin
-      adapt_acc_reg[dec_job_id] <= dec_job_adapt && dec_job_comb_op == `OGC_COMB_ACC;
-    end
-  end
-
-  // Abort of a retried segmented codeword, and of an adaptive accumulate past its failing first verdict
   wire abort_restart = abort_be && be_state == BE_STOP;
   wire abort_second = abort_be && be_state == BE_DEC && second_pass;
+  cp_seq_abort_retry_first: cover property (abort_be && be_state == BE_DEC && retry_armed);
+  cp_seq_abort_retry_restart: cover property (abort_restart);
+  cp_seq_abort_retry_second: cover property (abort_second);
+
+  // Abort of a retried segmented codeword, and of an adaptive accumulate past its failing first verdict
   wire abort_seg_restart0 = abort_restart && be_seg && !be_cw;
   wire abort_seg_restart1 = abort_restart && be_seg && be_cw;
   wire abort_seg_second0 = abort_second && be_seg && !be_cw;
   wire abort_seg_second1 = abort_second && be_seg && be_cw;
-  wire abort_acc_wait = (abort_restart || abort_second) && adapt_acc_reg[be_job_id];
+  wire abort_acc_wait = (abort_restart || abort_second) && acc_job_reg[be_job_id] && adapt_job_reg[be_job_id];
   cp_seq_abort_retry_seg_restart0: cover property (abort_seg_restart0);
   cp_seq_abort_retry_seg_restart1: cover property (abort_seg_restart1);
   cp_seq_abort_retry_seg_second0: cover property (abort_seg_second0);
