@@ -158,6 +158,97 @@ takes y2, y2 takes y3, y3 takes y4, y4 takes the old y0). A parity-check leaf
 takes bit y0. An information leaf with bit b then sets y0 = y0 XOR b. Jobs
 without parity-check bits keep the register but never read it.
 
+Simplified nodes
+----------------
+
+Unless the descriptor sets ``LEAF``, the walk stops at two kinds of node and
+decides each of them in one step. ``LEAF`` decodes leaf by leaf, exactly as
+the sections above describe. This section says where the two differ.
+
+Classification
+~~~~~~~~~~~~~~
+
+A node at level t (1 <= t <= n - 1, where N = 2^n) with first leaf i0 covers
+the leaves i0 to i0 + 2^t - 1. The walk classifies every node that it is
+about to enter, top down, and stops at the first one that is simplified:
+
+* A node that holds a parity-check position of the job is never simplified.
+* Rate-0: every leaf of the node is frozen.
+* Repetition: every leaf is frozen except the last (i0 + 2^t - 1), which is
+  an information leaf.
+
+Any other node is walked as before, its children classified in turn. The
+root (level n) is never simplified. A node of two leaves (frozen,
+information) is a repetition node.
+
+Node LLRs and penalties
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The node LLRs alpha_0 to alpha_(2^t - 1) of path p are the LLRs that the walk
+computes for the node (the f or g of its parent, 8 bits, saturated as
+usual). Each live path gets two penalties, summed at full width without
+saturation (at most 512 x 127, 16 bits)::
+
+    P0[p] = sum of |alpha_i| over alpha_i < 0
+    P1[p] = sum of |alpha_i| over alpha_i > 0
+
+A simplified node is one step of the metric rule of a leaf: ``M_next = min(PM
+over live) - M`` from the values before the node, and every new metric is
+``sat12(PM[p] - M + P)`` with the penalty P of the bit that the path takes.
+
+Rate-0 node
+  Every live path takes beta = 0 with P = P0[p]. No candidates are formed.
+
+Repetition node
+  A decision step like an information leaf. For each live path p below L,
+  ``m0 = sat12(PM[p] - M + P0[p])`` and ``m1 = sat12(PM[p] - M + P1[p])``.
+  The candidate with d = 0 takes bit b0 = 1 when m1 < m0 and b0 = 0
+  otherwise (bit 0 on a tie, also when both saturate). The keys are
+  ``(m_b0, p, 0)`` and ``(m_(1 - b0), p, 1)``, so the d = 0 candidate always
+  has the smaller key, and survivors and slot assignment follow the rules of
+  an information leaf. The survivor's node bit is ``c = b0 XOR d``.
+
+The node's bits are u = 0 at every leaf of a rate-0 node, and u = 0 except
+u = c at the last leaf of a repetition node. Its codeword beta is all zero or
+all c. Every later step sees the state that a leaf-by-leaf walk would have
+after taking exactly these bits:
+
+* CRC: a repetition node shifts its bit c in once. A rate-0 node leaves the
+  CRC unchanged.
+* Parity check: the register rotates once for every leaf of the node (2^t
+  times), and a repetition node then sets ``y0 = y0 XOR c``.
+* Partial sums: S_t is the node's codeword when the node is a left child,
+  and every S_k with k < t reads as zero until the next left child at level k
+  ends. The combine that follows takes c in place of the leaf bit.
+* Survivor memory: a repetition node writes one row, (parent slot, c), like
+  an information leaf. A rate-0 node writes none, so the traceback reads K
+  rows as before.
+
+Decoded bits may differ from a ``LEAF`` decode of the same input, because a
+node's penalty is not the sum of its leaves' penalties.
+
+After every decision step (an information leaf or a repetition node) the
+number of live paths is min(L, 2^steps), where steps counts the decision steps
+so far.
+
+Schedule
+~~~~~~~~
+
+The operation that computes a simplified node's LLRs runs chunk by chunk as
+any other and still writes its level. In the same pass its outputs are
+summed into P0 and P1 per path. The node decides two cycles after the last
+chunk reaches execute, and the walk continues with the g at the lowest level
+m >= t whose bit m of i0 is clear (or ends when the node holds the last
+leaf). ``ogc_froz`` writes two flags with every 32-leaf mask word (every
+leaf frozen; only leaf 31 information), so nodes of 32 leaves and more are
+classified from the flags and smaller ones from the mask word.
+
+The simplified nodes of the latency code (N = 1,024, K = 512, the UCI
+construction) and their cycles are reported by ``make test-top-latency``.
+
+Rate-1 and single-parity-check nodes are not built: nodes whose leaves are
+all information, or all but the first, are walked leaf by leaf.
+
 Verdict and traceback
 ---------------------
 

@@ -277,6 +277,11 @@ index`` in its ring. Words 8 to 15 are reserved and ignored.
      - ``IBIL``
      - Decode: the channel interleaver was applied (set for UCI)
    * - 0
+     - 7
+     - ``LEAF``
+     - Decode: decode leaf by leaf, without simplified nodes (see the
+       decoder specification, section "Simplified nodes")
+   * - 0
      - 10:8
      - ``SCALE``
      - Decode: LLR sums are shifted right by this amount before saturation

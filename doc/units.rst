@@ -328,8 +328,9 @@ Dispatch and completion
      - Segmented flag, K of one codeword (payload and CRC bits, without
        parity-check bits) and n_PC, from ``ogc_uci_code``. The CRC is CRC11
        when n_PC is 0 and CRC6 when it is 3.
-   * - ``dec_job_log2l``, ``dec_job_ibil``, ``dec_job_scale``, ``dec_job_adapt``
-     - 2, 1, 3, 1
+   * - ``dec_job_log2l``, ``dec_job_ibil``, ``dec_job_scale``, ``dec_job_adapt``,
+       ``dec_job_leaf``
+     - 2, 1, 3, 1, 1
      - Descriptor fields
    * - ``dec_job_comb_op``, ``dec_job_comb_ctx``
      - 2, 5
@@ -512,7 +513,10 @@ The mask RAMs belong to their readers (two in ``ogc_seq``, one in
 ``mask_wr_target`` (2), ``mask_wr_addr`` (5) and ``mask_wr_data`` (32). Bit b
 of word w is leaf 32 w + b. It is 1 for an information or CRC bit and 0 for a
 frozen or parity-check leaf. Only words below N / 32 (at least one) are
-written.
+written. ``mask_wr_flags`` (2) comes with each word: bit 0 when every bit of
+the word is 0, bit 1 when only bit 31 is 1. ``ogc_seq`` keeps the flags of
+both slots in flops and gives the decoder those of the slot it decodes
+(``mask_flags``).
 
 The parity-check positions are given in ascending order, field 0 first.
 ``cc_done_valid`` comes one cycle after the last mask write.
@@ -735,6 +739,16 @@ Decoder
      - in
      - 2, 30
      - Parity-check count and leaf indices
+   * - ``dec_leaf``
+     - in
+     - 1
+     - ``LEAF`` of the job: no simplified nodes
+   * - ``mask_flags``
+     - in
+     - 64
+     - Flags of the slot being decoded: bit 2w, every leaf of mask word w
+       frozen; bit 2w + 1, only leaf 31 of word w information. Stable while
+       the decoder is busy
    * - ``dec_abort``
      - in
      - 1
@@ -834,6 +848,56 @@ gives the g in execute its bits on ``psum_g``.
      - out
      - 16 MAX_L
      - Partial sums of slot s at ``[16s +: 16]`` for the g in execute
+
+Simplified nodes (decoder specification, section "Simplified nodes") add
+these signals. ``ogc_dec_sched`` classifies each operation's node at issue.
+Every chunk of the operation of a simplified node reaches execute with
+``ex_node`` high, and ``ex_node_first`` marks its chunk 0. ``ogc_llr`` gives
+the operation's outputs on ``ex_fg`` (slot s, lane i at ``[8(16s + i) +:
+8]``; lanes at and above 2^t are not part of a node at level t < 4).
+``ogc_dec_node`` registers them in the next cycle and adds them into P0 and
+P1 in the one after, so the sums are complete two cycles after the last
+chunk's execute cycle, the cycle in which ``nd_valid`` is high.
+
+.. list-table:: Node signals inside ogc_dec
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Width
+     - Meaning
+   * - ``ex_node``, ``ex_node_first``
+     - sched to node
+     - 1, 1
+     - The operation in execute computes a simplified node; its chunk 0
+   * - ``ex_fg``
+     - llr to node
+     - 128 MAX_L
+     - Outputs of the operation in execute
+   * - ``nd_p0``, ``nd_p1``
+     - node to prune
+     - 16 MAX_L each
+     - P0 and P1 of slot s at ``[16s +: 16]``, valid with ``nd_valid`` and
+       held until the next node's sums
+   * - ``nd_valid``, ``nd_rep``
+     - sched to prune and psum
+     - 1, 1
+     - One node step: rate-0 (``nd_rep`` 0) or repetition (1)
+   * - ``nd_level``, ``nd_index``
+     - sched to psum
+     - 4, 10
+     - The node's level t and its last leaf i0 + 2^t - 1
+
+With ``nd_valid`` in cycle c, ``ogc_prune`` treats a rate-0 node like a
+frozen leaf (metrics at the end of cycle c, penalty P0) and a repetition node
+like an information leaf (``info_done`` in cycle c + 3, keys of the
+specification). ``ogc_psum`` commits a rate-0 node at the end of cycle c and a
+repetition node with ``info_done``: CRC, parity-check register rotated 2^t
+times, flop partial sums and the zero flags of the stored levels below t.
+No leaf and no other node reaches ``ogc_prune`` or ``ogc_psum`` in cycles c + 1
+to c + 3 after a repetition node, and the next operation issues no earlier
+than cycle c (rate-0) or c + 3 (repetition), so that its execute stage sees
+the committed state.
 
 The LLR and partial-sum pointer tables are both instances of ``ogc_dec_ptr``,
 with 9 and 4 levels respectively. A clone and a write never come in the same

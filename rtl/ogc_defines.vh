@@ -39,6 +39,7 @@
 `define OGC_D0_OPCODE 3:0
 `define OGC_D0_LOG2L 5:4
 `define OGC_D0_IBIL 6
+`define OGC_D0_LEAF 7
 `define OGC_D0_SCALE 10:8
 `define OGC_D0_ADAPT 11
 `define OGC_D0_COMB_OP 13:12
@@ -140,6 +141,12 @@
 `define OGC_LEAF_FROZEN 2'd0
 `define OGC_LEAF_INFO 2'd1
 `define OGC_LEAF_PC 2'd2
+
+// Simplified nodes: node penalty width (512 leaves x 127) and mask-word flags
+`define OGC_NODE_PEN_W 16
+`define OGC_MASK_FLAG_ZERO 0
+`define OGC_MASK_FLAG_LAST 1
+`define OGC_MASK_FLAGS_W 64
 
 // Channel buffer and mask RAM geometry
 `define OGC_CHAN_ROWS 32

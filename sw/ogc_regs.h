@@ -144,6 +144,7 @@
 #define OGC_DESC_W0_IBIL_MASK       0x00000040u
 #define OGC_DESC_W0_SCALE_SHIFT     8u
 #define OGC_DESC_W0_SCALE_MASK      0x00000700u
+#define OGC_DESC_W0_LEAF            (1u << 7)
 #define OGC_DESC_W0_ADAPT           (1u << 11)
 #define OGC_DESC_W0_COMB_OP_SHIFT   12u
 #define OGC_DESC_W0_COMB_OP_MASK    0x00003000u
