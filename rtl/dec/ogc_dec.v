@@ -5,84 +5,98 @@
 module ogc_dec #(
     parameter MAX_L = 8
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        dec_start,
-    input  wire [    `OGC_LOG2N_W-1:0] dec_log2n,
-    input  wire [                 1:0] dec_log2l,
-    input  wire [        `OGC_K_W-1:0] dec_k,
-    input  wire                        dec_crc11,
-    input  wire [                 1:0] dec_npc,
-    input  wire [    3*`OGC_POS_W-1:0] dec_pc_pos,
-    input  wire                        dec_abort,
-    output wire                        chan_rd_en,
-    output wire [`OGC_CHAN_ROW_AW-1:0] chan_rd_row,
-    input  wire [ `OGC_CHAN_ROW_W-1:0] chan_rd_data,
-    output wire                        mask_rd_en,
-    output wire [    `OGC_MASK_AW-1:0] mask_rd_addr,
-    input  wire [                31:0] mask_rd_data,
-    output wire                        dec_busy,
-    output wire                        verdict_valid,
-    output wire                        verdict_pass,
-    output wire                        tb_valid,
-    output wire [      `OGC_POS_W-1:0] tb_index,
-    output wire                        tb_bit,
-    output wire                        tb_done
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         dec_start,
+    input  wire [     `OGC_LOG2N_W-1:0] dec_log2n,
+    input  wire [                  1:0] dec_log2l,
+    input  wire [         `OGC_K_W-1:0] dec_k,
+    input  wire                         dec_crc11,
+    input  wire [                  1:0] dec_npc,
+    input  wire [     3*`OGC_POS_W-1:0] dec_pc_pos,
+    input  wire                         dec_leaf,
+    input  wire [`OGC_MASK_FLAGS_W-1:0] mask_flags,
+    input  wire                         dec_abort,
+    output wire                         chan_rd_en,
+    output wire [ `OGC_CHAN_ROW_AW-1:0] chan_rd_row,
+    input  wire [  `OGC_CHAN_ROW_W-1:0] chan_rd_data,
+    output wire                         mask_rd_en,
+    output wire [     `OGC_MASK_AW-1:0] mask_rd_addr,
+    input  wire [                 31:0] mask_rd_data,
+    output wire                         dec_busy,
+    output wire                         verdict_valid,
+    output wire                         verdict_pass,
+    output wire                         tb_valid,
+    output wire [       `OGC_POS_W-1:0] tb_index,
+    output wire                         tb_bit,
+    output wire                         tb_done
 );
 
   localparam SLOT_W = 3;
   localparam POS_W = `OGC_POS_W;
   localparam LOG2N_W = `OGC_LOG2N_W;
+  localparam PEN_W = `OGC_NODE_PEN_W;
 
-  reg  [         LOG2N_W-1:0] log2n_reg;
-  reg  [                 1:0] log2l_reg;
-  reg  [        `OGC_K_W-1:0] k_reg;
-  reg                         crc11_reg;
-  reg  [                 1:0] npc_reg;
-  reg  [         3*POS_W-1:0] pc_pos_reg;
-  reg                         go_reg;
-  reg                         busy_reg;
+  reg  [            LOG2N_W-1:0] log2n_reg;
+  reg  [                    1:0] log2l_reg;
+  reg  [           `OGC_K_W-1:0] k_reg;
+  reg                            crc11_reg;
+  reg  [                    1:0] npc_reg;
+  reg  [            3*POS_W-1:0] pc_pos_reg;
+  reg                            leaf_mode_reg;
+  reg                            go_reg;
+  reg                            busy_reg;
 
-  wire                        iss_valid;
-  wire                        iss_leaf;
-  wire                        iss_g;
-  wire [           MAX_L-1:0] leaf_psum;
-  wire [         LOG2N_W-1:0] iss_level;
-  wire [                 4:0] iss_chunk;
-  wire                        rd_valid;
-  wire [         LOG2N_W-1:0] rd_level;
-  wire [                 4:0] rd_row;
-  wire                        cmb_valid;
-  wire [                 4:0] cmb_chunk;
-  wire                        ex_valid;
-  wire                        ex_leaf;
-  wire                        ex_g;
-  wire [         LOG2N_W-1:0] ex_level;
-  wire [                 1:0] ex_leaf_kind;
-  wire [           POS_W-1:0] ex_leaf_index;
-  wire                        tree_done;
-  wire [        16*MAX_L-1:0] psum_g;
-  wire [`OGC_LLR_W*MAX_L-1:0] leaf_llr;
-  wire [           MAX_L-1:0] leaf_pcbit;
-  wire [ `OGC_PM_W*MAX_L-1:0] pm;
-  wire [           MAX_L-1:0] live;
-  wire                        info_done;
-  wire [    SLOT_W*MAX_L-1:0] info_parent;
-  wire [           MAX_L-1:0] info_bit;
-  wire [           MAX_L-1:0] info_live;
+  wire                           iss_valid;
+  wire                           iss_leaf;
+  wire                           iss_g;
+  wire [              MAX_L-1:0] leaf_psum;
+  wire [            LOG2N_W-1:0] iss_level;
+  wire [                    4:0] iss_chunk;
+  wire                           rd_valid;
+  wire [            LOG2N_W-1:0] rd_level;
+  wire [                    4:0] rd_row;
+  wire                           cmb_valid;
+  wire [                    4:0] cmb_chunk;
+  wire                           ex_valid;
+  wire                           ex_leaf;
+  wire                           ex_g;
+  wire [            LOG2N_W-1:0] ex_level;
+  wire [                    1:0] ex_leaf_kind;
+  wire [              POS_W-1:0] ex_leaf_index;
+  wire                           tree_done;
+  wire [           16*MAX_L-1:0] psum_g;
+  wire [   `OGC_LLR_W*MAX_L-1:0] leaf_llr;
+  wire [              MAX_L-1:0] leaf_pcbit;
+  wire [    `OGC_PM_W*MAX_L-1:0] pm;
+  wire [              MAX_L-1:0] live;
+  wire                           info_done;
+  wire [       SLOT_W*MAX_L-1:0] info_parent;
+  wire [              MAX_L-1:0] info_bit;
+  wire [              MAX_L-1:0] info_live;
+  wire                           ex_node;
+  wire                           ex_node_first;
+  wire [16*`OGC_LLR_W*MAX_L-1:0] ex_fg;
+  wire [        PEN_W*MAX_L-1:0] nd_p0;
+  wire [        PEN_W*MAX_L-1:0] nd_p1;
+  wire                           nd_valid;
+  wire                           nd_rep;
+  wire [            LOG2N_W-1:0] nd_level;
+  wire [              POS_W-1:0] nd_index;
 
-  wire                        accept = dec_start && !busy_reg;
-  wire                        leaf_valid = ex_valid && ex_leaf;
+  wire                           accept = dec_start && !busy_reg;
+  wire                           leaf_valid = ex_valid && ex_leaf;
 
   // Latch the codeword configuration
   always @(posedge clk) begin
     if (accept) begin
-      log2n_reg  <= dec_log2n;
-      log2l_reg  <= dec_log2l;
-      k_reg      <= dec_k;
-      crc11_reg  <= dec_crc11;
-      npc_reg    <= dec_npc;
-      pc_pos_reg <= dec_pc_pos;
+      log2n_reg     <= dec_log2n;
+      log2l_reg     <= dec_log2l;
+      k_reg         <= dec_k;
+      crc11_reg     <= dec_crc11;
+      npc_reg       <= dec_npc;
+      pc_pos_reg    <= dec_pc_pos;
+      leaf_mode_reg <= dec_leaf;
     end
   end
 
@@ -108,6 +122,8 @@ module ogc_dec #(
       .log2n        (log2n_reg),
       .npc          (npc_reg),
       .pc_pos       (pc_pos_reg),
+      .leaf_mode    (leaf_mode_reg),
+      .mask_flags   (mask_flags),
       .mask_rd_en   (mask_rd_en),
       .mask_rd_addr (mask_rd_addr),
       .mask_rd_data (mask_rd_data),
@@ -129,6 +145,12 @@ module ogc_dec #(
       .ex_level     (ex_level),
       .ex_leaf_kind (ex_leaf_kind),
       .ex_leaf_index(ex_leaf_index),
+      .ex_node      (ex_node),
+      .ex_node_first(ex_node_first),
+      .nd_valid     (nd_valid),
+      .nd_rep       (nd_rep),
+      .nd_level     (nd_level),
+      .nd_index     (nd_index),
       .tree_done    (tree_done)
   );
 
@@ -158,7 +180,21 @@ module ogc_dec #(
       .clone       (info_done),
       .clone_parent(info_parent),
       .clone_live  (info_live),
-      .leaf_llr    (leaf_llr)
+      .leaf_llr    (leaf_llr),
+      .ex_fg       (ex_fg)
+  );
+
+  ogc_dec_node #(
+      .MAX_L(MAX_L)
+  ) u_node (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ex_node      (ex_node),
+      .ex_node_first(ex_node_first),
+      .ex_level     (ex_level),
+      .ex_fg        (ex_fg),
+      .nd_p0        (nd_p0),
+      .nd_p1        (nd_p1)
   );
 
   // Cancel an information leaf in flight on abort too, so no row lands after it
@@ -176,6 +212,10 @@ module ogc_dec #(
       .leaf_kind  (ex_leaf_kind),
       .leaf_llr   (leaf_llr),
       .leaf_pcbit (leaf_pcbit),
+      .node_valid (nd_valid),
+      .node_rep   (nd_rep),
+      .node_p0    (nd_p0),
+      .node_p1    (nd_p1),
       .pm         (pm),
       .live       (live),
       .info_done  (info_done),
@@ -199,6 +239,10 @@ module ogc_dec #(
       .ex_level     (ex_level),
       .ex_leaf_kind (ex_leaf_kind),
       .ex_leaf_index(ex_leaf_index),
+      .node_valid   (nd_valid),
+      .node_rep     (nd_rep),
+      .node_level   (nd_level),
+      .node_index   (nd_index),
       .cmb_valid    (cmb_valid),
       .cmb_level    (iss_level),
       .cmb_chunk    (cmb_chunk),

@@ -3,35 +3,43 @@
 `include "ogc_defines.vh"
 
 module ogc_dec_sched (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        start,
-    input  wire                        abort,
-    input  wire [    `OGC_LOG2N_W-1:0] log2n,
-    input  wire [                 1:0] npc,
-    input  wire [    3*`OGC_POS_W-1:0] pc_pos,
-    output reg                         mask_rd_en,
-    output reg  [    `OGC_MASK_AW-1:0] mask_rd_addr,
-    input  wire [                31:0] mask_rd_data,
-    output wire                        chan_rd_en,
-    output wire [`OGC_CHAN_ROW_AW-1:0] chan_rd_row,
-    output wire                        iss_valid,
-    output wire                        iss_leaf,
-    output wire                        iss_g,
-    output wire [    `OGC_LOG2N_W-1:0] iss_level,
-    output wire [                 4:0] iss_chunk,
-    output wire                        rd_valid,
-    output wire [    `OGC_LOG2N_W-1:0] rd_level,
-    output wire [                 4:0] rd_row,
-    output wire                        cmb_valid,
-    output wire [                 4:0] cmb_chunk,
-    output reg                         ex_valid,
-    output reg                         ex_leaf,
-    output reg                         ex_g,
-    output reg  [    `OGC_LOG2N_W-1:0] ex_level,
-    output reg  [                 1:0] ex_leaf_kind,
-    output reg  [      `OGC_POS_W-1:0] ex_leaf_index,
-    output reg                         tree_done
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         start,
+    input  wire                         abort,
+    input  wire [     `OGC_LOG2N_W-1:0] log2n,
+    input  wire [                  1:0] npc,
+    input  wire [     3*`OGC_POS_W-1:0] pc_pos,
+    input  wire                         leaf_mode,
+    input  wire [`OGC_MASK_FLAGS_W-1:0] mask_flags,
+    output reg                          mask_rd_en,
+    output reg  [     `OGC_MASK_AW-1:0] mask_rd_addr,
+    input  wire [                 31:0] mask_rd_data,
+    output wire                         chan_rd_en,
+    output wire [ `OGC_CHAN_ROW_AW-1:0] chan_rd_row,
+    output wire                         iss_valid,
+    output wire                         iss_leaf,
+    output wire                         iss_g,
+    output wire [     `OGC_LOG2N_W-1:0] iss_level,
+    output wire [                  4:0] iss_chunk,
+    output wire                         rd_valid,
+    output wire [     `OGC_LOG2N_W-1:0] rd_level,
+    output wire [                  4:0] rd_row,
+    output wire                         cmb_valid,
+    output wire [                  4:0] cmb_chunk,
+    output reg                          ex_valid,
+    output reg                          ex_leaf,
+    output reg                          ex_g,
+    output reg  [     `OGC_LOG2N_W-1:0] ex_level,
+    output reg  [                  1:0] ex_leaf_kind,
+    output reg  [       `OGC_POS_W-1:0] ex_leaf_index,
+    output reg                          ex_node,
+    output reg                          ex_node_first,
+    output reg                          nd_valid,
+    output reg                          nd_rep,
+    output reg  [     `OGC_LOG2N_W-1:0] nd_level,
+    output reg  [       `OGC_POS_W-1:0] nd_index,
+    output reg                          tree_done
 );
 
   localparam POS_W = `OGC_POS_W;
@@ -41,15 +49,29 @@ module ogc_dec_sched (
   localparam [1:0] ST_WALK = 2'd1;
   localparam [1:0] ST_DRAIN = 2'd2;
 
+  // Cycles from the head's last issue to the next issue, less one
+  localparam [2:0] WAIT_INFO = 3'd3;
+  localparam [2:0] WAIT_ZERO = 3'd2;
+  localparam [2:0] WAIT_REP = 3'd5;
+  localparam [2:0] WAIT_MASK = 3'd2;
+
+  // Cycles from the head's last issue to tree_done, less one
+  localparam [2:0] DRAIN_FROZEN = 3'd1;
+  localparam [2:0] DRAIN_INFO = 3'd4;
+  localparam [2:0] DRAIN_ZERO = 3'd3;
+  localparam [2:0] DRAIN_REP = 3'd6;
+
   reg [1:0] state_reg;
   reg [LOG2N_W-1:0] level_reg;
   reg [4:0] chunk_reg;
   reg g_reg;
   reg [POS_W-1:0] index_reg;
-  reg [1:0] wait_reg;
+  reg [2:0] wait_reg;
   reg [2:0] drain_reg;
   reg [31:0] mask_word_reg;
   reg mask_load_reg;
+  reg node_exec_last_reg;
+  reg node_sum_last_reg;
 
   wire [POS_W:0] leaf_count = {{POS_W{1'b0}}, 1'b1} << log2n;
   wire [POS_W:0] last_wide = leaf_count - 1'b1;
@@ -63,7 +85,7 @@ module ogc_dec_sched (
   // Hold the read while the bank it needs is being written
   wire ex_writes_ram = ex_valid && !ex_leaf && (ex_level >= 4'd4);
   wire bank_busy = reads_ram && ex_writes_ram && (ex_level[0] == src_level[0]);
-  wire walk_ready = (state_reg == ST_WALK) && (wait_reg == 2'd0) && !abort;
+  wire walk_ready = (state_reg == ST_WALK) && (wait_reg == 3'd0) && !abort;
 
   // Run the partial-sum combine one chunk ahead of a g at level 5 or above, so that the
   // g takes a registered chunk. The first chunk costs one cycle before the g issues.
@@ -80,11 +102,132 @@ module ogc_dec_sched (
                                                 (index_reg == pc_pos[2*POS_W+:POS_W]));
   wire [1:0] leaf_kind = mask_bit ? `OGC_LEAF_INFO : pc_hit ? `OGC_LEAF_PC : `OGC_LEAF_FROZEN;
 
-  // Find the first level of the next leaf
-  wire [POS_W-1:0] next_index = index_reg + 1'b1;
+  // Reduce the mask word to nodes of 2 to 16 leaves, and the word flags to nodes of
+  // 32 to 512 leaves: every leaf frozen, or every leaf frozen but the last
+  reg [15:0] zero1, rep1;
+  reg [7:0] zero2, rep2;
+  reg [3:0] zero3, rep3;
+  reg [1:0] zero4, rep4;
+  reg [31:0] zero5, rep5;
+  reg [15:0] zero6, rep6;
+  reg [7:0] zero7, rep7;
+  reg [3:0] zero8, rep8;
+  reg [1:0] zero9, rep9;
+  integer pair;
+
+  always @* begin
+    for (pair = 0; pair < 16; pair = pair + 1) begin
+      zero1[pair] = !mask_word_reg[2*pair] && !mask_word_reg[2*pair+1];
+      rep1[pair]  = !mask_word_reg[2*pair] && mask_word_reg[2*pair+1];
+    end
+    for (pair = 0; pair < 8; pair = pair + 1) begin
+      zero2[pair] = zero1[2*pair] && zero1[2*pair+1];
+      rep2[pair]  = zero1[2*pair] && rep1[2*pair+1];
+    end
+    for (pair = 0; pair < 4; pair = pair + 1) begin
+      zero3[pair] = zero2[2*pair] && zero2[2*pair+1];
+      rep3[pair]  = zero2[2*pair] && rep2[2*pair+1];
+    end
+    for (pair = 0; pair < 2; pair = pair + 1) begin
+      zero4[pair] = zero3[2*pair] && zero3[2*pair+1];
+      rep4[pair]  = zero3[2*pair] && rep3[2*pair+1];
+    end
+    for (pair = 0; pair < 32; pair = pair + 1) begin
+      zero5[pair] = mask_flags[2*pair+`OGC_MASK_FLAG_ZERO];
+      rep5[pair]  = mask_flags[2*pair+`OGC_MASK_FLAG_LAST];
+    end
+    for (pair = 0; pair < 16; pair = pair + 1) begin
+      zero6[pair] = zero5[2*pair] && zero5[2*pair+1];
+      rep6[pair]  = zero5[2*pair] && rep5[2*pair+1];
+    end
+    for (pair = 0; pair < 8; pair = pair + 1) begin
+      zero7[pair] = zero6[2*pair] && zero6[2*pair+1];
+      rep7[pair]  = zero6[2*pair] && rep6[2*pair+1];
+    end
+    for (pair = 0; pair < 4; pair = pair + 1) begin
+      zero8[pair] = zero7[2*pair] && zero7[2*pair+1];
+      rep8[pair]  = zero7[2*pair] && rep7[2*pair+1];
+    end
+    for (pair = 0; pair < 2; pair = pair + 1) begin
+      zero9[pair] = zero8[2*pair] && zero8[2*pair+1];
+      rep9[pair]  = zero8[2*pair] && rep8[2*pair+1];
+    end
+  end
+
+  // Pick the node at the head
+  reg head_zero;
+  reg head_rep;
+
+  always @* begin
+    case (level_reg)
+      4'd1: begin
+        head_zero = zero1[index_reg[4:1]];
+        head_rep  = rep1[index_reg[4:1]];
+      end
+      4'd2: begin
+        head_zero = zero2[index_reg[4:2]];
+        head_rep  = rep2[index_reg[4:2]];
+      end
+      4'd3: begin
+        head_zero = zero3[index_reg[4:3]];
+        head_rep  = rep3[index_reg[4:3]];
+      end
+      4'd4: begin
+        head_zero = zero4[index_reg[4]];
+        head_rep  = rep4[index_reg[4]];
+      end
+      4'd5: begin
+        head_zero = zero5[index_reg[9:5]];
+        head_rep  = rep5[index_reg[9:5]];
+      end
+      4'd6: begin
+        head_zero = zero6[index_reg[9:6]];
+        head_rep  = rep6[index_reg[9:6]];
+      end
+      4'd7: begin
+        head_zero = zero7[index_reg[9:7]];
+        head_rep  = rep7[index_reg[9:7]];
+      end
+      4'd8: begin
+        head_zero = zero8[index_reg[9:8]];
+        head_rep  = rep8[index_reg[9:8]];
+      end
+      4'd9: begin
+        head_zero = zero9[index_reg[9]];
+        head_rep  = rep9[index_reg[9]];
+      end
+      default: begin
+        head_zero = 1'b0;
+        head_rep  = 1'b0;
+      end
+    endcase
+  end
+
+  // Walk every node that holds a parity-check position leaf by leaf
+  wire [POS_W-1:0] node_high = {POS_W{1'b1}} << level_reg;
+  reg pc_in_node;
+  integer pc;
+
+  always @* begin
+    pc_in_node = 1'b0;
+    for (pc = 0; pc < `OGC_NPC; pc = pc + 1) begin
+      if (npc > pc[1:0] && ((pc_pos[pc*POS_W+:POS_W] ^ index_reg) & node_high) == {POS_W{1'b0}}) begin
+        pc_in_node = 1'b1;
+      end
+    end
+  end
+
+  wire node_hit = !leaf_mode && !at_leaf && !pc_in_node && (head_zero || head_rep);
+
+  // Move the head past its last leaf after a leaf or the last chunk of a node
+  wire [POS_W-1:0] head_last = index_reg | ~node_high;
+  wire head_ends = (head_last == last_index);
+  wire advance = issue && (at_leaf || (node_hit && chunk_reg == last_chunk));
+  wire [POS_W-1:0] next_index = head_last + 1'b1;
   reg [LOG2N_W-1:0] next_level;
   integer bit_pos;
 
+  // Find the level of the g that starts at the next index
   always @* begin
     next_level = {LOG2N_W{1'b0}};
     for (bit_pos = POS_W - 1; bit_pos >= 0; bit_pos = bit_pos - 1) begin
@@ -119,11 +262,25 @@ module ogc_dec_sched (
 
   assign chan_rd_row = chunk_reg;
 
+  // Pick the gap after the head's last issue and the drain before tree_done
+  reg [2:0] advance_wait;
+  reg [2:0] advance_drain;
+
+  always @* begin
+    if (at_leaf) begin
+      advance_wait  = (leaf_kind == `OGC_LEAF_INFO) ? WAIT_INFO : 3'd0;
+      advance_drain = (leaf_kind == `OGC_LEAF_INFO) ? DRAIN_INFO : DRAIN_FROZEN;
+    end else begin
+      advance_wait  = head_rep ? WAIT_REP : WAIT_ZERO;
+      advance_drain = head_rep ? DRAIN_REP : DRAIN_ZERO;
+    end
+  end
+
   // Walk the tree one operation or chunk a cycle
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       state_reg <= ST_IDLE;
-      wait_reg  <= 2'd0;
+      wait_reg  <= 3'd0;
       drain_reg <= 3'd0;
       tree_done <= 1'b0;
     end else begin
@@ -132,17 +289,18 @@ module ogc_dec_sched (
         ST_IDLE: begin
           if (start) begin
             state_reg <= ST_WALK;
-            wait_reg  <= 2'd0;
+            // Classify the first node of a 32-leaf code only once its mask word is back
+            wait_reg  <= (!leaf_mode && log2n == 4'd5) ? WAIT_MASK : 3'd0;
           end
         end
         ST_WALK: begin
-          if (wait_reg != 2'd0) begin
+          if (wait_reg != 3'd0) begin
             wait_reg <= wait_reg - 1'b1;
-          end else if (issue && at_leaf) begin
-            if (leaf_kind == `OGC_LEAF_INFO) wait_reg <= 2'd3;
-            if (index_reg == last_index) begin
+          end else if (advance) begin
+            wait_reg <= advance_wait;
+            if (head_ends) begin
               state_reg <= ST_DRAIN;
-              drain_reg <= (leaf_kind == `OGC_LEAF_INFO) ? 3'd4 : 3'd1;
+              drain_reg <= advance_drain;
             end
           end
         end
@@ -165,25 +323,23 @@ module ogc_dec_sched (
       chunk_reg <= 5'd0;
       g_reg     <= 1'b0;
       index_reg <= {POS_W{1'b0}};
+    end else if (advance) begin
+      index_reg <= next_index;
+      level_reg <= next_level;
+      g_reg     <= 1'b1;
+      chunk_reg <= 5'd0;
     end else if (issue) begin
-      if (!at_leaf) begin
-        if (chunk_reg == last_chunk) begin
-          chunk_reg <= 5'd0;
-          level_reg <= level_reg - 1'b1;
-          g_reg     <= 1'b0;
-        end else begin
-          chunk_reg <= chunk_reg + 1'b1;
-        end
-      end else begin
-        index_reg <= next_index;
-        level_reg <= next_level;
-        g_reg     <= 1'b1;
+      if (chunk_reg == last_chunk) begin
         chunk_reg <= 5'd0;
+        level_reg <= level_reg - 1'b1;
+        g_reg     <= 1'b0;
+      end else begin
+        chunk_reg <= chunk_reg + 1'b1;
       end
     end
   end
 
-  // Fetch the mask word of the next 32 leaves
+  // Fetch the mask word whenever the head enters a new 32-leaf word
   always @(posedge clk) begin
     if (!rst_n) begin
       mask_rd_en    <= 1'b0;
@@ -194,9 +350,9 @@ module ogc_dec_sched (
       if (state_reg == ST_IDLE && start) begin
         mask_rd_en   <= 1'b1;
         mask_rd_addr <= {`OGC_MASK_AW{1'b0}};
-      end else if (issue && at_leaf && index_reg[4:0] == 5'd31 && index_reg != last_index) begin
+      end else if (advance && next_index[4:0] == 5'd0 && !head_ends) begin
         mask_rd_en   <= 1'b1;
-        mask_rd_addr <= index_reg[POS_W-1:5] + 1'b1;
+        mask_rd_addr <= next_index[POS_W-1:5];
       end
     end
   end
@@ -209,15 +365,40 @@ module ogc_dec_sched (
   // Register the operation into the execute stage
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      ex_valid <= 1'b0;
+      ex_valid      <= 1'b0;
+      ex_node       <= 1'b0;
+      ex_node_first <= 1'b0;
     end else begin
-      ex_valid <= issue;
+      ex_valid      <= issue;
+      ex_node       <= issue && node_hit;
+      ex_node_first <= issue && node_hit && (chunk_reg == 5'd0);
     end
     ex_leaf       <= at_leaf;
     ex_g          <= g_reg;
     ex_level      <= level_reg;
     ex_leaf_kind  <= leaf_kind;
     ex_leaf_index <= index_reg;
+  end
+
+  // Decide the node two cycles after its last chunk leaves execute, once its sums are in
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      node_exec_last_reg <= 1'b0;
+      node_sum_last_reg  <= 1'b0;
+      nd_valid           <= 1'b0;
+    end else begin
+      node_exec_last_reg <= advance && !at_leaf;
+      node_sum_last_reg  <= node_exec_last_reg;
+      nd_valid           <= node_sum_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && !at_leaf) begin
+      nd_rep   <= head_rep;
+      nd_level <= level_reg;
+      nd_index <= head_last;
+    end
   end
 
 endmodule

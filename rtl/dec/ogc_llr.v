@@ -6,29 +6,30 @@ module ogc_llr #(
     parameter MAX_L  = 8,
     parameter SLOT_W = 3
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        init,
-    input  wire [    `OGC_LOG2N_W-1:0] log2n,
-    input  wire                        iss_valid,
-    input  wire                        iss_leaf,
-    input  wire                        iss_g,
-    input  wire [    `OGC_LOG2N_W-1:0] iss_level,
-    input  wire [                 4:0] iss_chunk,
-    input  wire                        rd_valid,
-    input  wire [    `OGC_LOG2N_W-1:0] rd_level,
-    input  wire [                 4:0] rd_row,
-    input  wire                        ex_valid,
-    input  wire                        ex_leaf,
-    input  wire                        ex_g,
-    input  wire [    `OGC_LOG2N_W-1:0] ex_level,
-    input  wire [ `OGC_CHAN_ROW_W-1:0] chan_rd_data,
-    input  wire [        16*MAX_L-1:0] psum_g,
-    input  wire [           MAX_L-1:0] leaf_psum,
-    input  wire                        clone,
-    input  wire [    SLOT_W*MAX_L-1:0] clone_parent,
-    input  wire [           MAX_L-1:0] clone_live,
-    output wire [`OGC_LLR_W*MAX_L-1:0] leaf_llr
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           init,
+    input  wire [       `OGC_LOG2N_W-1:0] log2n,
+    input  wire                           iss_valid,
+    input  wire                           iss_leaf,
+    input  wire                           iss_g,
+    input  wire [       `OGC_LOG2N_W-1:0] iss_level,
+    input  wire [                    4:0] iss_chunk,
+    input  wire                           rd_valid,
+    input  wire [       `OGC_LOG2N_W-1:0] rd_level,
+    input  wire [                    4:0] rd_row,
+    input  wire                           ex_valid,
+    input  wire                           ex_leaf,
+    input  wire                           ex_g,
+    input  wire [       `OGC_LOG2N_W-1:0] ex_level,
+    input  wire [    `OGC_CHAN_ROW_W-1:0] chan_rd_data,
+    input  wire [           16*MAX_L-1:0] psum_g,
+    input  wire [              MAX_L-1:0] leaf_psum,
+    input  wire                           clone,
+    input  wire [       SLOT_W*MAX_L-1:0] clone_parent,
+    input  wire [              MAX_L-1:0] clone_live,
+    output wire [   `OGC_LLR_W*MAX_L-1:0] leaf_llr,
+    output wire [16*`OGC_LLR_W*MAX_L-1:0] ex_fg
 );
 
   localparam LLR_W = `OGC_LLR_W;
@@ -248,6 +249,8 @@ module ogc_llr #(
       end
     end
   endgenerate
+
+  assign ex_fg = fg_out;
 
   // Compute the leaf LLR straight from level 1, so the metric update never
   // sees a path from the channel buffer or the banks

@@ -6,24 +6,29 @@ module ogc_prune #(
     parameter MAX_L  = 8,
     parameter SLOT_W = 3
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        init,
-    input  wire [                 1:0] log2l,
-    input  wire                        leaf_valid,
-    input  wire [                 1:0] leaf_kind,
-    input  wire [`OGC_LLR_W*MAX_L-1:0] leaf_llr,
-    input  wire [           MAX_L-1:0] leaf_pcbit,
-    output wire [ `OGC_PM_W*MAX_L-1:0] pm,
-    output wire [           MAX_L-1:0] live,
-    output wire                        info_done,
-    output wire [    SLOT_W*MAX_L-1:0] info_parent,
-    output reg  [           MAX_L-1:0] info_bit,
-    output wire [           MAX_L-1:0] info_live
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             init,
+    input  wire [                      1:0] log2l,
+    input  wire                             leaf_valid,
+    input  wire [                      1:0] leaf_kind,
+    input  wire [     `OGC_LLR_W*MAX_L-1:0] leaf_llr,
+    input  wire [                MAX_L-1:0] leaf_pcbit,
+    input  wire                             node_valid,
+    input  wire                             node_rep,
+    input  wire [`OGC_NODE_PEN_W*MAX_L-1:0] node_p0,
+    input  wire [`OGC_NODE_PEN_W*MAX_L-1:0] node_p1,
+    output wire [      `OGC_PM_W*MAX_L-1:0] pm,
+    output wire [                MAX_L-1:0] live,
+    output wire                             info_done,
+    output wire [         SLOT_W*MAX_L-1:0] info_parent,
+    output reg  [                MAX_L-1:0] info_bit,
+    output wire [                MAX_L-1:0] info_live
 );
 
   localparam PM_W = `OGC_PM_W;
   localparam LLR_W = `OGC_LLR_W;
+  localparam PEN_W = `OGC_NODE_PEN_W;
   localparam [PM_W-1:0] PM_MAX = `OGC_PM_MAX;
   localparam CANDS = 2 * MAX_L;
   localparam INDEX_W = $clog2(CANDS);
@@ -54,9 +59,18 @@ module ogc_prune #(
   reg  [         PM_W-1:0] min_tree                                              [ 0:TREE-1];
   reg  [   PM_W*MAX_L-1:0] info_pm;
 
+  reg  [   PM_W*MAX_L-1:0] node_pm0;
+  reg  [   PM_W*MAX_L-1:0] node_pm1;
+  reg  [        MAX_L-1:0] node_bit;
+  reg  [ CANDS*RANK_W-1:0] node_rank;
+  reg  [          PEN_W:0] node_sum;
+
   wire                     leaf_info = leaf_valid && leaf_kind == `OGC_LEAF_INFO;
   wire                     leaf_fast = leaf_valid && leaf_kind != `OGC_LEAF_INFO;
-  wire                     norm_step = leaf_fast || info_stage3_reg;
+  wire                     node_zero = node_valid && !node_rep;
+  wire                     node_split = node_valid && node_rep;
+  wire                     info_step = leaf_info || node_split;
+  wire                     norm_step = leaf_fast || node_zero || info_stage3_reg;
 
   wire [  MAX_L*KEY_W-1:0] surv_key;
   reg  [        MAX_L-1:0] surv_valid;
@@ -79,6 +93,28 @@ module ogc_prune #(
       };
       cand_rank_next[(2*slot+1)*RANK_W+:RANK_W] = {
         !(live_reg[slot] && below_l_reg[slot]), disagree_pm[slot]
+      };
+    end
+  end
+
+  // Form the node metrics of both bits beside the leaf path
+  // A repetition node puts its cheaper bit b0 at the d = 0 position, ties on bit 0.
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      node_sum = {{(PEN_W + 1 - PM_W) {1'b0}}, agree_pm[slot]} + {1'b0, node_p0[slot*PEN_W+:PEN_W]};
+      node_pm0[slot*PM_W+:PM_W] = (node_sum > {{(PEN_W + 1 - PM_W) {1'b0}}, PM_MAX}) ? PM_MAX :
+          node_sum[PM_W-1:0];
+      node_sum = {{(PEN_W + 1 - PM_W) {1'b0}}, agree_pm[slot]} + {1'b0, node_p1[slot*PEN_W+:PEN_W]};
+      node_pm1[slot*PM_W+:PM_W] = (node_sum > {{(PEN_W + 1 - PM_W) {1'b0}}, PM_MAX}) ? PM_MAX :
+          node_sum[PM_W-1:0];
+      node_bit[slot] = node_pm1[slot*PM_W+:PM_W] < node_pm0[slot*PM_W+:PM_W];
+      node_rank[2*slot*RANK_W+:RANK_W] = {
+        !(live_reg[slot] && below_l_reg[slot]),
+        node_bit[slot] ? node_pm1[slot*PM_W+:PM_W] : node_pm0[slot*PM_W+:PM_W]
+      };
+      node_rank[(2*slot+1)*RANK_W+:RANK_W] = {
+        !(live_reg[slot] && below_l_reg[slot]),
+        node_bit[slot] ? node_pm0[slot*PM_W+:PM_W] : node_pm1[slot*PM_W+:PM_W]
       };
     end
   end
@@ -165,6 +201,8 @@ module ogc_prune #(
       live_next = info_live;
     end else if (leaf_fast) begin
       pm_next = leaf_pm;
+    end else if (node_zero) begin
+      pm_next = node_pm0;
     end
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       if (!live_next[slot]) pm_next[slot*PM_W+:PM_W] = {PM_W{1'b0}};
@@ -187,7 +225,7 @@ module ogc_prune #(
       pm_reg   <= pm_next;
       live_reg <= live_next;
       if (norm_step) norm_reg <= norm_next;
-      info_stage1_reg <= leaf_info;
+      info_stage1_reg <= info_step;
       info_stage2_reg <= info_stage1_reg;
       info_stage3_reg <= info_stage2_reg;
     end
@@ -195,7 +233,10 @@ module ogc_prune #(
 
   // Hold the candidates until slot assignment
   always @(posedge clk) begin
-    if (leaf_info) begin
+    if (node_split) begin
+      cand_rank_reg <= node_rank;
+      hd_reg        <= node_bit;
+    end else if (leaf_info) begin
       cand_rank_reg <= cand_rank_next;
       hd_reg        <= hd;
     end

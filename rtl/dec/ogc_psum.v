@@ -17,6 +17,10 @@ module ogc_psum #(
     input  wire [   `OGC_LOG2N_W-1:0] ex_level,
     input  wire [                1:0] ex_leaf_kind,
     input  wire [     `OGC_POS_W-1:0] ex_leaf_index,
+    input  wire                       node_valid,
+    input  wire                       node_rep,
+    input  wire [   `OGC_LOG2N_W-1:0] node_level,
+    input  wire [     `OGC_POS_W-1:0] node_index,
     input  wire                       cmb_valid,
     input  wire [   `OGC_LOG2N_W-1:0] cmb_level,
     input  wire [                4:0] cmb_chunk,
@@ -39,6 +43,7 @@ module ogc_psum #(
 );
 
   localparam POS_W = `OGC_POS_W;
+  localparam LOG2N_W = `OGC_LOG2N_W;
   localparam FLOP_LEVELS = 5;
   localparam CRC_W = 11;
   localparam [CRC_W-1:0] POLY11 = 11'h621;
@@ -46,6 +51,8 @@ module ogc_psum #(
   localparam MASK_W = 16;
 
   reg [POS_W-1:0] info_index_reg;
+  reg info_node_reg;
+  reg [LOG2N_W-1:0] info_level_reg;
   reg [5*MAX_L-1:0] pc_reg;
   reg [CRC_W*MAX_L-1:0] crc_reg;
 
@@ -66,14 +73,35 @@ module ogc_psum #(
 
   wire fast_leaf = ex_valid && ex_leaf && (ex_leaf_kind != `OGC_LEAF_INFO);
   wire info_leaf = ex_valid && ex_leaf && (ex_leaf_kind == `OGC_LEAF_INFO);
-  wire update = fast_leaf || info_done;
-  wire [POS_W-1:0] update_index = info_done ? info_index_reg : ex_leaf_index;
+  wire node_zero = node_valid && !node_rep;
+  wire node_split = node_valid && node_rep;
+  wire update = fast_leaf || node_zero || info_done;
+  wire [POS_W-1:0] update_index = info_done ? info_index_reg : node_zero ? node_index : ex_leaf_index;
+
+  // A node commits as the last of its leaves, with the levels below its own cleared
+  wire node_commit = node_zero || (info_done && info_node_reg);
+  wire [LOG2N_W-1:0] commit_level = info_done ? info_level_reg : node_level;
+  wire [LOG2N_W-1:0] update_level = node_commit ? commit_level : {LOG2N_W{1'b0}};
+  wire [FLOP_LEVELS-2:0] update_first = update_index[FLOP_LEVELS-2:0] &
+      ({(FLOP_LEVELS - 1) {1'b1}} << update_level);
 
   integer slot, src, col, bit_pos, idx;
 
-  // Hold the leaf index until slot assignment
+  // Hold the leaf index, or the node's last leaf and level, until slot assignment
   always @(posedge clk) begin
-    if (info_leaf) info_index_reg <= ex_leaf_index;
+    if (!rst_n || init) begin
+      info_node_reg <= 1'b0;
+    end else if (node_split) begin
+      info_node_reg <= 1'b1;
+    end else if (info_leaf) begin
+      info_node_reg <= 1'b0;
+    end
+    if (node_split) begin
+      info_index_reg <= node_index;
+      info_level_reg <= node_level;
+    end else if (info_leaf) begin
+      info_index_reg <= ex_leaf_index;
+    end
   end
 
   // Steer each slot to itself, or to its parent after an information leaf
@@ -84,7 +112,7 @@ module ogc_psum #(
                                                (slot == src);
       end
       if (info_done) update_bits[slot] = info_bit[slot];
-      else update_bits[slot] = (ex_leaf_kind == `OGC_LEAF_PC) && pc_reg[slot*5+1];
+      else update_bits[slot] = !node_zero && (ex_leaf_kind == `OGC_LEAF_PC) && pc_reg[slot*5+1];
     end
   end
 
@@ -106,14 +134,16 @@ module ogc_psum #(
     for (gl = 1; gl <= FLOP_LEVELS; gl = gl + 1) begin : g_level
       localparam WIDTH = 1 << (gl - 1);
       wire level_en = !update_index[gl-1];
+      wire level_below = (update_level >= gl);
       wire level_clear;
       wire [WIDTH*MAX_L-1:0] sums;
 
       if (gl == 1) begin : g_first
-        assign level_clear = level_en;
+        assign level_clear = level_en || level_below;
         assign sum0 = sums;
       end else begin : g_upper
-        assign level_clear = level_en && (update_index[gl-2:0] == {(gl - 1) {1'b0}});
+        assign level_clear = level_below ||
+            (level_en && (update_first[gl-2:0] == {(gl - 1) {1'b0}}));
         if (gl == 2) begin : g_sum1
           assign sum1 = sums;
         end else if (gl == 3) begin : g_sum2
@@ -177,6 +207,8 @@ module ogc_psum #(
       .clone       (info_done),
       .clone_parent(info_parent),
       .clone_live  (info_live),
+      .node_commit (node_commit),
+      .node_level  (commit_level),
       .chunk_reg   (store_chunk)
   );
 
@@ -215,7 +247,9 @@ module ogc_psum #(
       crc_reg <= {(CRC_W * MAX_L) {1'b0}};
     end else if (info_done) begin
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-        pc_reg[slot*5+:5] <= pc_step(pc_parent[slot*5+:5], info_bit[slot]);
+        pc_reg[slot*5+:5] <= pc_step(
+            pc_turn(pc_parent[slot*5+:5], update_level[1:0]), info_bit[slot]
+        );
         crc_reg[slot*CRC_W+:CRC_W] <= crc_step(
             crc_parent[slot*CRC_W+:CRC_W], info_bit[slot], crc11
         );
@@ -224,8 +258,28 @@ module ogc_psum #(
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
         pc_reg[slot*5+:5] <= pc_step(pc_reg[slot*5+:5], 1'b0);
       end
+    end else if (node_zero) begin
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        pc_reg[slot*5+:5] <= pc_step(pc_turn(pc_reg[slot*5+:5], update_level[1:0]), 1'b0);
+      end
     end
   end
+
+  // Rotate a parity-check register by every leaf of a node but one
+  // The register has five stages, so the 2^t - 1 rotations of level t reduce to
+  // (2^t - 1) mod 5, which depends on t mod 4 only.
+  function [4:0] pc_turn;
+    input [4:0] value;
+    input [1:0] level;
+    begin
+      case (level)
+        2'd0: pc_turn = value;
+        2'd1: pc_turn = {value[0], value[4:1]};
+        2'd2: pc_turn = {value[2:0], value[4:3]};
+        default: pc_turn = {value[1:0], value[4:2]};
+      endcase
+    end
+  endfunction
 
   // Rotate a parity-check register by one leaf
   function [4:0] pc_step;

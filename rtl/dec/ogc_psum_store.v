@@ -18,6 +18,8 @@ module ogc_psum_store #(
     input  wire                    clone,
     input  wire [SLOT_W*MAX_L-1:0] clone_parent,
     input  wire [       MAX_L-1:0] clone_live,
+    input  wire                    node_commit,
+    input  wire [`OGC_LOG2N_W-1:0] node_level,
     output reg  [    16*MAX_L-1:0] chunk_reg
 );
 
@@ -45,6 +47,7 @@ module ogc_psum_store #(
   wire [             LEVELS-1:0] use_next;
   wire [       ROW_W*LEVELS-1:0] rdata;
   reg  [       ROW_W*LEVELS-1:0] picked;
+  reg  [             LEVELS-1:0] zero_reg;
 
   integer slot, src, lvl;
 
@@ -127,13 +130,27 @@ module ogc_psum_store #(
     end
   endgenerate
 
-  // Pick the row of every path through its pointer, unused levels as zero
+  // Flag the stored levels below a simplified node as zero until their next write
+  // Every live path takes the same node, so one flag per level serves all paths and a
+  // clone needs no copy.
+  always @(posedge clk) begin
+    if (!rst_n || init) begin
+      zero_reg <= {LEVELS{1'b0}};
+    end else begin
+      for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
+        if (node_commit && {28'd0, node_level} > lvl + FIRST) zero_reg[lvl] <= 1'b1;
+        else if (ex_valid_reg && {28'd0, ex_level_reg} == lvl + FIRST) zero_reg[lvl] <= 1'b0;
+      end
+    end
+  end
+
+  // Pick the row of every path through its pointer, unused and flagged levels as zero
   always @* begin
     picked = {(ROW_W * LEVELS) {1'b0}};
     for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
         for (src = 0; src < MAX_L; src = src + 1) begin
-          if (use_reg[lvl] && q_reg[(slot*LEVELS+lvl)*SLOT_W+:SLOT_W] == src[SLOT_W-1:0]) begin
+          if (use_reg[lvl] && !zero_reg[lvl] && q_reg[(slot*LEVELS+lvl)*SLOT_W+:SLOT_W] == src[SLOT_W-1:0]) begin
             picked[lvl*ROW_W+slot*16+:16] = picked[lvl*ROW_W+slot*16+:16] |
                 rdata[lvl*ROW_W+src*16+:16];
           end
