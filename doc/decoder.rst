@@ -298,6 +298,12 @@ path). The g that writes level t reads S_t, 16 bits a cycle.
   copied.
 * S_9 has no store. Only the g at level 9 reads it, and that g takes each
   chunk as it is combined.
+* A simplified node at level t commits as its last leaf with its bit (0 for
+  rate-0). The flop levels below t are cleared for every slot, and each stored
+  level from 5 to t - 1 is flagged zero. A combine reads a flagged level as
+  zero, and the combine that next writes the level clears its flag. Every live
+  path takes the same node, so one flag per level serves every path and a
+  clone copies none.
 
 When leaf i is decided, let m be the lowest level with bit m of i clear. The
 nodes that end with leaf i are right children below level m and the left

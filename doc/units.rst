@@ -899,6 +899,17 @@ to c + 3 after a repetition node, and the next operation issues no earlier
 than cycle c (rate-0) or c + 3 (repetition), so that its execute stage sees
 the committed state.
 
+``ogc_dec_sched`` classifies a node of 16 leaves or fewer from the mask word of
+the head and a larger one from ``mask_flags``, and fetches the mask word
+whenever the head enters a new 32-leaf word. A jump into a new word lands on a
+g at level 5 or above, so the word is loaded before any smaller node is
+classified. A code of 32 leaves waits two cycles after ``dec_start`` for its
+first mask word, because its first operation (level 4) is classified from it.
+When a node holds the last leaf, ``tree_done`` follows its commit (cycle c + 1
+for rate-0, c + 4 for repetition). ``ogc_dec_node`` loads the LLR register every
+cycle and carries the node in per-lane flags, which also drop the lanes at and
+above 2^t.
+
 The LLR and partial-sum pointer tables are both instances of ``ogc_dec_ptr``,
 with 9 and 4 levels respectively. A clone and a write never come in the same
 cycle.

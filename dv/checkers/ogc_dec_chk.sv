@@ -6,20 +6,32 @@ module ogc_dec_chk #(
     parameter MAX_L  = 8,
     parameter SLOT_W = 3
 ) (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire                  dec_start,
-    input wire                  dec_abort,
-    input wire                  dec_busy,
-    input wire                  go_reg,
-    input wire [           1:0] log2l_reg,
-    input wire                  verdict_valid,
-    input wire                  tb_valid,
-    input wire [`OGC_POS_W-1:0] tb_index,
-    input wire                  tb_done,
-    input wire                  info_done,
-    input wire [     MAX_L-1:0] info_live,
-    input wire [     MAX_L-1:0] live
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire                             dec_start,
+    input wire                             dec_abort,
+    input wire                             dec_busy,
+    input wire                             go_reg,
+    input wire [                      1:0] log2l_reg,
+    input wire [         `OGC_LOG2N_W-1:0] log2n_reg,
+    input wire                             leaf_mode_reg,
+    input wire [                      1:0] npc_reg,
+    input wire [         3*`OGC_POS_W-1:0] pc_pos_reg,
+    input wire                             leaf_valid,
+    input wire                             ex_node,
+    input wire                             nd_valid,
+    input wire                             nd_rep,
+    input wire [         `OGC_LOG2N_W-1:0] nd_level,
+    input wire [           `OGC_POS_W-1:0] nd_index,
+    input wire [`OGC_NODE_PEN_W*MAX_L-1:0] nd_p0,
+    input wire [`OGC_NODE_PEN_W*MAX_L-1:0] nd_p1,
+    input wire                             verdict_valid,
+    input wire                             tb_valid,
+    input wire [           `OGC_POS_W-1:0] tb_index,
+    input wire                             tb_done,
+    input wire                             info_done,
+    input wire [                MAX_L-1:0] info_live,
+    input wire [                MAX_L-1:0] live
 );
 
   // Hold the disable one cycle past an abort, whose effect shows a cycle later
@@ -33,7 +45,10 @@ module ogc_dec_chk #(
   endclocking
   default disable iff (!rst_n || dec_abort || abort_reg);
 
-  // Live paths after each information leaf
+  localparam POS_W = `OGC_POS_W;
+  localparam PEN_W = `OGC_NODE_PEN_W;
+
+  // Live paths after each decision step, an information leaf or a repetition node
   integer info_count;
   integer live_expect;
   integer list_size;
@@ -52,6 +67,48 @@ module ogc_dec_chk #(
   assert property (info_done |=> $countones(live) == live_expect);
   a_live_below_l :
   assert property (info_done |-> (info_live >> (1 << log2l_reg)) == 0);
+
+  // Node steps: never with a leaf, nothing else while a repetition node decides
+  a_node_alone :
+  assert property (nd_valid |-> !leaf_valid);
+  a_node_rep_gap :
+  assert property (nd_valid && nd_rep |=> !(leaf_valid || nd_valid) [* 3]);
+  a_node_leaf_mode :
+  assert property (nd_valid || ex_node |-> !leaf_mode_reg);
+
+  // A node lies inside the tree below the root, aligned to its size
+  wire [POS_W-1:0] node_low = ~({POS_W{1'b1}} << nd_level);
+  a_node_level :
+  assert property (nd_valid |-> nd_level >= 1 && nd_level < log2n_reg);
+  a_node_index :
+  assert property (nd_valid |-> (nd_index & node_low) == node_low && nd_index < (1 << log2n_reg));
+
+  // No parity-check position inside a node
+  function automatic logic node_holds_pc(input logic [1:0] count, input logic [3*POS_W-1:0] pos,
+                                         input logic [POS_W-1:0] last, input logic [POS_W-1:0] low);
+    integer j;
+    node_holds_pc = 1'b0;
+    for (j = 0; j < 3; j = j + 1) begin
+      if (j < count && (pos[j*POS_W+:POS_W] | low) == last) node_holds_pc = 1'b1;
+    end
+  endfunction
+
+  a_node_pc :
+  assert property (nd_valid |-> !node_holds_pc(npc_reg, pc_pos_reg, nd_index, node_low));
+
+  // Node penalties: P0 + P1 is the sum of 2^t magnitudes of at most 127
+  function automatic logic penalty_bound(input logic [PEN_W*MAX_L-1:0] p0,
+                                         input logic [PEN_W*MAX_L-1:0] p1, input integer level);
+    integer s;
+    penalty_bound = 1'b1;
+    for (s = 0; s < MAX_L; s = s + 1) begin
+      if (int'(p0[s*PEN_W+:PEN_W]) + int'(p1[s*PEN_W+:PEN_W]) > (`OGC_LLR_MAX << level))
+        penalty_bound = 1'b0;
+    end
+  endfunction
+
+  a_node_penalty :
+  assert property (nd_valid |-> penalty_bound(nd_p0, nd_p1, int'(nd_level)));
 
   // Start, verdict and traceback order
   a_start_idle :

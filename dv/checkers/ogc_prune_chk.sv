@@ -6,26 +6,31 @@ module ogc_prune_chk #(
     parameter MAX_L  = 8,
     parameter SLOT_W = 3
 ) (
-    input wire                        clk,
-    input wire                        rst_n,
-    input wire                        init,
-    input wire [                 1:0] log2l,
-    input wire                        leaf_valid,
-    input wire [                 1:0] leaf_kind,
-    input wire [`OGC_LLR_W*MAX_L-1:0] leaf_llr,
-    input wire [           MAX_L-1:0] leaf_pcbit,
-    input wire [ `OGC_PM_W*MAX_L-1:0] pm,
-    input wire [           MAX_L-1:0] live,
-    input wire                        info_done,
-    input wire [    SLOT_W*MAX_L-1:0] info_parent,
-    input wire [           MAX_L-1:0] info_bit,
-    input wire [           MAX_L-1:0] info_live,
-    input wire [       `OGC_PM_W-1:0] norm_reg,
-    input wire [           MAX_L-1:0] below_l_reg
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire                             init,
+    input wire [                      1:0] log2l,
+    input wire                             leaf_valid,
+    input wire [                      1:0] leaf_kind,
+    input wire [     `OGC_LLR_W*MAX_L-1:0] leaf_llr,
+    input wire [                MAX_L-1:0] leaf_pcbit,
+    input wire                             node_valid,
+    input wire                             node_rep,
+    input wire [`OGC_NODE_PEN_W*MAX_L-1:0] node_p0,
+    input wire [`OGC_NODE_PEN_W*MAX_L-1:0] node_p1,
+    input wire [      `OGC_PM_W*MAX_L-1:0] pm,
+    input wire [                MAX_L-1:0] live,
+    input wire                             info_done,
+    input wire [         SLOT_W*MAX_L-1:0] info_parent,
+    input wire [                MAX_L-1:0] info_bit,
+    input wire [                MAX_L-1:0] info_live,
+    input wire [            `OGC_PM_W-1:0] norm_reg,
+    input wire [                MAX_L-1:0] below_l_reg
 );
 
   localparam PM_W = `OGC_PM_W;
   localparam LLR_W = `OGC_LLR_W;
+  localparam PEN_W = `OGC_NODE_PEN_W;
   localparam CANDS = 2 * MAX_L;
 
   default clocking cb @(posedge clk);
@@ -34,6 +39,9 @@ module ogc_prune_chk #(
 
   wire [31:0] l_size = $countones(below_l_reg);
   wire leaf_info = leaf_valid && leaf_kind == `OGC_LEAF_INFO;
+  wire node_zero = node_valid && !node_rep;
+  wire node_split = node_valid && node_rep;
+  wire info_step = leaf_info || node_split;
 
   // Smallest live metric
   function automatic integer min_live(input logic [PM_W*MAX_L-1:0] metrics,
@@ -60,23 +68,51 @@ module ogc_prune_chk #(
     for (s = 0; s < MAX_L; s = s + 1) if (!mask[s] && metrics[s*PM_W+:PM_W] != '0) dead_zero = 1'b0;
   endfunction
 
+  // Metric of a path after one step: sat12(PM - M + penalty)
+  function automatic integer step_metric(input integer base, input integer penalty);
+    step_metric = base + penalty > `OGC_PM_MAX ? `OGC_PM_MAX : base + penalty;
+  endfunction
+
+  // Penalties of both candidates of every slot, d = 0 first, and the bit taken with d = 0.
+  // A leaf gives (0, |lambda|) and its hard decision, a repetition node its cheaper bit
+  // first, bit 0 on a tie.
+  function automatic logic [2*MAX_L*32+MAX_L-1:0] step_penalty(
+      input logic split_node, input logic [PM_W*MAX_L-1:0] metrics, input logic [PM_W-1:0] norm,
+      input logic [LLR_W*MAX_L-1:0] llr, input logic [PEN_W*MAX_L-1:0] p0,
+      input logic [PEN_W*MAX_L-1:0] p1);
+    integer s, base, m0, m1;
+    logic signed [LLR_W-1:0] lambda;
+    step_penalty = '0;
+    for (s = 0; s < MAX_L; s = s + 1) begin
+      base = int'(metrics[s*PM_W+:PM_W]) - int'(norm);
+      if (split_node) begin
+        m0 = step_metric(base, int'(p0[s*PEN_W+:PEN_W]));
+        m1 = step_metric(base, int'(p1[s*PEN_W+:PEN_W]));
+        step_penalty[2*MAX_L*32+s] = m1 < m0;
+        step_penalty[(2*s)*32+:32] = m1 < m0 ? int'(p1[s*PEN_W+:PEN_W]) : int'(p0[s*PEN_W+:PEN_W]);
+        step_penalty[(2*s+1)*32+:32] = m1 < m0 ? int'(p0[s*PEN_W+:PEN_W]) : int'(p1[s*PEN_W+:PEN_W]);
+      end else begin
+        lambda = llr[s*LLR_W+:LLR_W];
+        step_penalty[2*MAX_L*32+s] = lambda < 0;
+        step_penalty[(2*s+1)*32+:32] = lambda < 0 ? -int'(lambda) : int'(lambda);
+      end
+    end
+  endfunction
+
   // Survivor mask by a full sort of the valid candidate keys
   function automatic logic [CANDS-1:0] full_sort_mask(
       input logic [PM_W*MAX_L-1:0] metrics, input logic [MAX_L-1:0] mask,
-      input logic [PM_W-1:0] norm, input integer lsize, input logic [LLR_W*MAX_L-1:0] llr);
+      input logic [PM_W-1:0] norm, input integer lsize, input logic [2*MAX_L*32-1:0] penalty);
     integer metric[CANDS];
     integer index [CANDS];
-    integer count, s, d, i, j, t, base, mag;
-    logic signed [LLR_W-1:0] lambda;
+    integer count, s, d, i, j, t, base;
     full_sort_mask = '0;
     count = 0;
     for (s = 0; s < MAX_L; s = s + 1) begin
       if (mask[s] && s < lsize) begin
-        lambda = llr[s*LLR_W+:LLR_W];
-        mag = lambda < 0 ? -int'(lambda) : int'(lambda);
         base = int'(metrics[s*PM_W+:PM_W]) - int'(norm);
         for (d = 0; d < 2; d = d + 1) begin
-          metric[count] = base + d * mag > `OGC_PM_MAX ? `OGC_PM_MAX : base + d * mag;
+          metric[count] = step_metric(base, int'(penalty[(2*s+d)*32+:32]));
           index[count] = 2 * s + d;
           count = count + 1;
         end
@@ -100,13 +136,13 @@ module ogc_prune_chk #(
   // Candidate mask named by the slot outputs
   function automatic logic [CANDS-1:0] slot_mask(
       input logic [SLOT_W*MAX_L-1:0] parent, input logic [MAX_L-1:0] bits,
-      input logic [MAX_L-1:0] mask, input logic [LLR_W*MAX_L-1:0] llr);
+      input logic [MAX_L-1:0] mask, input logic [MAX_L-1:0] first_bit);
     integer s, p, d;
     slot_mask = '0;
     for (s = 0; s < MAX_L; s = s + 1) begin
       if (mask[s]) begin
         p = int'(parent[s*SLOT_W+:SLOT_W]);
-        d = (bits[s] ^ llr[p*LLR_W+LLR_W-1]) ? 1 : 0;
+        d = (bits[s] ^ first_bit[p]) ? 1 : 0;
         if (p < MAX_L) slot_mask[2*p+d] = 1'b1;
       end
     end
@@ -116,18 +152,38 @@ module ogc_prune_chk #(
   function automatic logic lone_kept(
       input logic [CANDS-1:0] mask, input logic [SLOT_W*MAX_L-1:0] parent,
       input logic [MAX_L-1:0] bits, input logic [MAX_L-1:0] live_next,
-      input logic [LLR_W*MAX_L-1:0] llr);
+      input logic [MAX_L-1:0] first_bit);
     integer p;
     lone_kept = 1'b1;
     for (p = 0; p < MAX_L; p = p + 1) begin
       if (mask[2*p] && !mask[2*p+1]) begin
-        if (!live_next[p] || int'(parent[p*SLOT_W+:SLOT_W]) != p || bits[p] != llr[p*LLR_W+LLR_W-1])
+        if (!live_next[p] || int'(parent[p*SLOT_W+:SLOT_W]) != p || bits[p] != first_bit[p])
           lone_kept = 1'b0;
       end
     end
   endfunction
 
-  wire [CANDS-1:0] expected_mask = full_sort_mask(pm, live, norm_reg, l_size, leaf_llr);
+  // Rate-0 node metrics: sat12(PM - M + P0) for live slots, zero for dead ones
+  function automatic logic [PM_W*MAX_L-1:0] zero_node_pm(
+      input logic [PM_W*MAX_L-1:0] metrics, input logic [MAX_L-1:0] mask,
+      input logic [PM_W-1:0] norm, input logic [PEN_W*MAX_L-1:0] p0);
+    integer s;
+    zero_node_pm = '0;
+    for (s = 0; s < MAX_L; s = s + 1) begin
+      if (mask[s]) begin
+        zero_node_pm[s*PM_W+:PM_W] =
+            PM_W'(step_metric(int'(metrics[s*PM_W+:PM_W]) - int'(norm), int'(p0[s*PEN_W+:PEN_W])));
+      end
+    end
+  endfunction
+
+  wire [2*MAX_L*32+MAX_L-1:0] penalty = step_penalty(
+      node_split, pm, norm_reg, leaf_llr, node_p0, node_p1
+  );
+  wire [MAX_L-1:0] first_bit = penalty[2*MAX_L*32+:MAX_L];
+  wire [CANDS-1:0] expected_mask = full_sort_mask(
+      pm, live, norm_reg, l_size, penalty[2*MAX_L*32-1:0]
+  );
 
   // Live count after an information leaf
   a_live_count :
@@ -142,7 +198,7 @@ module ogc_prune_chk #(
   // Survivors are the L best of a full sort
   a_survivors :
   assert property (info_done |-> slot_mask(
-      info_parent, info_bit, info_live, $past(leaf_llr, 3)
+      info_parent, info_bit, info_live, $past(first_bit, 3)
   ) == $past(
       expected_mask, 3
   ) && $countones(
@@ -154,18 +210,28 @@ module ogc_prune_chk #(
   // Lone survivors keep their slot, no slot at or above L
   a_lone_kept :
   assert property (info_done |-> lone_kept(
-      $past(expected_mask, 3), info_parent, info_bit, info_live, $past(leaf_llr, 3)
+      $past(expected_mask, 3), info_parent, info_bit, info_live, $past(first_bit, 3)
   ));
   a_info_below_l :
   assert property (info_done |-> (info_live & ~below_l_reg) == '0);
 
-  // No leaf while an information leaf is in flight
+  // No leaf or node while a decision step is in flight, and never both in one cycle
   a_info_gap :
-  assert property (disable iff (!rst_n || init) leaf_info |=> !leaf_valid [* 3]);
+  assert property (disable iff (!rst_n || init) info_step |=> !(leaf_valid || node_valid) [* 3]);
+  a_node_alone :
+  assert property (node_valid |-> !leaf_valid);
 
-  // Slot outputs only three cycles after an information leaf
+  // Slot outputs only three cycles after an information leaf or a repetition node
   a_info_done :
-  assert property (disable iff (!rst_n || init) info_done |-> $past(leaf_info, 3));
+  assert property (disable iff (!rst_n || init) info_done |-> $past(info_step, 3));
+
+  // A rate-0 node adds P0 to every live metric and keeps the live mask
+  a_zero_node :
+  assert property (disable iff (!rst_n || init) node_zero |=> pm == $past(
+      zero_node_pm(pm, live, norm_reg, node_p0)
+  ) && live == $past(
+      live
+  ));
 
   // Known leaf kinds
   a_leaf_kind :

@@ -7,6 +7,7 @@ module ogc_psum_store_chk #(
 ) (
     input wire                    clk,
     input wire                    rst_n,
+    input wire                    init,
     input wire                    abort,
     input wire                    cmb_valid,
     input wire [`OGC_LOG2N_W-1:0] cmb_level,
@@ -14,6 +15,11 @@ module ogc_psum_store_chk #(
     input wire                    ex_valid_reg,
     input wire [`OGC_LOG2N_W-1:0] ex_level_reg,
     input wire [             3:0] use_next,
+    input wire [             3:0] use_reg,
+    input wire [             3:0] zero_reg,
+    input wire [  16*MAX_L*4-1:0] picked,
+    input wire                    node_commit,
+    input wire [`OGC_LOG2N_W-1:0] node_level,
     input wire                    clone
 );
 
@@ -33,6 +39,29 @@ module ogc_psum_store_chk #(
   assert property (cmb_valid |-> cmb_chunk < (6'd1 << (cmb_level - 4'd4)));
   a_combine_step :
   assert property (cmb_valid && cmb_chunk != 0 |-> ex_level_reg == cmb_level);
+
+  // Zero flags of the stored levels below a simplified node
+  // A node commit flags every stored level below the node, the next combine that writes a
+  // level clears its flag, and a combine reads a flagged level as zero.
+  genvar gk;
+  generate
+    for (gk = 5; gk <= 8; gk = gk + 1) begin : g_flag
+      a_flag_set :
+      assert property (node_commit && node_level > gk |=> zero_reg[gk-5]);
+      a_flag_clear :
+      assert property (ex_valid_reg && ex_level_reg == gk |=> !zero_reg[gk-5]);
+      a_flag_hold :
+      assert property (!init && !node_commit && !(ex_valid_reg && ex_level_reg == gk) |=> $stable(
+          zero_reg[gk-5]
+      ));
+      a_flag_read :
+      assert property (use_reg[gk-5] && zero_reg[gk-5] |-> picked[(gk-5)*16*MAX_L+:16*MAX_L] == '0);
+    end
+  endgenerate
+
+  // A node commit never meets the execute of a combine
+  a_commit_alone :
+  assert property (node_commit |-> !ex_valid_reg);
 
   // A clone may meet the read of a combine but never its execute, which reads the table
   a_clone_alone :

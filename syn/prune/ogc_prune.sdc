@@ -9,6 +9,12 @@ set_input_delay 625 -clock clk [get_ports log2l]
 set_input_delay 625 -clock clk [get_ports leaf_valid]
 set_input_delay 625 -clock clk [get_ports leaf_kind]
 set_input_delay 625 -clock clk [get_ports leaf_pcbit]
+set_input_delay 625 -clock clk [get_ports node_valid]
+set_input_delay 625 -clock clk [get_ports node_rep]
+
+# Node penalties come from the registered sums of ogc_dec_node
+set_input_delay 625 -clock clk [get_ports node_p0*]
+set_input_delay 625 -clock clk [get_ports node_p1*]
 
 # Leaf LLRs leave time for the f or g unit ahead of them
 set_input_delay 1000 -clock clk [get_ports leaf_llr*]
