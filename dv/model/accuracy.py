@@ -361,7 +361,8 @@ def cross_check_one(task):
         rng = np.random.default_rng([seed_accuracy, 999, L, E, A, frame])
         ebn0 = 0.5 + 3.0 * frame / CROSS_CHECK_FRAMES
         block, llr, chan6 = draw_frame(rng, params, code, ebn0)
-        model = decode(chan6.astype(np.int64), code.N, params.K, code.mask, code.pc_pos, params.crc_len, L)
+        model = decode(chan6.astype(np.int64), code.N, params.K, code.mask, code.pc_pos, params.crc_len, L,
+                       leaf=True)
         bits, passed, slot = scl_kernel(chan6, kinds, poly, params.crc_len, L, True)
         if not (np.array_equal(bits, model.bits) and passed == model.crc_pass and slot == model.slot):
             raise RuntimeError(f"fast kernel differs from the fixed-point model (L = {L}, A = {A}, frame {frame})")

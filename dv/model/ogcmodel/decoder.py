@@ -9,7 +9,9 @@ from .crc import POLY
 LEAF_FROZEN = 0
 LEAF_INFO = 1
 LEAF_PC = 2
-KIND_NAMES = {LEAF_FROZEN: "frozen", LEAF_INFO: "info", LEAF_PC: "pc"}
+NODE_RATE0 = 3
+NODE_REP = 4
+KIND_NAMES = {LEAF_FROZEN: "frozen", LEAF_INFO: "info", LEAF_PC: "pc", NODE_RATE0: "rate0", NODE_REP: "rep"}
 
 LLR_MAX = 127
 PM_MAX = 4095
@@ -21,19 +23,26 @@ DecodeResult.__doc__ = """Outcome of one codeword.
 information-leaf order, ``crc_pass`` the verdict, ``slot`` the chosen slot,
 ``metrics`` the final metrics of the L slots (dead slots read 0), ``live``
 the final live mask, ``norm`` the final value of the normalization register
-M, ``crc_ok`` the CRC pass flag of every slot and ``trace`` the per-leaf
+M, ``crc_ok`` the CRC pass flag of every slot and ``trace`` the per-step
 records (None unless asked for).
 """
 
-LeafRecord = namedtuple("LeafRecord", "leaf kind llr metrics norm live parents bits")
-LeafRecord.__doc__ = """State after one leaf.
+StepRecord = namedtuple("StepRecord", "leaf kind llr metrics norm live parents bits level first p0 p1",
+                        defaults=(0, None, None, None))
+StepRecord.__doc__ = """State after one leaf or simplified node.
 
-``llr`` holds the leaf LLR of every slot (meaningful for the live slots
-before the leaf), ``metrics`` and ``live`` the state after the leaf, ``norm``
-the value of M after the leaf. ``parents`` and ``bits`` give, at an
-information leaf, the parent slot and the bit of every live slot after the
-leaf (-1 for a dead slot), and are None at other leaves.
+``leaf`` is the leaf index, or the last leaf of a node, and ``first`` and
+``level`` the first leaf and level of the step (a leaf is its own first
+leaf, at level 0). ``kind`` is one of ``KIND_NAMES``. ``llr`` holds the leaf
+LLR of every slot (meaningful for the live slots before the leaf, None for a
+node), and ``p0``, ``p1`` the penalties of every slot at a node (0 for a dead
+slot, None at a leaf). ``metrics`` and ``live`` are the state after the step
+and ``norm`` the value of M after it. ``parents`` and ``bits`` give, at an
+information leaf or a repetition node, the parent slot and the bit of every
+live slot after the step (-1 for a dead slot), and are None at other steps.
 """
+
+NodeInfo = namedtuple("NodeInfo", "kind level first")
 
 
 def leaf_kinds(N, mask, pc_pos):
@@ -43,6 +52,49 @@ def leaf_kinds(N, mask, pc_pos):
         if 0 <= pos < N:
             kinds[pos] = LEAF_PC
     return kinds
+
+
+class NodeClassifier:
+    """Simplified-node rule of the decoder specification, on leaf kinds."""
+
+    def __init__(self, kinds):
+        kinds = np.asarray(kinds)
+        self.kinds = kinds
+        self.info = np.concatenate([[0], np.cumsum(kinds == LEAF_INFO)])
+        self.parity = np.concatenate([[0], np.cumsum(kinds == LEAF_PC)])
+
+    def kind(self, level, first):
+        """Return NODE_RATE0, NODE_REP or None for the node at (level, first)."""
+        last = first + (1 << level)
+        if self.parity[last] != self.parity[first]:
+            return None
+        info = self.info[last] - self.info[first]
+        if info == 0:
+            return NODE_RATE0
+        if info == 1 and self.kinds[last - 1] == LEAF_INFO:
+            return NODE_REP
+        return None
+
+
+def simplified_nodes(N, mask, pc_pos):
+    """Return the simplified nodes of a code in walk order, as NodeInfo (kind name, level, first leaf)."""
+    n = N.bit_length() - 1
+    classifier = NodeClassifier(leaf_kinds(N, mask, pc_pos))
+    nodes = []
+
+    def visit(level, first):
+        if 0 < level < n:
+            kind = classifier.kind(level, first)
+            if kind is not None:
+                nodes.append(NodeInfo(KIND_NAMES[kind], level, first))
+                return
+        if level > 0:
+            half = 1 << (level - 1)
+            visit(level - 1, first)
+            visit(level - 1, first + half)
+
+    visit(n, 0)
+    return nodes
 
 
 def f_fixed(a, b):
@@ -64,12 +116,13 @@ def g_float(a, b, u):
 class _ListDecoder:
     """SC list walk shared by the fixed-point and floating-point decoders."""
 
-    def __init__(self, chan, N, K, kinds, crc_len, L, fixed, trace):
+    def __init__(self, chan, N, K, kinds, crc_len, L, fixed, trace, nodes=False):
         self.N = N
         self.n = N.bit_length() - 1
         self.K = K
         self.L = L
         self.kinds = kinds
+        self.classifier = NodeClassifier(kinds) if nodes else None
         self.fixed = fixed
         self.crc_len = crc_len
         self.poly = POLY[crc_len]
@@ -107,6 +160,10 @@ class _ListDecoder:
     def walk(self, level, first):
         if level == 0:
             return self.leaf(first)
+        if self.classifier is not None and level < self.n:
+            kind = self.classifier.kind(level, first)
+            if kind is not None:
+                return self.node(level, first, kind)
         half = 1 << (level - 1)
         alpha = self.alpha[level]
         self.alpha[level - 1] = f_fixed(alpha[:, :half], alpha[:, half:])
@@ -136,7 +193,7 @@ class _ListDecoder:
             base = self.metric
 
         # Rotate the parity-check register
-        self.parity = (self.parity >> 1) | ((self.parity & 1) << 4)
+        self.rotate_parity(1)
 
         parents = None
         taken = None
@@ -145,25 +202,73 @@ class _ListDecoder:
             new_metric = self.add_metric(base, llr, bits != hard)
             self.metric = np.where(live, new_metric, 0)
         else:
-            bits, parents = self.info_leaf(base, llr, hard)
+            metric0 = self.add_metric(base, llr, np.zeros(L, dtype=bool))
+            metric1 = self.add_metric(base, llr, np.ones(L, dtype=bool))
+            bits, parents = self.decide(metric0, metric1, hard)
             taken = bits.copy()
         self.norm = norm_next
 
         if self.trace is not None:
-            self.trace.append(LeafRecord(
+            self.trace.append(StepRecord(
                 index, KIND_NAMES[int(kind)], llr.copy(), self.metric.copy(), self.norm,
                 self.live.copy(),
                 None if parents is None else np.where(self.live, parents, -1),
                 None if taken is None else np.where(self.live, taken, -1),
+                0, index,
             ))
         return bits.reshape(L, 1)
 
-    def info_leaf(self, base, llr, hard):
+    def rotate_parity(self, count):
+        for _ in range(count % 5):
+            self.parity = (self.parity >> 1) | ((self.parity & 1) << 4)
+
+    def node(self, level, first, kind):
+        L = self.L
+        alpha = self.alpha[level]
+        live = self.live
+
+        # Sum the penalties of bit 0 and bit 1 at full width
+        p0 = np.where(live, np.where(alpha < 0, -alpha, 0).sum(axis=1), 0)
+        p1 = np.where(live, np.where(alpha > 0, alpha, 0).sum(axis=1), 0)
+
+        # Take one metric step, as a leaf does
+        norm_next = int(self.metric[live].min()) - self.norm
+        base = self.metric - self.norm
+        self.rotate_parity(1 << level)
+        parents = None
+        taken = None
+        if kind == NODE_RATE0:
+            bits = np.zeros(L, dtype=np.int64)
+            self.metric = np.where(live, np.minimum(base + p0, PM_MAX), 0)
+        else:
+            # Let the better bit of each path be its d = 0 candidate, bit 0 on a tie
+            metric0 = np.minimum(base + p0, PM_MAX)
+            metric1 = np.minimum(base + p1, PM_MAX)
+            better = (metric1 < metric0).astype(np.int64)
+            bits, parents = self.decide(np.where(better != 0, metric1, metric0),
+                                        np.where(better != 0, metric0, metric1), better)
+            taken = bits.copy()
+        self.norm = norm_next
+
+        if self.trace is not None:
+            self.trace.append(StepRecord(
+                first + (1 << level) - 1, KIND_NAMES[kind], None, self.metric.copy(), self.norm,
+                self.live.copy(),
+                None if parents is None else np.where(self.live, parents, -1),
+                None if taken is None else np.where(self.live, taken, -1),
+                level, first, p0, p1,
+            ))
+        return np.repeat(bits.reshape(L, 1), 1 << level, axis=1)
+
+    def decide(self, metric0, metric1, hard):
+        """Keep the best candidates of a decision step and move them to slots.
+
+        ``metric0`` and ``metric1`` are the metrics of the d = 0 and d = 1
+        candidates of every slot and ``hard`` the bit of the d = 0 candidate.
+        """
         L = self.L
 
         # Rank the candidates by (metric, p, d)
-        metric0 = self.add_metric(base, llr, np.zeros(L, dtype=bool))
-        metric1 = self.add_metric(base, llr, np.ones(L, dtype=bool))
         keys = []
         for p in np.flatnonzero(self.live):
             keys.append((metric0[p], p, 0))
@@ -228,13 +333,15 @@ class _ListDecoder:
                             self.norm, crc_ok, self.trace)
 
 
-def decode(chan_llrs, N, K, mask, pc_pos, crc_len, L, trace=False):
+def decode(chan_llrs, N, K, mask, pc_pos, crc_len, L, trace=False, leaf=False):
     """Decode one codeword with the fixed-point CA-SCL algorithm.
 
     ``chan_llrs`` are the N 6-bit channel LLRs in mother-code order, ``mask``
     has 1 at the K information and CRC leaves, ``pc_pos`` lists the
     parity-check leaves and ``crc_len`` is 6 or 11 (24 is accepted for
-    cross-checks). Returns a DecodeResult.
+    cross-checks). Rate-0 and repetition nodes are decided in one step
+    unless ``leaf`` is set (the descriptor's ``LEAF``), which walks every
+    leaf. Returns a DecodeResult.
     """
     chan = np.asarray(chan_llrs, dtype=np.int64)
     if chan.size != N:
@@ -242,7 +349,7 @@ def decode(chan_llrs, N, K, mask, pc_pos, crc_len, L, trace=False):
     kinds = leaf_kinds(N, mask, pc_pos)
     if int((kinds == LEAF_INFO).sum()) != K:
         raise ValueError("mask does not hold K information leaves")
-    return _ListDecoder(chan, N, K, kinds, crc_len, L, True, trace).run()
+    return _ListDecoder(chan, N, K, kinds, crc_len, L, True, trace, nodes=not leaf).run()
 
 
 def decode_float(chan_llrs, N, K, mask, pc_pos, crc_len, L, trace=False):

@@ -17,6 +17,21 @@ def mask_words(mask):
     return words
 
 
+def mask_flags(mask):
+    """Return the 64-bit mask flags: bit 2w when word w is all zero, bit 2w + 1 when only its bit 31 is set.
+
+    Only the words that code construction writes (N / 32, at least one)
+    have flags, and the others read 0.
+    """
+    flags = 0
+    for w, word in enumerate(mask_words(mask)):
+        if word == 0:
+            flags |= 1 << (2 * w)
+        if word == 1 << 31:
+            flags |= 1 << (2 * w + 1)
+    return flags
+
+
 def pc_field(pc_pos):
     """Return the 30-bit parity-check field, ascending indices from bits 9:0 up, unused 1023."""
     positions = sorted(int(p) for p in pc_pos) + [PC_UNUSED] * (3 - len(pc_pos))

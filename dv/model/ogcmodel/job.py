@@ -48,8 +48,8 @@ DEFAULT_BUILD = Build("default", True, True, 8)
 SMALL_BUILD = Build("small", False, False, 4)
 BUILDS = {"default": DEFAULT_BUILD, "small": SMALL_BUILD}
 
-Descriptor = namedtuple("Descriptor", "opcode log2l ibil scale comb_op comb_ctx tag A E rnti adapt",
-                        defaults=(0,))
+Descriptor = namedtuple("Descriptor", "opcode log2l ibil scale comb_op comb_ctx tag A E rnti adapt leaf",
+                        defaults=(0, 0))
 
 JobResult = namedtuple("JobResult", "status crc out codewords retry first", defaults=(0, ()))
 JobResult.__doc__ = """Expected completion of one job.
@@ -97,13 +97,15 @@ def parse_descriptor(words):
         E=(w2 >> 16) & 0x3FFF,
         rnti=w3 & 0xFFFF,
         adapt=(w0 >> 11) & 0x1,
+        leaf=(w0 >> 7) & 0x1,
     )
 
 
-def make_descriptor(opcode, A=0, E=0, log2l=0, ibil=0, scale=0, comb_op=0, comb_ctx=0, tag=0, rnti=0, adapt=0):
+def make_descriptor(opcode, A=0, E=0, log2l=0, ibil=0, scale=0, comb_op=0, comb_ctx=0, tag=0, rnti=0, adapt=0,
+                    leaf=0):
     """Return descriptor words 0 to 3 from field values."""
-    w0 = ((opcode & 0xF) | ((log2l & 3) << 4) | ((ibil & 1) << 6) | ((scale & 7) << 8) | ((adapt & 1) << 11)
-          | ((comb_op & 3) << 12) | ((comb_ctx & 0x1F) << 16))
+    w0 = ((opcode & 0xF) | ((log2l & 3) << 4) | ((ibil & 1) << 6) | ((leaf & 1) << 7) | ((scale & 7) << 8)
+          | ((adapt & 1) << 11) | ((comb_op & 3) << 12) | ((comb_ctx & 0x1F) << 16))
     w2 = (A & 0x7FF) | ((E & 0x3FFF) << 16)
     return [w0, tag & 0xFFFFFFFF, w2, rnti & 0xFFFF]
 
@@ -235,7 +237,8 @@ def run_decode(desc, data, store, max_l=DEFAULT_BUILD.max_l):
 
     With ADAPT a codeword whose CRC fails at L below ``max_l`` is decoded
     again from the same channel LLRs at ``max_l``, and the second pass
-    gives its verdict and payload.
+    gives its verdict and payload. Both passes decode leaf by leaf when the
+    descriptor sets LEAF, and with simplified nodes otherwise.
     """
     params = uci_params(desc.A, desc.E)
     L = 1 << desc.log2l
@@ -246,6 +249,7 @@ def run_decode(desc, data, store, max_l=DEFAULT_BUILD.max_l):
         return JobResult(ST_COMB_ERR, 0, b"", [])
 
     # Recover and decode each codeword
+    leaf = bool(desc.leaf)
     results = []
     first = []
     retry = 0
@@ -257,10 +261,10 @@ def run_decode(desc, data, store, max_l=DEFAULT_BUILD.max_l):
             sums = combine(sums, store.stored(desc.comb_ctx, index))
         new_sums.append(sums)
         chan = channel_llrs(sums, carried, rate_match_mode(params.K_r, params.E_r, code.N))
-        result = decode(chan, code.N, params.K_r, code.mask, code.pc_pos, params.crc_len, L)
+        result = decode(chan, code.N, params.K_r, code.mask, code.pc_pos, params.crc_len, L, leaf=leaf)
         first.append(result)
         if desc.adapt and not result.crc_pass and L < max_l:
-            result = decode(chan, code.N, params.K_r, code.mask, code.pc_pos, params.crc_len, max_l)
+            result = decode(chan, code.N, params.K_r, code.mask, code.pc_pos, params.crc_len, max_l, leaf=leaf)
             retry |= RETRY0 << index
         results.append(result)
 

@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from ogcmodel.formats import chan_rows, mask_words, pc_field, sum_rows
+from ogcmodel.formats import chan_rows, mask_flags, mask_words, pc_field, sum_rows
 
 
 def test_mask_words():
@@ -33,3 +33,16 @@ def test_sum_rows():
     sums = np.zeros(32, dtype=int)
     sums[16] = -127
     assert sum_rows(sums) == [0x81 << 128]
+
+
+def test_mask_flags():
+    mask = np.zeros(128, dtype=int)
+    mask[63] = 1
+    mask[[64, 95]] = 1
+    mask[96:] = 1
+    assert mask_flags(mask) == 0b00_00_10_01
+    assert mask_flags(np.zeros(32, dtype=int)) == 0b01
+    mask = np.zeros(32, dtype=int)
+    mask[31] = 1
+    assert mask_flags(mask) == 0b10
+    assert mask_flags(np.zeros(1024, dtype=int)) == int("01" * 32, 2)

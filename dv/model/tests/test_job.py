@@ -195,3 +195,41 @@ def test_abort_outputs():
     assert job.abort_outputs(coded) == (None, coded.out) and len(coded.out) == 25
     assert job.abort_outputs(run_job(make_descriptor(OP_DECODE, A=11, E=100), bytes(100))) == (None,)
     assert job.abort_outputs(run_job(make_descriptor(OP_ENC_DCI, A=40, E=200), bytes(5), SMALL_BUILD)) == (None,)
+
+
+def test_leaf_bit():
+    words = make_descriptor(OP_DECODE, A=40, E=120, log2l=2, ibil=1, leaf=1)
+    assert words[0] & 0x80 and job.parse_descriptor(words).leaf == 1
+    assert job.parse_descriptor(make_descriptor(OP_DECODE, A=40, E=120)).leaf == 0
+    assert make_descriptor(OP_DECODE, A=40, E=120, leaf=1)[0] == make_descriptor(OP_DECODE, A=40, E=120)[0] | 0x80
+
+
+@pytest.mark.parametrize("leaf", [0, 1])
+@pytest.mark.parametrize("adapt", [0, 1])
+def test_leaf_bit_selects_the_decoder(monkeypatch, leaf, adapt):
+    # Record the mode of every decode that the job runs, including a second pass
+    seen = []
+    plain = job.decode
+
+    def recording(*args, **kwargs):
+        seen.append(kwargs.get("leaf"))
+        return plain(*args, **kwargs)
+
+    monkeypatch.setattr(job, "decode", recording)
+    rng = np.random.default_rng(78)
+    data = rng.integers(-3, 4, 300).astype(np.int8).tobytes()
+    words = make_descriptor(OP_DECODE, A=100, E=300, log2l=1, ibil=1, leaf=leaf, adapt=adapt)
+    result = run_job(words, data)
+    assert result.status == ST_CRC_FAIL
+    assert seen == [bool(leaf)] * (2 if adapt else 1)
+
+
+def test_leaf_bit_ignored_by_encodes():
+    rng = np.random.default_rng(8)
+    payload = rng.integers(0, 2, 40).astype(np.uint8)
+    data = pack_bits(payload)
+    for opcode, A, E in ((OP_ENC_DCI, 40, 200), (OP_ENC_BCH, 32, 864)):
+        data = pack_bits(payload[:A])
+        plain = run_job(make_descriptor(opcode, A=A, E=E, rnti=0x1234), data)
+        leaf = run_job(make_descriptor(opcode, A=A, E=E, rnti=0x1234, leaf=1), data)
+        assert plain.status == ST_OK and job.record_key(plain) == job.record_key(leaf)

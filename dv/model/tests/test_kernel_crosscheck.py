@@ -34,7 +34,7 @@ def test_recursive_and_iterative_decoders_agree():
         received = 1 - 2.0 * sent + sigma * rng.standard_normal(E)
         llrs = np.clip(np.round(received * 4 / sigma ** 2), -127, 127).astype(np.int64)
         chan = rate_recover(llrs, E, code.N, params.K, True, int(rng.integers(0, 3)))
-        model = decode(chan, code.N, params.K, code.mask, code.pc_pos, params.crc_len, L)
+        model = decode(chan, code.N, params.K, code.mask, code.pc_pos, params.crc_len, L, leaf=True)
         kinds = leaf_kinds(code.N, code.mask, code.pc_pos)
         bits, passed, slot = scl_kernel(chan.astype(np.float64), kinds, POLY[params.crc_len],
                                         params.crc_len, L, True)
