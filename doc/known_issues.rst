@@ -18,12 +18,35 @@ both meeting 320 MHz at the slow corner before placement (``make synth``).
 Every unit is within its allocation (see the unit interfaces, section
 "Area").
 
+Failing tests
+-------------
+
+``test-dec-nodes-l8`` and ``test-dec-nodes-l4`` fail because the decoder
+core of this revision walks every leaf whatever ``dec_leaf`` says. They run
+the cases of ``test-dec-l8`` and ``test-dec-l4`` without ``LEAF``, and the
+node cases of the test plan, against the model's simplified-node decode. The
+first case shows it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected
+     - Seen
+   * - ``case_0`` of ``make test-dec-nodes-l8``: A = 14, E = 32, N = 32,
+       L = 1, three parity-check leaves, ``dec_leaf`` = 0
+     - First step a rate-0 node at level 2 (leaves 0 to 3), metric 7 after
+       it, 3 rate-0 nodes and 1 frozen leaf in the case
+     - First step frozen leaf 0, metric 1, no ``nd_valid``, 9 frozen leaves
+       and no node
+
 Features not yet built
 ----------------------
 
-Simplified-node decoding (rate-0, repetition, rate-1 and single parity check
-nodes in the list decoder) is not built. Every decode runs leaf by leaf, and
-descriptor bit 7 is ignored.
+Simplified-node decoding is specified for rate-0 and repetition nodes, and
+the reference model decodes them, but the decoder core of this revision does
+not build them and ignores descriptor bit 7. Rate-1 and single-parity-check
+nodes are not specified or built.
 
 Soak runs
 ---------

@@ -72,19 +72,51 @@ def saturation_case(log2l):
                 k=len(info))
 
 
-def run_model(case):
+def run_model(case, leaf):
     code = case["code"]
     return decoder.decode(case["chan"], code.N, case["k"], code.mask, code.pc_pos, case["crc_len"],
-                          1 << case["log2l"], trace=True)
+                          1 << case["log2l"], trace=True, leaf=leaf)
 
 
-def write_case(out, number, case, result, extra):
+def node_code(n, nodes):
+    """Return a code of N = 2^n whose walk meets exactly the given nodes.
+
+    ``nodes`` lists (kind, level, first leaf). Every leaf outside them is an
+    information leaf, and the walk's node list is checked against the request.
+    """
+    size = 1 << n
+    mask = np.ones(size, dtype=np.uint8)
+    for kind, level, first in nodes:
+        mask[first:first + (1 << level)] = 0
+        if kind == "rep":
+            mask[first + (1 << level) - 1] = 1
+    walked = [tuple(node) for node in decoder.simplified_nodes(size, mask, [])]
+    assert walked == sorted(nodes, key=lambda node: node[2]), walked
+    return SimpleNamespace(N=size, n=n, mask=mask, pc_pos=[])
+
+
+def noisy_case(rng, code, log2l, snr_db, crc_len=6):
+    """Send a random block over AWGN on a code given by its mask."""
+    k = int(code.mask.sum())
+    u = np.zeros(code.N, dtype=np.uint8)
+    u[np.flatnonzero(code.mask)] = attach_crc(rng.integers(0, 2, k - crc_len).astype(np.uint8), crc_len)
+    sigma = 10 ** (-snr_db / 20)
+    received = 1.0 - 2.0 * polar_transform(u) + rng.normal(0, sigma, code.N)
+    chan = np.clip(np.round(received * 2 / sigma ** 2 * 4), -31, 31).astype(np.int64)
+    return dict(a=k - crc_len, e=code.N, code=code, chan=chan, log2l=log2l, crc_len=crc_len, k=k)
+
+
+STEP_KINDS = {"frozen": 0, "info": 1, "pc": 2, "rate0": 3, "rep": 4}
+
+
+def write_case(out, number, case, result, extra, leaf):
     name = os.path.join(out, "case_%d" % number)
     code = case["code"]
     pc = formats.pc_field(code.pc_pos)
+    counts = [sum(record.kind == kind for record in result.trace) for kind in STEP_KINDS]
     cfg = [code.n, case["log2l"], case["k"], int(case["crc_len"] == 11), len(code.pc_pos),
            pc & 1023, (pc >> 10) & 1023, (pc >> 20) & 1023, int(result.crc_pass), 1,
-           extra.get("max_cycles", 0), extra.get("abort_at", 0)]
+           extra.get("max_cycles", 0), extra.get("abort_at", 0), int(leaf), len(result.trace)] + counts
     with open(name + ".cfg", "w") as f:
         f.write("".join("%x\n" % v for v in cfg))
     rows = formats.chan_rows(case["chan"])
@@ -105,12 +137,24 @@ def write_case(out, number, case, result, extra):
         for record in result.trace:
             f.write("%02x\n" % sum(1 << s for s, v in enumerate(record.live) if v))
 
+    # Kind, level and last leaf of every step, and the penalties of every node
+    with open(name + ".step", "w") as f:
+        for record in result.trace:
+            f.write("%05x\n" % (STEP_KINDS[record.kind] << 14 | record.level << 10 | record.leaf))
+    with open(name + ".pen", "w") as f:
+        for record in result.trace:
+            word = 0
+            if record.p0 is not None:
+                for slot in range(len(record.p0)):
+                    word |= int(record.p0[slot]) << (16 * slot) | int(record.p1[slot]) << (16 * (8 + slot))
+            f.write("%064x\n" % word)
 
-def find_case(rng, want, tries, **kwargs):
+
+def find_case(rng, want, tries, leaf=True, **kwargs):
     """Draw cases until the model result satisfies want."""
     for _ in range(tries):
         case = make_case(rng, **kwargs)
-        result = run_model(case)
+        result = run_model(case, leaf)
         if want(result):
             return case, result
     raise RuntimeError("no case found for %r" % (kwargs,))
@@ -186,22 +230,182 @@ def suite(rng, max_l):
     return cases
 
 
+# Nodes of the level codes: every kind at every level 1 to 9 over the three, and
+# each node at level 5 to 9 a left child, so that a g reads its partial sums
+LEVEL_CODES = [
+    (10, [("rate0", 9, 0), ("rep", 8, 512), ("rate0", 7, 768), ("rep", 6, 896), ("rate0", 5, 960),
+          ("rep", 3, 992)]),
+    (10, [("rep", 9, 0), ("rate0", 8, 512), ("rep", 7, 768), ("rate0", 6, 896), ("rep", 5, 960),
+          ("rate0", 4, 992)]),
+    (7, [("rate0", 1, 0), ("rep", 1, 4), ("rate0", 2, 8), ("rep", 2, 16), ("rate0", 3, 24), ("rep", 3, 32),
+         ("rep", 4, 64), ("rate0", 1, 98), ("rep", 2, 108)]),
+]
+
+
+def wide_case(log2l, head, last_info):
+    """Give the node of leaves 0 to 511 the LLRs ``head`` (right half +31) before 512 information leaves."""
+    mask = np.zeros(1024, dtype=np.uint8)
+    mask[511] = last_info
+    mask[512:] = 1
+    chan = np.concatenate([head, np.full(512, 31)]).astype(np.int64)
+    code = SimpleNamespace(N=1024, n=10, mask=mask, pc_pos=[])
+    k = int(mask.sum())
+    return dict(a=k - 11, e=1024, code=code, chan=chan, log2l=log2l, crc_len=11, k=k)
+
+
+def node_suite(rng, max_l):
+    lists = [0, 1, 2, 3] if max_l == 8 else [0, 1, 2]
+    top = lists[-1]
+    cases = []
+
+    # Both node kinds at every level and list size
+    for n, nodes in LEVEL_CODES:
+        code = node_code(n, nodes)
+        for log2l in lists:
+            cases.append((noisy_case(rng, code, log2l, 1.0 + rng.uniform(0, 2)), {}))
+
+    # Parity-check codes: nodes that hold a parity-check leaf are walked
+    for a, e in ((16, 100), (12, 30), (19, 250), (14, 60), (17, 140)):
+        for log2l in (lists if (a, e) == (16, 100) else [top]):
+            cases.append((make_case(rng, a, e, log2l, 1.0 + rng.uniform(0, 2)), {}))
+
+    # Repetition nodes with P0 = P1 > 0 on small LLRs
+    case, _ = find_case(rng, lambda r: tie_steps(r, positive=True) > 0, 400, leaf=False, a=40, e=120,
+                        log2l=top, snr_db=-12.0)
+    cases.append((case, {}))
+
+    # Level-9 node with P0 = 6200 and P1 = 5270: both metrics saturate and tie
+    head = np.zeros(512, dtype=np.int64)
+    head[:200] = -31
+    head[200:370] = 31
+    for log2l in (1, top):
+        cases.append((wide_case(log2l, head, 1), {}))
+
+    # Penalties above 4,095 on a repetition and a rate-0 node
+    cases.append((wide_case(1, np.full(512, -31), 1), {}))
+    cases.append((wide_case(top, np.full(512, -31), 0), {}))
+
+    # Low-rate codes at low SNR: rate-0 penalties drive metrics into saturation
+    for log2l in (0, 1, top):
+        cases.append((make_case(rng, 89, 1024, log2l, -9.0), {}))
+    cases.append((make_case(rng, 30, 1024, top, -12.0), {}))
+    return cases
+
+
+def tie_steps(result, positive=False):
+    """Count repetition nodes at which a live path has P0 = P1 (above 0 when asked)."""
+    count = 0
+    for record in result.trace:
+        if record.kind == "rep":
+            live = before_live(result, record)
+            tied = (record.p0 == record.p1) & ((record.p0 > 0) if positive else True)
+            count += int(np.any(tied[live]))
+    return count
+
+
+def before_live(result, record):
+    """Return the live mask before a step."""
+    index = result.trace.index(record)
+    if index == 0:
+        live = np.zeros(len(record.live), dtype=bool)
+        live[0] = True
+        return live
+    return result.trace[index - 1].live
+
+
+def node_points(result, log2l):
+    """Return the cover points of the node steps of one decode: (kind, level, L, left child)."""
+    points = set()
+    for record in result.trace:
+        if record.kind in ("rate0", "rep"):
+            left = (record.first >> record.level) & 1 == 0
+            points.add((STEP_KINDS[record.kind] - 3, record.level, log2l, int(left)))
+    return points
+
+
+def point_index(point):
+    kind, level, log2l, left = point
+    return ((kind * 10 + level) * 4 + log2l) * 2 + left
+
+
+def special_points(result):
+    """Return the corner cases that one node-mode decode shows, by name."""
+    seen = set()
+    norm = 0
+    metrics = np.zeros(len(result.trace[0].live), dtype=np.int64)
+    live = before_live(result, result.trace[0])
+    for record in result.trace:
+        if record.kind in ("rate0", "rep"):
+            big = np.maximum(record.p0, record.p1)[live]
+            if np.any(big > decoder.PM_MAX):
+                seen.add("penalty_above_4095_" + record.kind)
+        if record.kind == "rep":
+            base = metrics - norm
+            m0 = np.minimum(base + record.p0, decoder.PM_MAX)[live]
+            m1 = np.minimum(base + record.p1, decoder.PM_MAX)[live]
+            if np.any(record.p0[live] == record.p1[live]):
+                seen.add("rep_tie")
+            if np.any((m0 == decoder.PM_MAX) & (m1 == decoder.PM_MAX)):
+                seen.add("rep_both_saturated")
+            if live.sum() > 1 and np.all(m0 == m0[0]) and np.all(m1 == m0[0]):
+                seen.add("rep_all_candidates_equal")
+        if record.kind == "rate0" and np.any(record.metrics[record.live] == decoder.PM_MAX):
+            seen.add("rate0_saturates_metric")
+        norm = record.norm
+        metrics = record.metrics
+        live = record.live
+    return seen
+
+
+SPECIALS = ["penalty_above_4095_rate0", "penalty_above_4095_rep", "rep_tie", "rep_both_saturated",
+            "rep_all_candidates_equal", "rate0_saturates_metric"]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--max-l", type=int, default=8)
+    parser.add_argument("--mode", choices=["leaf", "nodes"], default="leaf",
+                        help="leaf: every case with LEAF set; nodes: every case and the node cases without it")
     parser.add_argument("--seed", default="dec_core_cases")
+    parser.add_argument("--node-seed", default="dec_node_cases")
     args = parser.parse_args()
     seed = int.from_bytes(args.seed.encode(), "little") % (2 ** 32)
     rng = np.random.default_rng(seed)
     os.makedirs(args.out, exist_ok=True)
+    leaf = args.mode == "leaf"
     cases = suite(rng, args.max_l)
+    if not leaf:
+        node_seed = int.from_bytes(args.node_seed.encode(), "little") % (2 ** 32)
+        cases += node_suite(np.random.default_rng(node_seed), args.max_l)
+
+    # Write each case with the model's results in the chosen mode
+    points = set()
+    specials = set()
     for number, (case, extra) in enumerate(cases):
-        result = run_model(case)
-        write_case(args.out, number, case, result, extra)
-        print("case %d: A %d E %d N %d K %d L %d: pass %d, %d slots pass, peak metric %d" % (
+        result = run_model(case, leaf)
+        write_case(args.out, number, case, result, extra, leaf)
+        points |= node_points(result, case["log2l"])
+        if not leaf:
+            specials |= special_points(result)
+        kinds = " ".join("%s %d" % (kind, sum(r.kind == kind for r in result.trace)) for kind in STEP_KINDS)
+        print("case %d: A %d E %d N %d K %d L %d %s: pass %d, %d slots pass, peak metric %d, %s" % (
             number, case["a"], case["e"], case["code"].N, case["k"], 1 << case["log2l"],
-            int(result.crc_pass), int(result.crc_ok.sum()), peak_metric(result)), flush=True)
+            args.mode, int(result.crc_pass), int(result.crc_ok.sum()), peak_metric(result), kinds), flush=True)
+
+    # Require the node cover points of the suite before handing them to the testbench
+    if not leaf:
+        lists = [0, 1, 2, 3] if args.max_l == 8 else [0, 1, 2]
+        wanted = {(kind, level, log2l) for kind in (0, 1) for level in range(1, 10) for log2l in lists}
+        missing = wanted - {point[:3] for point in points}
+        missing |= {(kind, level, "left") for kind in (0, 1) for level in range(5, 10)
+                    if not any(p[0] == kind and p[1] == level and p[3] for p in points)}
+        missing |= set(SPECIALS) - specials
+        if missing:
+            raise SystemExit("node cases miss cover points: %s" % sorted(missing, key=str))
+        print("node cover points: %d, corner cases: %s" % (len(points), " ".join(sorted(specials))))
+    with open(os.path.join(args.out, "points.hex"), "w") as f:
+        f.write("".join("%x\n" % int(i in {point_index(p) for p in points}) for i in range(160)))
     with open(os.path.join(args.out, "count.hex"), "w") as f:
         f.write("%x\n" % len(cases))
 

@@ -9,6 +9,7 @@ module tb_dec;
 
   localparam POS_W = `OGC_POS_W;
   localparam PM_W = `OGC_PM_W;
+  localparam PEN_W = `OGC_NODE_PEN_W;
   localparam WATCHDOG = 40000;
 
   reg                         clk = 1'b0;
@@ -21,6 +22,8 @@ module tb_dec;
   reg                         dec_crc11 = 1'b0;
   reg  [                 1:0] dec_npc = 2'd0;
   reg  [         3*POS_W-1:0] dec_pc_pos = {3{10'd1023}};
+  reg                         dec_leaf = 1'b1;
+  reg  [`OGC_MASK_FLAGS_W-1:0] mask_flags = {`OGC_MASK_FLAGS_W{1'b0}};
   reg                         dec_abort = 1'b0;
   wire                        chan_rd_en;
   wire [`OGC_CHAN_ROW_AW-1:0] chan_rd_row;
@@ -48,6 +51,8 @@ module tb_dec;
       .dec_crc11    (dec_crc11),
       .dec_npc      (dec_npc),
       .dec_pc_pos   (dec_pc_pos),
+      .dec_leaf     (dec_leaf),
+      .mask_flags   (mask_flags),
       .dec_abort    (dec_abort),
       .chan_rd_en   (chan_rd_en),
       .chan_rd_row  (chan_rd_row),
@@ -76,11 +81,14 @@ module tb_dec;
   end
 
   // Expected values of one case
-  reg     [      31:0] cfg_mem             [  0:15];
+  reg     [      31:0] cfg_mem             [  0:31];
   reg     [       0:0] bits_mem            [0:1023];
   reg     [8*PM_W-1:0] pm_mem              [0:1023];
   reg     [       7:0] live_mem            [0:1023];
   reg     [      31:0] count_mem           [   0:0];
+  reg     [      16:0] step_mem            [0:1023];
+  reg     [     255:0] pen_mem             [0:1023];
+  reg     [       0:0] points_mem          [ 0:159];
 
   string               dir;
   integer              errors = 0;
@@ -101,24 +109,147 @@ module tb_dec;
   integer              worst_cycles = 0;
   reg                  aborting = 1'b0;
 
-  // Compare metrics and live slots after every leaf
+  // Step kinds, as in the case files
+  localparam STEP_FROZEN = 0;
+  localparam STEP_INFO = 1;
+  localparam STEP_PC = 2;
+  localparam STEP_RATE0 = 3;
+  localparam STEP_REP = 4;
+  localparam STEP_KINDS = 5;
+
+  integer     pending_kind;
+  reg         rep_in_flight = 1'b0;
+  integer     kind_count        [0:STEP_KINDS-1];
+  integer     kind_total        [0:STEP_KINDS-1];
+  reg         point_seen        [0:159];
+  integer     node_first;
+  integer     node_left;
+  integer     node_point;
+  integer     live_slots;
+  reg         same_metrics;
+  integer     rep_ties = 0;
+  integer     rep_equal = 0;
+  integer     big_penalty       [0:1];
+  integer     rate0_saturated = 0;
+  integer     kind;
+  integer     leaf_run = 0;
+  integer     node_run = 0;
+
+  initial begin
+    for (kind = 0; kind < STEP_KINDS; kind = kind + 1) kind_total[kind] = 0;
+    for (kind = 0; kind < 160; kind = kind + 1) point_seen[kind] = 1'b0;
+    big_penalty[0] = 0;
+    big_penalty[1] = 0;
+  end
+
+  // Compare kind, metrics and live slots after every step
   always @(negedge clk) begin
     if (leaf_pending && leaf_dump != 0) begin
+      if (pending_kind != step_mem[leaf_no][16:14]) begin
+        if (case_errors < 8) begin
+          $display("ERROR: step %0d is of kind %0d, expected kind %0d at leaf %0d", leaf_no,
+                   pending_kind, step_mem[leaf_no][16:14], step_mem[leaf_no][9:0]);
+        end
+        case_errors = case_errors + 1;
+      end
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
         if (dut.live[slot] !== live_mem[leaf_no][slot] ||
             (live_mem[leaf_no][slot] && dut.pm[slot*PM_W+:PM_W] !== pm_mem[leaf_no][slot*PM_W+:PM_W])) begin
           if (case_errors < 8) begin
-            $display("ERROR: leaf %0d slot %0d: live %b pm %0d, expected live %b pm %0d", leaf_no,
-                     slot, dut.live[slot], dut.pm[slot*PM_W+:PM_W], live_mem[leaf_no][slot],
+            $display("ERROR: step %0d (leaf %0d) slot %0d: live %b pm %0d, expected live %b pm %0d",
+                     leaf_no, step_mem[leaf_no][9:0], slot, dut.live[slot],
+                     dut.pm[slot*PM_W+:PM_W], live_mem[leaf_no][slot],
                      pm_mem[leaf_no][slot*PM_W+:PM_W]);
           end
           case_errors = case_errors + 1;
         end
       end
+      if (pending_kind == STEP_RATE0) begin
+        for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+          if (dut.live[slot] && dut.pm[slot*PM_W+:PM_W] == `OGC_PM_MAX) begin
+            rate0_saturated = rate0_saturated + 1;
+          end
+        end
+      end
       checks = checks + 1;
     end
+    if (leaf_pending && !aborting) kind_count[pending_kind] = kind_count[pending_kind] + 1;
     if (leaf_pending) leaf_no = leaf_no + 1;
-    leaf_pending = (dut.leaf_valid && dut.ex_leaf_kind != `OGC_LEAF_INFO) || dut.info_done;
+
+    // Check the node against the next expected step, with its penalties
+    if (dut.nd_valid && !aborting) begin
+      node_first = dut.nd_index - (1 << dut.nd_level) + 1;
+      node_left  = ((node_first >> dut.nd_level) & 1) == 0;
+      node_point = (((dut.nd_rep ? 1 : 0) * 10 + dut.nd_level) * 4 + dut.log2l_reg) * 2 + node_left;
+      if (node_point < 160) point_seen[node_point] = 1'b1;
+      if (dut.leaf_valid) begin
+        $display("ERROR: node and leaf in one cycle at leaf %0d", dut.nd_index);
+        case_errors = case_errors + 1;
+      end
+      if (leaf_dump != 0) begin
+        if (step_mem[leaf_no] !== {dut.nd_rep ? 3'd4 : 3'd3, dut.nd_level, dut.nd_index}) begin
+          if (case_errors < 8) begin
+            $display("ERROR: step %0d: node rep %b level %0d last leaf %0d, expected kind %0d level %0d last leaf %0d",
+                     leaf_no, dut.nd_rep, dut.nd_level, dut.nd_index, step_mem[leaf_no][16:14],
+                     step_mem[leaf_no][13:10], step_mem[leaf_no][9:0]);
+          end
+          case_errors = case_errors + 1;
+        end
+        for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+          if (dut.live[slot] &&
+              (dut.nd_p0[slot*PEN_W+:PEN_W] !== pen_mem[leaf_no][slot*PEN_W+:PEN_W] ||
+               dut.nd_p1[slot*PEN_W+:PEN_W] !== pen_mem[leaf_no][128+slot*PEN_W+:PEN_W])) begin
+            if (case_errors < 8) begin
+              $display("ERROR: step %0d slot %0d: P0 %0d P1 %0d, expected P0 %0d P1 %0d", leaf_no, slot,
+                       dut.nd_p0[slot*PEN_W+:PEN_W], dut.nd_p1[slot*PEN_W+:PEN_W],
+                       pen_mem[leaf_no][slot*PEN_W+:PEN_W], pen_mem[leaf_no][128+slot*PEN_W+:PEN_W]);
+            end
+            case_errors = case_errors + 1;
+          end
+        end
+        checks = checks + 1;
+      end
+
+      // Count the node corner cases that the RTL shows
+      live_slots   = 0;
+      same_metrics = 1'b1;
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        if (dut.live[slot]) begin
+          live_slots = live_slots + 1;
+          if (dut.nd_p0[slot*PEN_W+:PEN_W] > `OGC_PM_MAX || dut.nd_p1[slot*PEN_W+:PEN_W] > `OGC_PM_MAX) begin
+            big_penalty[dut.nd_rep] = big_penalty[dut.nd_rep] + 1;
+          end
+          if (dut.nd_rep && dut.nd_p0[slot*PEN_W+:PEN_W] == dut.nd_p1[slot*PEN_W+:PEN_W]) begin
+            rep_ties = rep_ties + 1;
+          end
+          if (dut.pm[slot*PM_W+:PM_W] != dut.pm[0+:PM_W] ||
+              dut.nd_p0[slot*PEN_W+:PEN_W] != dut.nd_p0[0+:PEN_W] ||
+              dut.nd_p1[slot*PEN_W+:PEN_W] != dut.nd_p0[0+:PEN_W]) begin
+            same_metrics = 1'b0;
+          end
+        end
+      end
+      if (dut.nd_rep && same_metrics && live_slots == (1 << dut.log2l_reg) && live_slots > 1) begin
+        rep_equal = rep_equal + 1;
+      end
+    end
+
+    // Find the step that completes in this cycle
+    leaf_pending = 1'b0;
+    if (dut.leaf_valid && dut.ex_leaf_kind != `OGC_LEAF_INFO) begin
+      leaf_pending = 1'b1;
+      pending_kind = dut.ex_leaf_kind == `OGC_LEAF_PC ? STEP_PC : STEP_FROZEN;
+    end
+    if (dut.nd_valid && !dut.nd_rep) begin
+      leaf_pending = 1'b1;
+      pending_kind = STEP_RATE0;
+    end
+    if (dut.info_done) begin
+      leaf_pending = 1'b1;
+      pending_kind = rep_in_flight ? STEP_REP : STEP_INFO;
+    end
+    if (dut.nd_valid && dut.nd_rep) rep_in_flight = 1'b1;
+    else if (dut.leaf_valid && dut.ex_leaf_kind == `OGC_LEAF_INFO) rep_in_flight = 1'b0;
   end
 
   // Count reads through a pointer that names another slot, per level, and
@@ -237,7 +368,11 @@ module tb_dec;
       if (leaf_dump != 0) begin
         $readmemh({name, ".pm"}, pm_mem);
         $readmemh({name, ".live"}, live_mem);
+        $readmemh({name, ".step"}, step_mem);
+        $readmemh({name, ".pen"}, pen_mem);
       end
+      if (cfg_mem[12] != 0) leaf_run = leaf_run + 1;
+      else node_run = node_run + 1;
       k_value    = cfg_mem[2];
       max_cycles = cfg_mem[10];
       abort_at   = cfg_mem[11];
@@ -265,6 +400,8 @@ module tb_dec;
 
       case_errors  = 0;
       leaf_no      = 0;
+      rep_in_flight = 1'b0;
+      for (kind = 0; kind < STEP_KINDS; kind = kind + 1) kind_count[kind] = 0;
       expect_index = k_value - 1;
       got_bits     = 0;
       verdict_seen = 0;
@@ -303,17 +440,44 @@ module tb_dec;
       end
       @(posedge clk);
       #0.1;
-      if (dec_busy !== 1'b0 || got_bits != k_value || leaf_no != (1 << cfg_mem[0])) begin
-        $display("ERROR: case %0d: busy %b, %0d bits, %0d leaves", number, dec_busy, got_bits,
-                 leaf_no);
+      if (dec_busy !== 1'b0 || got_bits != k_value || leaf_no != cfg_mem[13]) begin
+        $display("ERROR: case %0d: busy %b, %0d bits, %0d steps, expected %0d", number, dec_busy,
+                 got_bits, leaf_no, cfg_mem[13]);
         case_errors = case_errors + 1;
       end
-      $display("case %0d: N %0d L %0d K %0d pass %b: %0d cycles to verdict, %0d errors", number,
-               1 << cfg_mem[0], 1 << cfg_mem[1], k_value, cfg_mem[8][0], cycles, case_errors);
+
+      // Require every step kind of the model, and name a node kind that never came
+      for (kind = 0; kind < STEP_KINDS; kind = kind + 1) begin
+        if (kind_count[kind] != cfg_mem[14+kind]) begin
+          $display("ERROR: case %0d: %0d steps of kind %0d, expected %0d%s", number, kind_count[kind],
+                   kind, cfg_mem[14+kind],
+                   kind >= STEP_RATE0 && kind_count[kind] == 0 ? " (node kind not seen)" : "");
+          case_errors = case_errors + 1;
+        end
+        kind_total[kind] = kind_total[kind] + kind_count[kind];
+      end
+      $display("case %0d: N %0d L %0d K %0d %s pass %b: %0d cycles to verdict, steps %0d frozen %0d info %0d pc %0d rate-0 %0d rep, %0d errors",
+               number, 1 << cfg_mem[0], 1 << cfg_mem[1], k_value, cfg_mem[12] != 0 ? "leaf" : "nodes",
+               cfg_mem[8][0], cycles, kind_count[STEP_FROZEN], kind_count[STEP_INFO], kind_count[STEP_PC],
+               kind_count[STEP_RATE0], kind_count[STEP_REP], case_errors);
       errors = errors + case_errors;
       repeat (3) @(posedge clk);
     end
   endtask
+
+  // Flag every mask word below N / 32 that is all frozen or has only leaf 31 information
+  function automatic [`OGC_MASK_FLAGS_W-1:0] flags_of_mask(input integer log2n);
+    integer word;
+    begin
+      flags_of_mask = {`OGC_MASK_FLAGS_W{1'b0}};
+      for (word = 0; word < 32; word = word + 1) begin
+        if (word == 0 || word < (1 << log2n) / 32) begin
+          flags_of_mask[2*word+`OGC_MASK_FLAG_ZERO] = mask_mem[word] == 32'd0;
+          flags_of_mask[2*word+`OGC_MASK_FLAG_LAST] = mask_mem[word] == 32'h8000_0000;
+        end
+      end
+    end
+  endfunction
 
   task automatic start_decode;
     begin
@@ -325,6 +489,8 @@ module tb_dec;
       dec_crc11  <= cfg_mem[3][0];
       dec_npc    <= cfg_mem[4][1:0];
       dec_pc_pos <= {cfg_mem[7][9:0], cfg_mem[6][9:0], cfg_mem[5][9:0]};
+      dec_leaf   <= cfg_mem[12][0];
+      mask_flags <= flags_of_mask(cfg_mem[0]);
       @(posedge clk);
       dec_start <= 1'b0;
     end
@@ -336,6 +502,7 @@ module tb_dec;
       $finish;
     end
     $readmemh({dir, "/count.hex"}, count_mem);
+    $readmemh({dir, "/points.hex"}, points_mem);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -345,15 +512,42 @@ module tb_dec;
     $display("%0d cases, %0d checks, %0d errors, longest verdict %0d cycles", count_mem[0], checks,
              errors, worst_cycles);
 
+    $display("steps: %0d frozen, %0d information, %0d parity-check, %0d rate-0, %0d repetition",
+             kind_total[STEP_FROZEN], kind_total[STEP_INFO], kind_total[STEP_PC], kind_total[STEP_RATE0],
+             kind_total[STEP_REP]);
+
+    // Require every node cover point that the model's cases hold
+    for (idx = 0; idx < 160; idx = idx + 1) begin
+      if (points_mem[idx][0] && !point_seen[idx]) begin
+        $display("ERROR: no %s node at level %0d, L %0d, as a %s child", idx / 80 ? "repetition" : "rate-0",
+                 (idx / 8) % 10, 1 << ((idx / 2) % 4), idx % 2 ? "left" : "right");
+        errors = errors + 1;
+      end
+    end
+    if (node_run != 0) begin
+      $display("%0d repetition slots with P0 = P1, %0d rate-0 and %0d repetition slots with a penalty above 4095",
+               rep_ties, big_penalty[0], big_penalty[1]);
+      $display("%0d repetition nodes with all 2L candidates equal, %0d slots saturated by a rate-0 node",
+               rep_equal, rate0_saturated);
+      if (rep_ties == 0 || big_penalty[0] == 0 || big_penalty[1] == 0 || rep_equal == 0 ||
+          rate0_saturated == 0) begin
+        $display("ERROR: a node corner case of the suite never came");
+        errors = errors + 1;
+      end
+    end
+    if (leaf_run == 0) begin
+      $display("no LEAF case: clone, saturation and split counts are not required");
+    end
+
     // Require every clone pattern of the suite to have happened
-    for (level = 1; level <= 9; level = level + 1) begin
+    for (level = 1; level <= 9 && leaf_run != 0; level = level + 1) begin
       $display("LLR level %0d: %0d reads through a shared pointer", level, shared_llr[level]);
       if (shared_llr[level] == 0) begin
         $display("ERROR: no shared read of LLR level %0d", level);
         errors = errors + 1;
       end
     end
-    for (level = 5; level <= 8; level = level + 1) begin
+    for (level = 5; level <= 8 && leaf_run != 0; level = level + 1) begin
       $display("partial-sum level %0d: %0d reads through a shared pointer", level,
                shared_psum[level]);
       if (shared_psum[level] == 0) begin
@@ -363,12 +557,12 @@ module tb_dec;
     end
     $display("%0d cycles with a live metric at 4095, %0d information leaves with all 2L candidates equal",
              saturated_cycles, equal_leaves);
-    if (saturated_cycles == 0 || equal_leaves == 0) begin
+    if (leaf_run != 0 && (saturated_cycles == 0 || equal_leaves == 0)) begin
       $display("ERROR: no saturated metric or no information leaf with equal candidates");
       errors = errors + 1;
     end
     $display("%0d information leaves at which every live path splits into a full list", full_splits);
-    if (full_splits == 0) begin
+    if (leaf_run != 0 && full_splits == 0) begin
       $display("ERROR: no information leaf at which every live path splits into a full list");
       errors = errors + 1;
     end
