@@ -365,26 +365,39 @@ excluded, against their allocations:
      - Small build
      - Allocation
    * - ``ogc_psum`` (flop sums, CRC, stores, traceback)
-     - 11,817
+     - 11,883
      - 12,000
-     - 6,639
+     - 6,845
      - 6,000
    * - ``ogc_llr``
-     - 31,887
+     - 32,135
      - 34,000
-     - 12,229
+     - 12,353
      - 14,000
    * - ``ogc_prune`` and ``ogc_dec_sched``
-     - 6,786
+     - 9,184
      - 8,000
-     - 2,454
+     - 3,796
      - 3,000
+   * - ``ogc_dec_node`` (node penalty sums)
+     - 6,846
+     - none
+     - 3,434
+     - none
 
 The default figures come from ``make synth-default`` and the small ones from
 ``make synth-small``. ``ogc_psum`` is over its allocation in the small build.
 Most of its cells there are the flop stores of levels 5 to 7 (896 bits at
 ``MAX_L`` = 4), which stay in flops because a RAM macro would not take less
 than half their area.
+
+Simplified nodes added 8,781 cells to the default build and 4,806 to the small
+build, against the same two targets run on the revision before them. Most of
+it is ``ogc_dec_node`` (the registered node LLRs and two adder trees per slot)
+and the node metrics of ``ogc_prune``, which put ``ogc_prune`` and
+``ogc_dec_sched`` over their allocation in both builds. ``ogc_dec_node`` has
+no allocation yet. Both builds meet the clock in synthesis (worst setup slack
+47 ps in the default build and 324 ps in the small build, ideal clock).
 
 Segmented jobs
 --------------
