@@ -161,8 +161,8 @@ without parity-check bits keep the register but never read it.
 Simplified nodes
 ----------------
 
-Unless the descriptor sets ``LEAF``, the walk stops at two kinds of node and
-decides each of them in one step. ``LEAF`` decodes leaf by leaf, exactly as
+Unless the descriptor sets ``LEAF``, the walk stops at four kinds of node and
+decides each of them without visiting its leaves. ``LEAF`` decodes leaf by leaf, exactly as
 the sections above describe. This section says where the two differ.
 
 Classification
@@ -176,10 +176,13 @@ about to enter, top down, and stops at the first one that is simplified:
 * Rate-0: every leaf of the node is frozen.
 * Repetition: every leaf is frozen except the last (i0 + 2^t - 1), which is
   an information leaf.
+* Rate-1, at levels 1 to 4 only: every leaf is an information leaf.
+* Single parity check (SPC), at levels 2 to 4 only: the first leaf is frozen
+  and every other leaf is an information leaf.
 
-Any other node is walked as before, its children classified in turn. The
-root (level n) is never simplified. A node of two leaves (frozen,
-information) is a repetition node.
+The kinds are tried in this order. Any other node is walked as before, its
+children classified in turn. The root (level n) is never simplified. A node
+of two leaves (frozen, information) is a repetition node.
 
 Node LLRs and penalties
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -224,12 +227,61 @@ after taking exactly these bits:
   an information leaf. A rate-0 node writes none, so the traceback reads K
   rows as before.
 
+Rate-1 and SPC nodes
+~~~~~~~~~~~~~~~~~~~~
+
+A rate-1 or SPC node at level t has Nv = 2^t <= 16 leaves. For each path its
+positions are ranked by reliability: j_0 is the position with the smallest
+``|alpha_j|``, j_1 the next, and so on, the lower position first when two
+magnitudes are equal. Every slot keeps node registers for the length of the
+node: its codeword beta (Nv bits), its entry slot e (the slot whose path it
+descends from at node entry, whose alpha and ranking it uses) and, for SPC,
+a toggle tau. At node entry every live slot s takes e = s and beta_j =
+hd(alpha_j) for every j.
+
+* Rate-1: tau is unused. The node makes S = min(L - 1, Nv) splits. Split k
+  (k = 0 to S - 1) is on position j_k, with penalty 0 to keep beta and
+  ``|alpha_(j_k)|`` to flip bit j_k.
+* SPC: let par be the XOR of all beta_j at entry. The entry sets tau = par
+  and, when par = 1, flips beta at j_0, which makes the parity even. The
+  node makes S = min(L, Nv) - 1 splits. Split k (k = 0 to S - 1) is on
+  position j_(k+1). A flip inverts beta at j_(k+1) and at j_0 and inverts
+  tau. Its penalty is ``|alpha_(j_(k+1))| + |alpha_(j_0)|`` when tau is 0
+  before the split and ``|alpha_(j_(k+1))| - |alpha_(j_0)|`` when it is 1,
+  and keeping costs 0. The parity fix is folded into split 0: its keep
+  penalty is ``par |alpha_(j_0)|``, and its flip penalty is that plus the
+  flip penalty above, ``|alpha_(j_1)| + (1 - par) |alpha_(j_0)|`` in all.
+
+Penalties are never negative, and a keep never costs more than its flip.
+Every split is a decision step with the rules of a repetition node in which
+P0 is the keep penalty and P1 the flip penalty: ``m0 = sat12(PM[p] - M +
+P0)``, ``m1 = sat12(PM[p] - M + P1)``, keys ``(m0, p, 0)`` for the keep and
+``(m1, p, 1)`` for the flip, one normalization per split, and the survivors
+and slot assignment of an information leaf. A new slot copies its parent's
+whole state, node registers included, and a flip survivor then applies its
+flip. A split writes no survivor row and changes no CRC, parity-check or
+partial-sum state. Every slot uses the alpha and ranking of its entry slot e.
+
+A node with S = 0 (L = 1) makes no split. It is one metric step without
+candidates, like a rate-0 node, with penalty 0 for rate-1 and ``par
+|alpha_(j_0)|`` for SPC.
+
+After its last split (or its single step) the node commits, for every live
+slot: u = beta G_Nv (G_Nv is its own inverse), the CRC takes the u bits of
+the node's information leaves in leaf order, the parity-check register
+rotates once per leaf and takes y0 = y0 XOR u_j at every information leaf
+as the leaf rules do, the partial sums take beta as the node's codeword,
+and the survivor memory takes one row per information leaf in leaf order.
+The first of these rows holds (e, u) of each slot and the others (s, u), so
+the traceback reads the node's bits and continues in the entry slot. The
+first leaf of an SPC node has u = 0 because the parity of beta is even.
+
 Decoded bits may differ from a ``LEAF`` decode of the same input, because a
 node's penalty is not the sum of its leaves' penalties.
 
-After every decision step (an information leaf or a repetition node) the
-number of live paths is min(L, 2^steps), where steps counts the decision steps
-so far.
+After every decision step (an information leaf, a repetition node or one
+split of a rate-1 or SPC node) the number of live paths is min(L, 2^steps),
+where steps counts the decision steps so far.
 
 Schedule
 ~~~~~~~~
@@ -246,8 +298,10 @@ classified from the flags and smaller ones from the mask word.
 The simplified nodes of the latency code (N = 1,024, K = 512, the UCI
 construction) and their cycles are reported by ``make test-top-latency``.
 
-Rate-1 and single-parity-check nodes are not built: nodes whose leaves are
-all information, or all but the first, are walked leaf by leaf.
+A rate-1 or SPC node takes its LLRs from the one operation that writes
+its level. Its splits go through the filter and slot assignment like
+information leaves, and its survivor rows are written after the node ends
+while the walk goes on.
 
 Verdict and traceback
 ---------------------
