@@ -19,7 +19,8 @@ module ogc_froz (
     output wire                    mask_wr_en,
     output wire [             1:0] mask_wr_target,
     output wire [`OGC_MASK_AW-1:0] mask_wr_addr,
-    output wire [            31:0] mask_wr_data
+    output wire [            31:0] mask_wr_data,
+    output wire [             1:0] mask_wr_flags
 );
 
   localparam K_W = `OGC_K_W;
@@ -258,6 +259,7 @@ module ogc_froz (
   wire               word_valid;
   wire [        4:0] word_addr;
   wire [       31:0] word_data;
+  wire [        1:0] word_flags;
   wire [  ROW_W-1:0] last_row = ({{(ROW_W - 1) {1'b0}}, 1'b1} << (shift + 5 - LANE_W)) - 1'b1;
 
   ogc_froz_scan #(
@@ -286,7 +288,8 @@ module ogc_froz (
       .equal_pos  (equal_pos),
       .word_valid (word_valid),
       .word_addr  (word_addr),
-      .word_data  (word_data)
+      .word_data  (word_data),
+      .word_flags (word_flags)
   );
 
   // Set the count that the pass must reach
@@ -416,6 +419,7 @@ module ogc_froz (
   assign mask_wr_target = target_reg;
   assign mask_wr_addr   = word_addr;
   assign mask_wr_data   = word_data;
+  assign mask_wr_flags  = word_flags;
 
   // Sequence setup and passes
   always @(posedge clk) begin

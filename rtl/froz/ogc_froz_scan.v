@@ -30,7 +30,8 @@ module ogc_froz_scan #(
     output wire [      RANK_W-1:0] equal_pos,
     output reg                     word_valid,
     output reg  [             4:0] word_addr,
-    output reg  [            31:0] word_data
+    output reg  [            31:0] word_data,
+    output reg  [             1:0] word_flags
 );
 
   localparam WORD_ROWS_W = 5 - LANE_W;
@@ -268,9 +269,18 @@ module ogc_froz_scan #(
   end
 
   // Shift every cycle, because the rows of one word always leave stage 1 back to back
+  wire [LANES-1:0] row_bits = s1_hit_reg & ~pc_lane;
+  wire             rest_zero = ~|word_data[31:LANES];
+
   always @(posedge clk) begin
-    word_data <= {s1_hit_reg & ~pc_lane, word_data[31:LANES]};
+    word_data <= {row_bits, word_data[31:LANES]};
     word_addr <= s1_row_reg[ROW_W-1:WORD_ROWS_W];
+  end
+
+  // Flag the word with its last row
+  always @(posedge clk) begin
+    word_flags[`OGC_MASK_FLAG_ZERO] <= rest_zero && ~|row_bits;
+    word_flags[`OGC_MASK_FLAG_LAST] <= rest_zero && (row_bits == {1'b1, {(LANES - 1) {1'b0}}});
   end
 
 endmodule

@@ -73,6 +73,7 @@ module ogc_jobq #(
     output wire                                 dec_job_ibil,
     output wire [                          2:0] dec_job_scale,
     output wire                                 dec_job_adapt,
+    output wire                                 dec_job_leaf,
     output wire [                          1:0] dec_job_comb_op,
     output wire [                          4:0] dec_job_comb_ctx,
     output wire [               ADDR_WIDTH-1:0] dec_job_in_addr,
@@ -212,7 +213,7 @@ module ogc_jobq #(
   reg [       1:0] beat_reg;
   reg [       1:0] desc_reg;
   reg [ JOB_W-1:0] desc_id_reg;
-  reg [       9:0] desc_flags_reg;
+  reg [      10:0] desc_flags_reg;
   reg              check_valid_reg;
   reg              check_enc_reg;
   reg [ JOB_W-1:0] pending_id_reg   [0:3];
@@ -295,6 +296,7 @@ module ogc_jobq #(
     if (desc_first) begin
       desc_id_reg <= free_pick;
       desc_flags_reg <= {
+        rd_data[`OGC_D0_LEAF],
         rd_data[`OGC_D0_ADAPT],
         rd_data[`OGC_D0_COMB_CTX],
         rd_data[`OGC_D0_COMB_OP],
@@ -309,8 +311,9 @@ module ogc_jobq #(
     end
   end
 
-  // Store descriptor fields beat by beat. ADAPT rides in the high word,
-  // because one more bit in the low word would no longer fit its RAM macro.
+  // Store descriptor fields beat by beat. ADAPT and LEAF ride in the high
+  // word, because one more bit in the low word would no longer fit its RAM
+  // macro.
   wire [45:0] desc_low = {
     rd_data[96+:16],
     rd_data[64+16+:`OGC_E_W],
@@ -318,7 +321,7 @@ module ogc_jobq #(
     rd_data[`OGC_D0_SCALE],
     rd_data[`OGC_D0_LOG2L]
   };
-  wire [2*AW+9:0] desc_high = {rd_data[64+:AW], rd_data[AW-1:0], desc_flags_reg};
+  wire [2*AW+10:0] desc_high = {rd_data[64+:AW], rd_data[AW-1:0], desc_flags_reg};
 
   // Release one committed descriptor per cycle
   wire [JOB_W-1:0] release_id = pending_id_reg[release_ptr_reg];
@@ -377,6 +380,7 @@ module ogc_jobq #(
       .dec_job_ibil    (dec_job_ibil),
       .dec_job_scale   (dec_job_scale),
       .dec_job_adapt   (dec_job_adapt),
+      .dec_job_leaf    (dec_job_leaf),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),

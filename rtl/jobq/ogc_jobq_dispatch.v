@@ -14,7 +14,7 @@ module ogc_jobq_dispatch #(
     input  wire [               45:0] low_wr_data,
     input  wire                       high_wr_en,
     input  wire [     `OGC_JOB_W-1:0] high_wr_id,
-    input  wire [   2*ADDR_WIDTH+9:0] high_wr_data,
+    input  wire [  2*ADDR_WIDTH+10:0] high_wr_data,
     // Released jobs
     input  wire                       release_dec,
     input  wire                       release_enc,
@@ -44,6 +44,7 @@ module ogc_jobq_dispatch #(
     output wire                       dec_job_ibil,
     output wire [                2:0] dec_job_scale,
     output wire                       dec_job_adapt,
+    output wire                       dec_job_leaf,
     output wire [                1:0] dec_job_comb_op,
     output wire [`OGC_COMB_CTX_W-1:0] dec_job_comb_ctx,
     output wire [     ADDR_WIDTH-1:0] dec_job_in_addr,
@@ -66,7 +67,7 @@ module ogc_jobq_dispatch #(
   localparam CTX_W = `OGC_COMB_CTX_W;
   localparam AW = ADDR_WIDTH;
   localparam LOW_W = 46;
-  localparam HIGH_W = 2 * AW + 10;
+  localparam HIGH_W = 2 * AW + 11;
 
   // Descriptor fields, low word
   localparam LOW_LOG2L = 0;
@@ -81,8 +82,9 @@ module ogc_jobq_dispatch #(
   localparam HIGH_COMB_OP = 2;
   localparam HIGH_COMB_CTX = 4;
   localparam HIGH_ADAPT = 9;
-  localparam HIGH_IN = 10;
-  localparam HIGH_OUT = 10 + AW;
+  localparam HIGH_LEAF = 10;
+  localparam HIGH_IN = 11;
+  localparam HIGH_OUT = 11 + AW;
 
   genvar ring;
   integer              ring_index;
@@ -308,6 +310,7 @@ module ogc_jobq_dispatch #(
   assign dec_job_log2l    = dec_low_reg[LOW_LOG2L+:2];
   assign dec_job_scale    = dec_low_reg[LOW_SCALE+:3];
   assign dec_job_adapt    = dec_high_reg[HIGH_ADAPT];
+  assign dec_job_leaf     = dec_high_reg[HIGH_LEAF];
   assign dec_job_a        = dec_low_reg[LOW_A+:`OGC_A_W];
   assign dec_job_e        = dec_low_reg[LOW_E+:`OGC_E_W];
   assign dec_job_ibil     = dec_high_reg[HIGH_IBIL];

@@ -22,6 +22,7 @@ module ogc_seq #(
     input  wire                  dec_job_ibil,
     input  wire [           2:0] dec_job_scale,
     input  wire                  dec_job_adapt,
+    input  wire                  dec_job_leaf,
     input  wire [           1:0] dec_job_comb_op,
     input  wire [           4:0] dec_job_comb_ctx,
     input  wire [ADDR_WIDTH-1:0] dec_job_in_addr,
@@ -57,6 +58,7 @@ module ogc_seq #(
     input wire [             1:0] mask_wr_target,
     input wire [`OGC_MASK_AW-1:0] mask_wr_addr,
     input wire [            31:0] mask_wr_data,
+    input wire [             1:0] mask_wr_flags,
 
     // Rate recovery
     output wire                    rr_start_valid,
@@ -102,27 +104,29 @@ module ogc_seq #(
     input wire [ `OGC_CHAN_ROW_W-1:0] chan_wr_data,
 
     // Decoder
-    output wire                        dec_start,
-    output wire [    `OGC_LOG2N_W-1:0] dec_log2n,
-    output wire [                 1:0] dec_log2l,
-    output wire [        `OGC_K_W-1:0] dec_k,
-    output wire                        dec_crc11,
-    output wire [                 1:0] dec_npc,
-    output wire [    3*`OGC_POS_W-1:0] dec_pc_pos,
-    output wire                        dec_abort,
-    input  wire                        chan_rd_en,
-    input  wire [`OGC_CHAN_ROW_AW-1:0] chan_rd_row,
-    output wire [ `OGC_CHAN_ROW_W-1:0] chan_rd_data,
-    input  wire                        mask_rd_en,
-    input  wire [    `OGC_MASK_AW-1:0] mask_rd_addr,
-    output wire [                31:0] mask_rd_data,
-    input  wire                        dec_busy,
-    input  wire                        verdict_valid,
-    input  wire                        verdict_pass,
-    input  wire                        tb_valid,
-    input  wire [      `OGC_POS_W-1:0] tb_index,
-    input  wire                        tb_bit,
-    input  wire                        tb_done,
+    output wire                         dec_start,
+    output wire [     `OGC_LOG2N_W-1:0] dec_log2n,
+    output wire [                  1:0] dec_log2l,
+    output wire                         dec_leaf,
+    output wire [         `OGC_K_W-1:0] dec_k,
+    output wire                         dec_crc11,
+    output wire [                  1:0] dec_npc,
+    output wire [     3*`OGC_POS_W-1:0] dec_pc_pos,
+    output wire                         dec_abort,
+    input  wire                         chan_rd_en,
+    input  wire [ `OGC_CHAN_ROW_AW-1:0] chan_rd_row,
+    output wire [  `OGC_CHAN_ROW_W-1:0] chan_rd_data,
+    input  wire                         mask_rd_en,
+    input  wire [     `OGC_MASK_AW-1:0] mask_rd_addr,
+    output wire [                 31:0] mask_rd_data,
+    output wire [`OGC_MASK_FLAGS_W-1:0] mask_flags,
+    input  wire                         dec_busy,
+    input  wire                         verdict_valid,
+    input  wire                         verdict_pass,
+    input  wire                         tb_valid,
+    input  wire [       `OGC_POS_W-1:0] tb_index,
+    input  wire                         tb_bit,
+    input  wire                         tb_done,
 
     // Result writes, DMA client port
     output wire                       wr_cmd_valid,
@@ -171,6 +175,7 @@ module ogc_seq #(
   reg [`OGC_LOG2N_W-1:0] slot_log2n_reg[0:SLOTS-1];
   reg [1:0] slot_log2l_reg[0:SLOTS-1];
   reg slot_adapt_reg[0:SLOTS-1];
+  reg slot_leaf_reg[0:SLOTS-1];
   reg [ADDR_WIDTH-1:0] slot_out_addr_reg[0:SLOTS-1];
   reg slot_seg_reg[0:SLOTS-1];
   reg slot_cw_reg[0:SLOTS-1];
@@ -230,6 +235,7 @@ module ogc_seq #(
       slot_a_reg[free_slot]        <= dec_job_a;
       slot_log2l_reg[free_slot]    <= dec_job_log2l;
       slot_adapt_reg[free_slot]    <= dec_job_adapt;
+      slot_leaf_reg[free_slot]     <= dec_job_leaf;
       slot_out_addr_reg[free_slot] <= dec_job_out_addr;
       slot_k_reg[free_slot]        <= dec_job_k;
       slot_npc_reg[free_slot]      <= dec_job_npc;
@@ -247,6 +253,7 @@ module ogc_seq #(
       slot_a_reg[free_slot]        <= slot_a_reg[other_slot];
       slot_log2l_reg[free_slot]    <= slot_log2l_reg[other_slot];
       slot_adapt_reg[free_slot]    <= slot_adapt_reg[other_slot];
+      slot_leaf_reg[free_slot]     <= slot_leaf_reg[other_slot];
       slot_out_addr_reg[free_slot] <= slot_out_addr_reg[other_slot];
       slot_k_reg[free_slot]        <= slot_k_reg[other_slot];
       slot_npc_reg[free_slot]      <= slot_npc_reg[other_slot];
@@ -332,6 +339,7 @@ module ogc_seq #(
   assign dec_start = start || restart;
   assign dec_log2n = slot_log2n_reg[read_slot];
   assign dec_log2l = restart ? MAX_LOG2L : slot_log2l_reg[read_slot];
+  assign dec_leaf = slot_leaf_reg[read_slot];
   assign dec_k = slot_k_reg[read_slot];
   assign dec_crc11 = (slot_npc_reg[read_slot] == 2'd0);
   assign dec_npc = slot_npc_reg[read_slot];
@@ -373,6 +381,20 @@ module ogc_seq #(
       .rd_addr({read_slot, mask_rd_addr}),
       .rd_data(mask_rd_data)
   );
+
+  // Mask-word flags, both slots
+  //
+  // The flags have no reset and are never cleared, because a pass reads
+  // only the N / 32 words that code construction wrote for its codeword.
+  reg [`OGC_MASK_FLAGS_W-1:0] slot_flags_reg[0:SLOTS-1];
+
+  always @(posedge clk) begin
+    if (mask_slot_wr) begin
+      slot_flags_reg[mask_wr_target[0]][2*mask_wr_addr+:2] <= mask_wr_flags;
+    end
+  end
+
+  assign mask_flags = slot_flags_reg[read_slot];
 
   // Code construction, context check, rate recovery, second-codeword claim
   ogc_seq_front #(

@@ -153,6 +153,7 @@ module ogc_top #(
   wire                         dec_job_ibil;
   wire [                  2:0] dec_job_scale;
   wire                         dec_job_adapt;
+  wire                         dec_job_leaf;
   wire [                  1:0] dec_job_comb_op;
   wire [                  4:0] dec_job_comb_ctx;
   wire [               AW-1:0] dec_job_in_addr;
@@ -201,6 +202,7 @@ module ogc_top #(
   wire [                  1:0] mask_wr_target;
   wire [     `OGC_MASK_AW-1:0] mask_wr_addr;
   wire [                 31:0] mask_wr_data;
+  wire [                  1:0] mask_wr_flags;
 
   // Rate recovery
   wire                         rr_start_valid;
@@ -251,6 +253,7 @@ module ogc_top #(
   wire                         dec_start;
   wire [     `OGC_LOG2N_W-1:0] dec_log2n;
   wire [                  1:0] dec_log2l;
+  wire                         dec_leaf;
   wire [         `OGC_K_W-1:0] dec_k;
   wire                         dec_crc11;
   wire [                  1:0] dec_npc;
@@ -262,6 +265,7 @@ module ogc_top #(
   wire                         mask_rd_en;
   wire [     `OGC_MASK_AW-1:0] mask_rd_addr;
   wire [                 31:0] mask_rd_data;
+  wire [`OGC_MASK_FLAGS_W-1:0] mask_flags;
   wire                         dec_busy;
   wire                         verdict_valid;
   wire                         verdict_pass;
@@ -409,6 +413,7 @@ module ogc_top #(
       .dec_job_ibil    (dec_job_ibil),
       .dec_job_scale   (dec_job_scale),
       .dec_job_adapt   (dec_job_adapt),
+      .dec_job_leaf    (dec_job_leaf),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
@@ -527,6 +532,7 @@ module ogc_top #(
       .dec_job_ibil    (dec_job_ibil),
       .dec_job_scale   (dec_job_scale),
       .dec_job_adapt   (dec_job_adapt),
+      .dec_job_leaf    (dec_job_leaf),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
@@ -556,6 +562,7 @@ module ogc_top #(
       .mask_wr_target  (mask_wr_target),
       .mask_wr_addr    (mask_wr_addr),
       .mask_wr_data    (mask_wr_data),
+      .mask_wr_flags   (mask_wr_flags),
       .rr_start_valid  (rr_start_valid),
       .rr_start_ready  (rr_start_ready),
       .rr_slot         (rr_slot),
@@ -596,6 +603,7 @@ module ogc_top #(
       .dec_start       (dec_start),
       .dec_log2n       (dec_log2n),
       .dec_log2l       (dec_log2l),
+      .dec_leaf        (dec_leaf),
       .dec_k           (dec_k),
       .dec_crc11       (dec_crc11),
       .dec_npc         (dec_npc),
@@ -607,6 +615,7 @@ module ogc_top #(
       .mask_rd_en      (mask_rd_en),
       .mask_rd_addr    (mask_rd_addr),
       .mask_rd_data    (mask_rd_data),
+      .mask_flags      (mask_flags),
       .dec_busy        (dec_busy),
       .verdict_valid   (verdict_valid),
       .verdict_pass    (verdict_pass),
@@ -807,7 +816,8 @@ module ogc_top #(
       .mask_wr_en     (mask_wr_en),
       .mask_wr_target (mask_wr_target),
       .mask_wr_addr   (mask_wr_addr),
-      .mask_wr_data   (mask_wr_data)
+      .mask_wr_data   (mask_wr_data),
+      .mask_wr_flags  (mask_wr_flags)
   );
 
   // Run the list decoder
@@ -819,6 +829,7 @@ module ogc_top #(
       .dec_start    (dec_start),
       .dec_log2n    (dec_log2n),
       .dec_log2l    (dec_log2l),
+      .dec_leaf     (dec_leaf),
       .dec_k        (dec_k),
       .dec_crc11    (dec_crc11),
       .dec_npc      (dec_npc),
@@ -830,6 +841,7 @@ module ogc_top #(
       .mask_rd_en   (mask_rd_en),
       .mask_rd_addr (mask_rd_addr),
       .mask_rd_data (mask_rd_data),
+      .mask_flags   (mask_flags),
       .dec_busy     (dec_busy),
       .verdict_valid(verdict_valid),
       .verdict_pass (verdict_pass),
