@@ -1,5 +1,7 @@
 // Code-construction checker
 
+`include "ogc_defines.vh"
+
 module ogc_froz_chk (
     input wire        clk,
     input wire        rst_n,
@@ -15,7 +17,9 @@ module ogc_froz_chk (
     input wire [ 1:0] cc_done_rm_mode,
     input wire        mask_wr_en,
     input wire [ 1:0] mask_wr_target,
-    input wire [ 4:0] mask_wr_addr
+    input wire [ 4:0] mask_wr_addr,
+    input wire [31:0] mask_wr_data,
+    input wire [ 1:0] mask_wr_flags
 );
 
   default clocking cb @(posedge clk);
@@ -68,6 +72,12 @@ module ogc_froz_chk (
   // Mask writes belong to the request in service and stay below N / 32
   a_write_busy: assert property (mask_wr_en |-> busy && mask_wr_target == target);
   a_write_done: assert property (|cc_done_valid |-> !mask_wr_en);
+
+  // Flags match the word written with them
+  a_flag_zero: assert property (mask_wr_en |->
+      mask_wr_flags[`OGC_MASK_FLAG_ZERO] == (mask_wr_data == 32'd0));
+  a_flag_last: assert property (mask_wr_en |->
+      mask_wr_flags[`OGC_MASK_FLAG_LAST] == (mask_wr_data == 32'h8000_0000));
 
   // Results are in range
   a_log2n_range: assert property (|cc_done_valid |-> cc_done_log2n >= 4'd5 && cc_done_log2n <= 4'd10);

@@ -15,7 +15,9 @@ bind ogc_froz ogc_froz_chk u_froz_chk (
     .cc_done_rm_mode(cc_done_rm_mode),
     .mask_wr_en     (mask_wr_en),
     .mask_wr_target (mask_wr_target),
-    .mask_wr_addr   (mask_wr_addr)
+    .mask_wr_addr   (mask_wr_addr),
+    .mask_wr_data   (mask_wr_data),
+    .mask_wr_flags  (mask_wr_flags)
 );
 
 bind ogc_enc ogc_enc_chk #(

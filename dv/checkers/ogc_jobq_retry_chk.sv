@@ -12,6 +12,7 @@ module ogc_jobq_retry_chk (
     input wire         dec_job_ready,
     input wire [  3:0] dec_job_id,
     input wire         dec_job_adapt,
+    input wire         dec_job_leaf,
     input wire         dec_done_valid,
     input wire         dec_done_ready,
     input wire [  3:0] dec_done_id,
@@ -49,6 +50,7 @@ module ogc_jobq_retry_chk (
   wire enc_done = enc_done_valid && enc_done_ready;
 
   reg [15:0] adaptive_reg;
+  reg [15:0] leaf_reg;
   reg [15:0] answered_reg;
   reg [ 1:0] answer_retry_reg[0:15];
 
@@ -61,6 +63,7 @@ module ogc_jobq_retry_chk (
       if (enc_done) answered_reg[enc_done_id] <= 1'b1;
     end
     if (desc_first) adaptive_reg[free_pick] <= rd_data[11] && rd_data[3:0] == OP_DECODE;
+    if (desc_first) leaf_reg[free_pick] <= rd_data[7];
     if (dec_done) answer_retry_reg[dec_done_id] <= dec_done_retry;
     if (enc_done) answer_retry_reg[enc_done_id] <= 2'd0;
   end
@@ -81,6 +84,10 @@ module ogc_jobq_retry_chk (
   // Decodes get the ADAPT bit of their own descriptor
   a_dec_adapt :
   assert property (dec_accept |-> dec_job_adapt == adaptive_reg[dec_job_id]);
+
+  // Decodes get the LEAF bit of their own descriptor
+  a_dec_leaf :
+  assert property (dec_accept |-> dec_job_leaf == leaf_reg[dec_job_id]);
 
   // A record whose status keeps flags carries the retry flags of its own
   // job's engine answer, and any other record carries them 0

@@ -80,7 +80,23 @@ module ogc_seq_chk #(
     input wire [31:0] dec_cycles,
     input wire [3:0] dec_done_status,
     input wire dec_done_seg,
-    input wire [1:0] dec_done_retry
+    input wire [1:0] dec_done_retry,
+
+    // LEAF and mask-word flags
+    input wire dec_job_valid,
+    input wire dec_job_ready,
+    input wire [3:0] dec_job_id,
+    input wire dec_job_leaf,
+    input wire [3:0] read_id,
+    input wire dec_leaf,
+    input wire dec_abort,
+    input wire [3:0] dec_log2n,
+    input wire take,
+    input wire take_slot,
+    input wire mask_slot_wr,
+    input wire mask_wr_slot,
+    input wire [4:0] mask_wr_addr,
+    input wire [63:0] mask_flags
 );
 
   localparam [3:0] FE_IDLE = 4'd0;
@@ -276,6 +292,61 @@ module ogc_seq_chk #(
   a_retry_flags_status: assert property (dec_done_valid && !decoded_status |-> dec_done_retry == 2'b00);
   a_retry_flags_seg: assert property (dec_done_valid && !dec_done_seg |-> !dec_done_retry[1]);
 
+  // LEAF of each job entry as dispatched
+  reg job_leaf_reg[0:15];
+
+  always @(posedge clk) begin
+    if (dec_job_valid && dec_job_ready) begin
+      job_leaf_reg[dec_job_id] <= dec_job_leaf;
+    end
+  end
+
+  // Every pass of every codeword, the second codeword's and the retry's
+  // included, decodes with the LEAF of its job
+  a_leaf_start: assert property (dec_start |-> dec_leaf == job_leaf_reg[read_id]);
+
+  // Mask words written into each slot since it was taken
+  reg [31:0] words_written_reg[0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      words_written_reg[0] <= 32'd0;
+      words_written_reg[1] <= 32'd0;
+    end else begin
+      if (take) begin
+        words_written_reg[take_slot] <= 32'd0;
+      end
+      if (mask_slot_wr) begin
+        words_written_reg[mask_wr_slot][mask_wr_addr] <= 1'b1;
+      end
+    end
+  end
+
+  // The flags of the N / 32 words that a pass reads are written before it starts
+  wire [5:0] words_used = 6'd1 << (dec_log2n - 4'd5);
+  wire [31:0] words_needed = 32'hFFFF_FFFF >> (6'd32 - words_used);
+  a_flags_written: assert property (dec_start |->
+      (words_written_reg[read_slot] & words_needed) == words_needed);
+
+  // Flag bits read by the pass in its walk, from its start to its verdict
+  reg walk_reg;
+  reg [63:0] walk_bits_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_reg <= 1'b0;
+    end else if (dec_start) begin
+      walk_reg <= 1'b1;
+      for (int word = 0; word < 32; word++) begin
+        walk_bits_reg[2*word+:2] <= {2{words_needed[word]}};
+      end
+    end else if (verdict_valid || dec_abort) begin
+      walk_reg <= 1'b0;
+    end
+  end
+
+  a_flags_stable: assert property (walk_reg |-> ((mask_flags ^ $past(mask_flags)) & walk_bits_reg) == 64'd0);
+
 endmodule
 
 bind ogc_seq ogc_seq_chk #(
@@ -350,5 +421,19 @@ bind ogc_seq ogc_seq_chk #(
     .dec_cycles    (dec_cycles),
     .dec_done_status(dec_done_status),
     .dec_done_seg  (dec_done_seg),
-    .dec_done_retry(dec_done_retry)
+    .dec_done_retry(dec_done_retry),
+    .dec_job_valid (dec_job_valid),
+    .dec_job_ready (dec_job_ready),
+    .dec_job_id    (dec_job_id),
+    .dec_job_leaf  (dec_job_leaf),
+    .read_id       (slot_id_reg[read_slot]),
+    .dec_leaf      (dec_leaf),
+    .dec_abort     (dec_abort),
+    .dec_log2n     (dec_log2n),
+    .take          (accept || claim),
+    .take_slot     (free_slot),
+    .mask_slot_wr  (mask_slot_wr),
+    .mask_wr_slot  (mask_wr_target[0]),
+    .mask_wr_addr  (mask_wr_addr),
+    .mask_flags    (mask_flags)
 );

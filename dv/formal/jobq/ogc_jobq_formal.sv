@@ -226,6 +226,7 @@ module ogc_jobq_formal #(
       .dec_job_ibil    (),
       .dec_job_scale   (),
       .dec_job_adapt   (dec_job_adapt),
+      .dec_job_leaf    (),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),

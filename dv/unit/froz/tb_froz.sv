@@ -33,6 +33,7 @@ module tb_froz;
   logic [1:0]            mask_wr_target;
   logic [4:0]            mask_wr_addr;
   logic [31:0]           mask_wr_data;
+  logic [1:0]            mask_wr_flags;
 
   ogc_froz dut (
       .clk            (clk),
@@ -51,7 +52,8 @@ module tb_froz;
       .mask_wr_en     (mask_wr_en),
       .mask_wr_target (mask_wr_target),
       .mask_wr_addr   (mask_wr_addr),
-      .mask_wr_data   (mask_wr_data)
+      .mask_wr_data   (mask_wr_data),
+      .mask_wr_flags  (mask_wr_flags)
   );
 
   // Expected results, one case of 41 words after a leading count
@@ -64,13 +66,16 @@ module tb_froz;
   int          cycle = 0;
   int          idle_cycles = 0;
 
-  // Mask RAMs of the three targets
+  // Mask RAMs and word flags of the three targets
   logic [31:0] mask_ram [0:3][0:31];
+  logic [1:0]  flag_ram [0:3][0:31];
   int          write_count [0:3];
+  int          flag_seen [0:1];
 
   always @(posedge clk) begin
     if (rst_n && mask_wr_en) begin
       mask_ram[mask_wr_target][mask_wr_addr] <= mask_wr_data;
+      flag_ram[mask_wr_target][mask_wr_addr] <= mask_wr_flags;
       write_count[mask_wr_target] = write_count[mask_wr_target] + 1;
     end
   end
@@ -128,6 +133,21 @@ module tb_froz;
         $display("ERROR case %0d: %0d mask writes, expected %0d", index, write_count[target], words);
       end
       for (int w = 0; w < words; w++) begin
+        logic [31:0] expect_word;
+        logic [1:0] expect_flags;
+        // Form the expected flags from the expected word
+        expect_word = field(index, 9 + w);
+        expect_flags[`OGC_MASK_FLAG_ZERO] = (expect_word == 32'd0);
+        expect_flags[`OGC_MASK_FLAG_LAST] = (expect_word == 32'h8000_0000);
+        if (flag_ram[target][w] !== expect_flags) begin
+          errors++;
+          if (errors < 20) begin
+            $display("ERROR case %0d K=%0d E=%0d word %0d (%h): flags %b expected %b", index,
+                     field(index, 0), field(index, 1), w, expect_word, flag_ram[target][w],
+                     expect_flags);
+          end
+        end
+        for (int f = 0; f < 2; f++) flag_seen[f] += expect_flags[f];
         if (mask_ram[target][w] !== field(index, 9 + w)) begin
           errors++;
           if (errors < 20) begin
@@ -206,6 +226,7 @@ module tb_froz;
     cc_req_e      = '0;
     cc_req_npc    = '0;
     for (int t = 0; t < 4; t++) write_count[t] = 0;
+    flag_seen = '{0, 0};
     foreach (max_cycles[n, kind]) max_cycles[n][kind] = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -234,6 +255,13 @@ module tb_froz;
         $display("ERROR N = %0d request with parity-check bits took over %0d cycles", 1 << n,
                  MAX_CYCLES_PC_256);
       end
+    end
+    // Both flags must have been expected somewhere, or their check proved nothing
+    $display("[tb_froz] mask words with every leaf frozen %0d, with only leaf 31 information %0d",
+             flag_seen[`OGC_MASK_FLAG_ZERO], flag_seen[`OGC_MASK_FLAG_LAST]);
+    if (flag_seen[`OGC_MASK_FLAG_ZERO] == 0 || flag_seen[`OGC_MASK_FLAG_LAST] == 0) begin
+      errors++;
+      $display("ERROR the cases hold no word for one of the two flags");
     end
     if (errors == 0 && checked == num_cases) begin
       $display("PASS tb_froz: %0d cases", checked);

@@ -156,6 +156,7 @@ module tb_jobq;
   logic [1:0] dec_job_log2l, dec_job_comb_op;
   logic [2:0] dec_job_scale;
   logic dec_job_adapt;
+  logic dec_job_leaf;
   logic [1:0] dec_done_retry;
   logic [1:0] enc_done_retry_unused;
   logic [4:0] dec_job_comb_ctx;
@@ -309,6 +310,7 @@ module tb_jobq;
       .dec_job_ibil    (dec_job_ibil),
       .dec_job_scale   (dec_job_scale),
       .dec_job_adapt   (dec_job_adapt),
+      .dec_job_leaf    (dec_job_leaf),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
@@ -685,6 +687,7 @@ module tb_jobq;
     int              ibil;
     int              scale;
     bit              adapt;
+    bit              leaf;
     int              retry;
     int              comb_op;
     int              comb_ctx;
@@ -764,6 +767,7 @@ module tb_jobq;
 
   int ctx_override = -1;
   int adapt_override = -1;
+  int leaf_override = -1;
   int retry_override = -1;
 
   // Place one descriptor in a ring without ringing the doorbell
@@ -785,6 +789,7 @@ module tb_jobq;
     job.comb_op = comb_op;
     job.comb_ctx = (ctx_override >= 0) ? ctx_override : number % 32;
     job.adapt = (adapt_override >= 0) ? adapt_override[0] : (number % 3 != 0);
+    job.leaf = (leaf_override >= 0) ? leaf_override[0] : (number % 5 < 2);
     // Codewords the engine model reports decoded twice, carried in address bits 7:6
     job.retry = (retry_override >= 0) ? retry_override : (number >> 1) & 3;
     job.rnti = (number * 2654435761) & 16'hFFFF;
@@ -800,8 +805,9 @@ module tb_jobq;
     ring_order[ring].push_back(number);
     desc = RING_BASE0 + RING_STRIDE * ring + 64 * job.index;
     u_mem.write_word(desc + 0,
-                     32'(opcode) | (32'(log2l) << 4) | (32'(job.ibil) << 6) | (32'(job.scale) << 8) |
-                     (32'(job.adapt) << 11) | (32'(comb_op) << 12) | (32'(job.comb_ctx) << 16) | 32'hE000_0080);
+                     32'(opcode) | (32'(log2l) << 4) | (32'(job.ibil) << 6) | (32'(job.leaf) << 7) |
+                     (32'(job.scale) << 8) | (32'(job.adapt) << 11) | (32'(comb_op) << 12) |
+                     (32'(job.comb_ctx) << 16) | 32'hE000_0000);
     u_mem.write_word(desc + 4, job.tag);
     u_mem.write_word(desc + 8, 32'(a) | (32'(e) << 16) | 32'hC000_F800);
     u_mem.write_word(desc + 12, 32'(job.rnti) | 32'h5A5A_0000);
@@ -855,6 +861,7 @@ module tb_jobq;
     busy_hold = '0;
     ctx_override = -1;
     adapt_override = -1;
+    leaf_override = -1;
     retry_override = -1;
     u_dec.honour_abort = 1;
     cq_size = 1 << cq_log2;
@@ -986,7 +993,7 @@ module tb_jobq;
           fail($sformatf("job %0d is not a valid decode", number));
         if (dec_job_a != jobs[number].a || dec_job_e != jobs[number].e || dec_job_log2l != jobs[number].log2l ||
             dec_job_ibil != jobs[number].ibil || dec_job_scale != jobs[number].scale ||
-            dec_job_adapt != jobs[number].adapt ||
+            dec_job_adapt != jobs[number].adapt || dec_job_leaf != jobs[number].leaf ||
             dec_job_comb_op != jobs[number].comb_op || dec_job_comb_ctx != jobs[number].comb_ctx ||
             dec_job_out_addr != jobs[number].out_addr[AW-1:0] || dec_job_in_addr != jobs[number].in_addr[AW-1:0])
           fail($sformatf("decode job %0d fields differ from its descriptor", number));
@@ -2469,6 +2476,40 @@ module tb_jobq;
     check_counters("adaptive list size, aborts");
   endtask
 
+  // LEAF reaches the decoder with the other fields, and an encode runs with
+  // LEAF set as without it
+  task automatic test_leaf();
+    int number;
+    int leaf_offered[2] = '{0, 0};
+    int enc_leaf_done = 0;
+    int enc_posted = 0;
+    $display("[tb] LEAF: decodes with and without it, encodes with it");
+    system_reset();
+    for (int n = 0; n < 24; n++) begin
+      leaf_override = (n / 3) % 2;
+      post_job(n % 4, 1, 24 + 3 * n, 400, n % 3, 0, 0, number);
+    end
+    leaf_override = 1;
+    for (int n = 0; n < 8; n++) begin
+      post_job(n % 4, 2 + n % 2, 32, 300, 0, 0, 0, number);
+      enc_posted++;
+    end
+    leaf_override = -1;
+    for (int r = 0; r < 4; r++) doorbell(r);
+    run_until_complete(32, 40000, "LEAF");
+    foreach (jobs[j]) begin
+      if (jobs[j].opcode == 1 && jobs[j].dispatched) leaf_offered[jobs[j].leaf]++;
+      if (jobs[j].opcode >= 2 && jobs[j].leaf && jobs[j].completed && jobs[j].expect_status == S_OK)
+        enc_leaf_done++;
+    end
+    $display("[tb] LEAF: %0d decodes offered with LEAF, %0d without, %0d of %0d encodes with LEAF completed OK",
+             leaf_offered[1], leaf_offered[0], enc_leaf_done, enc_posted);
+    if (leaf_offered[0] != 12 || leaf_offered[1] != 12)
+      fail("decodes were not all offered, 12 with LEAF and 12 without");
+    if (ENABLE_ENC != 0 && enc_leaf_done != enc_posted) fail("an encode with LEAF set did not complete OK");
+    check_counters("LEAF");
+  endtask
+
   // Reset in the middle of traffic
   task automatic test_reset_mid_traffic();
     int number;
@@ -2528,6 +2569,7 @@ module tb_jobq;
     test_comb_busy();
     test_fetch_error_abort();
     test_adapt();
+    test_leaf();
     if (errors == 0) $display("PASS: tb_jobq, every check passed");
     else $display("FAIL: tb_jobq, %0d errors", errors);
     $finish;
