@@ -118,7 +118,8 @@ for _name in ("OGC_RM_REPEAT", "OGC_RM_PUNCTURE", "OGC_RM_SHORTEN", "OGC_CC_SLOT
     RTL_ONLY[_name] = "internal mode or requester code"
 for _name in ("OGC_LLR_IN_W", "OGC_LLR_CH_W", "OGC_LLR_CH_MAX", "OGC_LLR_W", "OGC_LLR_MAX", "OGC_PM_W",
               "OGC_PM_MAX", "OGC_LEAF_FROZEN", "OGC_LEAF_INFO", "OGC_LEAF_PC", "OGC_CHAN_ROWS",
-              "OGC_CHAN_ROW_W", "OGC_CHAN_ROW_AW", "OGC_MASK_WORDS", "OGC_MASK_AW"):
+              "OGC_CHAN_ROW_W", "OGC_CHAN_ROW_AW", "OGC_MASK_WORDS", "OGC_MASK_AW", "OGC_NODE_PEN_W",
+              "OGC_MASK_FLAG_ZERO", "OGC_MASK_FLAG_LAST", "OGC_MASK_FLAGS_W"):
     RTL_ONLY[_name] = "decoder datapath format or internal RAM geometry"
 RTL_ONLY["OGC_OP_NOP"] = "opcode 0 is invalid and has no header name"
 
@@ -352,6 +353,7 @@ def compare(header, defines):
         check.expect("OGC_DESC_W0_IBIL_MASK against `OGC_D0_IBIL", check.h("OGC_DESC_W0_IBIL_MASK"),
                      1 << check.d("OGC_D0_IBIL"))))
     check.field("OGC_DESC_W0_SCALE", "OGC_D0_SCALE")
+    check.bit("OGC_DESC_W0_LEAF", "OGC_D0_LEAF")
     check.bit("OGC_DESC_W0_ADAPT", "OGC_D0_ADAPT")
     check.field("OGC_DESC_W0_COMB_OP", "OGC_D0_COMB_OP")
     check.field("OGC_DESC_W0_COMB_CTX", "OGC_D0_COMB_CTX")
