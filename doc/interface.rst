@@ -279,8 +279,9 @@ index`` in its ring. Words 8 to 15 are reserved and ignored.
    * - 0
      - 7
      - ``LEAF``
-     - Decode: decode leaf by leaf, without simplified nodes (see the
-       decoder specification, section "Simplified nodes")
+     - Decode: decode every codeword and pass of the job leaf by leaf,
+       without simplified nodes (see the decoder specification, section
+       "Simplified nodes")
    * - 0
      - 10:8
      - ``SCALE``
@@ -342,6 +343,9 @@ any of these holds:
   of one codeword (K_r = ceil(A / 2) + 11, E_r = floor(E / 2));
 * DCI encode with A < 12, A > 140, E < A + 24 or E > 8192;
 * broadcast encode with A other than 32, E < 56 or E > 8192.
+
+``LEAF`` and ``ADAPT`` never make a descriptor invalid. An encode ignores
+both.
 
 Completion records
 ------------------
@@ -743,7 +747,7 @@ runs at L = 4.
      - The combined LLRs are decoded in both passes. The context is read and
        written once per codeword, stays busy until the final verdict, and is
        freed on a final CRC pass and kept on a final CRC failure.
-   * - ``IBIL``, ``SCALE``, ``A``, ``E``
+   * - ``IBIL``, ``LEAF``, ``SCALE``, ``A``, ``E``
      - As without ``ADAPT``. Validation is unchanged, and ``ADAPT`` makes no
        descriptor invalid.
    * - ``OPCODE`` other than decode

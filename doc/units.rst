@@ -943,11 +943,11 @@ Sequencer
 
 ``ogc_seq`` keeps the two channel-buffer slots with their records (job
 entry, A, K, n_PC, code length, parity-check positions, L, ``ADAPT``,
-output address, segmented flag, codeword index and context), the channel
-buffer and the mask RAM of both slots. Two parts work on the slots. The front
-end ``ogc_seq_front`` takes a job into a free slot and runs code
-construction, the context check and rate recovery for one codeword at a
-time. The back end ``ogc_seq_back`` decodes the oldest full slot, traces it
+``LEAF``, output address, segmented flag, codeword index and context), the
+channel buffer, and the mask RAM and mask-word flags of both slots. Two
+parts work on the slots. The front end ``ogc_seq_front`` takes a job into a
+free slot and runs code construction, the context check and rate recovery
+for one codeword at a time. The back end ``ogc_seq_back`` decodes the oldest full slot, traces it
 back into ``ogc_rrec_join``, writes the payload and pushes every completion.
 The ports of ``ogc_seq`` are those of the tables above.
 
@@ -988,6 +988,10 @@ A few fields of the record are narrowed or shared:
   status.
 - The claim copies the record from the slot that is not free. This is the
   first codeword's slot, which is still claimed then.
+- The mask-word flags are kept in flops beside the mask RAM, 64 bits a
+  slot, and written with each mask word for a slot. They have no reset and
+  are never cleared, because a pass reads only the N / 32 words that code
+  construction wrote for its codeword.
 
 The front end reads the job entry, the context and the abort match from the
 record of its own slot instead of keeping copies, because the slot stays
