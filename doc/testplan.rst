@@ -1023,11 +1023,12 @@ other abort waits for its answer: a job reported found must complete
      - ``cp_fatal``
    * - ``test-jobq``, ``test-jobq-small``
      - The job-queue unit testbench, with ``ogc_regs`` beside it. Among its
-       cases: ``ADAPT`` carried to the decoder on every dispatch, ``RETRY0``
-       and ``RETRY1`` kept or cleared with the CRC flags for every status, a
-       completion-record write answered with an error while later records
-       are ready (no further record command, ``CQ_PROD`` at the failed
-       record), and ``CNT_RETRY`` counting retries that meet a completion,
+       cases: ``ADAPT`` and ``LEAF`` carried to the decoder on every
+       dispatch, encodes with ``LEAF`` set that complete as without it,
+       ``RETRY0`` and ``RETRY1`` kept or cleared with the CRC flags for every
+       status, a completion-record write answered with an error while later
+       records are ready (no further record command, ``CQ_PROD`` at the
+       failed record), and ``CNT_RETRY`` counting retries that meet a completion,
        runs of completions and a clear in the same cycle, and saturating.
      - ``cp_cnt_retry_beside_cpl``, ``cp_cnt_retry_clear_same``,
        ``cp_cnt_retry_held_clear``
@@ -1217,6 +1218,26 @@ abort timed against the first verdict of a calibrated run.
      - An abort of an adaptive accumulate between its failing first verdict
        and its final verdict, while its context is busy and waits for the
        final verdict
+
+LEAF and mask-word flags
+------------------------
+
+``test-froz`` forms the two flags of every mask word from the expected word
+and compares them with the flags written beside it. It fails when its cases
+hold no word for one of the flags. ``ogc_froz_chk`` asserts the same rule on
+every write (``a_flag_zero``, ``a_flag_last``), and ``ogc_jobq_retry_chk``
+asserts that every dispatched decode carries the ``LEAF`` bit of its own
+descriptor (``a_dec_leaf``). ``test-jobq`` sets ``LEAF`` on some decodes and
+encodes and compares ``dec_job_leaf`` with the descriptor at every dispatch.
+
+In every test that decodes, ``ogc_seq_chk`` asserts that:
+
+* every pass, including a second codeword's and a retry, starts with the
+  ``LEAF`` that its job entry was dispatched with (``a_leaf_start``)
+* the N / 32 mask words of a pass were written into its slot after the slot
+  was taken and before the pass starts (``a_flags_written``)
+* the flags of those words stay unchanged from the start of the pass to its
+  verdict or abort (``a_flags_stable``)
 
 Formal proofs
 -------------

@@ -747,8 +747,10 @@ Decoder
      - in
      - 64
      - Flags of the slot being decoded: bit 2w, every leaf of mask word w
-       frozen; bit 2w + 1, only leaf 31 of word w information. Stable while
-       the decoder is busy
+       frozen; bit 2w + 1, only leaf 31 of word w information. Stable from
+       ``dec_start`` to the verdict. The slot is freed at the verdict and
+       can take its next job during traceback, so the flags can change
+       after it
    * - ``dec_abort``
      - in
      - 1
