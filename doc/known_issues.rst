@@ -8,45 +8,28 @@ known weakness, with its reason. Failing tests listed here are named in
 Missed targets
 --------------
 
-No target is missed on this revision. Both builds lay out clean and pass
-sign-off (``make pnr``, ``make signoff``), see the synthesis guide, section
-Layout.
+No target is missed on this revision. Both builds laid out clean and
+passed sign-off (``make pnr``, ``make signoff``) before ``LEAF`` and the
+mask-word flags were added, see the synthesis guide, section Layout. Neither
+target was run again since.
 
-The block's own targets are met. The default build synthesizes to 102,264
-standard cells (under 150,000) and the small build to 57,082 (under 80,000),
-both meeting 320 MHz at the slow corner before placement (``make synth``).
-Every unit is within its allocation (see the unit interfaces, section
-"Area").
-
-Failing tests
--------------
-
-``test-dec-nodes-l8`` and ``test-dec-nodes-l4`` fail because the decoder
-core of this revision walks every leaf whatever ``dec_leaf`` says. They run
-the cases of ``test-dec-l8`` and ``test-dec-l4`` without ``LEAF``, and the
-node cases of the test plan, against the model's simplified-node decode. The
-first case shows it:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Expected
-     - Seen
-   * - ``case_0`` of ``make test-dec-nodes-l8``: A = 14, E = 32, N = 32,
-       L = 1, three parity-check leaves, ``dec_leaf`` = 0
-     - First step a rate-0 node at level 2 (leaves 0 to 3), metric 7 after
-       it, 3 rate-0 nodes and 1 frozen leaf in the case
-     - First step frozen leaf 0, metric 1, no ``nd_valid``, 9 frozen leaves
-       and no node
+The block's own targets are met. The default build synthesizes to 103,557
+standard cells (under 150,000) and the small build to 57,633 (under 80,000),
+both meeting 320 MHz at the slow corner before placement
+(``make synth-default``, ``make synth-small``). Every unit is within its
+allocation (see the unit interfaces, section "Area") except ``ogc_seq`` with
+``ogc_rrec_join``, at 4,543 cells in the default build and 4,415 in the
+small build against 4,000. The mask-word flags of both slots (128 flops with
+their write enables and the select of the slot being decoded) added about
+600 cells to ``ogc_seq`` in the default build.
 
 Features not yet built
 ----------------------
 
-Simplified-node decoding is specified for rate-0 and repetition nodes, and
-the reference model decodes them, but the decoder core of this revision does
-not build them and ignores descriptor bit 7. Rate-1 and single-parity-check
-nodes are not specified or built.
+Simplified-node decoding (rate-0, repetition, rate-1 and single parity check
+nodes in the list decoder) is not built. Every decode runs leaf by leaf.
+``LEAF`` (descriptor bit 7) and the mask-word flags reach the decoder, which
+ignores them.
 
 Soak runs
 ---------
