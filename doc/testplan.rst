@@ -1236,6 +1236,8 @@ In every test that decodes, ``ogc_seq_chk`` asserts that:
   ``LEAF`` that its job entry was dispatched with (``a_leaf_start``)
 * the N / 32 mask words of a pass were written into its slot after the slot
   was taken and before the pass starts (``a_flags_written``)
+* the pass starts with the flags that the checker forms from those words as
+  they are written (``a_flags_value``)
 * the flags of those words stay unchanged from the start of the pass to its
   verdict or abort (``a_flags_stable``)
 

@@ -96,6 +96,7 @@ module ogc_seq_chk #(
     input wire mask_slot_wr,
     input wire mask_wr_slot,
     input wire [4:0] mask_wr_addr,
+    input wire [31:0] mask_wr_data,
     input wire [63:0] mask_flags
 );
 
@@ -305,8 +306,18 @@ module ogc_seq_chk #(
   // included, decodes with the LEAF of its job
   a_leaf_start: assert property (dec_start |-> dec_leaf == job_leaf_reg[read_id]);
 
-  // Mask words written into each slot since it was taken
+  // Mask words written into each slot since it was taken, and the flags
+  // formed here from each word
   reg [31:0] words_written_reg[0:1];
+  reg [63:0] flags_formed_reg[0:1];
+
+  always @(posedge clk) begin
+    if (mask_slot_wr) begin
+      flags_formed_reg[mask_wr_slot][2*mask_wr_addr+`OGC_MASK_FLAG_ZERO] <= (mask_wr_data == 32'd0);
+      flags_formed_reg[mask_wr_slot][2*mask_wr_addr+`OGC_MASK_FLAG_LAST] <=
+          (mask_wr_data == 32'h8000_0000);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -328,6 +339,18 @@ module ogc_seq_chk #(
   a_flags_written: assert property (dec_start |->
       (words_written_reg[read_slot] & words_needed) == words_needed);
 
+  // The pass starts with the flags formed from its own slot's words
+  reg [63:0] start_bits;
+
+  always @(*) begin
+    for (int word = 0; word < 32; word++) begin
+      start_bits[2*word+:2] = {2{words_needed[word]}};
+    end
+  end
+
+  a_flags_value: assert property (dec_start |->
+      ((mask_flags ^ flags_formed_reg[read_slot]) & start_bits) == 64'd0);
+
   // Flag bits read by the pass in its walk, from its start to its verdict
   reg walk_reg;
   reg [63:0] walk_bits_reg;
@@ -337,9 +360,7 @@ module ogc_seq_chk #(
       walk_reg <= 1'b0;
     end else if (dec_start) begin
       walk_reg <= 1'b1;
-      for (int word = 0; word < 32; word++) begin
-        walk_bits_reg[2*word+:2] <= {2{words_needed[word]}};
-      end
+      walk_bits_reg <= start_bits;
     end else if (verdict_valid || dec_abort) begin
       walk_reg <= 1'b0;
     end
@@ -435,5 +456,6 @@ bind ogc_seq ogc_seq_chk #(
     .mask_slot_wr  (mask_slot_wr),
     .mask_wr_slot  (mask_wr_target[0]),
     .mask_wr_addr  (mask_wr_addr),
+    .mask_wr_data  (mask_wr_data),
     .mask_flags    (mask_flags)
 );
