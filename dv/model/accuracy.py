@@ -14,7 +14,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ogcmodel.construct import construct, uci_params  # noqa: E402
 from ogcmodel.crc import POLY, attach_crc  # noqa: E402
-from ogcmodel.decoder import LEAF_FROZEN, LEAF_INFO, decode, decode_float, leaf_kinds  # noqa: E402
+from ogcmodel.decoder import (LEAF_FROZEN, LEAF_INFO, NODE_RATE0, NODE_REP, NodeClassifier, decode,  # noqa: E402
+                              decode_float, leaf_kinds)
 from ogcmodel.encoder import place_bits, polar_transform  # noqa: E402
 
 seed_accuracy = 31
@@ -37,13 +38,48 @@ BATCH = 200
 CROSS_CHECK_FRAMES = 12
 
 
+def walk_steps(kinds, nodes):
+    """Return the first leaf, level and kind of every step of the walk.
+
+    A leaf step has level 0 and the leaf's kind. With ``nodes`` the rate-0
+    and repetition nodes of the decoder specification are single steps of
+    kind NODE_RATE0 or NODE_REP.
+    """
+    N = len(kinds)
+    n = N.bit_length() - 1
+    classifier = NodeClassifier(kinds) if nodes else None
+    firsts, levels, steps = [], [], []
+
+    def visit(level, first):
+        if classifier is not None and 0 < level < n:
+            kind = classifier.kind(level, first)
+            if kind is not None:
+                firsts.append(first)
+                levels.append(level)
+                steps.append(kind)
+                return
+        if level == 0:
+            firsts.append(first)
+            levels.append(0)
+            steps.append(int(kinds[first]))
+            return
+        visit(level - 1, first)
+        visit(level - 1, first + (1 << (level - 1)))
+
+    visit(n, 0)
+    return (np.array(firsts, dtype=np.int64), np.array(levels, dtype=np.int64),
+            np.array(steps, dtype=np.int64))
+
+
 @njit(cache=True)
-def scl_kernel(chan, kinds, crc_poly, crc_len, L, fixed):
+def scl_kernel(chan, kinds, step_first, step_level, step_kind, crc_poly, crc_len, L, fixed):
     """Decode one codeword by the list rules of the decoder model.
 
     The same loop serves both models: with ``fixed`` the channel values are
     6-bit integers, internal LLRs saturate at 127, metrics at 4095 and
-    normalization lags one leaf, otherwise everything is unsaturated.
+    normalization lags one step, otherwise everything is unsaturated.
+    The steps come from ``walk_steps``, leaf by leaf or with rate-0 and
+    repetition nodes (fixed point only).
     LLRs and left partial sums are shared between paths through pointer
     tables, so a clone copies one row of pointers per table.
     Returns (bits, crc pass, slot).
@@ -81,13 +117,18 @@ def scl_kernel(chan, kinds, crc_poly, crc_len, L, fixed):
     new_metric = np.zeros(L)
     free_slots = np.zeros(L, dtype=np.int64)
     hard_parent = np.zeros(L, dtype=np.int64)
+    first_bit = np.zeros(L, dtype=np.int64)
     norm = 0.0
     crc_top = crc_len - 1
     crc_full = (1 << crc_len) - 1
     info = 0
 
-    for i in range(N):
-        # Compute the leaf LLRs of every live slot
+    for step in range(step_first.size):
+        i = step_first[step]
+        bottom = step_level[step]
+        kind = step_kind[step]
+
+        # Compute the LLRs of the leaf or node in every live slot
         if i == 0:
             top = n - 1
         else:
@@ -100,7 +141,7 @@ def scl_kernel(chan, kinds, crc_poly, crc_len, L, fixed):
         for p in range(L):
             if not live[p]:
                 continue
-            for t in range(top, -1, -1):
+            for t in range(top, bottom - 1, -1):
                 half = 1 << t
                 source = alpha_ptr[p, t + 1]
                 sums = left_ptr[p, t]
@@ -132,11 +173,25 @@ def scl_kernel(chan, kinds, crc_poly, crc_len, L, fixed):
             norm_next = lowest - norm
         else:
             norm_next = 0.0
-        for p in range(L):
-            parity[p] = (parity[p] >> 1) | ((parity[p] & 1) << 4)
+        for _ in range((1 << bottom) % 5):
+            for p in range(L):
+                parity[p] = (parity[p] >> 1) | ((parity[p] & 1) << 4)
 
-        kind = kinds[i]
-        if kind != LEAF_INFO:
+        size = 1 << bottom
+        if kind == NODE_RATE0:
+            for p in range(L):
+                if not live[p]:
+                    continue
+                penalty = 0.0
+                for j in range(size):
+                    if alpha[p, size + j] < 0:
+                        penalty -= alpha[p, size + j]
+                value = metric[p] - norm + penalty
+                if value > 4095:
+                    value = 4095.0
+                metric[p] = value
+                bits[p] = 0
+        elif kind != LEAF_INFO and kind != NODE_REP:
             for p in range(L):
                 if not live[p]:
                     continue
@@ -156,15 +211,31 @@ def scl_kernel(chan, kinds, crc_poly, crc_len, L, fixed):
             for p in range(L):
                 if not live[p]:
                     continue
-                lam = alpha[p, 1]
                 base = metric[p] - norm
-                for d in range(2):
-                    value = base + (abs(lam) if d else 0.0)
-                    if fixed and value > 4095:
-                        value = 4095.0
-                    cand_metric[count] = value
-                    cand_index[count] = 2 * p + d
-                    count += 1
+                if kind == NODE_REP:
+                    penalty0 = 0.0
+                    penalty1 = 0.0
+                    for j in range(size):
+                        if alpha[p, size + j] < 0:
+                            penalty0 -= alpha[p, size + j]
+                        else:
+                            penalty1 += alpha[p, size + j]
+                    metric0 = min(base + penalty0, 4095.0)
+                    metric1 = min(base + penalty1, 4095.0)
+                    first_bit[p] = 1 if metric1 < metric0 else 0
+                    cand_metric[count] = min(metric0, metric1)
+                    cand_metric[count + 1] = max(metric0, metric1)
+                else:
+                    lam = alpha[p, 1]
+                    first_bit[p] = 1 if lam < 0 else 0
+                    for d in range(2):
+                        value = base + (abs(lam) if d else 0.0)
+                        if fixed and value > 4095:
+                            value = 4095.0
+                        cand_metric[count + d] = value
+                cand_index[count] = 2 * p
+                cand_index[count + 1] = 2 * p + 1
+                count += 2
             for x in range(1, count):
                 key_metric = cand_metric[x]
                 key_index = cand_index[x]
@@ -215,7 +286,7 @@ def scl_kernel(chan, kinds, crc_poly, crc_len, L, fixed):
 
             # Copy the parent's pointers and registers into cloned slots
             for s in range(L):
-                hard_parent[s] = 1 if alpha[parents[s], 1] < 0 else 0
+                hard_parent[s] = first_bit[parents[s]]
             for s in range(L):
                 p = parents[s]
                 if p != s:
@@ -243,10 +314,11 @@ def scl_kernel(chan, kinds, crc_poly, crc_len, L, fixed):
         for p in range(L):
             if not live[p]:
                 continue
-            temp[0] = bits[p]
-            size = 1
-            index = i
-            t = 0
+            for j in range(1 << bottom):
+                temp[j] = bits[p]
+            size = 1 << bottom
+            index = i >> bottom
+            t = bottom
             while (index & 1) == 1 and t < n:
                 sums = left_ptr[p, t]
                 for j in range(size):
@@ -284,7 +356,8 @@ def setup(A, E):
     params = uci_params(A, E)
     code = construct(params.K, E, params.n_pc, True)
     kinds = leaf_kinds(code.N, code.mask, code.pc_pos)
-    return params, code, kinds
+    steps = {"leaf": walk_steps(kinds, False), "nodes": walk_steps(kinds, True)}
+    return params, code, kinds, steps
 
 
 def draw_frame(rng, params, code, ebn0_db):
@@ -303,73 +376,83 @@ def draw_frame(rng, params, code, ebn0_db):
     return block, llr, chan6
 
 
-def run_point(params, code, kinds, L, ebn0_db, point):
-    """Run both decoders on the same frames until each has FRAME_ERRORS failures.
+# Decoders of the sweep: (label, fixed point, steps), the floating-point one last
+DECODERS = [("leaf", True, "leaf"), ("nodes", True, "nodes"), ("float", False, "leaf")]
 
-    Returns (frames, fixed errors, float errors).
+
+def run_point(params, code, kinds, steps, L, ebn0_db, point):
+    """Run every decoder on the same frames until each has FRAME_ERRORS failures.
+
+    Returns (frames, errors of each decoder in DECODERS order).
     """
     poly = POLY[params.crc_len]
-    errors = {"fixed": 0, "float": 0}
+    errors = {label: 0 for label, _, _ in DECODERS}
     frames = 0
     while frames < MAX_FRAMES and min(errors.values()) < FRAME_ERRORS:
         # Draw the frames of each batch from one generator
         if frames % BATCH == 0:
             rng = np.random.default_rng([seed_accuracy, point, frames // BATCH])
         block, llr, chan6 = draw_frame(rng, params, code, ebn0_db)
-        for label, chan, fixed in (("fixed", chan6, True), ("float", llr, False)):
-            bits, passed, _ = scl_kernel(chan, kinds, poly, params.crc_len, L, fixed)
+        for label, fixed, walk in DECODERS:
+            bits, passed, _ = scl_kernel(chan6 if fixed else llr, kinds, *steps[walk], poly, params.crc_len, L,
+                                         fixed)
             if not (passed and np.array_equal(bits[: params.A], block[: params.A])):
                 errors[label] += 1
         frames += 1
-    return frames, errors["fixed"], errors["float"]
+    return frames, [errors[label] for label, _, _ in DECODERS]
 
 
 def run_sweep(task):
-    """Climb Eb/N0 for one (L, code) until both decoders fall below the target FER."""
+    """Climb Eb/N0 for one (L, code) until every decoder falls below the target FER."""
     L, A, E, index = task
     started = time.process_time()
-    params, code, kinds = setup(A, E)
+    params, code, kinds, steps = setup(A, E)
     points = []
     step = 0
     while True:
         ebn0 = round(START_DB + STEP_DB * step, 2)
-        frames, fixed_errors, float_errors = run_point(params, code, kinds, L, ebn0, 1000 * index + step)
-        points.append((ebn0, frames, fixed_errors, float_errors))
+        frames, errors = run_point(params, code, kinds, steps, L, ebn0, 1000 * index + step)
+        points.append((ebn0, frames, *errors))
         capped = " (frame limit)" if frames >= MAX_FRAMES else ""
-        print(f"[accuracy] L = {L}, A = {A}, N = {E}, Eb/N0 {ebn0:5.2f} dB: {frames} frames{capped}, "
-              f"FER fixed {fixed_errors / frames:.4f}, float {float_errors / frames:.4f}", flush=True)
-        if fixed_errors / frames < TARGET_FER and float_errors / frames < TARGET_FER:
+        rates = ", ".join(f"{label} {count / frames:.4f}" for (label, _, _), count in zip(DECODERS, errors))
+        print(f"[accuracy] L = {L}, A = {A}, N = {E}, Eb/N0 {ebn0:5.2f} dB: {frames} frames{capped}, FER {rates}",
+              flush=True)
+        if all(count / frames < TARGET_FER for count in errors):
             break
         step += 1
     return L, A, E, points, time.process_time() - started
 
 
 def cross_check(workers):
-    """Compare the fast kernel with both model decoders near the waterfall, at every L and code."""
+    """Compare the fast kernel with the model decoders near the waterfall, at every L and code."""
     tasks = [(L, A, E) for L in LIST_SIZES for A, E in CODES]
     with multiprocessing.Pool(workers) as pool:
         for L, A, E, checked in pool.imap_unordered(cross_check_one, tasks):
-            print(f"[accuracy] L = {L}, A = {A}, N = {E}: kernel matches both models on {checked} frames",
-                  flush=True)
+            print(f"[accuracy] L = {L}, A = {A}, N = {E}: kernel matches the three model decodes on {checked} "
+                  f"frames", flush=True)
 
 
 def cross_check_one(task):
     L, A, E = task
-    params, code, kinds = setup(A, E)
+    params, code, kinds, steps = setup(A, E)
     poly = POLY[params.crc_len]
     for frame in range(CROSS_CHECK_FRAMES):
         rng = np.random.default_rng([seed_accuracy, 999, L, E, A, frame])
         ebn0 = 0.5 + 3.0 * frame / CROSS_CHECK_FRAMES
         block, llr, chan6 = draw_frame(rng, params, code, ebn0)
-        model = decode(chan6.astype(np.int64), code.N, params.K, code.mask, code.pc_pos, params.crc_len, L,
-                       leaf=True)
-        bits, passed, slot = scl_kernel(chan6, kinds, poly, params.crc_len, L, True)
-        if not (np.array_equal(bits, model.bits) and passed == model.crc_pass and slot == model.slot):
-            raise RuntimeError(f"fast kernel differs from the fixed-point model (L = {L}, A = {A}, frame {frame})")
-        model = decode_float(llr, code.N, params.K, code.mask, code.pc_pos, params.crc_len, L)
-        bits, passed, slot = scl_kernel(llr, kinds, poly, params.crc_len, L, False)
-        if not (np.array_equal(bits, model.bits) and passed == model.crc_pass and slot == model.slot):
-            raise RuntimeError(f"fast kernel differs from the floating-point model (L = {L}, A = {A}, frame {frame})")
+        chan = chan6.astype(np.int64)
+        models = {
+            "leaf": decode(chan, code.N, params.K, code.mask, code.pc_pos, params.crc_len, L, leaf=True),
+            "nodes": decode(chan, code.N, params.K, code.mask, code.pc_pos, params.crc_len, L),
+            "float": decode_float(llr, code.N, params.K, code.mask, code.pc_pos, params.crc_len, L),
+        }
+        for label, fixed, walk in DECODERS:
+            model = models[label]
+            bits, passed, slot = scl_kernel(chan6 if fixed else llr, kinds, *steps[walk], poly, params.crc_len, L,
+                                            fixed)
+            if not (np.array_equal(bits, model.bits) and passed == model.crc_pass and slot == model.slot):
+                raise RuntimeError(f"fast kernel differs from the {label} model decode (L = {L}, A = {A}, "
+                                   f"frame {frame})")
     return L, A, E, CROSS_CHECK_FRAMES
 
 
@@ -414,25 +497,24 @@ def main():
     print(f"[accuracy] BPSK over AWGN, channel LLR step {LLR_STEP}, {FRAME_ERRORS} frame errors a point, "
           f"{time.time() - start:.0f} s on {args.workers} workers, sweeps {sum(cpu.values()):.0f} s of CPU "
           f"(longest {max(cpu.values()):.0f} s)")
-    print("[accuracy]  L     N     K  rate  float dB  fixed dB  gap dB")
+    print("[accuracy]  L     N     K  rate  float dB  LEAF dB  gap dB  nodes dB  gap dB")
     met = True
     for L in LIST_SIZES:
         for A, E in CODES:
             points = results[(L, A, E)]
             K = uci_params(A, E).K
-            fixed_db = crossing(points, 2)
-            float_db = crossing(points, 3)
+            leaf_db, nodes_db, float_db = (crossing(points, 2 + column) for column in range(len(DECODERS)))
             capped = any(point[1] >= MAX_FRAMES for point in points)
-            if fixed_db is None or float_db is None or capped:
+            if leaf_db is None or nodes_db is None or float_db is None or capped:
                 print(f"[accuracy] {L:2d} {E:5d} {K:5d}  {K / E:.2f}  FER {TARGET_FER} not measured "
                       f"({'frame limit reached' if capped else 'not bracketed'})")
                 met = False
                 continue
-            gap = fixed_db - float_db
-            verdict = "meets" if gap <= TARGET_GAP_DB else "MISSES"
-            met = met and gap <= TARGET_GAP_DB
-            print(f"[accuracy] {L:2d} {E:5d} {K:5d}  {K / E:.2f}  {float_db:8.2f}  {fixed_db:8.2f}  {gap:6.2f}  "
-                  f"{verdict} the {TARGET_GAP_DB} dB target")
+            gaps = [leaf_db - float_db, nodes_db - float_db]
+            verdict = "meets" if max(gaps) <= TARGET_GAP_DB else "MISSES"
+            met = met and max(gaps) <= TARGET_GAP_DB
+            print(f"[accuracy] {L:2d} {E:5d} {K:5d}  {K / E:.2f}  {float_db:8.2f} {leaf_db:8.2f}  {gaps[0]:6.2f}  "
+                  f"{nodes_db:8.2f}  {gaps[1]:6.2f}  {verdict} the {TARGET_GAP_DB} dB target")
     print(f"[accuracy] target {'met' if met else 'NOT met'}")
     if not met:
         sys.exit(1)

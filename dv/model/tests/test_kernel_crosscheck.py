@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from accuracy import scl_kernel
+from accuracy import scl_kernel, walk_steps
 from ogcmodel.construct import construct, uci_params
 from ogcmodel.crc import POLY
 from ogcmodel.decoder import decode, leaf_kinds
@@ -34,10 +34,11 @@ def test_recursive_and_iterative_decoders_agree():
         received = 1 - 2.0 * sent + sigma * rng.standard_normal(E)
         llrs = np.clip(np.round(received * 4 / sigma ** 2), -127, 127).astype(np.int64)
         chan = rate_recover(llrs, E, code.N, params.K, True, int(rng.integers(0, 3)))
-        model = decode(chan, code.N, params.K, code.mask, code.pc_pos, params.crc_len, L, leaf=True)
         kinds = leaf_kinds(code.N, code.mask, code.pc_pos)
-        bits, passed, slot = scl_kernel(chan.astype(np.float64), kinds, POLY[params.crc_len],
-                                        params.crc_len, L, True)
-        assert np.array_equal(bits, model.bits), (A, E, L)
-        assert passed == model.crc_pass and slot == model.slot, (A, E, L)
+        for leaf in (True, False):
+            model = decode(chan, code.N, params.K, code.mask, code.pc_pos, params.crc_len, L, leaf=leaf)
+            bits, passed, slot = scl_kernel(chan.astype(np.float64), kinds, *walk_steps(kinds, not leaf),
+                                            POLY[params.crc_len], params.crc_len, L, True)
+            assert np.array_equal(bits, model.bits), (A, E, L, leaf)
+            assert passed == model.crc_pass and slot == model.slot, (A, E, L, leaf)
         done += 1
