@@ -480,14 +480,16 @@ Accuracy
 The fixed-point arithmetic above must stay within 0.25 dB of a
 floating-point CA-SCL decoder with the same L (min-sum f, no saturation, no
 normalization) at a frame error rate of 10^-2, on BPSK over AWGN, for N = 256
-and N = 1,024. ``make accuracy`` measures it at every L and at two rates for
-each length, with E = N and K including the 11 CRC bits. Both decoders see
-the same frames. The fixed-point input is rounded to steps of 0.5 in LLR,
-clipped to 8 bits and recovered with ``SCALE`` = 0. For each code and L the
-run climbs from Eb/N0 = 0 dB in steps of 0.25 dB until both decoders are below
-10^-2, and each point runs until both decoders have 100 failed frames. The
-crossing of each decoder is found by log interpolation between the two
-points around it. Eb/N0 counts the A payload bits.
+and N = 1,024, with ``LEAF`` set and with simplified nodes. The
+floating-point decoder walks every leaf. ``make accuracy`` measures both
+modes at every L and at two rates for each length, with E = N and K
+including the 11 CRC bits. All three decoders see the same frames. The
+fixed-point input is rounded to steps of 0.5 in LLR, clipped to 8 bits and
+recovered with ``SCALE`` = 0. For each code and L the run climbs from Eb/N0 =
+0 dB in steps of 0.25 dB until every decoder is below 10^-2, and each point
+runs until every decoder has 100 failed frames. The crossing of each decoder
+is found by log interpolation between the two points around it. Eb/N0 counts
+the A payload bits.
 
 .. list-table:: Eb/N0 at FER 10^-2 (``make accuracy``)
    :header-rows: 1
@@ -497,13 +499,17 @@ points around it. Eb/N0 counts the A payload bits.
      - K
      - Rate
      - Floating point
-     - Fixed point
+     - ``LEAF``
+     - Gap
+     - Nodes
      - Gap
    * - 1
      - 256
      - 64
      - 1/4
      - 3.88 dB
+     - 3.92 dB
+     - 0.04 dB
      - 3.92 dB
      - 0.04 dB
    * - 1
@@ -513,11 +519,15 @@ points around it. Eb/N0 counts the A payload bits.
      - 3.59 dB
      - 3.62 dB
      - 0.03 dB
+     - 3.62 dB
+     - 0.03 dB
    * - 1
      - 1,024
      - 256
      - 1/4
      - 2.31 dB
+     - 2.35 dB
+     - 0.03 dB
      - 2.35 dB
      - 0.03 dB
    * - 1
@@ -527,11 +537,15 @@ points around it. Eb/N0 counts the A payload bits.
      - 2.68 dB
      - 2.71 dB
      - 0.03 dB
+     - 2.71 dB
+     - 0.03 dB
    * - 2
      - 256
      - 64
      - 1/4
      - 2.86 dB
+     - 2.89 dB
+     - 0.04 dB
      - 2.89 dB
      - 0.04 dB
    * - 2
@@ -541,11 +555,15 @@ points around it. Eb/N0 counts the A payload bits.
      - 2.90 dB
      - 2.92 dB
      - 0.02 dB
+     - 2.92 dB
+     - 0.02 dB
    * - 2
      - 1,024
      - 256
      - 1/4
      - 1.72 dB
+     - 1.78 dB
+     - 0.06 dB
      - 1.78 dB
      - 0.06 dB
    * - 2
@@ -555,11 +573,15 @@ points around it. Eb/N0 counts the A payload bits.
      - 2.23 dB
      - 2.25 dB
      - 0.02 dB
+     - 2.25 dB
+     - 0.02 dB
    * - 4
      - 256
      - 64
      - 1/4
      - 2.33 dB
+     - 2.36 dB
+     - 0.03 dB
      - 2.36 dB
      - 0.03 dB
    * - 4
@@ -569,11 +591,15 @@ points around it. Eb/N0 counts the A payload bits.
      - 2.51 dB
      - 2.52 dB
      - 0.02 dB
+     - 2.52 dB
+     - 0.02 dB
    * - 4
      - 1,024
      - 256
      - 1/4
      - 1.36 dB
+     - 1.40 dB
+     - 0.04 dB
      - 1.40 dB
      - 0.04 dB
    * - 4
@@ -583,11 +609,15 @@ points around it. Eb/N0 counts the A payload bits.
      - 1.89 dB
      - 1.91 dB
      - 0.02 dB
+     - 1.91 dB
+     - 0.02 dB
    * - 8
      - 256
      - 64
      - 1/4
      - 2.02 dB
+     - 2.07 dB
+     - 0.06 dB
      - 2.07 dB
      - 0.06 dB
    * - 8
@@ -597,11 +627,15 @@ points around it. Eb/N0 counts the A payload bits.
      - 2.26 dB
      - 2.27 dB
      - 0.01 dB
+     - 2.27 dB
+     - 0.01 dB
    * - 8
      - 1,024
      - 256
      - 1/4
      - 1.16 dB
+     - 1.20 dB
+     - 0.03 dB
      - 1.20 dB
      - 0.03 dB
    * - 8
@@ -611,13 +645,17 @@ points around it. Eb/N0 counts the A payload bits.
      - 1.70 dB
      - 1.72 dB
      - 0.02 dB
+     - 1.72 dB
+     - 0.02 dB
 
-Every gap is within the 0.25 dB target. Gaps are rounded after the
-subtraction, so a gap can differ by 0.01 dB from the difference of the
-rounded columns. The two points around each crossing ran 3,000 to 31,000
-frames. ``make accuracy`` took 115 s with its 8 workers on the 8 cores
-(637 s of CPU), while two other simulations shared the machine, and gave the
-table above again. A later run took 352 s (769 s of CPU) on a machine loaded
-by layout and soak runs, and gave the same table.
-Only the LLR step of 0.5 was measured. The gap depends on the LLR scaling of
-the demapper, which the specifications leave open.
+Every gap is within the 0.25 dB target in both modes. Gaps are rounded after
+the subtraction, so a gap can differ by 0.01 dB from the difference of the
+rounded columns. The two points around each crossing ran 3,171 to 30,700
+frames. The two fixed-point modes failed the same number of frames at every
+one of the 175 points of the run. With min-sum f a rate-0 node's penalty is
+the sum of its leaves' penalties and a repetition node picks the candidates
+of the leaf-by-leaf walk, so the modes can differ only where LLRs or metrics
+saturate. ``make accuracy ACCURACY_WORKERS=4`` took 250 s
+on four workers (822 s of CPU in the sweeps) while other simulations shared
+the machine. Only the LLR step of 0.5 was measured. The gap depends on the
+LLR scaling of the demapper, which the specifications leave open.

@@ -24,7 +24,7 @@ Modules
    * - ``ratematch``
      - Sub-block interleaver, bit selection, channel interleaver, rate recovery to 6-bit channel LLRs
    * - ``decoder``
-     - The fixed-point CA-SCL decoder of the decoder algorithm specification, with an optional per-leaf trace, and a floating-point variant for the accuracy run
+     - The fixed-point CA-SCL decoder of the decoder algorithm specification, with rate-0 and repetition nodes or leaf by leaf, an optional per-step trace, the list of a code's simplified nodes, and a floating-point variant for the accuracy run
    * - ``encoder``
      - DCI, broadcast and UCI encoders (the UCI encoder only builds test inputs)
    * - ``job``
@@ -34,10 +34,55 @@ Modules
 input bytes and returns the status, the CRC0, CRC1 and SEG flags, the RETRY0
 and RETRY1 flags and the output bytes. The decoder returns, for each codeword, the decoded bits, the
 verdict, the chosen slot, the final metrics, the live mask and the value of
-M. With ``trace=True`` it also returns one record per leaf, so that you can
-compare the RTL leaf by leaf. The metrics of a dead slot are not specified,
+M. With ``trace=True`` it also returns one record per step, so that you can
+compare the RTL step by step. The metrics of a dead slot are not specified,
 so the model reports them as 0, and you should compare metrics under the live
 mask only.
+
+Simplified nodes
+----------------
+
+``decoder.decode(..., leaf=False)`` decides rate-0 and repetition nodes in one
+step, as the decoder algorithm specification (section "Simplified nodes")
+describes, and ``leaf=True`` walks every leaf. ``run_job`` passes the
+descriptor's ``LEAF`` bit (word 0 bit 7) to every decode of a job, the
+second pass of an adaptive decode included, and encodes ignore it.
+``make_descriptor`` takes it as ``leaf``. The floating-point decoder always
+walks leaf by leaf.
+
+The recursive walk classifies each node before it enters it, from prefix
+counts of information and parity-check leaves, so a node of any size is
+classified in constant time. A node at level 1 to n - 1 with no
+parity-check leaf is rate-0 when it holds no information leaf and a
+repetition node when its only information leaf is its last. At a node every
+live path sums P0 and P1 over the node LLRs without saturation, and the
+metric step is that of a leaf with the penalty in place of the leaf LLR. A
+repetition node gives each path the candidates (m_b0, p, 0) and
+(m_(1-b0), p, 1) with b0 = 1 only when m1 < m0, and the selection and slot
+assignment are those of an information leaf. The walk returns the node's
+codeword (all zero, or all c) to its parent, so the partial sums, the g that
+follows and the traceback see exactly the bits of the node. The CRC register
+shifts c in once at a repetition node, and the parity-check register rotates
+2^t times and then takes c.
+
+``decoder.simplified_nodes(N, mask, pc_pos)`` lists a code's nodes in walk
+order as (kind, level, first leaf), with kind ``rate0`` or ``rep``.
+``formats.mask_flags(mask)`` gives the 64 flag bits that ``ogc_seq`` hands
+the decoder (bit 2w for an all-frozen word w, bit 2w + 1 for a word whose
+only information leaf is leaf 31) for the words below N / 32, and 0 above.
+
+A trace record (``StepRecord``) holds the step's kind (``frozen``, ``info``,
+``pc``, ``rate0`` or ``rep``), level, first and last leaf, the leaf LLRs of a
+leaf step or P0 and P1 of every slot at a node (0 for a dead slot), the
+metrics, M and live mask after the step, and the parent and bit of every
+slot after an information leaf or a repetition node.
+
+With min-sum f and no saturation, the penalty of a rate-0 node equals the sum
+of its leaves' penalties, and a repetition node picks the same candidates as
+the leaf-by-leaf walk, a tie included (a zero leaf LLR gives bit 0). The
+two modes therefore differ only where internal LLRs or metrics saturate,
+which is why the accuracy run shows the same frame error rates for both.
+``make test-model`` checks the penalty identity on random node LLRs.
 
 A decode with ``ADAPT`` decodes each codeword at its own L and, when its CRC
 fails and L is below the build's ``MAX_L``, again at ``MAX_L`` from the same
@@ -196,8 +241,21 @@ from TS 38.212 elsewhere.
      - Hand-worked cases of the decoder algorithm specification
    * - Decoder properties
      - Live-path count min(L, 2^bits), metrics in 0 to 4095, the lag of M, the d = 0 candidate before d = 1, the slot assignment with all keys tied, the verdict rule, decoding at high SNR for every L
-   * - Decoded bits, verdict and slot on 200 random codes (every L, CRC6 and CRC11, all three rate-matching modes)
+   * - Decoded bits, verdict and slot on 200 random codes (every L, CRC6 and CRC11, all three rate-matching modes), with and without ``LEAF``
      - The iterative decoder loop of the accuracy run, written separately from the recursive model
+   * - Simplified nodes
+     - The walk's nodes on 150 random codes against a brute-force search of
+       every node and its ancestors, every leaf covered once by the trace,
+       hand-worked P0, P1, metrics and bits (a repetition node followed by a
+       rate-0 node, a tie with b0 = 0, both metrics saturated, penalties
+       above 4,095 on each kind), parity-check codes (A = 16, E = 100 has
+       parity-check leaves 61, 91 and 116 and walks the nodes that hold
+       them), K bits passing the CRC on clean channels, and the live-path
+       count after every decision step in both modes
+   * - ``LEAF`` decodes
+     - Eleven decodes pinned to the bits, verdict, slot, metrics, M and a
+       digest of the trace that the decoder gave before nodes were added,
+       and the descriptor bit reaching every decode of a job
    * - Validation and build options
      - The validation list of the interface specification
    * - Job files
@@ -239,19 +297,23 @@ round trips through its own encoder and decoder.
 Accuracy
 --------
 
-``make accuracy`` compares the fixed-point decoder with the floating-point
-model (same L, min-sum f, no saturation, no normalization) on BPSK over AWGN
+``make accuracy`` compares the fixed-point decoder, with and without
+``LEAF``, with the floating-point model (same L, min-sum f, no saturation, no normalization) on BPSK over AWGN
 at L = 1, 2, 4 and 8, for four codes with E = N. The codes have A = 53 and
 117 at N = 256 and A = 245 and 501 at N = 1,024 (rates of about 1/4 and 1/2
 with the CRC).
-Each point runs until both decoders have a set number of failed frames,
-and the run reports the Eb/N0 of each decoder at FER 10^-2 and the gap
-against the 0.25 dB target. It exits non-zero when a gap misses the target
+Each point runs until every decoder has a set number of failed frames,
+and the run reports the Eb/N0 of each decoder at FER 10^-2 and the gap of
+each fixed-point mode against the 0.25 dB target. It exits non-zero when a gap misses the target
 or a crossing is not found. The method and the results are in the decoder
 algorithm specification, section Accuracy.
 
 The sweep uses an iterative copy of the decoder loop compiled with numba,
 which shares LLRs and partial sums between paths through pointer tables as
-the design does. Before the sweep it is compared with both Python decoders
-on 12 frames near the waterfall for every L and code, and ``make test-model``
-compares it with the fixed-point model on 200 random codes.
+the design does. It runs the fixed-point decoder with and without ``LEAF``
+and the floating-point decoder on the same frames, and a point runs until
+each of the three has its failed frames. Before the sweep it is compared with
+the three Python decodes on 12 frames near the waterfall for every L and
+code, and ``make test-model`` compares it with the fixed-point model in both
+modes on 200 random codes. ``make accuracy ACCURACY_WORKERS=4`` runs it on
+four worker processes (eight by default).

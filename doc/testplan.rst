@@ -1241,6 +1241,85 @@ In every test that decodes, ``ogc_seq_chk`` asserts that:
 * the flags of those words stay unchanged from the start of the pass to its
   verdict or abort (``a_flags_stable``)
 
+Decoder core tests
+------------------
+
+The decoder core testbench (``dv/unit/dec/tb_dec.sv``) runs ``ogc_dec`` alone
+on case files that ``dv/unit/dec/gen_cases.py`` writes from the reference
+model. Each case gives the code (N, L, K, CRC length, parity-check leaves,
+mask words), the channel rows, ``dec_leaf`` and, for every step of the
+model's walk, the step's kind, level and last leaf, the metrics and live
+slots after it and, at a node, P0 and P1 of every slot. The testbench
+computes ``mask_flags`` from the case's mask words by the rule of the unit
+interfaces (section "Code construction") for the words below N / 32 and
+holds the others at 0.
+
+The testbench compares the metrics and live slots after every frozen or
+parity-check leaf (the cycle after ``leaf_valid``), every information leaf
+and repetition node (the cycle after ``info_done``) and every rate-0 node (the
+cycle after ``nd_valid``). At ``nd_valid`` it also compares ``nd_rep``,
+``nd_level``, ``nd_index``, ``nd_p0`` and ``nd_p1`` of the live slots with
+the model's next step. It counts the steps of each kind in every case and
+fails a case whose counts differ from the model's, naming a node kind that
+never came. Decoded bits, verdict and the case's step count are compared at
+the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cases
+   * - ``test-dec-l8``, ``test-dec-l4``
+     - The cases of seed ``dec_core_cases`` with ``LEAF`` set (``MAX_L`` = 8
+       and 4): every L at six code lengths, payloads of 12 to 19 bits with
+       parity checks, several CRC passes and none, zero channel LLRs, metric
+       saturation over 480 frozen leaves, a long frozen prefix at low SNR,
+       24 random codes, shortening, two aborts and the latency case. The run
+       requires reads through a shared pointer at every LLR level and
+       partial-sum level 5 to 8, a saturated metric, an information leaf with
+       all 2L candidates equal and a full split.
+   * - ``test-dec-nodes-l8``, ``test-dec-nodes-l4``
+     - The same cases without ``LEAF``, and the node cases of seed
+       ``dec_node_cases`` (below)
+
+The node cases are these, at every L that the build allows unless a list
+size is named:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Aim
+   * - Three level codes (two of N = 1,024, one of N = 128) whose masks are
+       built from a node list
+     - Rate-0 and repetition nodes at every level 1 to 9, every node at
+       level 5 to 9 a left child whose partial sums the next g reads
+   * - A = 16, E = 100 (N = 128, parity-check leaves 61, 91 and 116) at
+       every L, and A = 12, 14, 17 and 19 at the largest L
+     - Nodes that hold a parity-check leaf are walked leaf by leaf
+   * - A = 40, E = 120 at -12 dB, drawn until a repetition node has
+       P0 = P1 > 0
+     - The tie rule b0 = 0
+   * - A level-9 repetition node with P0 = 6,200 and P1 = 5,270 (L = 2 and
+       the largest L)
+     - m0 and m1 both saturated at 4,095, so bit 0 wins
+   * - A level-9 repetition node and a level-9 rate-0 node with P0 =
+       15,872
+     - Penalties above 4,095 at full width
+   * - A = 89 and A = 30 at N = 1,024 and low SNR
+     - Rate-0 penalties driving metrics into saturation
+
+The generator fails unless the model's node cases hold both kinds at every
+level 1 to 9 and every L, both kinds as left children at levels 5 to 9, a
+repetition tie, both metrics saturated at a repetition node, a penalty above
+4,095 on each kind, a repetition node with all 2L candidates equal (the zero
+LLR cases) and a rate-0 node that saturates a metric. It writes the node
+cover points (kind, level, L, left or right child) of its cases to
+``points.hex``, and the testbench fails if ``nd_valid`` never shows one of
+them. The testbench itself requires, in a run with node cases, a repetition
+node with P0 = P1, a penalty above 4,095 on each kind, a repetition node
+with all 2L candidates equal and a metric of 4,095 after a rate-0 node.
+
 Formal proofs
 -------------
 

@@ -291,3 +291,32 @@ if __name__ == "__main__":
     # Print the pinned tuples of the current decoder
     for pinned in LEAF_PINNED:
         print(pinned_decode(*pinned[:4]))
+
+
+def test_node_penalty_is_leaf_walk_penalty():
+    # Without saturation, the leaf-by-leaf penalty of the path 0...0 c over a
+    # node equals P0 (c = 0) or P1 (c = 1), which is why both modes agree
+    # away from saturation
+    rng = np.random.default_rng(seed_node_codes + 4)
+
+    def f(a, b):
+        magnitude = np.minimum(np.abs(a), np.abs(b))
+        return np.where((a < 0) ^ (b < 0), -magnitude, magnitude)
+
+    def walk(alpha, u):
+        if alpha.size == 1:
+            return (abs(int(alpha[0])) if u[0] != int(alpha[0] < 0) else 0), u.copy()
+        half = alpha.size // 2
+        left_penalty, left = walk(f(alpha[:half], alpha[half:]), u[:half])
+        right_penalty, right = walk(np.where(left == 1, alpha[half:] - alpha[:half], alpha[half:] + alpha[:half]),
+                                    u[half:])
+        return left_penalty + right_penalty, np.concatenate([left ^ right, right])
+
+    for _ in range(2000):
+        size = 1 << int(rng.integers(1, 7))
+        alpha = rng.integers(-12, 13, size)
+        for c, penalty in ((0, -alpha[alpha < 0].sum()), (1, alpha[alpha > 0].sum())):
+            u = np.zeros(size, dtype=np.int64)
+            u[-1] = c
+            total, codeword = walk(alpha, u)
+            assert total == penalty and (codeword == c).all()
