@@ -56,6 +56,13 @@ Weaknesses
 
    * - Item
      - State
+   * - Node corner cases in the decoder core test
+     - The testbench counts repetition ties, penalties above 4,095, equal
+       candidates and rate-0 saturation from ``nd_p0``, ``nd_p1`` and the
+       metrics, but not a repetition node whose m0 and m1 both saturate,
+       because it cannot see M. That case is reached only through the
+       model's comparison after every step, on the level-9 node of the node
+       cases, which the generator requires.
    * - Verilator runs of the tests
      - The testbenches compile and run under Verilator for ``make coverage``,
        but ``make test`` runs them in one simulator only.

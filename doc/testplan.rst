@@ -1262,7 +1262,9 @@ cycle after ``nd_valid``). At ``nd_valid`` it also compares ``nd_rep``,
 the model's next step. It counts the steps of each kind in every case and
 fails a case whose counts differ from the model's, naming a node kind that
 never came. Decoded bits, verdict and the case's step count are compared at
-the end.
+the end. Of the two abort cases, the one in the traceback aborts 1,800
+cycles after the start with ``LEAF`` and 60 cycles after the verdict
+without it, and the testbench fails an abort that finds the decoder idle.
 
 .. list-table::
    :header-rows: 1

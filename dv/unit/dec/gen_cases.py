@@ -117,6 +117,7 @@ def write_case(out, number, case, result, extra, leaf):
     cfg = [code.n, case["log2l"], case["k"], int(case["crc_len"] == 11), len(code.pc_pos),
            pc & 1023, (pc >> 10) & 1023, (pc >> 20) & 1023, int(result.crc_pass), 1,
            extra.get("max_cycles", 0), extra.get("abort_at", 0), int(leaf), len(result.trace)] + counts
+    cfg.append(0 if leaf else extra.get("abort_after_verdict", 0))
     with open(name + ".cfg", "w") as f:
         f.write("".join("%x\n" % v for v in cfg))
     rows = formats.chan_rows(case["chan"])
@@ -222,7 +223,9 @@ def suite(rng, max_l):
 
     # Abort in the tree walk and in the traceback, then decode the same codeword
     cases.append((make_case(rng, 150, 500, top, 2.0), {"abort_at": 700}))
-    cases.append((make_case(rng, 150, 500, top, 2.0), {"abort_at": 1800}))
+    # Nodes shorten the walk by an amount the model does not predict, so without LEAF the
+    # second abort counts from the verdict
+    cases.append((make_case(rng, 150, 500, top, 2.0), {"abort_at": 1800, "abort_after_verdict": 60}))
 
     # Latency of N = 1024, K = 512, L = 8
     if max_l == 8:

@@ -106,6 +106,7 @@ module tb_dec;
   integer              slot;
   integer              max_cycles;
   integer              abort_at;
+  integer              abort_after;
   integer              worst_cycles = 0;
   reg                  aborting = 1'b0;
 
@@ -376,13 +377,28 @@ module tb_dec;
       k_value    = cfg_mem[2];
       max_cycles = cfg_mem[10];
       abort_at   = cfg_mem[11];
+      abort_after = cfg_mem[19];
 
       // Abort a first run part way when asked, and expect silence after it
-      if (abort_at != 0) begin
+      if (abort_at != 0 || abort_after != 0) begin
         leaf_dump = 0;
         aborting  = 1'b1;
         start_decode();
-        repeat (abort_at) @(posedge clk);
+        if (abort_after != 0) begin
+          wait_cycles = 0;
+          while (!verdict_valid && wait_cycles < WATCHDOG) begin
+            @(posedge clk);
+            #0.1;
+            wait_cycles = wait_cycles + 1;
+          end
+          repeat (abort_after) @(posedge clk);
+        end else begin
+          repeat (abort_at) @(posedge clk);
+        end
+        if (dec_busy !== 1'b1) begin
+          $display("ERROR: case %0d: the abort came while the decoder was idle", number);
+          errors = errors + 1;
+        end
         dec_abort <= 1'b1;
         @(posedge clk);
         dec_abort <= 1'b0;
