@@ -26,10 +26,9 @@ their write enables and the select of the slot being decoded) added about
 Features not yet built
 ----------------------
 
-Simplified-node decoding (rate-0, repetition, rate-1 and single parity check
-nodes in the list decoder) is not built. Every decode runs leaf by leaf.
-``LEAF`` (descriptor bit 7) and the mask-word flags reach the decoder, which
-ignores them.
+Simplified-node decoding decodes rate-0 and repetition nodes. Rate-1 and
+single-parity-check nodes are specified (decoder specification, section
+"Simplified nodes") but not yet built, so their leaves are decoded one by one.
 
 Soak runs
 ---------
