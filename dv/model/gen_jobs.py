@@ -28,6 +28,11 @@ seed_invalid_mix = 13
 seed_codeword = 14
 seed_steps = 15
 seed_build_mix = 16
+seed_leaf_mix = 17
+
+# Descriptor word 0 bit 7, and the share of random decodes that set it
+LEAF_BIT = 1 << 7
+LEAF_SHARE = 1 / 3
 
 # Build combinations by name, as the Makefile names them
 BUILD_MIX_CASES = "build_mix.cases"
@@ -45,7 +50,7 @@ WANT_ATTEMPTS = 300
 DEFAULTS = {
     "op": "decode", "A": 40, "E": 200, "L": 8, "ibil": 1, "scale": 0, "snr": 3.0, "llr_scale": 2.0,
     "want": "any", "llr": "awgn", "rnti": 0, "comb_op": 0, "comb_ctx": 0, "opcode": None,
-    "ring": None, "cycles": None, "codeword": None, "twin": None, "adapt": 0, "cycle_twins": 0,
+    "ring": None, "cycles": None, "codeword": None, "twin": None, "adapt": 0, "cycle_twins": 0, "leaf": 0,
 }
 OPCODES = {"decode": OP_DECODE, "dci": OP_ENC_DCI, "bch": OP_ENC_BCH}
 REVIEW_COPIES = [100, 100, -100, -60]
@@ -145,6 +150,8 @@ def make_job(fields, rng):
     words = make_descriptor(opcode, A=fields["A"], E=fields["E"], log2l=log2l, ibil=fields["ibil"],
                             scale=fields["scale"], comb_op=fields["comb_op"], comb_ctx=fields["comb_ctx"],
                             rnti=fields["rnti"], adapt=fields["adapt"])
+    if fields["leaf"]:
+        words[0] |= LEAF_BIT
     if opcode == OP_DECODE:
         data = decode_input(fields, rng)
     else:
@@ -347,6 +354,7 @@ def cycle_twins_of(name, words, data, build, result):
             continue
         if not params.segmented:
             again = make_descriptor(OP_DECODE, A=desc.A, E=desc.E, log2l=log2_max, ibil=desc.ibil, scale=desc.scale)
+            again[0] |= words[0] & LEAF_BIT
             twins.append((f"{name}_twin_l{build.max_l}", again, data))
             continue
         if uci_params(params.A_r, params.E_r).segmented:
@@ -354,6 +362,7 @@ def cycle_twins_of(name, words, data, build, result):
         part = data[index * params.E_r:(index + 1) * params.E_r]
         again = make_descriptor(OP_DECODE, A=params.A_r, E=params.E_r, log2l=log2_max, ibil=desc.ibil,
                                 scale=desc.scale)
+        again[0] |= words[0] & LEAF_BIT
         twins.append((f"{name}_twin_cw{index}_l{build.max_l}", again, part))
     return twins
 
@@ -681,12 +690,16 @@ def write_random(outdir, stem, seed, count, draw):
     writer = JobWriter(target, [f"Random jobs, seed {stem.replace('random_', 'seed_')}_mix = {seed}",
                                 f"COMB_BUILT={jobmodel.COMB_BUILT} SEG_BUILT={jobmodel.SEG_BUILT}"])
     rng = np.random.default_rng(seed)
+    leaf_rng = np.random.default_rng([seed, seed_leaf_mix])
     for index in range(count):
         fields = draw(rng)
+        # Draw LEAF from a stream of its own, so that the other fields of the mix stay as they were
+        if fields["op"] == "decode":
+            fields["leaf"] = int(leaf_rng.random() < LEAF_SHARE)
         name = f"{stem}_{index:03d}"
         words, data = make_job(fields, np.random.default_rng([seed, index]))
         result = writer.write(name, words, data)
-        print(f"[gen_jobs] {stem}: {name} A={fields['A']} E={fields['E']} "
+        print(f"[gen_jobs] {stem}: {name} A={fields['A']} E={fields['E']} LEAF={fields['leaf']} "
               f"-> {jobmodel.STATUS_NAMES[result.status]}", flush=True)
     writer.close()
     return target
