@@ -3102,6 +3102,33 @@ module tb_top #(
   `include "dv/tb/tb_top_queue_tests.svh"
   `include "dv/tb/tb_top_abort_tests.svh"
 
+  function automatic string pad_name(string name, int width);
+    string padded = name;
+    while (padded.len() < width) padded = {padded, " "};
+    return padded;
+  endfunction
+
+  // CYCLES of every decode of a latency run, one row per job, and the node monitor's count of verdicts
+  task automatic print_latency_table();
+    int d;
+    int decodes = 0;
+    $display("[latency] %s L  LEAF  CYCLES", pad_name("job", 32));
+    for (int inst = 0; inst < inst_def.size(); inst++) begin
+      d = inst_def[inst];
+      if (def_opcode(d) != 1 || !(inst_status[inst] inside {ST_OK, ST_CRC_FAIL})) continue;
+      decodes++;
+      $display("[latency] %s %0d  %0d     %0d", pad_name(def_name[d], 32), 1 << def_w0[d][5:4], def_w0[d][7],
+               inst_cycles[inst]);
+    end
+`ifdef OGC_NODE_CHECKERS
+    check(u_dut.u_dec.u_node_mon.verdicts == decodes,
+          $sformatf("node monitor saw %0d verdicts, the records show %0d decodes", u_dut.u_dec.u_node_mon.verdicts,
+                    decodes));
+`else
+    $display("[latency] node cycles not reported: the node monitor is compiled only with ogc_dec_node in the RTL");
+`endif
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -3192,6 +3219,7 @@ module tb_top #(
                                                    last_dec_cycles));
           check(max_dec_cycles > 0 && max_dec_cycles <= 4600,
                 $sformatf("decode latency %0d cycles, target 4600", max_dec_cycles));
+          print_latency_table();
         end
       end
 

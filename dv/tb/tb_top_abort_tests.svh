@@ -608,7 +608,7 @@
     place = (kind == "spill" || kind == "decspill") ? WH_CTX : WH_OUT_A;
     case (kind)
       "enc": what = "codeword write";
-      "dec": what = "result write";
+      "dec", "decleaf": what = "result write";
       "decspill": what = "spill write beside the aborted decode";
       default: what = "spill write";
     endcase
