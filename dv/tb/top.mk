@@ -3,8 +3,13 @@
 TB_DIR    := $(BUILD)/tb
 TB_JOBS   := $(TB_DIR)/jobs
 TB_CASES  := dv/tests/cases
-TB_CHECKERS ?= $(sort $(wildcard dv/checkers/*.sv))
-TB_FILES  := -Irtl -f $(RTL_F) $(MODELS_V) dv/bfm/ogc_axi_mem.sv $(TB_CHECKERS) dv/tb/tb_top.sv
+# The node checkers bind to the node datapath of ogc_dec, so they are compiled,
+# and the testbench reads them, only when the RTL has ogc_dec_node
+TB_NODE_CHECKERS := dv/checkers/ogc_cover_node.sv dv/checkers/ogc_node_mon.sv
+TB_NODE_ON := $(wildcard rtl/dec/ogc_dec_node.v)
+TB_CHECKERS ?= $(filter-out $(TB_NODE_CHECKERS),$(sort $(wildcard dv/checkers/*.sv))) $(if $(TB_NODE_ON),$(TB_NODE_CHECKERS))
+TB_FILES  := -Irtl -f $(RTL_F) $(MODELS_V) dv/bfm/ogc_axi_mem.sv $(if $(TB_NODE_ON),$(call sim_define,OGC_NODE_CHECKERS)) \
+             $(TB_CHECKERS) dv/tb/tb_top.sv
 TB_SMALL  := -GENABLE_ENC=0 -GENABLE_COMB=0 -GMAX_L=4
 TB_PARAMS_default :=
 TB_PARAMS_small   := $(TB_SMALL)
