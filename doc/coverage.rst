@@ -224,6 +224,14 @@ their covergroups. Runs reached 306 of them. The other one,
 ``cp_comb_tick_wrap``, is excluded because ``test-top-comb-tick-wrap`` is
 left out of this target, and ``doc/known_issues.rst`` lists it.
 
+These figures predate the cover points of simplified nodes. Those come from
+``ogc_cover_node``, which is compiled only when the RTL holds
+``rtl/dec/ogc_dec_node.v`` (see the test plan, section "Simplified nodes").
+Without it the report finds none of their names in the data and fails. The
+level-9 bins ``cp_node_rate0_level.t9``, ``cp_node_rep_level.t9`` and
+``cp_node_left_level.t9`` are excluded, because no UCI code has a simplified
+node at level 9.
+
 Exclusions
 ----------
 

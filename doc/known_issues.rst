@@ -8,11 +8,19 @@ known weakness, with its reason. Failing tests listed here are named in
 Missed targets
 --------------
 
-No target is missed on this revision. Both builds lay out clean and pass
-sign-off (``make pnr``, ``make signoff``), see the synthesis guide, section
-Layout.
+One target of simplified-node decoding is missed:
 
-The block's own targets are met. The default build synthesizes to 102,264
+* Decode latency with simplified nodes. The N = 1,024, L = 8, K = 512 decode
+  without ``LEAF`` must take at most 2,300 cycles. ``test-top-latency-nodes``
+  checks it and fails, and ``dv/known_failures.txt`` lists it. The RTL of
+  this revision has no node datapath, so the decode runs leaf by leaf. The
+  rate-1 and single-parity-check nodes, which the target also needs, are not
+  built either (see the decoder specification, section "Simplified nodes").
+
+Both builds lay out clean and pass sign-off (``make pnr``, ``make signoff``),
+see the synthesis guide, section Layout.
+
+The targets of the requirements are met. The default build synthesizes to 102,264
 standard cells (under 150,000) and the small build to 57,082 (under 80,000),
 both meeting 320 MHz at the slow corner before placement (``make synth``).
 Every unit is within its allocation (see the unit interfaces, section
@@ -50,6 +58,23 @@ Weaknesses
 
    * - Item
      - State
+   * - Node checkers not compiled
+     - ``ogc_cover_node`` and ``ogc_node_mon`` bind to the node signals of
+       ``ogc_dec`` and are compiled only when the RTL holds
+       ``rtl/dec/ogc_dec_node.v``. Until then ``make coverage`` fails on the
+       node cover points of the test plan, the latency test prints no node
+       cycles, and the assertions ``a_leaf_no_node``, ``a_step_timed`` and
+       ``a_node_rate0_metric`` do not run. The two files were checked only
+       by Verilator's lint and by a short simulation against a stand-in for
+       ``ogc_dec`` with the signal names of the unit interfaces.
+   * - Reach of the node saturation points
+     - ``cp_node_rep_both_saturate`` and ``cp_node_rate0_saturate`` are aimed
+       at by the saturated, inverted and random LLRs of ``node_levels.txt``.
+       The reference model of this revision decodes leaf by leaf, so no run
+       has shown that these jobs reach them. The two points, and the
+       assertion ``a_node_rate0_metric``, rest on the testbench's own copy of
+       the pending normalization M, which is updated at every
+       ``leaf_valid`` and ``nd_valid``.
    * - Verilator runs of the tests
      - The testbenches compile and run under Verilator for ``make coverage``,
        but ``make test`` runs them in one simulator only.

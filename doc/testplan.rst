@@ -31,6 +31,15 @@ the model for the sustained-load and latency jobs. The case list
 ``build_mix.cases`` holds the job mix of the build combinations that do not
 ship (see Build combinations below).
 
+A case with ``leaf=1`` sets descriptor bit 7 (``LEAF``), so it decodes leaf by
+leaf. A case without it decodes with simplified nodes (see the decoder
+specification, section "Simplified nodes"). The random decode jobs draw
+``LEAF`` for about one job in three, from a random stream of their own
+(``seed_leaf_mix``), so the other fields of the random mixes do not depend
+on it. ``landing_switches.txt`` holds segmented jobs and a first
+transmission with ``LEAF`` beside those without it. Expected results come
+from the model with the same descriptor in both cases.
+
 Step files
 ~~~~~~~~~~
 
@@ -250,6 +259,11 @@ Tests
        After each reset a register read and a doorbell arrive in the first
        cycle, and the jobs behind that doorbell must complete.
      - ``cp_reset_reads_open``, ``cp_reset_writes_open``
+   * - ``test-top-reset-leaf``
+     - The same on the default build with the parity-check jobs of
+       ``node_codes.txt``, half of them with ``LEAF``, after the invalid
+       descriptors
+     - None
    * - ``test-top-dec-mix``
      - Model decode jobs, directed and random, on the default build, with
        latency, stalls and reordering
@@ -321,6 +335,10 @@ Tests
      - The same across a decode's result write (A = 200, E = 1,000, 2 beats)
      - ``c_abort_in_write``, ``cp_seq_abort_traceback``,
        ``cp_seq_abort_decode``
+   * - ``test-top-abort-sweep-decleaf``
+     - The same across the result write of the same code decoded with
+       ``LEAF`` (``abort_sweep_decleaf``), default build
+     - ``c_abort_in_write``
    * - ``test-top-abort-sweep-spill``
      - The same across the spill of a first transmission on context 9
        (A = 60, E = 900, L = 8, 64 beats of stored sums). Context 9 may change
@@ -508,8 +526,33 @@ Tests
        ``cp_comb_reset_spill``
    * - ``test-top-latency``
      - The N = 1,024, L = 8, K = 512 decode: ``CYCLES`` of the record and
-       ``LAST_DEC_CYCLES`` against the target of 4,600
+       ``LAST_DEC_CYCLES`` against the target of 4,600, without ``LEAF``
+       and with it. The same code also runs at L = 1, 2 and 4 in both
+       modes. The log gives the ``CYCLES`` of every job on lines beginning
+       with ``[latency]`` and the node monitor's cycles on lines beginning
+       with ``[node]`` (see Simplified nodes below)
      - ``cp_dec_latency_case``
+   * - ``test-top-latency-nodes``
+     - The same code at L = 8 without ``LEAF`` against 2,300 cycles, the
+       latency target of simplified-node decoding. It fails on this revision
+       (see the known issues)
+     - None
+   * - ``test-top-node-pc``, ``test-top-node-pc-small``
+     - ``node_codes.txt``: parity-check codes A = 16, E = 100 (N = 128,
+       parity-check leaves 61, 91 and 116), A = 12, E = 40, A = 19, E = 64
+       and A = 17, E = 300, each at L = 1, 2, 4 and 8, with and without
+       ``LEAF``, with latency, stalls and reordering. The L = 8 jobs complete
+       ``INVALID`` on the small build
+     - ``cp_node_leaf_job``
+   * - ``test-top-node-levels``, ``test-top-node-levels-small``
+     - ``node_levels.txt``: codes whose simplified nodes reach levels 1 to 8
+       of both kinds (A = 54, E = 600 and A = 23, E = 605 among them, N = 1,024
+       and 512), at L = 1, 2, 4 and 8, zero LLRs for tied penalties, and
+       saturated, inverted and random LLRs for saturated metrics
+     - ``cp_node_rate0_level``, ``cp_node_rep_level``,
+       ``cp_node_rate0_list``, ``cp_node_rep_list``, ``cp_node_left_level``,
+       ``cp_node_rep_tie``, ``cp_node_rep_both_saturate``,
+       ``cp_node_rate0_saturate``
    * - ``test-top-load``
      - 24 decodes (N = 1,024, K = 512, L = 8) and 48 DCI encodes (N = 512)
        posted at the start of a 160,000-cycle slot, with 200-cycle memory
@@ -825,7 +868,7 @@ The testbench takes these plusargs:
      - Fixed ring sizes instead of random ones
    * - ``+watchdog=N``, ``+stall_limit=N``
      - Cycle limits of the whole test and between completions
-   * - ``+sweep=enc|dec|spill|decspill``, ``+sweep_step=N``,
+   * - ``+sweep=enc|dec|decleaf|spill|decspill``, ``+sweep_step=N``,
        ``+sweep_fine=N``, ``+sweep_before=N``, ``+sweep_after=N``,
        ``+sweep_coarse=N``, ``+sweep_tolerance=N``, ``+sweep_orders=N``
      - Abort sweeps: the write swept, the spacing of the aborts, the window
@@ -836,6 +879,110 @@ The testbench takes these plusargs:
      - Directed aborts of sequencer states and the adaptive sweeps: the
        cycles that the slow region adds, the window swept at every cycle,
        and the one job swept
+
+Simplified nodes
+----------------
+
+Two bound modules watch the node signals of ``ogc_dec`` (the unit
+interfaces, section "Decoder"). They are compiled into the top-level
+testbench, for ``make test`` and ``make coverage``, only when the RTL holds
+``rtl/dec/ogc_dec_node.v``. ``dv/tb/top.mk`` then also defines
+``OGC_NODE_CHECKERS``, and the latency test reads the monitor by
+hierarchical name.
+
+``ogc_cover_node`` holds the cover points below. It keeps its own copy of
+the pending normalization M of the decoder specification (section "Path
+metrics"), which every leaf (``leaf_valid``) and every node step
+(``nd_valid``) updates from the live metrics before the step. From it and
+``nd_p0`` and ``nd_p1`` it forms both candidate metrics of every live slot
+below L before the clamp to 4,095. The assertion ``a_node_rate0_metric``
+checks that copy: the cycle after a rate-0 node every live slot must hold
+``sat12(PM - M + P0)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Condition
+   * - ``cp_node_rate0_level``, ``cp_node_rep_level``
+     - A rate-0 or repetition node step at each level 1 to 9 (bins ``t1``
+       to ``t9``)
+   * - ``cp_node_rate0_list``, ``cp_node_rep_list``
+     - Either kind of node at each run-time L (bins ``l1`` to ``l8``). The
+       small build reaches ``l1`` to ``l4``
+   * - ``cp_node_left_level``
+     - A node that is a left child (bit t of ``nd_index`` clear) at levels 5
+       to 9, whose codeword becomes a stored partial sum
+   * - ``cp_node_rep_tie``
+     - A repetition node with ``nd_p0`` equal to ``nd_p1`` in a live slot
+       below L
+   * - ``cp_node_rep_both_saturate``
+     - A repetition node whose two candidate metrics both reach 4,095 in a
+       live slot below L
+   * - ``cp_node_rate0_saturate``
+     - A rate-0 node with a nonzero P0 that takes the metric of a live slot
+       from below 4,095 to 4,095
+   * - ``cp_node_leaf_job``
+     - A decode start with ``dec_leaf`` set
+
+No UCI code has a simplified node at level 9. The root is never simplified,
+so a level-9 node is a half of an N = 1,024 code, and the left half of every
+such code holds at least two information leaves (510 and 511 at A = 54,
+E = 584, the smallest count among the codes of N = 1,024). The bins ``t9``
+are therefore excluded in ``dv/coverage/exclusions.txt``.
+
+``ogc_node_mon`` times every node step of a decode and prints, at each
+verdict, one line per kind and level (``[node]``) and a total. For each node
+it counts:
+
+* the cycles from the one in which its chunk 0 is in execute
+  (``ex_node_first``) through the one with its ``nd_valid``, both included,
+  as cycles to the step
+* the cycles after ``nd_valid`` up to, not including, the next
+  ``iss_valid``, as waiting (0 when the next operation issues in the step's
+  cycle)
+
+The total is the count of cycles from ``dec_start`` to ``verdict_valid``, and
+the plain walk is that total less the node cycles, so it holds every leaf,
+every operation of a node that is not simplified and the issue of each node's
+operation. It asserts that a decode with ``LEAF`` has no ``ex_node`` and no
+``nd_valid`` (``a_leaf_no_node``), and that every ``nd_valid`` follows a chunk
+0 of its decode (``a_step_timed``). The latency test checks that the monitor
+saw one verdict for every decode record of the run. Without the node
+datapath it prints that the node cycles are not reported.
+
+Decode latency by mode
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-top-latency`` prints one ``[latency]`` line per job with its L,
+its ``LEAF`` and its ``CYCLES``. The targets hold at L = 8: 4,600 cycles
+in either mode, and 2,300 without ``LEAF`` (``test-top-latency-nodes``). The
+RTL of this revision has no node datapath, so both modes decode leaf by leaf
+and the table below has not been measured with simplified nodes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - ``CYCLES`` with ``LEAF``
+     - ``CYCLES`` without ``LEAF``
+     - Make target
+   * - 1
+     - not measured
+     - not measured
+     - ``test-top-latency``
+   * - 2
+     - not measured
+     - not measured
+     - ``test-top-latency``
+   * - 4
+     - not measured
+     - not measured
+     - ``test-top-latency``
+   * - 8
+     - not measured
+     - not measured
+     - ``test-top-latency``
 
 Measured figures
 ----------------
