@@ -948,8 +948,9 @@ every operation of a node that is not simplified and the issue of each node's
 operation. It asserts that a decode with ``LEAF`` has no ``ex_node`` and no
 ``nd_valid`` (``a_leaf_no_node``), and that every ``nd_valid`` follows a chunk
 0 of its decode (``a_step_timed``). The latency test checks that the monitor
-saw one verdict for every decode record of the run. Without the node
-datapath it prints that the node cycles are not reported.
+saw one verdict for every decode record of the run, and a node step before
+the verdict of every decode without ``LEAF``. Without the node datapath it
+prints that the node cycles are not reported.
 
 Decode latency by mode
 ~~~~~~~~~~~~~~~~~~~~~~

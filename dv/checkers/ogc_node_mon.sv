@@ -29,6 +29,8 @@ module ogc_node_mon (
   longint start_cycle;
   longint cycle;
   int verdicts;
+  int node_verdicts;
+  int steps;
 
   // Node being timed: kind, level, cycle of chunk 0 in execute, and the wait after its step
   reg node_open;
@@ -71,6 +73,7 @@ module ogc_node_mon (
     if (!rst_n) begin
       cycle = 0;
       verdicts = 0;
+      node_verdicts = 0;
       running = 1'b0;
       node_open = 1'b0;
       waiting = 1'b0;
@@ -83,6 +86,7 @@ module ogc_node_mon (
         leaf_job = dec_leaf;
         job_log2l = dec_log2l;
         start_cycle = cycle;
+        steps = 0;
         node_open = 1'b0;
         waiting = 1'b0;
         clear_counts();
@@ -106,6 +110,7 @@ module ogc_node_mon (
           open_rep = nd_rep;
           open_level = nd_level;
           count[nd_rep][nd_level]++;
+          steps++;
           compute[nd_rep][nd_level] += node_open ? cycle - first_cycle + 1 : 0;
           node_open = 1'b0;
           waiting = !iss_valid;
@@ -114,6 +119,7 @@ module ogc_node_mon (
         // Report at the verdict, which ends CYCLES
         if (verdict_valid) begin
           verdicts++;
+          if (steps > 0) node_verdicts++;
           report(cycle - start_cycle);
           running = 1'b0;
           waiting = 1'b0;

@@ -3112,11 +3112,13 @@ module tb_top #(
   task automatic print_latency_table();
     int d;
     int decodes = 0;
+    int node_decodes = 0;
     $display("[latency] %s L  LEAF  CYCLES", pad_name("job", 32));
     for (int inst = 0; inst < inst_def.size(); inst++) begin
       d = inst_def[inst];
       if (def_opcode(d) != 1 || !(inst_status[inst] inside {ST_OK, ST_CRC_FAIL})) continue;
       decodes++;
+      if (!def_w0[d][7]) node_decodes++;
       $display("[latency] %s %0d  %0d     %0d", pad_name(def_name[d], 32), 1 << def_w0[d][5:4], def_w0[d][7],
                inst_cycles[inst]);
     end
@@ -3124,6 +3126,9 @@ module tb_top #(
     check(u_dut.u_dec.u_node_mon.verdicts == decodes,
           $sformatf("node monitor saw %0d verdicts, the records show %0d decodes", u_dut.u_dec.u_node_mon.verdicts,
                     decodes));
+    check(u_dut.u_dec.u_node_mon.node_verdicts == node_decodes,
+          $sformatf("node monitor saw %0d verdicts after node steps, the records show %0d decodes without LEAF",
+                    u_dut.u_dec.u_node_mon.node_verdicts, node_decodes));
 `else
     $display("[latency] node cycles not reported: the node monitor is compiled only with ogc_dec_node in the RTL");
 `endif
