@@ -62,6 +62,23 @@ Weaknesses
        because it cannot see M. That case is reached only through the
        model's comparison after every step, on the level-9 node of the node
        cases, which the generator requires.
+   * - Node checkers not compiled
+     - ``ogc_cover_node`` and ``ogc_node_mon`` bind to the node signals of
+       ``ogc_dec`` and are compiled only when the RTL holds
+       ``rtl/dec/ogc_dec_node.v``. Until then ``make coverage`` fails on the
+       node cover points of the test plan, the latency test prints no node
+       cycles, and the assertions ``a_leaf_no_node``, ``a_step_timed`` and
+       ``a_node_rate0_metric`` do not run. The two files were checked only
+       by Verilator's lint and by a short simulation against a stand-in for
+       ``ogc_dec`` with the signal names of the unit interfaces.
+   * - Reach of the node saturation points
+     - ``cp_node_rep_both_saturate`` and ``cp_node_rate0_saturate`` are aimed
+       at by the saturated, inverted and random LLRs of ``node_levels.txt``.
+       The reference model of this revision decodes leaf by leaf, so no run
+       has shown that these jobs reach them. The two points, and the
+       assertion ``a_node_rate0_metric``, rest on the testbench's own copy of
+       the pending normalization M, which is updated at every
+       ``leaf_valid`` and ``nd_valid``.
    * - Verilator runs of the tests
      - The testbenches compile and run under Verilator for ``make coverage``,
        but ``make test`` runs them in one simulator only.
