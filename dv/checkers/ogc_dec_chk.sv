@@ -21,6 +21,17 @@ module ogc_dec_chk #(
     input wire                             ex_node,
     input wire                             nd_valid,
     input wire                             nd_rep,
+    input wire                             nd_short,
+    input wire [                      1:0] nd_kind,
+    input wire                             node_busy,
+    input wire                             node_active,
+    input wire                             sp_valid,
+    input wire                             sp_zero,
+    input wire                             nc_valid,
+    input wire                             nc_spc,
+    input wire [             16*MAX_L-1:0] nc_code,
+    input wire [         SLOT_W*MAX_L-1:0] nc_entry,
+    input wire [         SLOT_W*MAX_L-1:0] info_parent,
     input wire [         `OGC_LOG2N_W-1:0] nd_level,
     input wire [           `OGC_POS_W-1:0] nd_index,
     input wire [`OGC_NODE_PEN_W*MAX_L-1:0] nd_p0,
@@ -109,6 +120,72 @@ module ogc_dec_chk #(
 
   a_node_penalty :
   assert property (nd_valid |-> penalty_bound(nd_p0, nd_p1, int'(nd_level)));
+
+  // Rate-1 and SPC nodes: splits alone, entry slot copied from the parent on every split
+  wire wide_entry = nd_valid && nd_kind[1];
+  integer split_count;
+  integer split_expect;
+
+  function automatic integer wide_splits(input logic spc, input integer level, input integer log2l);
+    integer size, list;
+    size = 1 << level;
+    list = 1 << log2l;
+    if (spc) wide_splits = ((list < size) ? list : size) - 1;
+    else wide_splits = (list - 1 < size) ? list - 1 : size;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || go_reg) begin
+      split_count <= 0;
+    end else if (wide_entry) begin
+      split_count  <= 0;
+      split_expect <= wide_splits(nd_kind[0], int'(nd_level), int'(log2l_reg));
+    end else if (sp_valid) begin
+      split_count <= split_count + 1;
+    end
+  end
+
+  a_wide_level :
+  assert property (wide_entry |-> nd_level >= 1 && nd_level <= 4 && !(nd_kind[0] && nd_level < 2));
+  a_wide_alone :
+  assert property (node_busy |-> !leaf_valid && !nd_valid && !ex_node);
+  a_wide_commit_alone :
+  assert property (nc_valid |-> !info_done && !leaf_valid && !nd_valid && !sp_valid);
+  a_wide_split_count :
+  assert property (nc_valid |-> split_count == split_expect);
+  a_wide_single :
+  assert property (sp_zero |-> nc_valid && split_expect == 0);
+  a_wide_gap :
+  assert property (sp_valid |=> !(leaf_valid || nd_valid || sp_valid || nc_valid) [* 3]);
+
+  function automatic logic entry_copied(
+      input logic [SLOT_W*MAX_L-1:0] now, input logic [SLOT_W*MAX_L-1:0] previous,
+      input logic [SLOT_W*MAX_L-1:0] parent, input logic [MAX_L-1:0] alive);
+    integer s;
+    entry_copied = 1'b1;
+    for (s = 0; s < MAX_L; s = s + 1) begin
+      if (alive[s] && now[s*SLOT_W+:SLOT_W] != previous[int'(parent[s*SLOT_W+:SLOT_W])*SLOT_W+:SLOT_W])
+        entry_copied = 1'b0;
+    end
+  endfunction
+
+  a_wide_entry_copy :
+  assert property (info_done && node_active |=> entry_copied(
+      nc_entry, $past(nc_entry), $past(info_parent), $past(info_live)
+  ));
+
+  // An SPC node commits codewords of even parity
+  function automatic logic even_codes(input logic [16*MAX_L-1:0] code,
+                                      input logic [MAX_L-1:0] alive, input integer level);
+    integer s;
+    even_codes = 1'b1;
+    for (s = 0; s < MAX_L; s = s + 1) begin
+      if (alive[s] && ^(code[s*16+:16] & ~(16'hffff << level))) even_codes = 1'b0;
+    end
+  endfunction
+
+  a_spc_even :
+  assert property (nc_valid && nc_spc |-> even_codes(nc_code, live, 1 << int'(nd_level)));
 
   // Start, verdict and traceback order
   a_start_idle :

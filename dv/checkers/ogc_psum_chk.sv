@@ -11,6 +11,10 @@ module ogc_psum_chk #(
     input wire                  abort,
     input wire [  `OGC_K_W-1:0] k,
     input wire                  info_done,
+    input wire                  nc_valid,
+    input wire                  row_drain,
+    input wire                  row_write,
+    input wire [           3:0] rows_left_reg,
     input wire                  tree_done,
     input wire [           1:0] state_reg,
     input wire [`OGC_POS_W-1:0] row_count_reg,
@@ -29,19 +33,25 @@ module ogc_psum_chk #(
   always @(posedge clk) begin
     if (!rst_n || init) begin
       rows_written <= 0;
-    end else if (info_done) begin
+    end else if (row_write) begin
       rows_written <= rows_written + 1;
     end
   end
 
   a_row_order :
-  assert property (info_done |-> row_count_reg == rows_written[`OGC_POS_W-1:0]);
+  assert property (row_write |-> row_count_reg == rows_written[`OGC_POS_W-1:0]);
   a_row_bound :
-  assert property (info_done |-> rows_written < k);
+  assert property (row_write |-> rows_written < k);
   a_row_idle :
-  assert property (info_done |-> state_reg == 2'd0);
+  assert property (row_write |-> state_reg == 2'd0);
   a_rows_all :
-  assert property (tree_done |-> rows_written == k);
+  assert property (tree_done |-> rows_written == k && rows_left_reg == 4'd0);
+
+  // A node's buffered rows go out back to back, and no leaf or node row meets them
+  a_row_single :
+  assert property ($onehot0({info_done, nc_valid, row_drain}));
+  a_row_drain :
+  assert property (nc_valid ##1 (rows_left_reg != 4'd0) |-> row_drain [* 1: $] ##1 rows_left_reg == 4'd0);
 
   // Traceback reads every row once, from K - 1 down
   always @(posedge clk) begin

@@ -36,6 +36,7 @@ module ogc_dec #(
   localparam POS_W = `OGC_POS_W;
   localparam LOG2N_W = `OGC_LOG2N_W;
   localparam PEN_W = `OGC_NODE_PEN_W;
+  localparam [1:0] NODE_REP = 2'd1;
 
   reg  [            LOG2N_W-1:0] log2n_reg;
   reg  [                    1:0] log2l_reg;
@@ -80,11 +81,31 @@ module ogc_dec #(
   wire [        PEN_W*MAX_L-1:0] nd_p0;
   wire [        PEN_W*MAX_L-1:0] nd_p1;
   wire                           nd_valid;
-  wire                           nd_rep;
+  wire                           nd_load;
+  wire [                    1:0] nd_kind;
+  wire                           nd_rep = (nd_kind == NODE_REP);
+  wire                           nd_short = nd_valid && !nd_kind[1];
+  wire [16*`OGC_LLR_W*MAX_L-1:0] node_llr;
+  wire                           llr_hold;
+  wire                           node_busy;
+  wire                           node_active;
+  wire                           rows_busy;
+  wire                           rows_pending;
+  wire                           sp_valid;
+  wire                           sp_zero;
+  wire [        PEN_W*MAX_L-1:0] sp_keep;
+  wire [        PEN_W*MAX_L-1:0] sp_flip;
+  wire                           nc_valid;
+  wire                           nc_spc;
+  wire [           16*MAX_L-1:0] nc_code;
+  wire [       SLOT_W*MAX_L-1:0] nc_entry;
   wire [            LOG2N_W-1:0] nd_level;
   wire [              POS_W-1:0] nd_index;
 
   wire                           accept = dec_start && !busy_reg;
+
+  // Cancel an information leaf in flight on abort too, so no row lands after it
+  wire                           prune_init = go_reg || dec_abort;
   wire                           leaf_valid = ex_valid && ex_leaf;
 
   // Latch the codeword configuration
@@ -148,9 +169,14 @@ module ogc_dec #(
       .ex_node      (ex_node),
       .ex_node_first(ex_node_first),
       .nd_valid     (nd_valid),
-      .nd_rep       (nd_rep),
+      .nd_load      (nd_load),
+      .nd_kind      (nd_kind),
       .nd_level     (nd_level),
       .nd_index     (nd_index),
+      .node_busy    (node_busy),
+      .node_active  (node_active),
+      .rows_busy    (rows_busy),
+      .rows_pending (rows_pending),
       .tree_done    (tree_done)
   );
 
@@ -193,12 +219,49 @@ module ogc_dec #(
       .ex_node_first(ex_node_first),
       .ex_level     (ex_level),
       .ex_fg        (ex_fg),
+      .hold         (llr_hold),
+      .node_llr     (node_llr),
       .nd_p0        (nd_p0),
       .nd_p1        (nd_p1)
   );
 
-  // Cancel an information leaf in flight on abort too, so no row lands after it
-  wire prune_init = go_reg || dec_abort;
+  ogc_dec_split #(
+      .MAX_L (MAX_L),
+      .SLOT_W(SLOT_W)
+  ) u_split (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init       (prune_init),
+      .log2l      (log2l_reg),
+      .nd_load    (nd_load),
+      .nd_valid   (nd_valid),
+      .nd_kind    (nd_kind),
+      .nd_level   (nd_level[2:0]),
+      .node_llr   (node_llr),
+      .info_done  (info_done),
+      .info_parent(info_parent),
+      .info_bit   (info_bit),
+      .info_live  (info_live),
+      .llr_hold   (llr_hold),
+      .busy       (node_busy),
+      .active     (node_active),
+      .sp_valid   (sp_valid),
+      .sp_zero    (sp_zero),
+      .sp_keep    (sp_keep),
+      .sp_flip    (sp_flip),
+      .nc_valid   (nc_valid),
+      .nc_spc     (nc_spc),
+      .nc_code    (nc_code),
+      .nc_entry   (nc_entry)
+  );
+
+  // Give the metric unit either a node step or one split of a rate-1 or SPC node
+  wire                   step_valid = nd_short || sp_valid || sp_zero;
+  wire                   step_rep = sp_valid || (nd_valid && nd_rep);
+  wire                   step_own = sp_valid || sp_zero;
+  wire [PEN_W*MAX_L-1:0] step_p0 = step_own ? sp_keep : nd_p0;
+  wire [PEN_W*MAX_L-1:0] step_p1 = step_own ? sp_flip : nd_p1;
+
 
   ogc_prune #(
       .MAX_L (MAX_L),
@@ -212,10 +275,10 @@ module ogc_dec #(
       .leaf_kind  (ex_leaf_kind),
       .leaf_llr   (leaf_llr),
       .leaf_pcbit (leaf_pcbit),
-      .node_valid (nd_valid),
-      .node_rep   (nd_rep),
-      .node_p0    (nd_p0),
-      .node_p1    (nd_p1),
+      .node_valid (step_valid),
+      .node_rep   (step_rep),
+      .node_p0    (step_p0),
+      .node_p1    (step_p1),
       .pm         (pm),
       .live       (live),
       .info_done  (info_done),
@@ -239,10 +302,17 @@ module ogc_dec #(
       .ex_level     (ex_level),
       .ex_leaf_kind (ex_leaf_kind),
       .ex_leaf_index(ex_leaf_index),
-      .node_valid   (nd_valid),
+      .node_valid   (nd_short),
       .node_rep     (nd_rep),
       .node_level   (nd_level),
       .node_index   (nd_index),
+      .split_valid  (sp_valid),
+      .nc_valid     (nc_valid),
+      .nc_spc       (nc_spc),
+      .nc_code      (nc_code),
+      .nc_entry     (nc_entry),
+      .rows_busy    (rows_busy),
+      .rows_pending (rows_pending),
       .cmb_valid    (cmb_valid),
       .cmb_level    (iss_level),
       .cmb_chunk    (cmb_chunk),

@@ -11,6 +11,8 @@ module ogc_dec_node #(
     input  wire                             ex_node_first,
     input  wire [         `OGC_LOG2N_W-1:0] ex_level,
     input  wire [  16*`OGC_LLR_W*MAX_L-1:0] ex_fg,
+    input  wire                             hold,
+    output wire [  16*`OGC_LLR_W*MAX_L-1:0] node_llr,
     output reg  [`OGC_NODE_PEN_W*MAX_L-1:0] nd_p0,
     output reg  [`OGC_NODE_PEN_W*MAX_L-1:0] nd_p1
 );
@@ -20,10 +22,13 @@ module ogc_dec_node #(
   localparam LANES = 16;
 
   reg [LANES*LLR_W*MAX_L-1:0] llr_reg;
+  reg [LANES*LLR_W*MAX_L-1:0] llr_next;
   reg [            LANES-1:0] lane_reg;
   reg                         sum_reg;
   reg                         first_reg;
   reg [            LANES-1:0] lane_next;
+  reg [            LLR_W-1:0] fg_value;
+  reg [            LLR_W-1:0] value;
 
   integer slot, lane;
 
@@ -34,9 +39,17 @@ module ogc_dec_node #(
     end
   end
 
+  // Turn every output into sign and magnitude
+  always @* begin
+    for (lane = 0; lane < LANES * MAX_L; lane = lane + 1) begin
+      fg_value = ex_fg[lane*LLR_W+:LLR_W];
+      llr_next[lane*LLR_W+:LLR_W] = fg_value[LLR_W-1] ? {1'b1, ~fg_value[LLR_W-2:0] + 1'b1} : fg_value;
+    end
+  end
+
   // Register the outputs of the operation in execute
-  // The LLRs load every cycle and only the lane flags carry the node, so that the wide
-  // register needs no load enable.
+  // The LLRs load every cycle unless a rate-1 or SPC node holds them, and only the lane
+  // flags carry the node.
   always @(posedge clk) begin
     if (!rst_n) begin
       sum_reg   <= 1'b0;
@@ -47,17 +60,16 @@ module ogc_dec_node #(
       first_reg <= ex_node_first;
       lane_reg  <= lane_next;
     end
-    llr_reg <= ex_fg;
+    if (!hold) llr_reg <= llr_next;
   end
 
-  // Add the negative and the positive lanes of every slot into its sums
-  // A negative LLR a adds |a| as its one's complement plus a carry, so that each lane
-  // needs no negation.
+  assign node_llr = llr_reg;
+
+  // Add the magnitudes of the negative and the positive lanes of every slot
   reg [PEN_W*MAX_L-1:0] p0_next;
   reg [PEN_W*MAX_L-1:0] p1_next;
   reg [      PEN_W-1:0] p0_sum;
   reg [      PEN_W-1:0] p1_sum;
-  reg [      LLR_W-1:0] value;
   reg                   negative;
   reg                   positive;
 
@@ -69,8 +81,7 @@ module ogc_dec_node #(
         value = llr_reg[(slot*LANES+lane)*LLR_W+:LLR_W];
         negative = lane_reg[lane] && value[LLR_W-1];
         positive = lane_reg[lane] && !value[LLR_W-1];
-        p0_sum = p0_sum + {{(PEN_W - LLR_W + 1) {1'b0}}, ~value[LLR_W-2:0] & {(LLR_W - 1) {negative}}} +
-            {{(PEN_W - 1) {1'b0}}, negative};
+        p0_sum = p0_sum + {{(PEN_W - LLR_W + 1) {1'b0}}, value[LLR_W-2:0] & {(LLR_W - 1) {negative}}};
         p1_sum = p1_sum + {{(PEN_W - LLR_W + 1) {1'b0}}, value[LLR_W-2:0] & {(LLR_W - 1) {positive}}};
       end
       p0_next[slot*PEN_W+:PEN_W] = p0_sum;

@@ -36,14 +36,24 @@ module ogc_dec_sched (
     output reg                          ex_node,
     output reg                          ex_node_first,
     output reg                          nd_valid,
-    output reg                          nd_rep,
+    output reg                          nd_load,
+    output reg  [                  1:0] nd_kind,
     output reg  [     `OGC_LOG2N_W-1:0] nd_level,
     output reg  [       `OGC_POS_W-1:0] nd_index,
+    input  wire                         node_busy,
+    input  wire                         node_active,
+    input  wire                         rows_busy,
+    input  wire                         rows_pending,
     output reg                          tree_done
 );
 
   localparam POS_W = `OGC_POS_W;
   localparam LOG2N_W = `OGC_LOG2N_W;
+
+  localparam [1:0] NODE_RATE0 = 2'd0;
+  localparam [1:0] NODE_REP = 2'd1;
+  localparam [1:0] NODE_RATE1 = 2'd2;
+  localparam [1:0] NODE_SPC = 2'd3;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_WALK = 2'd1;
@@ -54,12 +64,14 @@ module ogc_dec_sched (
   localparam [2:0] WAIT_ZERO = 3'd2;
   localparam [2:0] WAIT_REP = 3'd5;
   localparam [2:0] WAIT_MASK = 3'd2;
+  localparam [2:0] WAIT_WIDE = 3'd3;
 
   // Cycles from the head's last issue to tree_done, less one
   localparam [2:0] DRAIN_FROZEN = 3'd1;
   localparam [2:0] DRAIN_INFO = 3'd4;
   localparam [2:0] DRAIN_ZERO = 3'd3;
   localparam [2:0] DRAIN_REP = 3'd6;
+  localparam [2:0] DRAIN_WIDE = 3'd4;
 
   reg [1:0] state_reg;
   reg [LOG2N_W-1:0] level_reg;
@@ -71,7 +83,6 @@ module ogc_dec_sched (
   reg [31:0] mask_word_reg;
   reg mask_load_reg;
   reg node_exec_last_reg;
-  reg node_sum_last_reg;
 
   wire [POS_W:0] leaf_count = {{POS_W{1'b0}}, 1'b1} << log2n;
   wire [POS_W:0] last_wide = leaf_count - 1'b1;
@@ -85,7 +96,7 @@ module ogc_dec_sched (
   // Hold the read while the bank it needs is being written
   wire ex_writes_ram = ex_valid && !ex_leaf && (ex_level >= 4'd4);
   wire bank_busy = reads_ram && ex_writes_ram && (ex_level[0] == src_level[0]);
-  wire walk_ready = (state_reg == ST_WALK) && (wait_reg == 3'd0) && !abort;
+  wire walk_ready = (state_reg == ST_WALK) && (wait_reg == 3'd0) && !abort && !node_busy;
 
   // Run the partial-sum combine one chunk ahead of a g at level 5 or above, so that the
   // g takes a registered chunk. The first chunk costs one cycle before the g issues.
@@ -93,7 +104,8 @@ module ogc_dec_sched (
   wire g_stored = !at_leaf && g_reg && (level_reg >= 4'd5);
   wire need_lead = g_stored && (chunk_reg == 5'd0) && !lead_reg;
   wire lead = walk_ready && need_lead;
-  wire issue = walk_ready && !bank_busy && !need_lead;
+  wire row_hold;
+  wire issue = walk_ready && !bank_busy && !need_lead && !row_hold;
 
   // Classify the leaf at the head
   wire mask_bit = mask_word_reg[index_reg[4:0]];
@@ -104,10 +116,10 @@ module ogc_dec_sched (
 
   // Reduce the mask word to nodes of 2 to 16 leaves, and the word flags to nodes of
   // 32 to 512 leaves: every leaf frozen, or every leaf frozen but the last
-  reg [15:0] zero1, rep1;
-  reg [7:0] zero2, rep2;
-  reg [3:0] zero3, rep3;
-  reg [1:0] zero4, rep4;
+  reg [15:0] zero1, rep1, one1;
+  reg [7:0] zero2, rep2, one2, spc2;
+  reg [3:0] zero3, rep3, one3, spc3;
+  reg [1:0] zero4, rep4, one4, spc4;
   reg [31:0] zero5, rep5;
   reg [15:0] zero6, rep6;
   reg [7:0] zero7, rep7;
@@ -119,18 +131,25 @@ module ogc_dec_sched (
     for (pair = 0; pair < 16; pair = pair + 1) begin
       zero1[pair] = !mask_word_reg[2*pair] && !mask_word_reg[2*pair+1];
       rep1[pair]  = !mask_word_reg[2*pair] && mask_word_reg[2*pair+1];
+      one1[pair]  = mask_word_reg[2*pair] && mask_word_reg[2*pair+1];
     end
     for (pair = 0; pair < 8; pair = pair + 1) begin
       zero2[pair] = zero1[2*pair] && zero1[2*pair+1];
       rep2[pair]  = zero1[2*pair] && rep1[2*pair+1];
+      one2[pair]  = one1[2*pair] && one1[2*pair+1];
+      spc2[pair]  = rep1[2*pair] && one1[2*pair+1];
     end
     for (pair = 0; pair < 4; pair = pair + 1) begin
       zero3[pair] = zero2[2*pair] && zero2[2*pair+1];
       rep3[pair]  = zero2[2*pair] && rep2[2*pair+1];
+      one3[pair]  = one2[2*pair] && one2[2*pair+1];
+      spc3[pair]  = spc2[2*pair] && one2[2*pair+1];
     end
     for (pair = 0; pair < 2; pair = pair + 1) begin
       zero4[pair] = zero3[2*pair] && zero3[2*pair+1];
       rep4[pair]  = zero3[2*pair] && rep3[2*pair+1];
+      one4[pair]  = one3[2*pair] && one3[2*pair+1];
+      spc4[pair]  = spc3[2*pair] && one3[2*pair+1];
     end
     for (pair = 0; pair < 32; pair = pair + 1) begin
       zero5[pair] = mask_flags[2*pair+`OGC_MASK_FLAG_ZERO];
@@ -157,24 +176,35 @@ module ogc_dec_sched (
   // Pick the node at the head
   reg head_zero;
   reg head_rep;
+  reg head_one;
+  reg head_spc;
 
   always @* begin
+    head_one = 1'b0;
+    head_spc = 1'b0;
     case (level_reg)
       4'd1: begin
         head_zero = zero1[index_reg[4:1]];
         head_rep  = rep1[index_reg[4:1]];
+        head_one  = one1[index_reg[4:1]];
       end
       4'd2: begin
         head_zero = zero2[index_reg[4:2]];
         head_rep  = rep2[index_reg[4:2]];
+        head_one  = one2[index_reg[4:2]];
+        head_spc  = spc2[index_reg[4:2]];
       end
       4'd3: begin
         head_zero = zero3[index_reg[4:3]];
         head_rep  = rep3[index_reg[4:3]];
+        head_one  = one3[index_reg[4:3]];
+        head_spc  = spc3[index_reg[4:3]];
       end
       4'd4: begin
         head_zero = zero4[index_reg[4]];
         head_rep  = rep4[index_reg[4]];
+        head_one  = one4[index_reg[4]];
+        head_spc  = spc4[index_reg[4]];
       end
       4'd5: begin
         head_zero = zero5[index_reg[9:5]];
@@ -217,7 +247,14 @@ module ogc_dec_sched (
     end
   end
 
-  wire node_hit = !leaf_mode && !at_leaf && !pc_in_node && (head_zero || head_rep);
+  wire head_wide = head_one || head_spc;
+  wire node_hit = !leaf_mode && !at_leaf && !pc_in_node && (head_zero || head_rep || head_wide);
+  wire [1:0] head_kind = head_zero ? NODE_RATE0 : head_rep ? NODE_REP :
+      head_one ? NODE_RATE1 : NODE_SPC;
+
+  // Hold a step that writes survivor rows until the rows of the last node are nearly in
+  wire row_step = at_leaf ? (leaf_kind == `OGC_LEAF_INFO) : (node_hit && !head_zero);
+  assign row_hold = rows_busy && row_step;
 
   // Move the head past its last leaf after a leaf or the last chunk of a node
   wire [POS_W-1:0] head_last = index_reg | ~node_high;
@@ -271,8 +308,8 @@ module ogc_dec_sched (
       advance_wait  = (leaf_kind == `OGC_LEAF_INFO) ? WAIT_INFO : 3'd0;
       advance_drain = (leaf_kind == `OGC_LEAF_INFO) ? DRAIN_INFO : DRAIN_FROZEN;
     end else begin
-      advance_wait  = head_rep ? WAIT_REP : WAIT_ZERO;
-      advance_drain = head_rep ? DRAIN_REP : DRAIN_ZERO;
+      advance_wait  = head_zero ? WAIT_ZERO : head_rep ? WAIT_REP : WAIT_WIDE;
+      advance_drain = head_zero ? DRAIN_ZERO : head_rep ? DRAIN_REP : DRAIN_WIDE;
     end
   end
 
@@ -305,8 +342,10 @@ module ogc_dec_sched (
           end
         end
         ST_DRAIN: begin
-          drain_reg <= drain_reg - 1'b1;
-          if (drain_reg == 3'd1) begin
+          // Let a node's splits, commit and survivor rows finish before the verdict
+          if (drain_reg != 3'd1) begin
+            drain_reg <= drain_reg - 1'b1;
+          end else if (!node_active && !rows_pending) begin
             state_reg <= ST_IDLE;
             tree_done <= 1'b1;
           end
@@ -384,18 +423,18 @@ module ogc_dec_sched (
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       node_exec_last_reg <= 1'b0;
-      node_sum_last_reg  <= 1'b0;
+      nd_load            <= 1'b0;
       nd_valid           <= 1'b0;
     end else begin
       node_exec_last_reg <= advance && !at_leaf;
-      node_sum_last_reg  <= node_exec_last_reg;
-      nd_valid           <= node_sum_last_reg;
+      nd_load            <= node_exec_last_reg;
+      nd_valid           <= nd_load;
     end
   end
 
   always @(posedge clk) begin
     if (advance && !at_leaf) begin
-      nd_rep   <= head_rep;
+      nd_kind  <= head_kind;
       nd_level <= level_reg;
       nd_index <= head_last;
     end

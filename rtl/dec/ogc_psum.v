@@ -21,6 +21,13 @@ module ogc_psum #(
     input  wire                       node_rep,
     input  wire [   `OGC_LOG2N_W-1:0] node_level,
     input  wire [     `OGC_POS_W-1:0] node_index,
+    input  wire                       split_valid,
+    input  wire                       nc_valid,
+    input  wire                       nc_spc,
+    input  wire [       16*MAX_L-1:0] nc_code,
+    input  wire [   SLOT_W*MAX_L-1:0] nc_entry,
+    output wire                       rows_busy,
+    output wire                       rows_pending,
     input  wire                       cmb_valid,
     input  wire [   `OGC_LOG2N_W-1:0] cmb_level,
     input  wire [                4:0] cmb_chunk,
@@ -63,6 +70,16 @@ module ogc_psum #(
   reg [MASK_W-1:0] mask;
   reg [MAX_L-1:0] crc_ok;
   reg [MAX_L-1:0] last_bit_reg;
+  reg last_wide_reg;
+  reg [2:0] last_level_reg;
+  reg split_node_reg;
+  reg [16*MAX_L-1:0] update_codes;
+  reg [16*MAX_L-1:0] wide_code;
+  reg [16*MAX_L-1:0] last_code;
+  reg [16*MAX_L-1:0] node_bits;
+  reg [16*MAX_L-1:0] info_bits;
+  reg [5*MAX_L-1:0] pc_commit;
+  reg [CRC_W*MAX_L-1:0] crc_commit;
   reg [16*MAX_L-1:0] right_code;
   wire [1*MAX_L-1:0] sum0;
   wire [2*MAX_L-1:0] sum1;
@@ -75,11 +92,15 @@ module ogc_psum #(
   wire info_leaf = ex_valid && ex_leaf && (ex_leaf_kind == `OGC_LEAF_INFO);
   wire node_zero = node_valid && !node_rep;
   wire node_split = node_valid && node_rep;
-  wire update = fast_leaf || node_zero || info_done;
-  wire [POS_W-1:0] update_index = info_done ? info_index_reg : node_zero ? node_index : ex_leaf_index;
+  wire update = fast_leaf || node_zero || info_done || nc_valid;
+  wire [POS_W-1:0] update_index = info_done ? info_index_reg :
+      (node_zero || nc_valid) ? node_index : ex_leaf_index;
+
+  // A split of a rate-1 or SPC node only copies its parents' state
+  wire split_done = info_done && split_node_reg;
 
   // A node commits as the last of its leaves, with the levels below its own cleared
-  wire node_commit = node_zero || (info_done && info_node_reg);
+  wire node_commit = node_zero || (info_done && info_node_reg) || nc_valid;
   wire [LOG2N_W-1:0] commit_level = info_done ? info_level_reg : node_level;
   wire [LOG2N_W-1:0] update_level = node_commit ? commit_level : {LOG2N_W{1'b0}};
   wire [FLOP_LEVELS-2:0] update_first = update_index[FLOP_LEVELS-2:0] &
@@ -90,11 +111,17 @@ module ogc_psum #(
   // Hold the leaf index, or the node's last leaf and level, until slot assignment
   always @(posedge clk) begin
     if (!rst_n || init) begin
-      info_node_reg <= 1'b0;
+      info_node_reg  <= 1'b0;
+      split_node_reg <= 1'b0;
     end else if (node_split) begin
-      info_node_reg <= 1'b1;
+      info_node_reg  <= 1'b1;
+      split_node_reg <= 1'b0;
+    end else if (split_valid) begin
+      info_node_reg  <= 1'b0;
+      split_node_reg <= 1'b1;
     end else if (info_leaf) begin
-      info_node_reg <= 1'b0;
+      info_node_reg  <= 1'b0;
+      split_node_reg <= 1'b0;
     end
     if (node_split) begin
       info_index_reg <= node_index;
@@ -113,6 +140,61 @@ module ogc_psum #(
       end
       if (info_done) update_bits[slot] = info_bit[slot];
       else update_bits[slot] = !node_zero && (ex_leaf_kind == `OGC_LEAF_PC) && pc_reg[slot*5+1];
+      update_codes[slot*16+:16] = nc_valid ? wide_code[slot*16+:16] : {16{update_bits[slot]}};
+    end
+  end
+
+  // Repeat a rate-1 or SPC codeword of 2^t bits over 16 bits
+  function [15:0] repeat_code;
+    input [15:0] code;
+    input [2:0] level;
+    begin
+      case (level)
+        3'd1: repeat_code = {8{code[1:0]}};
+        3'd2: repeat_code = {4{code[3:0]}};
+        3'd3: repeat_code = {2{code[7:0]}};
+        default: repeat_code = code;
+      endcase
+    end
+  endfunction
+
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      wide_code[slot*16+:16] = repeat_code(nc_code[slot*16+:16], node_level[2:0]);
+      last_code[slot*16+:16] = last_wide_reg ?
+          repeat_code(nc_code[slot*16+:16], last_level_reg) : {16{last_bit_reg[slot]}};
+    end
+  end
+
+  // Recover the bits of a rate-1 or SPC node, u = beta G, and line up its information leaves
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      node_bits[slot*16+:16] = nc_code[slot*16+:16];
+      for (bit_pos = 0; bit_pos < 4; bit_pos = bit_pos + 1) begin
+        for (idx = 0; idx < 16; idx = idx + 1) begin
+          if ((idx & (1 << bit_pos)) == 0 && bit_pos < node_level) begin
+            node_bits[slot*16+idx] = node_bits[slot*16+idx] ^ node_bits[slot*16+(idx|(1<<bit_pos))];
+          end
+        end
+      end
+      info_bits[slot*16+:16] = nc_spc ? {1'b0, node_bits[slot*16+1+:15]} : node_bits[slot*16+:16];
+    end
+  end
+
+  // Take the node's bits into the CRC and parity-check registers, one leaf at a time
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      pc_commit[slot*5+:5] = pc_reg[slot*5+:5];
+      crc_commit[slot*CRC_W+:CRC_W] = crc_reg[slot*CRC_W+:CRC_W];
+      for (idx = 0; idx < 16; idx = idx + 1) begin
+        if (idx < (1 << node_level)) begin
+          pc_commit[slot*5+:5] = pc_step(pc_commit[slot*5+:5], node_bits[slot*16+idx]);
+        end
+        if (idx < (1 << node_level) - (nc_spc ? 1 : 0)) begin
+          crc_commit[slot*CRC_W+:CRC_W] =
+              crc_step(crc_commit[slot*CRC_W+:CRC_W], info_bits[slot*16+idx], crc11);
+        end
+      end
     end
   end
 
@@ -133,10 +215,18 @@ module ogc_psum #(
   generate
     for (gl = 1; gl <= FLOP_LEVELS; gl = gl + 1) begin : g_level
       localparam WIDTH = 1 << (gl - 1);
-      wire level_en = !update_index[gl-1];
+      wire level_en = !update_index[gl-1] && !split_done;
       wire level_below = (update_level >= gl);
       wire level_clear;
       wire [WIDTH*MAX_L-1:0] sums;
+      reg [WIDTH*MAX_L-1:0] level_codes;
+      integer code_slot;
+
+      always @* begin
+        for (code_slot = 0; code_slot < MAX_L; code_slot = code_slot + 1) begin
+          level_codes[code_slot*WIDTH+:WIDTH] = update_codes[code_slot*16+:WIDTH];
+        end
+      end
 
       if (gl == 1) begin : g_first
         assign level_clear = level_en || level_below;
@@ -165,15 +255,21 @@ module ogc_psum #(
           .level_en   (level_en),
           .level_clear(level_clear),
           .mask       (mask[WIDTH-1:0]),
-          .bits       (update_bits),
+          .codes      (level_codes),
           .sums       (sums)
       );
     end
   endgenerate
 
-  // Keep the bit of the last leaf for the combine
+  // Keep the bit of the last leaf, or mark the last rate-1 or SPC node, for the combine
   always @(posedge clk) begin
-    if (update) last_bit_reg <= update_bits;
+    if (!rst_n || init) begin
+      last_wide_reg <= 1'b0;
+    end else if (update && !split_done) begin
+      last_wide_reg <= nc_valid;
+    end
+    if (update && !split_done) last_bit_reg <= update_bits;
+    if (nc_valid) last_level_reg <= node_level[2:0];
   end
 
   // Rebuild the right child of level 4
@@ -182,7 +278,7 @@ module ogc_psum #(
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       for (idx = 0; idx < 16; idx = idx + 1) begin
-        right_code[slot*16+idx] = last_bit_reg[slot] ^
+        right_code[slot*16+idx] = last_code[slot*16+idx] ^
             (((idx & 1) == 0) ? sum0[slot] : 1'b0) ^
             (((idx & 2) == 0) ? sum1[slot*2+(idx%2)] : 1'b0) ^
             (((idx & 4) == 0) ? sum2[slot*4+(idx%4)] : 1'b0) ^
@@ -245,6 +341,12 @@ module ogc_psum #(
     if (!rst_n || init) begin
       pc_reg  <= {(5 * MAX_L) {1'b0}};
       crc_reg <= {(CRC_W * MAX_L) {1'b0}};
+    end else if (split_done) begin
+      pc_reg  <= pc_parent;
+      crc_reg <= crc_parent;
+    end else if (nc_valid) begin
+      pc_reg  <= pc_commit;
+      crc_reg <= crc_commit;
     end else if (info_done) begin
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
         pc_reg[slot*5+:5] <= pc_step(
@@ -328,9 +430,16 @@ module ogc_psum #(
       .init         (init),
       .abort        (abort),
       .k            (k),
-      .info_done    (info_done),
+      .info_done    (info_done && !split_node_reg),
       .info_parent  (info_parent),
       .info_bit     (info_bit),
+      .nc_valid     (nc_valid),
+      .nc_spc       (nc_spc),
+      .nc_level     (node_level[2:0]),
+      .nc_entry     (nc_entry),
+      .nc_bits      (info_bits),
+      .rows_busy    (rows_busy),
+      .rows_pending (rows_pending),
       .tree_done    (tree_done),
       .pm           (pm),
       .live         (live),

@@ -10,7 +10,7 @@ module ogc_psum_level #(
     input  wire                   level_en,
     input  wire                   level_clear,
     input  wire [      WIDTH-1:0] mask,
-    input  wire [      MAX_L-1:0] bits,
+    input  wire [WIDTH*MAX_L-1:0] codes,
     output wire [WIDTH*MAX_L-1:0] sums
 );
 
@@ -34,7 +34,7 @@ module ogc_psum_level #(
         for (src = 0; src < MAX_L; src = src + 1) begin
           sum_next = sum_next | ({WIDTH{select[src]}} & sum_reg[src*WIDTH+:WIDTH]);
         end
-        sum_next = sum_next ^ ({WIDTH{bits[gs]}} & flip_mask);
+        sum_next = sum_next ^ (codes[gs*WIDTH+:WIDTH] & flip_mask);
       end
 
       always @(posedge clk) begin

@@ -14,6 +14,13 @@ module ogc_psum_trace #(
     input  wire                       info_done,
     input  wire [   SLOT_W*MAX_L-1:0] info_parent,
     input  wire [          MAX_L-1:0] info_bit,
+    input  wire                       nc_valid,
+    input  wire                       nc_spc,
+    input  wire [                2:0] nc_level,
+    input  wire [   SLOT_W*MAX_L-1:0] nc_entry,
+    input  wire [       16*MAX_L-1:0] nc_bits,
+    output wire                       rows_busy,
+    output wire                       rows_pending,
     input  wire                       tree_done,
     input  wire [`OGC_PM_W*MAX_L-1:0] pm,
     input  wire [          MAX_L-1:0] live,
@@ -39,31 +46,63 @@ module ogc_psum_trace #(
   localparam [1:0] ST_TRACE = 2'd2;
   localparam [1:0] ST_DONE = 2'd3;
 
-  reg  [       1:0] state_reg;
-  reg  [ POS_W-1:0] row_count_reg;
-  reg  [SCAN_W-1:0] scan_slot_reg;
-  reg               best_found_reg;
-  reg  [ KEY_W-1:0] best_key_reg;
-  reg  [SLOT_W-1:0] best_slot_reg;
-  reg  [ POS_W-1:0] read_row_reg;
-  reg               read_more_reg;
-  reg               data_valid_reg;
-  reg  [ POS_W-1:0] data_row_reg;
-  reg  [SLOT_W-1:0] cur_slot_reg;
+  reg     [         1:0] state_reg;
+  reg     [   POS_W-1:0] row_count_reg;
+  reg     [  SCAN_W-1:0] scan_slot_reg;
+  reg                    best_found_reg;
+  reg     [   KEY_W-1:0] best_key_reg;
+  reg     [  SLOT_W-1:0] best_slot_reg;
+  reg     [   POS_W-1:0] read_row_reg;
+  reg                    read_more_reg;
+  reg                    data_valid_reg;
+  reg     [   POS_W-1:0] data_row_reg;
+  reg     [  SLOT_W-1:0] cur_slot_reg;
 
-  wire [ ROW_W-1:0] ram_rdata;
-  wire [ ROW_W-1:0] ram_wdata;
-  wire              ram_read = (state_reg == ST_TRACE) && read_more_reg;
-  wire              ram_en = info_done || ram_read;
-  wire [ POS_W-1:0] ram_addr = info_done ? row_count_reg : read_row_reg;
+  wire    [   ROW_W-1:0] ram_rdata;
+  reg     [   ROW_W-1:0] ram_wdata;
 
-  // Pack parent and bit of every slot
-  genvar gs;
-  generate
-    for (gs = 0; gs < MAX_L; gs = gs + 1) begin : g_pack
-      assign ram_wdata[gs*ENTRY_W+:ENTRY_W] = {info_parent[gs*SLOT_W+:SLOT_W], info_bit[gs]};
+  // Buffer the rows of a rate-1 or SPC node after its first, and write one a cycle
+  reg     [16*MAX_L-1:0] rows_reg;
+  reg     [         3:0] rows_left_reg;
+  wire                   row_drain = (rows_left_reg != 4'd0);
+  wire                   row_write = info_done || nc_valid || row_drain;
+  wire                   ram_read = (state_reg == ST_TRACE) && read_more_reg;
+  wire                   ram_en = row_write || ram_read;
+  wire    [   POS_W-1:0] ram_addr = row_write ? row_count_reg : read_row_reg;
+  wire    [         4:0] node_rows = (5'd1 << nc_level) - (nc_spc ? 5'd1 : 5'd0);
+
+  integer                slot;
+
+  // Pack parent and bit of every slot: the leaf or node step, the node's first row, a buffered row
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      if (info_done) begin
+        ram_wdata[slot*ENTRY_W+:ENTRY_W] = {info_parent[slot*SLOT_W+:SLOT_W], info_bit[slot]};
+      end else if (nc_valid) begin
+        ram_wdata[slot*ENTRY_W+:ENTRY_W] = {nc_entry[slot*SLOT_W+:SLOT_W], nc_bits[slot*16]};
+      end else begin
+        ram_wdata[slot*ENTRY_W+:ENTRY_W] = {slot[SLOT_W-1:0], rows_reg[slot*16]};
+      end
     end
-  endgenerate
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || init || abort) begin
+      rows_left_reg <= 4'd0;
+    end else if (nc_valid) begin
+      rows_left_reg <= node_rows[3:0] - 1'b1;
+    end else if (row_drain) begin
+      rows_left_reg <= rows_left_reg - 1'b1;
+    end
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      if (nc_valid) rows_reg[slot*16+:16] <= {1'b0, nc_bits[slot*16+1+:15]};
+      else if (row_drain) rows_reg[slot*16+:16] <= {1'b0, rows_reg[slot*16+1+:15]};
+    end
+  end
+
+  // Hold the next step with rows while more rows are left than an information leaf takes cycles
+  assign rows_busy    = (rows_left_reg > 4'd4) || (nc_valid && node_rows > 5'd4);
+  assign rows_pending = row_drain;
 
   ogc_ram_sp #(
       .DEPTH(1 << POS_W),
@@ -71,7 +110,7 @@ module ogc_psum_trace #(
   ) u_survivor (
       .clk  (clk),
       .en   (ram_en),
-      .we   (info_done),
+      .we   (row_write),
       .addr (ram_addr),
       .wdata(ram_wdata),
       .rdata(ram_rdata)
@@ -94,7 +133,7 @@ module ogc_psum_trace #(
   always @(posedge clk) begin
     if (!rst_n || init) begin
       row_count_reg <= {POS_W{1'b0}};
-    end else if (info_done) begin
+    end else if (row_write) begin
       row_count_reg <= row_count_reg + 1'b1;
     end
   end
