@@ -879,10 +879,14 @@ chunk's execute cycle, the cycle in which ``nd_valid`` is high.
      - 16 MAX_L each
      - P0 and P1 of slot s at ``[16s +: 16]``, valid with ``nd_valid`` and
        held until the next node's sums
-   * - ``nd_valid``, ``nd_rep``
-     - sched to prune and psum
-     - 1, 1
-     - One node step: rate-0 (``nd_rep`` 0) or repetition (1)
+   * - ``nd_valid``, ``nd_kind``
+     - sched to prune, psum and split
+     - 1, 2
+     - One node: rate-0 (0), repetition (1), rate-1 (2) or SPC (3)
+   * - ``nd_load``
+     - sched to split
+     - 1
+     - The node's LLRs are in the register of ``ogc_dec_node`` (cycle c - 1)
    * - ``nd_level``, ``nd_index``
      - sched to psum
      - 4, 10
@@ -909,6 +913,82 @@ When a node holds the last leaf, ``tree_done`` follows its commit (cycle c + 1
 for rate-0, c + 4 for repetition). ``ogc_dec_node`` loads the LLR register every
 cycle and carries the node in per-lane flags, which also drop the lanes at and
 above 2^t.
+
+Rate-1 and SPC nodes (levels 1 to 4) are decided by ``ogc_dec_split``. It
+holds the node registers of every slot (codeword beta, 16 bits, entry slot e,
+3 bits, and the toggle tau) and, for every entry slot, the positions already
+ranked, the next position with its magnitude and the first position j_0 with
+its magnitude. ``ogc_dec_node`` turns the LLRs of the operation in execute
+into sign and magnitude before it registers them, and keeps them while
+``llr_hold`` is high, from ``nd_load`` to the commit. Every search finds the
+least reliable unranked lane of each entry slot in one cycle, the lower lane
+on equal magnitude. The first search runs with ``nd_load``, a second one in
+cycle c for an SPC node, and one more with every split's ``info_done``.
+
+With ``nd_valid`` in cycle c, every slot enters the node (e = s, beta the
+hard decisions, tau and the parity fix of an SPC node). Split k is given to
+``ogc_prune`` as a repetition step in cycle c + 1 + 4k, with P0 the keep
+penalty and P1 the flip penalty, which both come from the registers of that
+cycle. Its ``info_done`` comes three cycles later, and the clone copies the
+node registers of the parent and flips the flip survivors. A node without
+splits (L = 1) takes its one metric step as a rate-0 step in cycle c + 1. The
+commit (``nc_valid``) follows the last ``info_done`` by one cycle, or comes in
+cycle c + 1 without splits. The next operation can issue in the commit
+cycle.
+
+.. list-table:: Rate-1 and SPC signals inside ogc_dec
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Width
+     - Meaning
+   * - ``llr_hold``, ``node_llr``
+     - split to node, node to split
+     - 1, 128 MAX_L
+     - Hold the node LLRs; sign and 7-bit magnitude of slot s, lane i at ``[8(16s + i) +: 8]``
+   * - ``sp_valid``, ``sp_zero``
+     - split to prune and psum
+     - 1, 1
+     - One split, or the single step of a node without splits
+   * - ``sp_keep``, ``sp_flip``
+     - split to prune
+     - 16 MAX_L each
+     - Keep and flip penalties of slot s at ``[16s +: 16]``, valid with ``sp_valid`` or ``sp_zero``
+   * - ``node_busy``, ``node_active``
+     - split to sched
+     - 1, 1
+     - The node decides and no operation may issue; the node has not committed
+   * - ``nc_valid``, ``nc_spc``
+     - split to psum
+     - 1, 1
+     - Commit of a rate-1 (``nc_spc`` 0) or SPC node, level and last leaf on ``nd_level`` and ``nd_index``
+   * - ``nc_code``, ``nc_entry``
+     - split to psum
+     - 16 MAX_L, 3 MAX_L
+     - Beta and e of slot s, held after the commit until the next rate-1 or SPC node
+   * - ``rows_busy``, ``rows_pending``
+     - psum to sched
+     - 1, 1
+     - More buffered survivor rows than an information leaf can wait for; any buffered row
+
+At a split's ``info_done``, ``ogc_psum``, ``ogc_psum_store`` and ``ogc_llr``
+copy the parent state as at an information leaf, but ``ogc_psum`` folds no
+bit, shifts no CRC and writes no survivor row. At the commit, for every slot,
+``ogc_psum`` forms u = beta G, shifts the u bits of the information leaves
+into the CRC in leaf order, steps the parity-check register once per leaf,
+and folds beta into the flop partial sums as the node's codeword, repeated
+over 16 bits. The levels below t are cleared as for the other nodes. The
+combine reads the same repeated codeword in place of the bit of the last
+leaf while the last step was a rate-1 or SPC commit.
+
+The survivor rows of the node are written one a cycle. The first, (e, u) of
+every slot, is written in the commit cycle and the others, (s, u), from a
+buffer in the cycles after it. ``ogc_dec_sched`` holds an information leaf
+or a node other than rate-0 while more than four rows wait in the buffer,
+and in the commit cycle of a node with more than four rows, so that no two
+rows meet. It raises ``tree_done`` only once the node has committed and every
+row is written.
 
 The LLR and partial-sum pointer tables are both instances of ``ogc_dec_ptr``,
 with 9 and 4 levels respectively. A clone and a write never come in the same

@@ -181,18 +181,45 @@ module ogc_psum #(
     end
   end
 
-  // Take the node's bits into the CRC and parity-check registers, one leaf at a time
+  // Step the parity-check register once per leaf of the node, with the node's bits
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       pc_commit[slot*5+:5] = pc_reg[slot*5+:5];
-      crc_commit[slot*CRC_W+:CRC_W] = crc_reg[slot*CRC_W+:CRC_W];
       for (idx = 0; idx < 16; idx = idx + 1) begin
         if (idx < (1 << node_level)) begin
           pc_commit[slot*5+:5] = pc_step(pc_commit[slot*5+:5], node_bits[slot*16+idx]);
         end
-        if (idx < (1 << node_level) - (nc_spc ? 1 : 0)) begin
+      end
+    end
+  end
+
+  // Shift the node's information bits into the CRC one cycle after the commit
+  // The serial CRC of up to 16 bits does not fit behind u = beta G in the commit cycle. No
+  // step reads or copies the CRC in the next cycle, because the next leaf issues no earlier
+  // than the commit.
+  reg                crc_load_reg;
+  reg [16*MAX_L-1:0] crc_bits_reg;
+  reg [         4:0] crc_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || init) begin
+      crc_load_reg <= 1'b0;
+    end else begin
+      crc_load_reg <= nc_valid;
+    end
+    if (nc_valid) begin
+      crc_bits_reg  <= info_bits;
+      crc_count_reg <= (5'd1 << node_level) - (nc_spc ? 5'd1 : 5'd0);
+    end
+  end
+
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      crc_commit[slot*CRC_W+:CRC_W] = crc_reg[slot*CRC_W+:CRC_W];
+      for (idx = 0; idx < 16; idx = idx + 1) begin
+        if (idx < crc_count_reg) begin
           crc_commit[slot*CRC_W+:CRC_W] =
-              crc_step(crc_commit[slot*CRC_W+:CRC_W], info_bits[slot*16+idx], crc11);
+              crc_step(crc_commit[slot*CRC_W+:CRC_W], crc_bits_reg[slot*16+idx], crc11);
         end
       end
     end
@@ -345,8 +372,14 @@ module ogc_psum #(
       pc_reg  <= pc_parent;
       crc_reg <= crc_parent;
     end else if (nc_valid) begin
-      pc_reg  <= pc_commit;
+      pc_reg <= pc_commit;
+    end else if (crc_load_reg) begin
       crc_reg <= crc_commit;
+      if (fast_leaf) begin
+        for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+          pc_reg[slot*5+:5] <= pc_step(pc_reg[slot*5+:5], 1'b0);
+        end
+      end
     end else if (info_done) begin
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
         pc_reg[slot*5+:5] <= pc_step(
