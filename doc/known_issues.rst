@@ -22,22 +22,22 @@ Failing tests
 -------------
 
 ``test-dec-nodes-l8`` and ``test-dec-nodes-l4`` fail because the decoder
-core of this revision walks every leaf whatever ``dec_leaf`` says. They run
-the cases of ``test-dec-l8`` and ``test-dec-l4`` without ``LEAF``, and the
-node cases of the test plan, against the model's simplified-node decode. The
-first case shows it:
+core decides rate-1 and SPC nodes and the reference model does not have them
+yet. The first difference of ``make test-dec-nodes-l8`` is in ``case_0`` (A =
+14, E = 32, N = 32, L = 1): the core takes an SPC node of leaves 12 to 15
+where the model decodes leaf 12 and the rest leaf by leaf. The ``LEAF`` cases
+(``test-dec-l8``, ``test-dec-l4``) pass.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Expected
-     - Seen
-   * - ``case_0`` of ``make test-dec-nodes-l8``: A = 14, E = 32, N = 32,
-       L = 1, three parity-check leaves, ``dec_leaf`` = 0
-     - First step a rate-0 node at level 2 (leaves 0 to 3), metric 7 after
-       it, 3 rate-0 nodes and 1 frozen leaf in the case
-     - First step frozen leaf 0, metric 1, no ``nd_valid``, 9 frozen leaves
+Rate-1 and SPC nodes miss two targets of the decoder specification, section
+"Simplified nodes". Simplified-node decoding adds about 27,000 cells to the
+default build against 12,000 (``ogc_dec_split`` 10,919, ``ogc_dec_node``
+10,395, ``ogc_psum`` 7,301, ``make synth-default``), and ``ogc_dec_split``
+takes 4,472 and ``ogc_dec_node`` 5,154 in the small build (``make
+synth-small``). The one-cycle ranking search of every slot, the magnitudes of
+every lane and the hold of the node LLRs take most of it. The default build
+misses 320 MHz by 1.3 ps on the metric path of ``ogc_prune`` (live mask to
+the normalization register), which rate-1 and SPC nodes did not change but
+which now meets the new penalty select.
        and no node
 
 Features not yet built

@@ -975,10 +975,11 @@ cycle.
 At a split's ``info_done``, ``ogc_psum``, ``ogc_psum_store`` and ``ogc_llr``
 copy the parent state as at an information leaf, but ``ogc_psum`` folds no
 bit, shifts no CRC and writes no survivor row. At the commit, for every slot,
-``ogc_psum`` forms u = beta G, shifts the u bits of the information leaves
-into the CRC in leaf order, steps the parity-check register once per leaf,
+``ogc_psum`` forms u = beta G, steps the parity-check register once per leaf
 and folds beta into the flop partial sums as the node's codeword, repeated
-over 16 bits. The levels below t are cleared as for the other nodes. The
+over 16 bits. It shifts the u bits of the information leaves into the CRC in
+leaf order, eight a cycle, in the one or two cycles after the commit, when no
+step reads the CRC. The levels below t are cleared as for the other nodes. The
 combine reads the same repeated codeword in place of the bit of the last
 leaf while the last step was a rate-1 or SPC commit.
 

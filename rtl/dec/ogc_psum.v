@@ -193,10 +193,10 @@ module ogc_psum #(
     end
   end
 
-  // Shift the node's information bits into the CRC one cycle after the commit
-  // The serial CRC of up to 16 bits does not fit behind u = beta G in the commit cycle. No
-  // step reads or copies the CRC in the next cycle, because the next leaf issues no earlier
-  // than the commit.
+  // Shift the node's information bits into the CRC, eight a cycle after the commit
+  // A serial CRC of up to 16 bits does not fit behind u = beta G in the commit cycle. No
+  // step reads or copies the CRC in the two cycles after the commit, because the next
+  // information leaf issues no earlier than the commit and the verdict waits for the rows.
   reg                crc_load_reg;
   reg [16*MAX_L-1:0] crc_bits_reg;
   reg [         4:0] crc_count_reg;
@@ -205,18 +205,23 @@ module ogc_psum #(
     if (!rst_n || init) begin
       crc_load_reg <= 1'b0;
     end else begin
-      crc_load_reg <= nc_valid;
+      crc_load_reg <= nc_valid || (crc_load_reg && crc_count_reg > 5'd8);
     end
     if (nc_valid) begin
       crc_bits_reg  <= info_bits;
       crc_count_reg <= (5'd1 << node_level) - (nc_spc ? 5'd1 : 5'd0);
+    end else if (crc_load_reg) begin
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        crc_bits_reg[slot*16+:16] <= {8'd0, crc_bits_reg[slot*16+8+:8]};
+      end
+      crc_count_reg <= (crc_count_reg > 5'd8) ? crc_count_reg - 5'd8 : 5'd0;
     end
   end
 
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       crc_commit[slot*CRC_W+:CRC_W] = crc_reg[slot*CRC_W+:CRC_W];
-      for (idx = 0; idx < 16; idx = idx + 1) begin
+      for (idx = 0; idx < 8; idx = idx + 1) begin
         if (idx < crc_count_reg) begin
           crc_commit[slot*CRC_W+:CRC_W] =
               crc_step(crc_commit[slot*CRC_W+:CRC_W], crc_bits_reg[slot*16+idx], crc11);
