@@ -36,8 +36,8 @@ takes 4,472 and ``ogc_dec_node`` 5,154 in the small build (``make
 synth-small``). The one-cycle ranking search of every slot, the magnitudes of
 every lane and the hold of the node LLRs take most of it. The default build
 misses 320 MHz by 1.3 ps on the metric path of ``ogc_prune`` (live mask to
-the normalization register), which rate-1 and SPC nodes did not change but
-which now meets the new penalty select.
+the normalization register). That path's RTL is unchanged, and it had 47 ps
+of slack on the revision before rate-1 and SPC nodes.
        and no node
 
 Features not yet built
