@@ -14,8 +14,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ogcmodel.construct import construct, uci_params  # noqa: E402
 from ogcmodel.crc import POLY, attach_crc  # noqa: E402
-from ogcmodel.decoder import (LEAF_FROZEN, LEAF_INFO, NODE_RATE0, NODE_REP, NodeClassifier, decode,  # noqa: E402
-                              decode_float, leaf_kinds)
+from ogcmodel.decoder import (LEAF_FROZEN, LEAF_INFO, LEAF_PC, NODE_RATE0, NODE_RATE1, NODE_REP, NODE_SPC,  # noqa: E402
+                              NodeClassifier, decode, decode_float, leaf_kinds)
 from ogcmodel.encoder import place_bits, polar_transform  # noqa: E402
 
 seed_accuracy = 31
@@ -41,9 +41,10 @@ CROSS_CHECK_FRAMES = 12
 def walk_steps(kinds, nodes):
     """Return the first leaf, level and kind of every step of the walk.
 
-    A leaf step has level 0 and the leaf's kind. With ``nodes`` the rate-0
-    and repetition nodes of the decoder specification are single steps of
-    kind NODE_RATE0 or NODE_REP.
+    A leaf step has level 0 and the leaf's kind. With ``nodes`` every
+    simplified node of the decoder specification is a single step of kind
+    NODE_RATE0, NODE_REP, NODE_RATE1 or NODE_SPC, and the kernel makes the
+    splits of a rate-1 or SPC node inside that step.
     """
     N = len(kinds)
     n = N.bit_length() - 1
@@ -72,14 +73,78 @@ def walk_steps(kinds, nodes):
 
 
 @njit(cache=True)
+def select_survivors(L, live, first_metric, second_metric, cand_metric, cand_index, has, kept_metric, free_slots,
+                     parents, chosen, new_live, new_metric):
+    """Keep the min(L, 2 live) smallest keys (metric, p, d) and assign them to slots."""
+    count = 0
+    for p in range(L):
+        if not live[p]:
+            continue
+        cand_metric[count] = first_metric[p]
+        cand_metric[count + 1] = second_metric[p]
+        cand_index[count] = 2 * p
+        cand_index[count + 1] = 2 * p + 1
+        count += 2
+
+    # Rank candidates by (metric, p, d)
+    for x in range(1, count):
+        key_metric = cand_metric[x]
+        key_index = cand_index[x]
+        y = x - 1
+        while y >= 0 and (cand_metric[y] > key_metric
+                          or (cand_metric[y] == key_metric and cand_index[y] > key_index)):
+            cand_metric[y + 1] = cand_metric[y]
+            cand_index[y + 1] = cand_index[y]
+            y -= 1
+        cand_metric[y + 1] = key_metric
+        cand_index[y + 1] = key_index
+    keep = min(L, count)
+    has[:, :] = False
+    for r in range(keep):
+        p = cand_index[r] >> 1
+        d = cand_index[r] & 1
+        has[p, d] = True
+        kept_metric[p, d] = cand_metric[r]
+
+    # Assign survivors to slots
+    for s in range(L):
+        parents[s] = s
+        chosen[s] = 0
+        new_live[s] = False
+        new_metric[s] = 0.0
+    free_count = 0
+    for s in range(L):
+        if not (has[s, 0] or has[s, 1]):
+            free_slots[free_count] = s
+            free_count += 1
+    next_free = 0
+    for p in range(L):
+        if has[p, 0]:
+            chosen[p] = 0
+            new_metric[p] = kept_metric[p, 0]
+            new_live[p] = True
+            if has[p, 1]:
+                q = free_slots[next_free]
+                next_free += 1
+                parents[q] = p
+                chosen[q] = 1
+                new_metric[q] = kept_metric[p, 1]
+                new_live[q] = True
+        elif has[p, 1]:
+            chosen[p] = 1
+            new_metric[p] = kept_metric[p, 1]
+            new_live[p] = True
+
+
+@njit(cache=True)
 def scl_kernel(chan, kinds, step_first, step_level, step_kind, crc_poly, crc_len, L, fixed):
     """Decode one codeword by the list rules of the decoder model.
 
     The same loop serves both models: with ``fixed`` the channel values are
     6-bit integers, internal LLRs saturate at 127, metrics at 4095 and
     normalization lags one step, otherwise everything is unsaturated.
-    The steps come from ``walk_steps``, leaf by leaf or with rate-0 and
-    repetition nodes (fixed point only).
+    The steps come from ``walk_steps``, leaf by leaf or with simplified
+    nodes (fixed point only).
     LLRs and left partial sums are shared between paths through pointer
     tables, so a clone copies one row of pointers per table.
     Returns (bits, crc pass, slot).
@@ -118,6 +183,16 @@ def scl_kernel(chan, kinds, step_first, step_level, step_kind, crc_poly, crc_len
     free_slots = np.zeros(L, dtype=np.int64)
     hard_parent = np.zeros(L, dtype=np.int64)
     first_bit = np.zeros(L, dtype=np.int64)
+    first_metric = np.zeros(L)
+    second_metric = np.zeros(L)
+    entry = np.zeros(L, dtype=np.int64)
+    entry_parity = np.zeros(L, dtype=np.int64)
+    tau = np.zeros(L, dtype=np.int64)
+    position = np.zeros(L, dtype=np.int64)
+    node_abs = np.zeros((L, 16))
+    rank = np.zeros((L, 16), dtype=np.int64)
+    beta = np.zeros((L, 16), dtype=np.int64)
+    word = np.zeros((L, 16), dtype=np.int64)
     norm = 0.0
     crc_top = crc_len - 1
     crc_full = (1 << crc_len) - 1
@@ -173,9 +248,10 @@ def scl_kernel(chan, kinds, step_first, step_level, step_kind, crc_poly, crc_len
             norm_next = lowest - norm
         else:
             norm_next = 0.0
-        for _ in range((1 << bottom) % 5):
-            for p in range(L):
-                parity[p] = (parity[p] >> 1) | ((parity[p] & 1) << 4)
+        if kind != NODE_RATE1 and kind != NODE_SPC:
+            for _ in range((1 << bottom) % 5):
+                for p in range(L):
+                    parity[p] = (parity[p] >> 1) | ((parity[p] & 1) << 4)
 
         size = 1 << bottom
         if kind == NODE_RATE0:
@@ -191,7 +267,7 @@ def scl_kernel(chan, kinds, step_first, step_level, step_kind, crc_poly, crc_len
                     value = 4095.0
                 metric[p] = value
                 bits[p] = 0
-        elif kind != LEAF_INFO and kind != NODE_REP:
+        elif kind == LEAF_FROZEN or kind == LEAF_PC:
             for p in range(L):
                 if not live[p]:
                     continue
@@ -205,9 +281,118 @@ def scl_kernel(chan, kinds, step_first, step_level, step_kind, crc_poly, crc_len
                     value = 4095.0
                 metric[p] = value
                 bits[p] = b
+        elif kind == NODE_RATE1 or kind == NODE_SPC:
+            spc = kind == NODE_SPC
+
+            # Load the node registers and rank every slot's positions, the lower first on a tie
+            for p in range(L):
+                entry[p] = p
+                if not live[p]:
+                    continue
+                par = 0
+                for j in range(size):
+                    value = alpha[p, size + j]
+                    node_abs[p, j] = abs(value)
+                    beta[p, j] = 1 if value < 0 else 0
+                    par ^= beta[p, j]
+                    y = j - 1
+                    while y >= 0 and node_abs[p, rank[p, y]] > abs(value):
+                        rank[p, y + 1] = rank[p, y]
+                        y -= 1
+                    rank[p, y + 1] = j
+                if not spc:
+                    par = 0
+                entry_parity[p] = par
+                tau[p] = par
+                if par:
+                    beta[p, rank[p, 0]] ^= 1
+            splits = min(L, size) - 1 if spc else min(L - 1, size)
+
+            # Take one step without candidates when the node has no split
+            if splits == 0:
+                for p in range(L):
+                    if live[p]:
+                        value = metric[p] - norm + entry_parity[p] * node_abs[p, rank[p, 0]]
+                        metric[p] = min(value, 4095.0)
+
+            for split in range(splits):
+                lowest = 1e18
+                for p in range(L):
+                    if live[p] and metric[p] < lowest:
+                        lowest = metric[p]
+                norm_next = lowest - norm
+                for p in range(L):
+                    if not live[p]:
+                        continue
+                    e = entry[p]
+                    keep = 0.0
+                    if spc:
+                        position[p] = rank[e, split + 1]
+                        fix = node_abs[e, rank[e, 0]]
+                        flip = node_abs[e, position[p]] + (fix if tau[p] == 0 else -fix)
+                        if split == 0:
+                            keep = entry_parity[e] * fix
+                            flip += keep
+                    else:
+                        position[p] = rank[e, split]
+                        flip = node_abs[e, position[p]]
+                    first_metric[p] = min(metric[p] - norm + keep, 4095.0)
+                    second_metric[p] = min(metric[p] - norm + flip, 4095.0)
+                select_survivors(L, live, first_metric, second_metric, cand_metric, cand_index, has, kept_metric,
+                                 free_slots, parents, chosen, new_live, new_metric)
+
+                # Copy pointers and registers into new slots, then flip
+                for s in range(L):
+                    p = parents[s]
+                    if p != s:
+                        for t in range(n + 1):
+                            alpha_ptr[s, t] = alpha_ptr[p, t]
+                            left_ptr[s, t] = left_ptr[p, t]
+                        crc[s] = crc[p]
+                        parity[s] = parity[p]
+                        entry[s] = entry[p]
+                        tau[s] = tau[p]
+                        position[s] = position[p]
+                        for j in range(size):
+                            beta[s, j] = beta[p, j]
+                for s in range(L):
+                    live[s] = new_live[s]
+                    metric[s] = new_metric[s]
+                    if live[s] and chosen[s] == 1:
+                        beta[s, position[s]] ^= 1
+                        if spc:
+                            beta[s, rank[entry[s], 0]] ^= 1
+                            tau[s] ^= 1
+                norm = norm_next
+
+            # Commit u = beta G into the CRC, parity-check registers and survivor rows
+            for p in range(L):
+                for j in range(size):
+                    word[p, j] = beta[p, j]
+                half = 1
+                while half < size:
+                    for start in range(0, size, 2 * half):
+                        for j in range(start, start + half):
+                            word[p, j] ^= word[p, j + half]
+                    half *= 2
+            first_info = 1 if spc else 0
+            for j in range(size):
+                for p in range(L):
+                    parity[p] = (parity[p] >> 1) | ((parity[p] & 1) << 4)
+                if j < first_info:
+                    continue
+                for s in range(L):
+                    b = word[s, j] if live[s] else 0
+                    feedback = b ^ ((crc[s] >> crc_top) & 1)
+                    crc[s] = (crc[s] << 1) & crc_full
+                    if feedback:
+                        crc[s] ^= crc_poly
+                    parity[s] ^= b
+                    rows_parent[info, s] = entry[s] if (j == first_info and live[s]) else s
+                    rows_bit[info, s] = b
+                info += 1
         else:
-            # Rank candidates by (metric, p, d)
-            count = 0
+            # Give the d = 0 and d = 1 metric of every live slot
             for p in range(L):
                 if not live[p]:
                     continue
@@ -223,66 +408,18 @@ def scl_kernel(chan, kinds, step_first, step_level, step_kind, crc_poly, crc_len
                     metric0 = min(base + penalty0, 4095.0)
                     metric1 = min(base + penalty1, 4095.0)
                     first_bit[p] = 1 if metric1 < metric0 else 0
-                    cand_metric[count] = min(metric0, metric1)
-                    cand_metric[count + 1] = max(metric0, metric1)
+                    first_metric[p] = min(metric0, metric1)
+                    second_metric[p] = max(metric0, metric1)
                 else:
                     lam = alpha[p, 1]
                     first_bit[p] = 1 if lam < 0 else 0
-                    for d in range(2):
-                        value = base + (abs(lam) if d else 0.0)
-                        if fixed and value > 4095:
-                            value = 4095.0
-                        cand_metric[count + d] = value
-                cand_index[count] = 2 * p
-                cand_index[count + 1] = 2 * p + 1
-                count += 2
-            for x in range(1, count):
-                key_metric = cand_metric[x]
-                key_index = cand_index[x]
-                y = x - 1
-                while y >= 0 and (cand_metric[y] > key_metric
-                                  or (cand_metric[y] == key_metric and cand_index[y] > key_index)):
-                    cand_metric[y + 1] = cand_metric[y]
-                    cand_index[y + 1] = cand_index[y]
-                    y -= 1
-                cand_metric[y + 1] = key_metric
-                cand_index[y + 1] = key_index
-            keep = min(L, count)
-            has[:, :] = False
-            for r in range(keep):
-                p = cand_index[r] >> 1
-                d = cand_index[r] & 1
-                has[p, d] = True
-                kept_metric[p, d] = cand_metric[r]
-
-            # Assign survivors to slots
-            for s in range(L):
-                parents[s] = s
-                chosen[s] = 0
-                new_live[s] = False
-                new_metric[s] = 0.0
-            free_count = 0
-            for s in range(L):
-                if not (has[s, 0] or has[s, 1]):
-                    free_slots[free_count] = s
-                    free_count += 1
-            next_free = 0
-            for p in range(L):
-                if has[p, 0]:
-                    chosen[p] = 0
-                    new_metric[p] = kept_metric[p, 0]
-                    new_live[p] = True
-                    if has[p, 1]:
-                        q = free_slots[next_free]
-                        next_free += 1
-                        parents[q] = p
-                        chosen[q] = 1
-                        new_metric[q] = kept_metric[p, 1]
-                        new_live[q] = True
-                elif has[p, 1]:
-                    chosen[p] = 1
-                    new_metric[p] = kept_metric[p, 1]
-                    new_live[p] = True
+                    first_metric[p] = base
+                    value = base + abs(lam)
+                    if fixed and value > 4095:
+                        value = 4095.0
+                    second_metric[p] = value
+            select_survivors(L, live, first_metric, second_metric, cand_metric, cand_index, has, kept_metric,
+                             free_slots, parents, chosen, new_live, new_metric)
 
             # Copy the parent's pointers and registers into cloned slots
             for s in range(L):
@@ -315,7 +452,7 @@ def scl_kernel(chan, kinds, step_first, step_level, step_kind, crc_poly, crc_len
             if not live[p]:
                 continue
             for j in range(1 << bottom):
-                temp[j] = bits[p]
+                temp[j] = beta[p, j] if kind == NODE_RATE1 or kind == NODE_SPC else bits[p]
             size = 1 << bottom
             index = i >> bottom
             t = bottom

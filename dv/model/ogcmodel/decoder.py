@@ -11,7 +11,13 @@ LEAF_INFO = 1
 LEAF_PC = 2
 NODE_RATE0 = 3
 NODE_REP = 4
-KIND_NAMES = {LEAF_FROZEN: "frozen", LEAF_INFO: "info", LEAF_PC: "pc", NODE_RATE0: "rate0", NODE_REP: "rep"}
+NODE_RATE1 = 5
+NODE_SPC = 6
+KIND_NAMES = {LEAF_FROZEN: "frozen", LEAF_INFO: "info", LEAF_PC: "pc", NODE_RATE0: "rate0", NODE_REP: "rep",
+              NODE_RATE1: "rate1", NODE_SPC: "spc"}
+COMMIT_NAMES = {NODE_RATE1: "rate1_commit", NODE_SPC: "spc_commit"}
+RATE1_LEVELS = (1, 4)
+SPC_LEVELS = (2, 4)
 
 LLR_MAX = 127
 PM_MAX = 4095
@@ -27,19 +33,32 @@ M, ``crc_ok`` the CRC pass flag of every slot and ``trace`` the per-step
 records (None unless asked for).
 """
 
-StepRecord = namedtuple("StepRecord", "leaf kind llr metrics norm live parents bits level first p0 p1",
-                        defaults=(0, None, None, None))
-StepRecord.__doc__ = """State after one leaf or simplified node.
+StepRecord = namedtuple("StepRecord",
+                        "leaf kind llr metrics norm live parents bits level first p0 p1 split position entry "
+                        "codeword u",
+                        defaults=(0, None, None, None, None, None, None, None, None))
+StepRecord.__doc__ = """State after one leaf, simplified node, split or commit.
 
 ``leaf`` is the leaf index, or the last leaf of a node, and ``first`` and
 ``level`` the first leaf and level of the step (a leaf is its own first
-leaf, at level 0). ``kind`` is one of ``KIND_NAMES``. ``llr`` holds the leaf
-LLR of every slot (meaningful for the live slots before the leaf, None for a
-node), and ``p0``, ``p1`` the penalties of every slot at a node (0 for a dead
-slot, None at a leaf). ``metrics`` and ``live`` are the state after the step
-and ``norm`` the value of M after it. ``parents`` and ``bits`` give, at an
-information leaf or a repetition node, the parent slot and the bit of every
-live slot after the step (-1 for a dead slot), and are None at other steps.
+leaf, at level 0). ``kind`` is one of ``KIND_NAMES`` or ``COMMIT_NAMES``.
+``llr`` holds the leaf LLR of every slot (meaningful for the live slots
+before the leaf, None for a node), and ``p0``, ``p1`` the penalties of every
+slot at a node (0 for a dead slot, None at a leaf). ``metrics`` and ``live``
+are the state after the step and ``norm`` the value of M after it.
+``parents`` and ``bits`` give, at an information leaf or a repetition node,
+the parent slot and the bit of every live slot after the step (-1 for a dead
+slot), and are None at other steps.
+
+A rate-1 or SPC node gives one record of kind ``rate1`` or ``spc`` per split
+(``split`` = 0 to S - 1), with ``position`` the split position of every slot
+before the split (-1 for a dead slot), ``p0`` the keep and ``p1`` the flip
+penalty, and ``bits`` the flip bit of every slot after the split. A node
+without splits (L = 1) gives one such record with ``split`` = 0, ``parents``
+and ``bits`` None, ``p0`` the penalty of the step and ``p1`` None. Its commit
+gives one record of kind ``rate1_commit`` or ``spc_commit`` with the metrics
+unchanged, ``entry`` the entry slot of every slot (-1 for a dead slot),
+``codeword`` the node register beta and ``u`` the node's bits, Nv a slot.
 """
 
 NodeInfo = namedtuple("NodeInfo", "kind level first")
@@ -64,8 +83,9 @@ class NodeClassifier:
         self.parity = np.concatenate([[0], np.cumsum(kinds == LEAF_PC)])
 
     def kind(self, level, first):
-        """Return NODE_RATE0, NODE_REP or None for the node at (level, first)."""
-        last = first + (1 << level)
+        """Return the node kind (NODE_RATE0 to NODE_SPC) or None for the node at (level, first)."""
+        size = 1 << level
+        last = first + size
         if self.parity[last] != self.parity[first]:
             return None
         info = self.info[last] - self.info[first]
@@ -73,11 +93,19 @@ class NodeClassifier:
             return NODE_RATE0
         if info == 1 and self.kinds[last - 1] == LEAF_INFO:
             return NODE_REP
+        if info == size and RATE1_LEVELS[0] <= level <= RATE1_LEVELS[1]:
+            return NODE_RATE1
+        if (info == size - 1 and self.kinds[first] == LEAF_FROZEN
+                and SPC_LEVELS[0] <= level <= SPC_LEVELS[1]):
+            return NODE_SPC
         return None
 
 
 def simplified_nodes(N, mask, pc_pos):
-    """Return the simplified nodes of a code in walk order, as NodeInfo (kind name, level, first leaf)."""
+    """Return the simplified nodes of a code in walk order, as NodeInfo (kind name, level, first leaf).
+
+    The kind name is ``rate0``, ``rep``, ``rate1`` or ``spc``.
+    """
     n = N.bit_length() - 1
     classifier = NodeClassifier(leaf_kinds(N, mask, pc_pos))
     nodes = []
@@ -162,6 +190,8 @@ class _ListDecoder:
             return self.leaf(first)
         if self.classifier is not None and level < self.n:
             kind = self.classifier.kind(level, first)
+            if kind in (NODE_RATE1, NODE_SPC):
+                return self.split_node(level, first, kind)
             if kind is not None:
                 return self.node(level, first, kind)
         half = 1 << (level - 1)
@@ -260,11 +290,122 @@ class _ListDecoder:
             ))
         return np.repeat(bits.reshape(L, 1), 1 << level, axis=1)
 
-    def decide(self, metric0, metric1, hard):
+    def split_node(self, level, first, kind):
+        L = self.L
+        size = 1 << level
+        last = first + size - 1
+        rows = np.arange(L)
+        spc = kind == NODE_SPC
+
+        # Rank the positions of every entry slot, the lower position first on a tie
+        alpha = np.array(self.alpha[level], dtype=np.int64)
+        magnitude = np.abs(alpha)
+        rank = np.argsort(magnitude, axis=1, kind="stable")
+        lowest = rank[:, 0]
+
+        # Load the node registers at entry
+        entry = rows.copy()
+        beta = (alpha < 0).astype(np.int64)
+        parity = beta.sum(axis=1) & 1 if spc else np.zeros(L, dtype=np.int64)
+        tau = parity.copy()
+        beta[rows, lowest] ^= parity
+        splits = min(L, size) - 1 if spc else min(L - 1, size)
+
+        # Take one metric step without candidates when the node has no split
+        if splits == 0:
+            live = self.live
+            penalty = np.where(live, parity * magnitude[rows, lowest], 0)
+            norm_next = int(self.metric[live].min()) - self.norm
+            self.metric = np.where(live, np.minimum(self.metric - self.norm + penalty, PM_MAX), 0)
+            self.norm = norm_next
+            if self.trace is not None:
+                position = np.where(live, lowest if spc else -1, -1)
+                self.trace.append(StepRecord(
+                    last, KIND_NAMES[kind], None, self.metric.copy(), self.norm, self.live.copy(),
+                    None, None, level, first, penalty, None, 0, position))
+
+        for split in range(splits):
+            live = self.live
+            source = entry
+            position = rank[source, split + 1] if spc else rank[source, split]
+            flip = magnitude[source, position]
+            keep = np.zeros(L, dtype=np.int64)
+            if spc:
+                fix = magnitude[source, lowest[source]]
+                flip = flip + np.where(tau == 0, fix, -fix)
+                if split == 0:
+                    keep = parity[source] * fix
+                    flip = flip + keep
+            keep = np.where(live, keep, 0)
+            flip = np.where(live, flip, 0)
+
+            # Decide as at a repetition node with P0 the keep and P1 the flip
+            norm_next = int(self.metric[live].min()) - self.norm
+            base = self.metric - self.norm
+            metric0 = np.minimum(base + keep, PM_MAX)
+            metric1 = np.minimum(base + flip, PM_MAX)
+            flips, parents = self.decide(metric0, metric1, np.zeros(L, dtype=np.int64), commit=False)
+            self.norm = norm_next
+
+            # Copy the node registers into new slots and apply the flips
+            entry = entry[parents]
+            beta = beta[parents]
+            tau = tau[parents]
+            moved = position[parents]
+            flipped = np.flatnonzero(flips)
+            beta[flipped, moved[flipped]] ^= 1
+            if spc:
+                beta[flipped, lowest[entry[flipped]]] ^= 1
+                tau[flipped] ^= 1
+
+            if self.trace is not None:
+                self.trace.append(StepRecord(
+                    last, KIND_NAMES[kind], None, self.metric.copy(), self.norm, self.live.copy(),
+                    np.where(self.live, parents, -1), np.where(self.live, flips, -1), level, first,
+                    keep, flip, split, np.where(live, position, -1)))
+
+        return self.commit_node(level, first, kind, entry, beta)
+
+    def commit_node(self, level, first, kind, entry, beta):
+        L = self.L
+        size = 1 << level
+        live = self.live
+
+        # Take u = beta G, which is the same transform as x = u G
+        u = beta.copy()
+        half = 1
+        while half < size:
+            for start in range(0, size, 2 * half):
+                u[:, start:start + half] ^= u[:, start + half:start + 2 * half]
+            half *= 2
+        if kind == NODE_SPC and np.any(u[live, 0] != 0):
+            raise AssertionError("SPC node committed with odd parity")
+
+        # Shift the information bits into the CRC, parity check and survivor memory
+        first_info = 1 if kind == NODE_SPC else 0
+        for j in range(size):
+            self.rotate_parity(1)
+            if j < first_info:
+                continue
+            bits = u[:, j] * live
+            self.shift_crc(bits)
+            self.parity = self.parity ^ bits
+            parents = np.where(live, entry, np.arange(L)) if j == first_info else np.arange(L)
+            self.rows.append((parents, bits.copy(), live.copy()))
+
+        if self.trace is not None:
+            self.trace.append(StepRecord(
+                first + size - 1, COMMIT_NAMES[kind], None, self.metric.copy(), self.norm, live.copy(),
+                None, None, level, first, entry=np.where(live, entry, -1), codeword=beta.copy(), u=u.copy()))
+        return beta
+
+    def decide(self, metric0, metric1, hard, commit=True):
         """Keep the best candidates of a decision step and move them to slots.
 
         ``metric0`` and ``metric1`` are the metrics of the d = 0 and d = 1
         candidates of every slot and ``hard`` the bit of the d = 0 candidate.
+        Without ``commit`` (a split) the CRC, parity-check registers and
+        survivor memory are left alone.
         """
         L = self.L
 
@@ -304,13 +445,18 @@ class _ListDecoder:
         bits = (hard_of_parent ^ chosen_d) * live
         self.live = live
         self.metric = new_metric
+        if not commit:
+            return bits, parents
 
         # Shift the bits into the CRC and parity-check registers
-        feedback = bits ^ ((self.crc >> self.crc_top) & 1)
-        self.crc = ((self.crc << 1) & self.crc_full) ^ np.where(feedback != 0, self.poly, 0)
+        self.shift_crc(bits)
         self.parity = self.parity ^ bits
         self.rows.append((parents.copy(), bits.copy(), live.copy()))
         return bits, parents
+
+    def shift_crc(self, bits):
+        feedback = bits ^ ((self.crc >> self.crc_top) & 1)
+        self.crc = ((self.crc << 1) & self.crc_full) ^ np.where(feedback != 0, self.poly, 0)
 
     def run(self):
         self.walk(self.n, 0)
@@ -339,9 +485,9 @@ def decode(chan_llrs, N, K, mask, pc_pos, crc_len, L, trace=False, leaf=False):
     ``chan_llrs`` are the N 6-bit channel LLRs in mother-code order, ``mask``
     has 1 at the K information and CRC leaves, ``pc_pos`` lists the
     parity-check leaves and ``crc_len`` is 6 or 11 (24 is accepted for
-    cross-checks). Rate-0 and repetition nodes are decided in one step
-    unless ``leaf`` is set (the descriptor's ``LEAF``), which walks every
-    leaf. Returns a DecodeResult.
+    cross-checks). Rate-0 and repetition nodes are decided in one step, and
+    rate-1 and SPC nodes in splits and a commit, unless ``leaf`` is set (the
+    descriptor's ``LEAF``), which walks every leaf. Returns a DecodeResult.
     """
     chan = np.asarray(chan_llrs, dtype=np.int64)
     if chan.size != N:

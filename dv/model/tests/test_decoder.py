@@ -53,6 +53,8 @@ def _first_bit(record, before, norm_before):
     """Return the bit of the d = 0 candidate of every slot at a decision step."""
     if record.kind == "info":
         return (record.llr < 0).astype(int)
+    if record.kind in ("rate1", "spc"):
+        return np.zeros(len(record.live), dtype=int)
     base = before - norm_before
     metric0 = np.minimum(base + record.p0, PM_MAX)
     metric1 = np.minimum(base + record.p1, PM_MAX)
@@ -74,9 +76,14 @@ def test_properties(A, E, L, snr, leaf):
         # Metrics stay in 0 to 4095 and the lag register follows the live minimum
         assert record.metrics[record.live].min() >= 0
         assert record.metrics.max() <= PM_MAX
+        if record.kind.endswith("_commit"):
+            # A commit changes no metric, live slot or M
+            assert np.array_equal(record.metrics, previous.metrics) and record.norm == previous.norm
+            assert np.array_equal(record.live, previous.live)
+            continue
         if previous is not None:
             assert record.norm == previous.metrics[previous.live].min() - norm
-        if record.kind in ("info", "rep"):
+        if record.kind in ("info", "rep") or (record.kind in ("rate1", "spc") and record.parents is not None):
             # Exactly min(L, 2^steps) paths live after every decision step
             steps += 1
             assert record.live.sum() == min(L, 2 ** steps)
@@ -94,9 +101,9 @@ def test_properties(A, E, L, snr, leaf):
         norm = record.norm
         metrics = record.metrics
         previous = record
-    assert steps == code.K
     assert len(result.bits) == code.K
     if leaf:
+        assert steps == code.K
         assert [record.leaf for record in result.trace] == list(range(code.N))
     else:
         assert any(record.kind in ("rate0", "rep") for record in result.trace)
@@ -108,8 +115,8 @@ def test_all_candidates_equal(leaf):
     N = 32
     code = construct(20, 32, 0, True)
     result = decode(np.zeros(N, dtype=int), N, 20, code.mask, code.pc_pos, 11, 4, trace=True, leaf=leaf)
-    steps = [record for record in result.trace if record.kind in ("info", "rep")]
-    assert len(steps) == 20
+    steps = [record for record in result.trace if record.parents is not None]
+    assert len(steps) == 20 if leaf else len(steps) >= 2
     assert steps[0].parents.tolist() == [0, 0, -1, -1] and steps[0].bits.tolist() == [0, 1, -1, -1]
     assert steps[1].parents.tolist() == [0, 1, 0, 1] and steps[1].bits.tolist() == [0, 0, 1, 1]
     for record in steps[2:]:

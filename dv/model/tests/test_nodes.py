@@ -30,6 +30,10 @@ def brute_force_nodes(N, mask, pc_pos):
             return "rate0"
         if info == [first + (1 << level) - 1]:
             return "rep"
+        if info == list(leaves) and 1 <= level <= 4:
+            return "rate1"
+        if info == list(leaves)[1:] and 2 <= level <= 4:
+            return "spc"
         return None
 
     nodes = []
@@ -69,12 +73,14 @@ def test_classification_matches_decode_steps():
     for params, code in random_codes(30):
         chan = rng.integers(-31, 32, code.N)
         result = decode(chan, code.N, params.K, code.mask, code.pc_pos, params.crc_len, 2, trace=True)
-        nodes = [(r.kind, r.level, r.first) for r in result.trace if r.kind in ("rate0", "rep")]
+        nodes = [(r.kind.replace("_commit", ""), r.level, r.first) for r in result.trace
+                 if r.kind in ("rate0", "rep", "rate1_commit", "spc_commit")]
         assert nodes == [tuple(node) for node in simplified_nodes(code.N, code.mask, code.pc_pos)]
         covered = []
         for record in result.trace:
             assert record.leaf == record.first + (1 << record.level) - 1
-            covered.extend(range(record.first, record.leaf + 1))
+            if record.kind not in ("rate1", "spc"):
+                covered.extend(range(record.first, record.leaf + 1))
         assert covered == list(range(code.N))
 
 
@@ -148,7 +154,7 @@ def hand_code(head):
 def test_hand_repetition_then_rate0():
     chan, mask = hand_code([-5, 3, -2, 7, 0, 1, -1, 4])
     nodes = simplified_nodes(32, mask, [])
-    assert [tuple(node) for node in nodes] == [("rep", 3, 0), ("rate0", 3, 8)]
+    assert [tuple(node) for node in nodes] == [("rep", 3, 0), ("rate0", 3, 8), ("rate1", 4, 16)]
 
     # Node LLRs 5 -3 2 -7 0 -1 1 -4: P0 = 15, P1 = 8, so bit 1 is the better one
     result = decode(chan, 32, 17, mask, [], 6, 1, trace=True)
