@@ -30,6 +30,16 @@ Simplified-node decoding decodes rate-0 and repetition nodes. Rate-1 and
 single-parity-check nodes are specified (decoder specification, section
 "Simplified nodes") but not yet built, so their leaves are decoded one by one.
 
+The reference model decodes rate-1 and SPC nodes, so ``test-dec-split-l8``
+and ``test-dec-split-l4`` fail on this decoder and are listed in
+``dv/known_failures.txt``. Every one of their cases holds a rate-1 or SPC
+node (the random UCI codes included), and each fails on its step counts
+because the decoder walks those leaves one by one. The first case of
+``test-dec-split-l8`` (A = 14, E = 32, L = 1) shows it: the model's step 7 is
+a rate-1 split of the node ending at leaf 15, and the decoder gives an
+information leaf there. ``test-dec-nodes-l8`` and ``test-dec-nodes-l4``
+hold only codes without rate-1 or SPC nodes and pass.
+
 Soak runs
 ---------
 
@@ -79,6 +89,20 @@ Weaknesses
        assertion ``a_node_rate0_metric``, rest on the testbench's own copy of
        the pending normalization M, which is updated at every
        ``leaf_valid`` and ``nd_valid``.
+   * - Rate-1 and SPC checks in the decoder core test
+     - The testbench reads ``nd_kind``, ``sp_valid``, ``sp_zero``,
+       ``sp_keep``, ``sp_flip``, ``nc_valid``, ``nc_code`` and
+       ``nc_entry`` only when ``rtl/dec/dec.f`` lists ``ogc_dec_split``.
+       That part has been elaborated against a stub of the decoder with
+       those signals but never run against a decoder that drives them. The
+       split positions and tau are not read. A wrong position or toggle shows
+       only through the penalties, metrics, codewords and decoded bits.
+   * - Independence of the rate-1 and SPC model
+     - The recursive model and the fast kernel of the accuracy run decode
+       rate-1 and SPC nodes in two separate implementations that agree on 200
+       random codes, but both were written from one reading of the
+       specification. The hand-worked model tests are the check against
+       that reading.
    * - Verilator runs of the tests
      - The testbenches compile and run under Verilator for ``make coverage``,
        but ``make test`` runs them in one simulator only.

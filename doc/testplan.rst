@@ -1403,11 +1403,17 @@ interfaces (section "Code construction") for the words below N / 32 and
 holds the others at 0.
 
 The testbench compares the metrics and live slots after every frozen or
-parity-check leaf (the cycle after ``leaf_valid``), every information leaf
-and repetition node (the cycle after ``info_done``) and every rate-0 node (the
-cycle after ``nd_valid``). At ``nd_valid`` it also compares ``nd_rep``,
-``nd_level``, ``nd_index``, ``nd_p0`` and ``nd_p1`` of the live slots with
-the model's next step. It counts the steps of each kind in every case and
+parity-check leaf (the cycle after ``leaf_valid``), every information leaf,
+repetition node and split (the cycle after ``info_done``) and every rate-0
+node (the cycle after ``nd_valid``). At ``nd_valid`` it also compares the
+node kind, ``nd_level`` and ``nd_index`` with the model's next step, and
+``nd_p0`` and ``nd_p1`` of the live slots for rate-0 and repetition nodes.
+At ``sp_valid`` it compares ``sp_keep`` and ``sp_flip`` of the live slots
+with the split's keep and flip penalties, and at ``sp_zero`` the keep
+penalty of a node without splits. At ``nc_valid`` it compares ``nc_code``
+(the lanes below 2^t) and ``nc_entry`` of the live slots, ``nd_level`` and
+``nd_index`` with the model's commit record, and the metrics in the cycle
+after. It counts the steps of each kind in every case and
 fails a case whose counts differ from the model's, naming a node kind that
 never came. Decoded bits, verdict and the case's step count are compared at
 the end. Of the two abort cases, the one in the traceback aborts 1,800
@@ -1429,11 +1435,22 @@ without it, and the testbench fails an abort that finds the decoder idle.
        partial-sum level 5 to 8, a saturated metric, an information leaf with
        all 2L candidates equal and a full split.
    * - ``test-dec-nodes-l8``, ``test-dec-nodes-l4``
-     - The same cases without ``LEAF``, and the node cases of seed
-       ``dec_node_cases`` (below)
+     - The node cases of seed ``dec_node_cases`` (below), on codes without
+       rate-1 or SPC nodes
+   * - ``test-dec-split-l8``, ``test-dec-split-l4``
+     - The cases of ``test-dec-l8`` and ``test-dec-l4`` without ``LEAF``,
+       and the rate-1 and SPC cases of seed ``dec_split_cases`` (below)
+
+The rate-1 and SPC signals (``nd_kind``, ``sp_valid``, ``sp_zero``,
+``sp_keep``, ``sp_flip``, ``nc_valid``, ``nc_code`` and ``nc_entry``) are
+read when ``rtl/dec/dec.f`` lists ``ogc_dec_split``, or when you set
+``DEC_SPLIT_SIGNALS=1``. Otherwise the testbench reads ``nd_rep`` and sees no
+split or commit, so every case with a rate-1 or SPC node fails on the count
+of its steps.
 
 The node cases are these, at every L that the build allows unless a list
-size is named:
+size is named. Every leaf that the node list of a level code leaves out
+forms an (information, frozen) pair, which no node rule takes.
 
 .. list-table::
    :header-rows: 1
@@ -1444,23 +1461,60 @@ size is named:
        built from a node list
      - Rate-0 and repetition nodes at every level 1 to 9, every node at
        level 5 to 9 a left child whose partial sums the next g reads
-   * - A = 16, E = 100 (N = 128, parity-check leaves 61, 91 and 116) at
-       every L, and A = 12, 14, 17 and 19 at the largest L
-     - Nodes that hold a parity-check leaf are walked leaf by leaf
-   * - A = 40, E = 120 at -12 dB, drawn until a repetition node has
-       P0 = P1 > 0
-     - The tie rule b0 = 0
+   * - Codes of N = 32 to 1,024 whose leaf pairs are (frozen, frozen),
+       (frozen, information) or (information, frozen)
+     - Both kinds on noisy channels at every code length
+   * - One such code of N = 128 at -12 dB, drawn until a repetition node
+       has P0 = P1 > 0, and one of N = 256 with zero channel LLRs
+     - The tie rule b0 = 0, and all 2L candidates equal
    * - A level-9 repetition node with P0 = 6,200 and P1 = 5,270 (L = 2 and
        the largest L)
      - m0 and m1 both saturated at 4,095, so bit 0 wins
    * - A level-9 repetition node and a level-9 rate-0 node with P0 =
        15,872
      - Penalties above 4,095 at full width
-   * - A = 89 and A = 30 at N = 1,024 and low SNR
-     - Rate-0 penalties driving metrics into saturation
+   * - Three such codes of N = 1,024 at -9 dB
+     - Rate-0 penalties driving metrics up
 
-The generator fails unless the model's node cases hold both kinds at every
-level 1 to 9 and every L, both kinds as left children at levels 5 to 9, a
+The rate-1 and SPC cases are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Aim
+   * - Three codes (N = 64, 128 and 256) built from node lists, each at
+       every L and two SNRs
+     - Rate-1 nodes at levels 1 to 4 and SPC nodes at levels 2 to 4, each
+       as a left and a right child, beside rate-0 and repetition nodes
+   * - The SPC node -127 -127 -127 +127 (N = 32, K = 3) at L = 1 and 2
+     - Odd parity with every magnitude tied, so the flip of split 0 costs
+       no more than the keep, and the keep stays the d = 0 candidate
+   * - Nodes on the last leaves of N = 32 after frozen leaves with LLR 0,
+       at every L: rate-1 5 -3 3 -5, SPC 2 4 -6 -8, a rate-1 node of 16
+       leaves and an SPC node of 16 zero LLRs
+     - Ranking on equal magnitude, a flip after tau is set, one live path
+       entering a node at L = 8, and keys tied at every split
+   * - A rate-0 node of 256 leaves with penalty 7,936 before rate-1 nodes
+       (N = 512, largest L)
+     - A split with m0 = m1 = 4,095
+   * - A = 16, E = 100 (N = 128, parity-check leaves 61, 91 and 116) at
+       every L, and A = 12, 14, 17 and 19 at the largest L
+     - Nodes that hold a parity-check leaf are walked leaf by leaf
+   * - A = 40, 200 and 501 at -1 dB and the largest L
+     - Splits of a full list whose survivors land in cloned slots
+
+For the rate-1 and SPC cases the generator fails unless they hold both kinds
+at every level they take and every L, each as a left and as a right child,
+an SPC split whose keep equals its flip, and a split of a full list at the
+build's ``MAX_L`` whose survivors move into other slots. The testbench
+requires that split from the RTL (``info_done`` of a split with every slot
+live and a survivor whose parent is another slot). The decoded bits of the
+chosen path, traced back through the entry slots, are compared with the
+model in every case.
+
+For the rate-0 and repetition cases the generator fails unless they hold
+both kinds at every level 1 to 9 and every L, both kinds as left children at levels 5 to 9, a
 repetition tie, both metrics saturated at a repetition node, a penalty above
 4,095 on each kind, a repetition node with all 2L candidates equal (the zero
 LLR cases) and a rate-0 node that saturates a metric. It writes the node

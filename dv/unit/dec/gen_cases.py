@@ -81,15 +81,20 @@ def run_model(case, leaf):
 def node_code(n, nodes):
     """Return a code of N = 2^n whose walk meets exactly the given nodes.
 
-    ``nodes`` lists (kind, level, first leaf). Every leaf outside them is an
-    information leaf, and the walk's node list is checked against the request.
+    ``nodes`` lists (kind, level, first leaf). Every other leaf pair is
+    (information, frozen), which no node rule takes, so the walk visits those
+    leaves one by one. The walk's node list is checked against the request.
     """
     size = 1 << n
-    mask = np.ones(size, dtype=np.uint8)
+    mask = np.zeros(size, dtype=np.uint8)
+    mask[0::2] = 1
     for kind, level, first in nodes:
-        mask[first:first + (1 << level)] = 0
+        last = first + (1 << level)
+        mask[first:last] = 1 if kind in ("rate1", "spc") else 0
         if kind == "rep":
-            mask[first + (1 << level) - 1] = 1
+            mask[last - 1] = 1
+        if kind == "spc":
+            mask[first] = 0
     walked = [tuple(node) for node in decoder.simplified_nodes(size, mask, [])]
     assert walked == sorted(nodes, key=lambda node: node[2]), walked
     return SimpleNamespace(N=size, n=n, mask=mask, pc_pos=[])
@@ -106,18 +111,24 @@ def noisy_case(rng, code, log2l, snr_db, crc_len=6):
     return dict(a=k - crc_len, e=code.N, code=code, chan=chan, log2l=log2l, crc_len=crc_len, k=k)
 
 
-STEP_KINDS = {"frozen": 0, "info": 1, "pc": 2, "rate0": 3, "rep": 4}
+STEP_KINDS = {"frozen": 0, "info": 1, "pc": 2, "rate0": 3, "rep": 4, "rate1": 5, "spc": 6, "commit": 7}
+COMMITS = ("rate1_commit", "spc_commit")
+
+
+def step_kind(record):
+    return "commit" if record.kind in COMMITS else record.kind
 
 
 def write_case(out, number, case, result, extra, leaf):
     name = os.path.join(out, "case_%d" % number)
     code = case["code"]
     pc = formats.pc_field(code.pc_pos)
-    counts = [sum(record.kind == kind for record in result.trace) for kind in STEP_KINDS]
+    counts = [sum(step_kind(record) == kind for record in result.trace) for kind in STEP_KINDS]
     cfg = [code.n, case["log2l"], case["k"], int(case["crc_len"] == 11), len(code.pc_pos),
            pc & 1023, (pc >> 10) & 1023, (pc >> 20) & 1023, int(result.crc_pass), 1,
-           extra.get("max_cycles", 0), extra.get("abort_at", 0), int(leaf), len(result.trace)] + counts
+           extra.get("max_cycles", 0), extra.get("abort_at", 0), int(leaf), len(result.trace)] + counts[:5]
     cfg.append(0 if leaf else extra.get("abort_after_verdict", 0))
+    cfg += counts[5:]
     with open(name + ".cfg", "w") as f:
         f.write("".join("%x\n" % v for v in cfg))
     rows = formats.chan_rows(case["chan"])
@@ -141,14 +152,25 @@ def write_case(out, number, case, result, extra, leaf):
     # Kind, level and last leaf of every step, and the penalties of every node
     with open(name + ".step", "w") as f:
         for record in result.trace:
-            f.write("%05x\n" % (STEP_KINDS[record.kind] << 14 | record.level << 10 | record.leaf))
+            f.write("%05x\n" % (STEP_KINDS[step_kind(record)] << 14 | record.level << 10 | record.leaf))
     with open(name + ".pen", "w") as f:
         for record in result.trace:
             word = 0
             if record.p0 is not None:
                 for slot in range(len(record.p0)):
-                    word |= int(record.p0[slot]) << (16 * slot) | int(record.p1[slot]) << (16 * (8 + slot))
+                    flip = 0 if record.p1 is None else int(record.p1[slot])
+                    word |= int(record.p0[slot]) << (16 * slot) | flip << (16 * (8 + slot))
             f.write("%064x\n" % word)
+
+    # Codeword beta and entry slot of every slot at a commit, zero at other steps
+    with open(name + ".code", "w") as f:
+        for record in result.trace:
+            word = 0
+            if record.kind in COMMITS:
+                for slot in range(len(record.live)):
+                    beta = sum(int(bit) << j for j, bit in enumerate(record.codeword[slot]))
+                    word |= beta << (16 * slot) | max(int(record.entry[slot]), 0) << (128 + 3 * slot)
+            f.write("%038x\n" % word)
 
 
 def find_case(rng, want, tries, leaf=True, **kwargs):
@@ -246,17 +268,32 @@ LEVEL_CODES = [
 
 
 def wide_case(log2l, head, last_info):
-    """Give the node of leaves 0 to 511 the LLRs ``head`` (right half +31) before 512 information leaves."""
+    """Give the node of leaves 0 to 511 the LLRs ``head`` (right half +31) before 512 leaves walked one by one."""
     mask = np.zeros(1024, dtype=np.uint8)
     mask[511] = last_info
-    mask[512:] = 1
+    mask[512::2] = 1
     chan = np.concatenate([head, np.full(512, 31)]).astype(np.int64)
     code = SimpleNamespace(N=1024, n=10, mask=mask, pc_pos=[])
     k = int(mask.sum())
     return dict(a=k - 11, e=1024, code=code, chan=chan, log2l=log2l, crc_len=11, k=k)
 
 
+def sparse_code(rng, n):
+    """Return a code whose leaf pairs are (frozen, frozen), (frozen, info) or (info, frozen).
+
+    Such a code has rate-0 and repetition nodes and no rate-1 or SPC node.
+    """
+    while True:
+        pairs = rng.choice(3, 1 << (n - 1), p=[0.45, 0.35, 0.2])
+        mask = np.zeros(1 << n, dtype=np.uint8)
+        mask[1::2] = pairs == 1
+        mask[0::2] = pairs == 2
+        if mask.sum() >= 8:
+            return SimpleNamespace(N=1 << n, n=n, mask=mask, pc_pos=[])
+
+
 def node_suite(rng, max_l):
+    """Rate-0 and repetition nodes on codes without rate-1 or SPC nodes."""
     lists = [0, 1, 2, 3] if max_l == 8 else [0, 1, 2]
     top = lists[-1]
     cases = []
@@ -267,15 +304,24 @@ def node_suite(rng, max_l):
         for log2l in lists:
             cases.append((noisy_case(rng, code, log2l, 1.0 + rng.uniform(0, 2)), {}))
 
-    # Parity-check codes: nodes that hold a parity-check leaf are walked
-    for a, e in ((16, 100), (12, 30), (19, 250), (14, 60), (17, 140)):
-        for log2l in (lists if (a, e) == (16, 100) else [top]):
-            cases.append((make_case(rng, a, e, log2l, 1.0 + rng.uniform(0, 2)), {}))
+    # Codes of every length with both kinds, at every list size
+    for n in range(5, 11):
+        for log2l in lists:
+            cases.append((noisy_case(rng, sparse_code(rng, n), log2l, rng.uniform(-1, 3)), {}))
 
     # Repetition nodes with P0 = P1 > 0 on small LLRs
-    case, _ = find_case(rng, lambda r: tie_steps(r, positive=True) > 0, 400, leaf=False, a=40, e=120,
-                        log2l=top, snr_db=-12.0)
-    cases.append((case, {}))
+    for _ in range(400):
+        case = noisy_case(rng, sparse_code(rng, 7), top, -12.0)
+        if tie_steps(run_model(case, False), positive=True) > 0:
+            cases.append((case, {}))
+            break
+    else:
+        raise RuntimeError("no repetition node with P0 = P1 > 0 found")
+
+    # Zero channel LLRs: every repetition node after the list fills has all 2L candidates equal
+    code = sparse_code(rng, 8)
+    cases.append((dict(a=int(code.mask.sum()) - 6, e=code.N, code=code, chan=np.zeros(code.N, dtype=np.int64),
+                       log2l=top, crc_len=6, k=int(code.mask.sum())), {}))
 
     # Level-9 node with P0 = 6200 and P1 = 5270: both metrics saturate and tie
     head = np.zeros(512, dtype=np.int64)
@@ -288,10 +334,81 @@ def node_suite(rng, max_l):
     cases.append((wide_case(1, np.full(512, -31), 1), {}))
     cases.append((wide_case(top, np.full(512, -31), 0), {}))
 
-    # Low-rate codes at low SNR: rate-0 penalties drive metrics into saturation
+    # Low SNR on long codes: rate-0 penalties drive metrics up
     for log2l in (0, 1, top):
-        cases.append((make_case(rng, 89, 1024, log2l, -9.0), {}))
-    cases.append((make_case(rng, 30, 1024, top, -12.0), {}))
+        cases.append((noisy_case(rng, sparse_code(rng, 10), log2l, -9.0), {}))
+    return cases
+
+
+# Rate-1 and SPC nodes at every level they take, as left and right children
+SPLIT_CODES = [
+    (7, [("rate1", 1, 0), ("spc", 2, 4), ("rate1", 2, 8), ("spc", 3, 16), ("rate1", 3, 32), ("spc", 4, 48),
+         ("rate1", 4, 64), ("rate1", 1, 82), ("spc", 2, 84), ("rate1", 2, 92), ("rate1", 3, 104),
+         ("spc", 3, 120)]),
+    (6, [("spc", 4, 0), ("rate1", 1, 16), ("rate0", 1, 18), ("rate1", 2, 20), ("rep", 2, 24), ("spc", 2, 28),
+         ("rate1", 4, 32), ("rate1", 3, 48), ("spc", 3, 56)]),
+    (8, [("rate0", 6, 0), ("spc", 4, 64), ("rate1", 4, 80), ("rep", 4, 96), ("rate1", 4, 112), ("spc", 4, 128),
+         ("spc", 4, 160), ("rate1", 4, 176), ("rate1", 4, 192), ("spc", 4, 208), ("rate1", 4, 224),
+         ("spc", 4, 240)]),
+]
+
+
+def node_at_end(kind, alpha, log2l):
+    """Place a node with LLRs ``alpha`` (|alpha| <= 31) on the last leaves of 32, after frozen leaves with LLR 0."""
+    size = len(alpha)
+    mask = np.zeros(32, dtype=np.uint8)
+    mask[32 - size:] = 1
+    if kind == "spc":
+        mask[32 - size] = 0
+    chan = np.concatenate([np.zeros(32 - size), alpha]).astype(np.int64)
+    code = SimpleNamespace(N=32, n=5, mask=mask, pc_pos=[])
+    k = int(mask.sum())
+    return dict(a=k - 6, e=32, code=code, chan=chan, log2l=log2l, crc_len=6, k=k)
+
+
+def split_suite(rng, max_l):
+    """Rate-1 and SPC nodes: every level and list size, hand-made splits, parity-check codes."""
+    lists = [0, 1, 2, 3] if max_l == 8 else [0, 1, 2]
+    top = lists[-1]
+    cases = []
+
+    # Every level of both kinds at every list size, on noisy channels
+    for n, nodes in SPLIT_CODES:
+        code = node_code(n, nodes)
+        for log2l in lists:
+            for snr in (1.0 + rng.uniform(0, 2), -2.0 + rng.uniform(0, 2)):
+                cases.append((noisy_case(rng, code, log2l, snr), {}))
+
+    # Node LLRs -127 -127 -127 +127 at L = 2 and 1: odd parity, every magnitude tied
+    mask = np.zeros(32, dtype=np.uint8)
+    mask[29:32] = 1
+    code = SimpleNamespace(N=32, n=5, mask=mask, pc_pos=[])
+    for log2l in (0, 1):
+        cases.append((dict(a=0, e=32, code=code, chan=np.tile([-31, -31, -31, 31], 8), log2l=log2l, crc_len=6,
+                           k=3), {}))
+
+    # Hand-made splits: ties in magnitude, a flip after the toggle, one live path at the largest L
+    for log2l in lists:
+        cases.append((node_at_end("rate1", [5, -3, 3, -5], log2l), {}))
+        cases.append((node_at_end("spc", [2, 4, -6, -8], log2l), {}))
+        cases.append((node_at_end("rate1", [7, -2, 9, 1, 0, 0, -4, 3, 31, -31, 2, -2, 6, 6, -6, 1], log2l), {}))
+        cases.append((node_at_end("spc", [0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0], log2l), {}))
+
+    # A rate-0 node saturates the path before a rate-1 node splits with m0 = m1 = 4,095
+    mask = np.zeros(512, dtype=np.uint8)
+    mask[256:] = 1
+    code = SimpleNamespace(N=512, n=9, mask=mask, pc_pos=[])
+    cases.append((dict(a=245, e=512, code=code, chan=np.concatenate([np.full(256, -31), np.full(256, 31)]),
+                       log2l=top, crc_len=11, k=256), {}))
+
+    # Parity-check codes: nodes that hold a parity-check leaf are walked
+    for a, e in ((16, 100), (12, 30), (19, 250), (14, 60), (17, 140)):
+        for log2l in (lists if (a, e) == (16, 100) else [top]):
+            cases.append((make_case(rng, a, e, log2l, 1.0 + rng.uniform(0, 2)), {}))
+
+    # Low SNR at the largest L, so that full lists split onto cloned slots
+    for a, e in ((40, 120), (200, 512), (501, 1024)):
+        cases.append((make_case(rng, a, e, top, -1.0), {}))
     return cases
 
 
@@ -316,13 +433,17 @@ def before_live(result, record):
     return result.trace[index - 1].live
 
 
+NODE_KINDS = {"rate0": 0, "rep": 1, "rate1_commit": 2, "spc_commit": 3}
+POINTS = 4 * 10 * 4 * 2
+
+
 def node_points(result, log2l):
-    """Return the cover points of the node steps of one decode: (kind, level, L, left child)."""
+    """Return the cover points of the nodes of one decode: (kind, level, L, left child)."""
     points = set()
     for record in result.trace:
-        if record.kind in ("rate0", "rep"):
+        if record.kind in NODE_KINDS:
             left = (record.first >> record.level) & 1 == 0
-            points.add((STEP_KINDS[record.kind] - 3, record.level, log2l, int(left)))
+            points.add((NODE_KINDS[record.kind], record.level, log2l, int(left)))
     return points
 
 
@@ -354,33 +475,54 @@ def special_points(result):
                 seen.add("rep_all_candidates_equal")
         if record.kind == "rate0" and np.any(record.metrics[record.live] == decoder.PM_MAX):
             seen.add("rate0_saturates_metric")
-        norm = record.norm
-        metrics = record.metrics
-        live = record.live
+
+        # A split of a full list whose flip survivors move into other slots
+        if record.kind in ("rate1", "spc") and record.parents is not None:
+            slots = np.flatnonzero(record.live)
+            if live.sum() == len(live) and np.any(record.parents[slots] != slots):
+                seen.add("split_clone_full_L%d" % len(live))
+            if record.kind == "spc" and record.split == 0 and np.any((record.p0 == record.p1) & (record.p0 > 0)):
+                seen.add("spc_keep_equals_flip")
+        if record.kind not in decoder.COMMIT_NAMES.values():
+            norm = record.norm
+            metrics = record.metrics
+            live = record.live
     return seen
 
 
 SPECIALS = ["penalty_above_4095_rate0", "penalty_above_4095_rep", "rep_tie", "rep_both_saturated",
             "rep_all_candidates_equal", "rate0_saturates_metric"]
 
+# Corner cases that the testbench counts from the RTL, in the bit order of require.hex
+TB_COUNTERS = ["rep_tie", "penalty_above_4095_rate0", "penalty_above_4095_rep", "rep_all_candidates_equal",
+               "rate0_saturates_metric", "split_clone_full"]
+
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--max-l", type=int, default=8)
-    parser.add_argument("--mode", choices=["leaf", "nodes"], default="leaf",
-                        help="leaf: every case with LEAF set; nodes: every case and the node cases without it")
+    parser.add_argument("--mode", choices=["leaf", "nodes", "split"], default="leaf",
+                        help="leaf: every core case with LEAF set; nodes: rate-0 and repetition nodes on codes "
+                             "without rate-1 or SPC nodes; split: every core case without LEAF and the rate-1 "
+                             "and SPC cases")
     parser.add_argument("--seed", default="dec_core_cases")
     parser.add_argument("--node-seed", default="dec_node_cases")
+    parser.add_argument("--split-seed", default="dec_split_cases")
     args = parser.parse_args()
-    seed = int.from_bytes(args.seed.encode(), "little") % (2 ** 32)
-    rng = np.random.default_rng(seed)
     os.makedirs(args.out, exist_ok=True)
     leaf = args.mode == "leaf"
-    cases = suite(rng, args.max_l)
-    if not leaf:
-        node_seed = int.from_bytes(args.node_seed.encode(), "little") % (2 ** 32)
-        cases += node_suite(np.random.default_rng(node_seed), args.max_l)
+    lists = [0, 1, 2, 3] if args.max_l == 8 else [0, 1, 2]
+
+    def named_rng(name):
+        return np.random.default_rng(int.from_bytes(name.encode(), "little") % (2 ** 32))
+
+    if args.mode == "nodes":
+        cases = node_suite(named_rng(args.node_seed), args.max_l)
+    else:
+        cases = suite(named_rng(args.seed), args.max_l)
+        if args.mode == "split":
+            cases += split_suite(named_rng(args.split_seed), args.max_l)
 
     # Write each case with the model's results in the chosen mode
     points = set()
@@ -391,24 +533,36 @@ def main():
         points |= node_points(result, case["log2l"])
         if not leaf:
             specials |= special_points(result)
-        kinds = " ".join("%s %d" % (kind, sum(r.kind == kind for r in result.trace)) for kind in STEP_KINDS)
+        kinds = " ".join("%s %d" % (kind, sum(step_kind(r) == kind for r in result.trace)) for kind in STEP_KINDS)
         print("case %d: A %d E %d N %d K %d L %d %s: pass %d, %d slots pass, peak metric %d, %s" % (
             number, case["a"], case["e"], case["code"].N, case["k"], 1 << case["log2l"],
             args.mode, int(result.crc_pass), int(result.crc_ok.sum()), peak_metric(result), kinds), flush=True)
 
     # Require the node cover points of the suite before handing them to the testbench
-    if not leaf:
-        lists = [0, 1, 2, 3] if args.max_l == 8 else [0, 1, 2]
+    required = set()
+    if args.mode == "nodes":
         wanted = {(kind, level, log2l) for kind in (0, 1) for level in range(1, 10) for log2l in lists}
         missing = wanted - {point[:3] for point in points}
         missing |= {(kind, level, "left") for kind in (0, 1) for level in range(5, 10)
                     if not any(p[0] == kind and p[1] == level and p[3] for p in points)}
-        missing |= set(SPECIALS) - specials
+        required = set(SPECIALS)
+    elif args.mode == "split":
+        wanted = {(2, level, log2l) for level in range(1, 5) for log2l in lists}
+        wanted |= {(3, level, log2l) for level in range(2, 5) for log2l in lists}
+        missing = wanted - {point[:3] for point in points}
+        missing |= {(kind, level, side) for kind, level, _ in wanted for side in (0, 1)
+                    if not any(p[0] == kind and p[1] == level and p[3] == side for p in points)}
+        required = {"split_clone_full_L%d" % args.max_l, "spc_keep_equals_flip"}
+    if not leaf:
+        missing |= required - specials
         if missing:
             raise SystemExit("node cases miss cover points: %s" % sorted(missing, key=str))
         print("node cover points: %d, corner cases: %s" % (len(points), " ".join(sorted(specials))))
+    counters = {name for name in TB_COUNTERS if any(seen.startswith(name) for seen in required & specials)}
+    with open(os.path.join(args.out, "require.hex"), "w") as f:
+        f.write("%x\n" % sum(1 << bit for bit, name in enumerate(TB_COUNTERS) if name in counters))
     with open(os.path.join(args.out, "points.hex"), "w") as f:
-        f.write("".join("%x\n" % int(i in {point_index(p) for p in points}) for i in range(160)))
+        f.write("".join("%x\n" % int(i in {point_index(p) for p in points}) for i in range(POINTS)))
     with open(os.path.join(args.out, "count.hex"), "w") as f:
         f.write("%x\n" % len(cases))
 

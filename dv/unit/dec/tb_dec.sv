@@ -71,6 +71,33 @@ module tb_dec;
 
   always #1.5625 clk = !clk;
 
+  // Node kind and the rate-1 and SPC steps, as the decoder shows them
+  localparam NODE_RATE0 = 0;
+  localparam NODE_REP = 1;
+  localparam NODE_RATE1 = 2;
+  localparam NODE_SPC = 3;
+
+`ifdef OGC_TB_SPLIT
+  wire [           1:0] node_kind = dut.nd_kind;
+  wire                  split_valid = dut.sp_valid;
+  wire                  split_zero = dut.sp_zero;
+  wire [PEN_W*MAX_L-1:0] split_keep = dut.sp_keep;
+  wire [PEN_W*MAX_L-1:0] split_flip = dut.sp_flip;
+  wire                  commit_valid = dut.nc_valid;
+  wire [   16*MAX_L-1:0] commit_code = dut.nc_code;
+  wire [    3*MAX_L-1:0] commit_entry = dut.nc_entry;
+`else
+  // A decoder without rate-1 and SPC nodes has only the repetition flag
+  wire [           1:0] node_kind = {1'b0, dut.nd_rep};
+  wire                  split_valid = 1'b0;
+  wire                  split_zero = 1'b0;
+  wire [PEN_W*MAX_L-1:0] split_keep = {PEN_W * MAX_L{1'b0}};
+  wire [PEN_W*MAX_L-1:0] split_flip = {PEN_W * MAX_L{1'b0}};
+  wire                  commit_valid = 1'b0;
+  wire [   16*MAX_L-1:0] commit_code = {16 * MAX_L{1'b0}};
+  wire [    3*MAX_L-1:0] commit_entry = {3 * MAX_L{1'b0}};
+`endif
+
   // Channel buffer and mask RAM of the slot
   reg [`OGC_CHAN_ROW_W-1:0] chan_mem[0:31];
   reg [               31:0] mask_mem[0:31];
@@ -88,7 +115,9 @@ module tb_dec;
   reg     [      31:0] count_mem           [   0:0];
   reg     [      16:0] step_mem            [0:1023];
   reg     [     255:0] pen_mem             [0:1023];
-  reg     [       0:0] points_mem          [ 0:159];
+  reg     [     151:0] code_mem            [0:1023];
+  reg     [       0:0] points_mem          [ 0:319];
+  reg     [      31:0] require_mem         [   0:0];
 
   string               dir;
   integer              errors = 0;
@@ -116,13 +145,25 @@ module tb_dec;
   localparam STEP_PC = 2;
   localparam STEP_RATE0 = 3;
   localparam STEP_REP = 4;
-  localparam STEP_KINDS = 5;
+  localparam STEP_RATE1 = 5;
+  localparam STEP_SPC = 6;
+  localparam STEP_COMMIT = 7;
+  localparam STEP_KINDS = 8;
 
   integer     pending_kind;
-  reg         rep_in_flight = 1'b0;
+  integer     decision_kind = STEP_INFO;
+  integer     split_kind = STEP_RATE1;
+  reg         commit_pending = 1'b0;
+  reg [16*MAX_L-1:0] commit_code_seen;
+  reg [ 3*MAX_L-1:0] commit_entry_seen;
+  reg [        13:0] commit_step_seen;
+  reg [        15:0] beta_mask;
   integer     kind_count        [0:STEP_KINDS-1];
   integer     kind_total        [0:STEP_KINDS-1];
-  reg         point_seen        [0:159];
+  reg         point_seen        [0:319];
+  integer     split_clones = 0;
+  reg         split_moved;
+  integer     expect_count;
   integer     node_first;
   integer     node_left;
   integer     node_point;
@@ -138,7 +179,7 @@ module tb_dec;
 
   initial begin
     for (kind = 0; kind < STEP_KINDS; kind = kind + 1) kind_total[kind] = 0;
-    for (kind = 0; kind < 160; kind = kind + 1) point_seen[kind] = 1'b0;
+    for (kind = 0; kind < 320; kind = kind + 1) point_seen[kind] = 1'b0;
     big_penalty[0] = 0;
     big_penalty[1] = 0;
   end
@@ -177,27 +218,90 @@ module tb_dec;
     if (leaf_pending && !aborting) kind_count[pending_kind] = kind_count[pending_kind] + 1;
     if (leaf_pending) leaf_no = leaf_no + 1;
 
+    // Check a commit: codeword and entry slot of every live slot, metrics unchanged
+    if (commit_pending && leaf_dump != 0) begin
+      if (step_mem[leaf_no] !== {3'd7, commit_step_seen}) begin
+        if (case_errors < 8) begin
+          $display("ERROR: step %0d is a commit at level %0d leaf %0d, expected kind %0d level %0d leaf %0d",
+                   leaf_no, commit_step_seen[13:10], commit_step_seen[9:0], step_mem[leaf_no][16:14],
+                   step_mem[leaf_no][13:10], step_mem[leaf_no][9:0]);
+        end
+        case_errors = case_errors + 1;
+      end
+
+      // Lanes at and above 2^t are not part of a node at level t
+      beta_mask = 16'hffff >> (16 - (1 << step_mem[leaf_no][13:10]));
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        if (dut.live[slot] !== live_mem[leaf_no][slot] ||
+            (live_mem[leaf_no][slot] &&
+             (dut.pm[slot*PM_W+:PM_W] !== pm_mem[leaf_no][slot*PM_W+:PM_W] ||
+              (commit_code_seen[16*slot+:16] & beta_mask) !== code_mem[leaf_no][16*slot+:16] ||
+              commit_entry_seen[3*slot+:3] !== code_mem[leaf_no][128+3*slot+:3]))) begin
+          if (case_errors < 8) begin
+            $display("ERROR: commit step %0d (leaf %0d) slot %0d: live %b pm %0d beta %h entry %0d, expected live %b pm %0d beta %h entry %0d",
+                     leaf_no, step_mem[leaf_no][9:0], slot, dut.live[slot], dut.pm[slot*PM_W+:PM_W],
+                     commit_code_seen[16*slot+:16], commit_entry_seen[3*slot+:3], live_mem[leaf_no][slot],
+                     pm_mem[leaf_no][slot*PM_W+:PM_W], code_mem[leaf_no][16*slot+:16],
+                     code_mem[leaf_no][128+3*slot+:3]);
+          end
+          case_errors = case_errors + 1;
+        end
+      end
+      checks = checks + 1;
+    end
+    if (commit_pending && !aborting) kind_count[STEP_COMMIT] = kind_count[STEP_COMMIT] + 1;
+    if (commit_pending) leaf_no = leaf_no + 1;
+    commit_pending = 1'b0;
+
+    // Check a split or the single step of a node without splits, with its keep and flip penalties
+    if ((split_valid || split_zero) && !aborting && leaf_dump != 0) begin
+      if (step_mem[leaf_no][16:14] != split_kind) begin
+        if (case_errors < 8) begin
+          $display("ERROR: step %0d is a split of kind %0d, expected kind %0d at leaf %0d", leaf_no, split_kind,
+                   step_mem[leaf_no][16:14], step_mem[leaf_no][9:0]);
+        end
+        case_errors = case_errors + 1;
+      end
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        if (dut.live[slot] &&
+            (split_keep[slot*PEN_W+:PEN_W] !== pen_mem[leaf_no][slot*PEN_W+:PEN_W] ||
+             (split_valid && split_flip[slot*PEN_W+:PEN_W] !== pen_mem[leaf_no][128+slot*PEN_W+:PEN_W]))) begin
+          if (case_errors < 8) begin
+            $display("ERROR: step %0d slot %0d: keep %0d flip %0d, expected keep %0d flip %0d", leaf_no, slot,
+                     split_keep[slot*PEN_W+:PEN_W], split_flip[slot*PEN_W+:PEN_W],
+                     pen_mem[leaf_no][slot*PEN_W+:PEN_W], pen_mem[leaf_no][128+slot*PEN_W+:PEN_W]);
+          end
+          case_errors = case_errors + 1;
+        end
+      end
+      checks = checks + 1;
+    end
+
     // Check the node against the next expected step, with its penalties
     if (dut.nd_valid && !aborting) begin
       node_first = dut.nd_index - (1 << dut.nd_level) + 1;
       node_left  = ((node_first >> dut.nd_level) & 1) == 0;
-      node_point = (((dut.nd_rep ? 1 : 0) * 10 + dut.nd_level) * 4 + dut.log2l_reg) * 2 + node_left;
-      if (node_point < 160) point_seen[node_point] = 1'b1;
+      node_point = ((node_kind * 10 + dut.nd_level) * 4 + dut.log2l_reg) * 2 + node_left;
+      if (node_point < 320) point_seen[node_point] = 1'b1;
+      if (node_kind == NODE_RATE1) split_kind = STEP_RATE1;
+      if (node_kind == NODE_SPC) split_kind = STEP_SPC;
       if (dut.leaf_valid) begin
         $display("ERROR: node and leaf in one cycle at leaf %0d", dut.nd_index);
         case_errors = case_errors + 1;
       end
       if (leaf_dump != 0) begin
-        if (step_mem[leaf_no] !== {dut.nd_rep ? 3'd4 : 3'd3, dut.nd_level, dut.nd_index}) begin
+        if (step_mem[leaf_no] !== {3'd3 + {1'b0, node_kind}, dut.nd_level, dut.nd_index}) begin
           if (case_errors < 8) begin
-            $display("ERROR: step %0d: node rep %b level %0d last leaf %0d, expected kind %0d level %0d last leaf %0d",
-                     leaf_no, dut.nd_rep, dut.nd_level, dut.nd_index, step_mem[leaf_no][16:14],
+            $display("ERROR: step %0d: node kind %0d level %0d last leaf %0d, expected kind %0d level %0d last leaf %0d",
+                     leaf_no, node_kind + 3, dut.nd_level, dut.nd_index, step_mem[leaf_no][16:14],
                      step_mem[leaf_no][13:10], step_mem[leaf_no][9:0]);
           end
           case_errors = case_errors + 1;
         end
+
+        // Rate-1 and SPC penalties are checked per split
         for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-          if (dut.live[slot] &&
+          if (dut.live[slot] && node_kind <= NODE_REP &&
               (dut.nd_p0[slot*PEN_W+:PEN_W] !== pen_mem[leaf_no][slot*PEN_W+:PEN_W] ||
                dut.nd_p1[slot*PEN_W+:PEN_W] !== pen_mem[leaf_no][128+slot*PEN_W+:PEN_W])) begin
             if (case_errors < 8) begin
@@ -217,10 +321,11 @@ module tb_dec;
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
         if (dut.live[slot]) begin
           live_slots = live_slots + 1;
-          if (dut.nd_p0[slot*PEN_W+:PEN_W] > `OGC_PM_MAX || dut.nd_p1[slot*PEN_W+:PEN_W] > `OGC_PM_MAX) begin
-            big_penalty[dut.nd_rep] = big_penalty[dut.nd_rep] + 1;
+          if (node_kind <= NODE_REP &&
+              (dut.nd_p0[slot*PEN_W+:PEN_W] > `OGC_PM_MAX || dut.nd_p1[slot*PEN_W+:PEN_W] > `OGC_PM_MAX)) begin
+            big_penalty[node_kind] = big_penalty[node_kind] + 1;
           end
-          if (dut.nd_rep && dut.nd_p0[slot*PEN_W+:PEN_W] == dut.nd_p1[slot*PEN_W+:PEN_W]) begin
+          if (node_kind == NODE_REP && dut.nd_p0[slot*PEN_W+:PEN_W] == dut.nd_p1[slot*PEN_W+:PEN_W]) begin
             rep_ties = rep_ties + 1;
           end
           if (dut.pm[slot*PM_W+:PM_W] != dut.pm[0+:PM_W] ||
@@ -230,7 +335,7 @@ module tb_dec;
           end
         end
       end
-      if (dut.nd_rep && same_metrics && live_slots == (1 << dut.log2l_reg) && live_slots > 1) begin
+      if (node_kind == NODE_REP && same_metrics && live_slots == (1 << dut.log2l_reg) && live_slots > 1) begin
         rep_equal = rep_equal + 1;
       end
     end
@@ -241,16 +346,39 @@ module tb_dec;
       leaf_pending = 1'b1;
       pending_kind = dut.ex_leaf_kind == `OGC_LEAF_PC ? STEP_PC : STEP_FROZEN;
     end
-    if (dut.nd_valid && !dut.nd_rep) begin
+    if (dut.nd_valid && node_kind == NODE_RATE0) begin
       leaf_pending = 1'b1;
       pending_kind = STEP_RATE0;
     end
+    if (split_zero) begin
+      leaf_pending = 1'b1;
+      pending_kind = split_kind;
+    end
     if (dut.info_done) begin
       leaf_pending = 1'b1;
-      pending_kind = rep_in_flight ? STEP_REP : STEP_INFO;
+      pending_kind = decision_kind;
+
+      // Count splits of a full list at the largest L whose survivors move into other slots
+      if (decision_kind != STEP_INFO && decision_kind != STEP_REP && !aborting &&
+          (1 << dut.log2l_reg) == MAX_L && $countones(dut.live) == MAX_L) begin
+        split_moved = 1'b0;
+        for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+          if (dut.info_live[slot] && dut.info_parent[slot*3+:3] != slot) split_moved = 1'b1;
+        end
+        if (split_moved) split_clones = split_clones + 1;
+      end
     end
-    if (dut.nd_valid && dut.nd_rep) rep_in_flight = 1'b1;
-    else if (dut.leaf_valid && dut.ex_leaf_kind == `OGC_LEAF_INFO) rep_in_flight = 1'b0;
+    if (commit_valid) begin
+      commit_pending    = 1'b1;
+      commit_code_seen  = commit_code;
+      commit_entry_seen = commit_entry;
+      commit_step_seen  = {dut.nd_level, dut.nd_index};
+    end
+
+    // Name the decision step that the next info_done ends
+    if (dut.nd_valid && node_kind == NODE_REP) decision_kind = STEP_REP;
+    else if (split_valid) decision_kind = split_kind;
+    else if (dut.leaf_valid && dut.ex_leaf_kind == `OGC_LEAF_INFO) decision_kind = STEP_INFO;
   end
 
   // Count reads through a pointer that names another slot, per level, and
@@ -371,6 +499,7 @@ module tb_dec;
         $readmemh({name, ".live"}, live_mem);
         $readmemh({name, ".step"}, step_mem);
         $readmemh({name, ".pen"}, pen_mem);
+        $readmemh({name, ".code"}, code_mem);
       end
       if (cfg_mem[12] != 0) leaf_run = leaf_run + 1;
       else node_run = node_run + 1;
@@ -416,7 +545,8 @@ module tb_dec;
 
       case_errors  = 0;
       leaf_no      = 0;
-      rep_in_flight = 1'b0;
+      decision_kind = STEP_INFO;
+      commit_pending = 1'b0;
       for (kind = 0; kind < STEP_KINDS; kind = kind + 1) kind_count[kind] = 0;
       expect_index = k_value - 1;
       got_bits     = 0;
@@ -464,18 +594,20 @@ module tb_dec;
 
       // Require every step kind of the model, and name a node kind that never came
       for (kind = 0; kind < STEP_KINDS; kind = kind + 1) begin
-        if (kind_count[kind] != cfg_mem[14+kind]) begin
+        expect_count = kind < STEP_RATE1 ? cfg_mem[14+kind] : cfg_mem[20+kind-STEP_RATE1];
+        if (kind_count[kind] != expect_count) begin
           $display("ERROR: case %0d: %0d steps of kind %0d, expected %0d%s", number, kind_count[kind],
-                   kind, cfg_mem[14+kind],
+                   kind, expect_count,
                    kind >= STEP_RATE0 && kind_count[kind] == 0 ? " (node kind not seen)" : "");
           case_errors = case_errors + 1;
         end
         kind_total[kind] = kind_total[kind] + kind_count[kind];
       end
-      $display("case %0d: N %0d L %0d K %0d %s pass %b: %0d cycles to verdict, steps %0d frozen %0d info %0d pc %0d rate-0 %0d rep, %0d errors",
+      $display("case %0d: N %0d L %0d K %0d %s pass %b: %0d cycles to verdict, steps %0d frozen %0d info %0d pc %0d rate-0 %0d rep %0d rate-1 %0d SPC %0d commits, %0d errors",
                number, 1 << cfg_mem[0], 1 << cfg_mem[1], k_value, cfg_mem[12] != 0 ? "leaf" : "nodes",
                cfg_mem[8][0], cycles, kind_count[STEP_FROZEN], kind_count[STEP_INFO], kind_count[STEP_PC],
-               kind_count[STEP_RATE0], kind_count[STEP_REP], case_errors);
+               kind_count[STEP_RATE0], kind_count[STEP_REP], kind_count[STEP_RATE1], kind_count[STEP_SPC],
+               kind_count[STEP_COMMIT], case_errors);
       errors = errors + case_errors;
       repeat (3) @(posedge clk);
     end
@@ -519,6 +651,7 @@ module tb_dec;
     end
     $readmemh({dir, "/count.hex"}, count_mem);
     $readmemh({dir, "/points.hex"}, points_mem);
+    $readmemh({dir, "/require.hex"}, require_mem);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -528,26 +661,31 @@ module tb_dec;
     $display("%0d cases, %0d checks, %0d errors, longest verdict %0d cycles", count_mem[0], checks,
              errors, worst_cycles);
 
-    $display("steps: %0d frozen, %0d information, %0d parity-check, %0d rate-0, %0d repetition",
+    $display("steps: %0d frozen, %0d information, %0d parity-check, %0d rate-0, %0d repetition, %0d rate-1, %0d SPC, %0d commits",
              kind_total[STEP_FROZEN], kind_total[STEP_INFO], kind_total[STEP_PC], kind_total[STEP_RATE0],
-             kind_total[STEP_REP]);
+             kind_total[STEP_REP], kind_total[STEP_RATE1], kind_total[STEP_SPC], kind_total[STEP_COMMIT]);
 
     // Require every node cover point that the model's cases hold
-    for (idx = 0; idx < 160; idx = idx + 1) begin
+    for (idx = 0; idx < 320; idx = idx + 1) begin
       if (points_mem[idx][0] && !point_seen[idx]) begin
-        $display("ERROR: no %s node at level %0d, L %0d, as a %s child", idx / 80 ? "repetition" : "rate-0",
+        $display("ERROR: no %s node at level %0d, L %0d, as a %s child",
+                 idx / 80 == 0 ? "rate-0" : idx / 80 == 1 ? "repetition" : idx / 80 == 2 ? "rate-1" : "SPC",
                  (idx / 8) % 10, 1 << ((idx / 2) % 4), idx % 2 ? "left" : "right");
         errors = errors + 1;
       end
     end
+
+    // Require the corner cases that the model's cases hold, as the RTL shows them
     if (node_run != 0) begin
       $display("%0d repetition slots with P0 = P1, %0d rate-0 and %0d repetition slots with a penalty above 4095",
                rep_ties, big_penalty[0], big_penalty[1]);
       $display("%0d repetition nodes with all 2L candidates equal, %0d slots saturated by a rate-0 node",
                rep_equal, rate0_saturated);
-      if (rep_ties == 0 || big_penalty[0] == 0 || big_penalty[1] == 0 || rep_equal == 0 ||
-          rate0_saturated == 0) begin
-        $display("ERROR: a node corner case of the suite never came");
+      $display("%0d splits of a full list at L = %0d with survivors in other slots", split_clones, MAX_L);
+      if ((require_mem[0][0] && rep_ties == 0) || (require_mem[0][1] && big_penalty[0] == 0) ||
+          (require_mem[0][2] && big_penalty[1] == 0) || (require_mem[0][3] && rep_equal == 0) ||
+          (require_mem[0][4] && rate0_saturated == 0) || (require_mem[0][5] && split_clones == 0)) begin
+        $display("ERROR: a node corner case of the suite never came (required %h)", require_mem[0]);
         errors = errors + 1;
       end
     end
