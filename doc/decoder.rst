@@ -510,7 +510,7 @@ the A payload bits.
      - 3.88 dB
      - 3.92 dB
      - 0.04 dB
-     - 3.92 dB
+     - 3.93 dB
      - 0.04 dB
    * - 1
      - 256
@@ -519,8 +519,8 @@ the A payload bits.
      - 3.59 dB
      - 3.62 dB
      - 0.03 dB
-     - 3.62 dB
-     - 0.03 dB
+     - 3.61 dB
+     - 0.02 dB
    * - 1
      - 1,024
      - 256
@@ -528,7 +528,7 @@ the A payload bits.
      - 2.31 dB
      - 2.35 dB
      - 0.03 dB
-     - 2.35 dB
+     - 2.34 dB
      - 0.03 dB
    * - 1
      - 1,024
@@ -547,7 +547,7 @@ the A payload bits.
      - 2.89 dB
      - 0.04 dB
      - 2.89 dB
-     - 0.04 dB
+     - 0.03 dB
    * - 2
      - 256
      - 128
@@ -565,7 +565,7 @@ the A payload bits.
      - 1.78 dB
      - 0.06 dB
      - 1.78 dB
-     - 0.06 dB
+     - 0.05 dB
    * - 2
      - 1,024
      - 512
@@ -582,8 +582,8 @@ the A payload bits.
      - 2.33 dB
      - 2.36 dB
      - 0.03 dB
-     - 2.36 dB
-     - 0.03 dB
+     - 2.37 dB
+     - 0.04 dB
    * - 4
      - 256
      - 128
@@ -591,8 +591,8 @@ the A payload bits.
      - 2.51 dB
      - 2.52 dB
      - 0.02 dB
-     - 2.52 dB
-     - 0.02 dB
+     - 2.53 dB
+     - 0.03 dB
    * - 4
      - 1,024
      - 256
@@ -600,8 +600,8 @@ the A payload bits.
      - 1.36 dB
      - 1.40 dB
      - 0.04 dB
-     - 1.40 dB
-     - 0.04 dB
+     - 1.41 dB
+     - 0.05 dB
    * - 4
      - 1,024
      - 512
@@ -619,7 +619,7 @@ the A payload bits.
      - 2.07 dB
      - 0.06 dB
      - 2.07 dB
-     - 0.06 dB
+     - 0.05 dB
    * - 8
      - 256
      - 128
@@ -637,7 +637,7 @@ the A payload bits.
      - 1.20 dB
      - 0.03 dB
      - 1.20 dB
-     - 0.03 dB
+     - 0.04 dB
    * - 8
      - 1,024
      - 512
@@ -645,17 +645,18 @@ the A payload bits.
      - 1.70 dB
      - 1.72 dB
      - 0.02 dB
-     - 1.72 dB
-     - 0.02 dB
+     - 1.73 dB
+     - 0.03 dB
 
 Every gap is within the 0.25 dB target in both modes. Gaps are rounded after
 the subtraction, so a gap can differ by 0.01 dB from the difference of the
-rounded columns. The two points around each crossing ran 3,171 to 30,700
-frames. The two fixed-point modes failed the same number of frames at every
-one of the 175 points of the run. With min-sum f a rate-0 node's penalty is
-the sum of its leaves' penalties and a repetition node picks the candidates
-of the leaf-by-leaf walk, so the modes can differ only where LLRs or metrics
-saturate. ``make accuracy ACCURACY_WORKERS=4`` took 250 s
-on four workers (822 s of CPU in the sweeps) while other simulations shared
-the machine. Only the LLR step of 0.5 was measured. The gap depends on the
+rounded columns. The two points around each crossing ran 3,171 to 47,382
+frames. With min-sum f a rate-0 node's penalty is the sum of its leaves'
+penalties and a repetition node picks the candidates of the leaf-by-leaf
+walk, but rate-1 and SPC nodes rank their own LLRs, so the two fixed-point
+modes decode different frames. Their frame error rates differed at 135 of
+the 176 points of the run, by at most 6 % of the rate and in both
+directions, and their crossings differ by at most 0.01 dB in the table. ``make
+accuracy ACCURACY_WORKERS=3`` took 392 s on three workers (1,027 s of CPU in
+the sweeps). Only the LLR step of 0.5 was measured. The gap depends on the
 LLR scaling of the demapper, which the specifications leave open.

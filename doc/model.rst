@@ -24,7 +24,7 @@ Modules
    * - ``ratematch``
      - Sub-block interleaver, bit selection, channel interleaver, rate recovery to 6-bit channel LLRs
    * - ``decoder``
-     - The fixed-point CA-SCL decoder of the decoder algorithm specification, with rate-0 and repetition nodes or leaf by leaf, an optional per-step trace, the list of a code's simplified nodes, and a floating-point variant for the accuracy run
+     - The fixed-point CA-SCL decoder of the decoder algorithm specification, with simplified nodes or leaf by leaf, an optional per-step trace, the list of a code's simplified nodes, and a floating-point variant for the accuracy run
    * - ``encoder``
      - DCI, broadcast and UCI encoders (the UCI encoder only builds test inputs)
    * - ``job``
@@ -43,8 +43,9 @@ Simplified nodes
 ----------------
 
 ``decoder.decode(..., leaf=False)`` decides rate-0 and repetition nodes in one
-step, as the decoder algorithm specification (section "Simplified nodes")
-describes, and ``leaf=True`` walks every leaf. ``run_job`` passes the
+step and rate-1 and SPC nodes in splits and a commit, as the decoder
+algorithm specification (section "Simplified nodes") describes, and
+``leaf=True`` walks every leaf. ``run_job`` passes the
 descriptor's ``LEAF`` bit (word 0 bit 7) to every decode of a job, the
 second pass of an adaptive decode included, and encodes ignore it.
 ``make_descriptor`` takes it as ``leaf``. The floating-point decoder always
@@ -53,8 +54,10 @@ walks leaf by leaf.
 The recursive walk classifies each node before it enters it, from prefix
 counts of information and parity-check leaves, so a node of any size is
 classified in constant time. A node at level 1 to n - 1 with no
-parity-check leaf is rate-0 when it holds no information leaf and a
-repetition node when its only information leaf is its last. At a node every
+parity-check leaf is rate-0 when it holds no information leaf, a
+repetition node when its only information leaf is its last, rate-1 at
+levels 1 to 4 when every leaf is an information leaf, and SPC at levels 2 to
+4 when every leaf but the first is one. At a node every
 live path sums P0 and P1 over the node LLRs without saturation, and the
 metric step is that of a leaf with the penalty in place of the leaf LLR. A
 repetition node gives each path the candidates (m_b0, p, 0) and
@@ -65,8 +68,21 @@ follows and the traceback see exactly the bits of the node. The CRC register
 shifts c in once at a repetition node, and the parity-check register rotates
 2^t times and then takes c.
 
+At a rate-1 or SPC node the model ranks each slot's node LLRs with a stable
+sort on magnitude, so the lower position comes first on a tie, and keeps
+beta, the entry slot and tau per slot. Each split forms the keep and flip
+metrics of every live slot and goes through the same selection and slot
+assignment as an information leaf, with the CRC, parity-check registers and
+survivor memory left alone. A new slot takes its parent's node registers
+with the rest of its state and then applies its flip. The commit forms u =
+beta G per slot, steps the parity-check register leaf by leaf, shifts the
+u bits of the information leaves into the CRC and writes one survivor row
+per information leaf, the first with the entry slot as parent. The walk
+returns beta to the parent node as the node's codeword.
+
 ``decoder.simplified_nodes(N, mask, pc_pos)`` lists a code's nodes in walk
-order as (kind, level, first leaf), with kind ``rate0`` or ``rep``.
+order as (kind, level, first leaf), with kind ``rate0``, ``rep``, ``rate1``
+or ``spc``.
 ``formats.mask_flags(mask)`` gives the 64 flag bits that ``ogc_seq`` hands
 the decoder (bit 2w for an all-frozen word w, bit 2w + 1 for a word whose
 only information leaf is leaf 31) for the words below N / 32, and 0 above.
@@ -75,14 +91,36 @@ A trace record (``StepRecord``) holds the step's kind (``frozen``, ``info``,
 ``pc``, ``rate0`` or ``rep``), level, first and last leaf, the leaf LLRs of a
 leaf step or P0 and P1 of every slot at a node (0 for a dead slot), the
 metrics, M and live mask after the step, and the parent and bit of every
-slot after an information leaf or a repetition node.
+slot after an information leaf or a repetition node. A rate-1 or SPC node
+gives these records:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - One per
+     - Fields
+   * - ``rate1``, ``spc``
+     - Split, or the single step of a node at L = 1
+     - ``split`` (0 to S - 1), ``position`` (split position of every slot
+       before the split), ``p0`` and ``p1`` (keep and flip penalty),
+       metrics, M, live mask, ``parents`` and ``bits`` (the flip bit).
+       The single step has ``p0`` its penalty and no ``p1``, ``parents``
+       or ``bits``.
+   * - ``rate1_commit``, ``spc_commit``
+     - Node
+     - ``entry`` (entry slot e), ``codeword`` (beta) and ``u`` of every
+       slot, with the metrics, M and live mask of the last split
+
+Dead slots read -1 in ``position``, ``parents``, ``bits`` and ``entry``.
 
 With min-sum f and no saturation, the penalty of a rate-0 node equals the sum
 of its leaves' penalties, and a repetition node picks the same candidates as
-the leaf-by-leaf walk, a tie included (a zero leaf LLR gives bit 0). The
-two modes therefore differ only where internal LLRs or metrics saturate,
-which is why the accuracy run shows the same frame error rates for both.
-``make test-model`` checks the penalty identity on random node LLRs.
+the leaf-by-leaf walk, a tie included (a zero leaf LLR gives bit 0).
+``make test-model`` checks the penalty identity on random node LLRs. Rate-1
+and SPC nodes do not keep this identity, because a split ranks the node's
+own LLRs instead of walking its leaves, so the two modes can decode
+different bits on noisy input.
 
 A decode with ``ADAPT`` decodes each codeword at its own L and, when its CRC
 fails and L is below the build's ``MAX_L``, again at ``MAX_L`` from the same
@@ -252,6 +290,19 @@ from TS 38.212 elsewhere.
        parity-check leaves 61, 91 and 116 and walks the nodes that hold
        them), K bits passing the CRC on clean channels, and the live-path
        count after every decision step in both modes
+   * - Rate-1 and SPC nodes
+     - Classification of all four kinds at their levels and beside
+       parity-check leaves, rate-1 and SPC nodes of every size at L = 1, 2,
+       4 and 8 (split count and positions, live count, distinct survivors,
+       even parity, metrics apart by the codewords' penalties, rate-1
+       survivors equal to the best words over the split positions),
+       hand-worked splits (the SPC node -127 -127 -127 +127 at L = 1 and 2,
+       ties in magnitude, a flip after tau is set, one live path at L = 8,
+       a split after a saturated metric), u = beta G and traceback through
+       the entry slot, clean channels passing with the CRC at L = 1, 2 and
+       8, the live-path count after every split, and eight rate-0 and
+       repetition decodes pinned to the results of the decoder before
+       rate-1 and SPC nodes were added
    * - ``LEAF`` decodes
      - Eleven decodes pinned to the bits, verdict, slot, metrics, M and a
        digest of the trace that the decoder gave before nodes were added,
@@ -310,7 +361,7 @@ algorithm specification, section Accuracy.
 
 The sweep uses an iterative copy of the decoder loop compiled with numba,
 which shares LLRs and partial sums between paths through pointer tables as
-the design does. It runs the fixed-point decoder with and without ``LEAF``
+the design does, and decodes all four node kinds. It runs the fixed-point decoder with and without ``LEAF``
 and the floating-point decoder on the same frames, and a point runs until
 each of the three has its failed frames. Before the sweep it is compared with
 the three Python decodes on 12 frames near the waterfall for every L and
