@@ -23,23 +23,6 @@ small build against 4,000. The mask-word flags of both slots (128 flops with
 their write enables and the select of the slot being decoded) added about
 600 cells to ``ogc_seq`` in the default build.
 
-Features not yet built
-----------------------
-
-Simplified-node decoding decodes rate-0 and repetition nodes. Rate-1 and
-single-parity-check nodes are specified (decoder specification, section
-"Simplified nodes") but not yet built, so their leaves are decoded one by one.
-
-The reference model decodes rate-1 and SPC nodes, so ``test-dec-split-l8``
-and ``test-dec-split-l4`` fail on this decoder and are listed in
-``dv/known_failures.txt``. Every one of their cases holds a rate-1 or SPC
-node (the random UCI codes included), and each fails on its step counts
-because the decoder walks those leaves one by one. The first case of
-``test-dec-split-l8`` (A = 14, E = 32, L = 1) shows it: the model's step 7 is
-a rate-1 split of the node ending at leaf 15, and the decoder gives an
-information leaf there. ``test-dec-nodes-l8`` and ``test-dec-nodes-l4``
-hold only codes without rate-1 or SPC nodes and pass.
-
 Soak runs
 ---------
 
