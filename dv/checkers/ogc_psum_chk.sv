@@ -14,6 +14,9 @@ module ogc_psum_chk #(
     input wire                  nc_valid,
     input wire                  row_drain,
     input wire                  row_write,
+    input wire                  row_second,
+    input wire                  even_write,
+    input wire                  odd_write,
     input wire [           3:0] rows_left_reg,
     input wire                  tree_done,
     input wire [           1:0] state_reg,
@@ -27,6 +30,7 @@ module ogc_psum_chk #(
   default disable iff (!rst_n || abort);
 
   // One survivor row per information leaf, written in order and never during traceback
+  // A node writes two rows a cycle, one to each bank.
   integer rows_written;
   integer next_read;
 
@@ -34,14 +38,18 @@ module ogc_psum_chk #(
     if (!rst_n || init) begin
       rows_written <= 0;
     end else if (row_write) begin
-      rows_written <= rows_written + 1;
+      rows_written <= rows_written + (row_second ? 2 : 1);
     end
   end
 
   a_row_order :
   assert property (row_write |-> row_count_reg == rows_written[`OGC_POS_W-1:0]);
   a_row_bound :
-  assert property (row_write |-> rows_written < k);
+  assert property (row_write |-> rows_written + (row_second ? 1 : 0) < k);
+  a_row_banks :
+  assert property (row_write |-> (even_write && odd_write) == row_second);
+  a_row_pair :
+  assert property (row_second |-> !info_done);
   a_row_idle :
   assert property (row_write |-> state_reg == 2'd0);
   a_rows_all :

@@ -90,6 +90,7 @@ module ogc_dec #(
   wire                           node_busy;
   wire                           node_active;
   wire                           rows_busy;
+  wire                           rows_many;
   wire                           rows_pending;
   wire                           sp_valid;
   wire                           sp_zero;
@@ -141,6 +142,7 @@ module ogc_dec #(
       .start        (go_reg),
       .abort        (dec_abort),
       .log2n        (log2n_reg),
+      .log2l        (log2l_reg),
       .npc          (npc_reg),
       .pc_pos       (pc_pos_reg),
       .leaf_mode    (leaf_mode_reg),
@@ -176,6 +178,7 @@ module ogc_dec #(
       .node_busy    (node_busy),
       .node_active  (node_active),
       .rows_busy    (rows_busy),
+      .rows_many    (rows_many),
       .rows_pending (rows_pending),
       .tree_done    (tree_done)
   );
@@ -312,6 +315,7 @@ module ogc_dec #(
       .nc_code      (nc_code),
       .nc_entry     (nc_entry),
       .rows_busy    (rows_busy),
+      .rows_many    (rows_many),
       .rows_pending (rows_pending),
       .cmb_valid    (cmb_valid),
       .cmb_level    (iss_level),

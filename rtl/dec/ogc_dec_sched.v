@@ -8,6 +8,7 @@ module ogc_dec_sched (
     input  wire                         start,
     input  wire                         abort,
     input  wire [     `OGC_LOG2N_W-1:0] log2n,
+    input  wire [                  1:0] log2l,
     input  wire [                  1:0] npc,
     input  wire [     3*`OGC_POS_W-1:0] pc_pos,
     input  wire                         leaf_mode,
@@ -43,6 +44,7 @@ module ogc_dec_sched (
     input  wire                         node_busy,
     input  wire                         node_active,
     input  wire                         rows_busy,
+    input  wire                         rows_many,
     input  wire                         rows_pending,
     output reg                          tree_done
 );
@@ -83,6 +85,9 @@ module ogc_dec_sched (
   reg [31:0] mask_word_reg;
   reg mask_load_reg;
   reg node_exec_last_reg;
+  reg node_late_reg;
+  reg long_reg;
+  reg gap_reg;
 
   wire [POS_W:0] leaf_count = {{POS_W{1'b0}}, 1'b1} << log2n;
   wire [POS_W:0] last_wide = leaf_count - 1'b1;
@@ -96,7 +101,7 @@ module ogc_dec_sched (
   // Hold the read while the bank it needs is being written
   wire ex_writes_ram = ex_valid && !ex_leaf && (ex_level >= 4'd4);
   wire bank_busy = reads_ram && ex_writes_ram && (ex_level[0] == src_level[0]);
-  wire walk_ready = (state_reg == ST_WALK) && (wait_reg == 3'd0) && !abort && !node_busy;
+  wire walk_ready = (state_reg == ST_WALK) && (wait_reg == 3'd0) && !abort && !node_busy && !gap_reg;
 
   // Run the partial-sum combine one chunk ahead of a g at level 5 or above, so that the
   // g takes a registered chunk. The first chunk costs one cycle before the g issues.
@@ -249,12 +254,19 @@ module ogc_dec_sched (
 
   wire head_wide = head_one || head_spc;
   wire node_hit = !leaf_mode && !at_leaf && !pc_in_node && (head_zero || head_rep || head_wide);
+
+  // A node chunk of 16 LLRs takes two cycles of the penalty sums, and a rate-0 or
+  // repetition node of 16 leaves or more decides one cycle later
+  wire chunk_wide = node_hit && (level_reg >= 4'd4);
+  wire head_long = chunk_wide && !head_wide;
   wire [1:0] head_kind = head_zero ? NODE_RATE0 : head_rep ? NODE_REP :
       head_one ? NODE_RATE1 : NODE_SPC;
 
   // Hold a step that writes survivor rows until the rows of the last node are nearly in
+  // A rate-1 or SPC node at L = 1 commits as soon as an information leaf decides.
+  wire row_late = !at_leaf && (head_rep || (head_wide && log2l != 2'd0));
   wire row_step = at_leaf ? (leaf_kind == `OGC_LEAF_INFO) : (node_hit && !head_zero);
-  assign row_hold = rows_busy && row_step;
+  assign row_hold = row_step && (row_late ? rows_many : rows_busy);
 
   // Move the head past its last leaf after a leaf or the last chunk of a node
   wire [POS_W-1:0] head_last = index_reg | ~node_high;
@@ -308,8 +320,8 @@ module ogc_dec_sched (
       advance_wait  = (leaf_kind == `OGC_LEAF_INFO) ? WAIT_INFO : 3'd0;
       advance_drain = (leaf_kind == `OGC_LEAF_INFO) ? DRAIN_INFO : DRAIN_FROZEN;
     end else begin
-      advance_wait  = head_zero ? WAIT_ZERO : head_rep ? WAIT_REP : WAIT_WIDE;
-      advance_drain = head_zero ? DRAIN_ZERO : head_rep ? DRAIN_REP : DRAIN_WIDE;
+      advance_wait  = (head_zero ? WAIT_ZERO : head_rep ? WAIT_REP : WAIT_WIDE) + {2'd0, head_long};
+      advance_drain = (head_zero ? DRAIN_ZERO : head_rep ? DRAIN_REP : DRAIN_WIDE) + {2'd0, head_long};
     end
   end
 
@@ -419,15 +431,26 @@ module ogc_dec_sched (
     ex_leaf_index <= index_reg;
   end
 
+  // Leave the cycle after a chunk of 16 LLRs free of issues
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      gap_reg <= 1'b0;
+    end else begin
+      gap_reg <= issue && chunk_wide;
+    end
+  end
+
   // Decide the node two cycles after its last chunk leaves execute, once its sums are in
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       node_exec_last_reg <= 1'b0;
+      node_late_reg      <= 1'b0;
       nd_load            <= 1'b0;
       nd_valid           <= 1'b0;
     end else begin
       node_exec_last_reg <= advance && !at_leaf;
-      nd_load            <= node_exec_last_reg;
+      node_late_reg      <= node_exec_last_reg && long_reg;
+      nd_load            <= (node_exec_last_reg && !long_reg) || node_late_reg;
       nd_valid           <= nd_load;
     end
   end
@@ -437,6 +460,7 @@ module ogc_dec_sched (
       nd_kind  <= head_kind;
       nd_level <= level_reg;
       nd_index <= head_last;
+      long_reg <= head_long;
     end
   end
 

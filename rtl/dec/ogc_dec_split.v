@@ -24,8 +24,8 @@ module ogc_dec_split #(
     output wire                             active,
     output reg                              sp_valid,
     output reg                              sp_zero,
-    output wire [`OGC_NODE_PEN_W*MAX_L-1:0] sp_keep,
-    output wire [`OGC_NODE_PEN_W*MAX_L-1:0] sp_flip,
+    output reg  [`OGC_NODE_PEN_W*MAX_L-1:0] sp_keep,
+    output reg  [`OGC_NODE_PEN_W*MAX_L-1:0] sp_flip,
     output wire                             nc_valid,
     output wire                             nc_spc,
     output wire [             16*MAX_L-1:0] nc_code,
@@ -36,57 +36,85 @@ module ogc_dec_split #(
   localparam MAG_W = LLR_W - 1;
   localparam PEN_W = `OGC_NODE_PEN_W;
   localparam LANES = 16;
+  localparam HALF = LANES / 2;
   localparam [1:0] NODE_SPC = 2'd3;
 
   wire                    wide_load = nd_load && nd_kind[1];
   wire                    entry = nd_valid && nd_kind[1];
+  wire                    kind_spc = (nd_kind == NODE_SPC);
 
   reg                     active_reg;
   reg                     spc_reg;
   reg  [             3:0] split_reg;
   reg  [             3:0] splits_reg;
   reg                     commit_reg;
-  reg  [       LANES-1:0] lane_reg;
+  reg                     delay1_reg;
+  reg                     delay2_reg;
+  reg                     phase_b_reg;
+  reg                     first_search_reg;
 
   // Node registers per slot
   reg  [    16*MAX_L-1:0] beta_reg;
   reg  [SLOT_W*MAX_L-1:0] entry_reg;
   reg  [       MAX_L-1:0] tau_reg;
 
-  // Ranking per entry slot: positions in use, the next position and the first
+  // Ranking per entry slot: positions taken, the first position, the next one and the
+  // one of the split in flight, and the lower-half winner of a search
   reg  [    16*MAX_L-1:0] used_reg;
-  reg  [     4*MAX_L-1:0] next_pos_reg;
-  reg  [ MAG_W*MAX_L-1:0] next_mag_reg;
   reg  [     4*MAX_L-1:0] first_pos_reg;
   reg  [ MAG_W*MAX_L-1:0] first_mag_reg;
+  reg  [     4*MAX_L-1:0] next_pos_reg;
+  reg  [ MAG_W*MAX_L-1:0] next_mag_reg;
+  reg  [     4*MAX_L-1:0] cur_pos_reg;
+  reg  [       MAX_L-1:0] part_valid_reg;
+  reg  [     3*MAX_L-1:0] part_pos_reg;
+  reg  [ MAG_W*MAX_L-1:0] part_mag_reg;
 
-  integer slot, lane, src;
+  integer slot, lane, src, node;
 
   // Count the splits of the node: min(L - 1, Nv) for rate-1, min(L, Nv) - 1 for SPC
   wire [4:0] node_size = 5'd1 << nd_level;
   wire [4:0] list_size = 5'd1 << log2l;
   wire [4:0] smaller = (list_size < node_size) ? list_size : node_size;
   wire [4:0] one_count = (list_size - 1'b1 < node_size) ? list_size - 1'b1 : node_size;
-  wire [4:0] split_count = (nd_kind == NODE_SPC) ? smaller - 1'b1 : one_count;
+  wire [4:0] split_count = kind_spc ? smaller - 1'b1 : one_count;
   wire last_split = (split_reg + 1'b1 == splits_reg);
 
-  // Find the least reliable unused position of every entry slot, the lower one on a tie
-  reg [MAG_W:0] tree_mag[0:30];
-  reg [3:0] tree_pos[0:30];
-  reg [4*MAX_L-1:0] found_pos;
-  reg [MAG_W*MAX_L-1:0] found_mag;
-  integer node;
+  // Mark the lanes of the node, from its level one cycle ahead of the load
+  reg [LANES-1:0] lane_reg;
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) lane_reg[lane] <= (lane < node_size);
+  end
+
+  // Search one half of every entry slot a cycle, the lower lanes first
+  // The node unit swaps the halves of its LLR register every cycle of the node, so the
+  // lower half holds lanes 0 to 7 in the first cycle of a search and lanes 8 to 15 in
+  // the second. A search starts at the load, one cycle after the entry and at every split.
+  wire search_a = wide_load || delay1_reg || sp_valid;
+  wire fresh = wide_load || first_search_reg;
+
+  reg [MAG_W:0] tree_mag[0:14];
+  reg [2:0] tree_pos[0:14];
+  reg [MAX_L-1:0] half_valid;
+  reg [3*MAX_L-1:0] half_pos;
+  reg [MAG_W*MAX_L-1:0] half_mag;
+  reg [15:0] lane_open;
+  reg [LLR_W-1:0] value;
+  reg [MAG_W-1:0] magnitude;
 
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        tree_mag[15+lane] = {
-          wide_load ? (lane >= node_size) : (!lane_reg[lane] || used_reg[slot*16+lane]),
-          node_llr[(slot*LANES+lane)*LLR_W+:MAG_W]
-        };
-        tree_pos[15+lane] = lane[3:0];
+        lane_open[lane] = lane_reg[lane] && (fresh || !used_reg[slot*16+lane]);
       end
-      for (node = 14; node >= 0; node = node - 1) begin
+      for (lane = 0; lane < HALF; lane = lane + 1) begin
+        value = node_llr[(slot*LANES+lane)*LLR_W+:LLR_W];
+        magnitude = value[LLR_W-1] ? ~value[MAG_W-1:0] + 1'b1 : value[MAG_W-1:0];
+        tree_mag[7+lane] = {!(phase_b_reg ? lane_open[HALF+lane] : lane_open[lane]), magnitude};
+        tree_pos[7+lane] = lane[2:0];
+      end
+      for (node = 6; node >= 0; node = node - 1) begin
         if (tree_mag[2*node+1] <= tree_mag[2*node+2]) begin
           tree_mag[node] = tree_mag[2*node+1];
           tree_pos[node] = tree_pos[2*node+1];
@@ -95,94 +123,128 @@ module ogc_dec_split #(
           tree_pos[node] = tree_pos[2*node+2];
         end
       end
-      found_pos[slot*4+:4] = tree_pos[0];
-      found_mag[slot*MAG_W+:MAG_W] = tree_mag[0][MAG_W-1:0];
+      half_valid[slot] = !tree_mag[0][MAG_W];
+      half_pos[slot*3+:3] = tree_pos[0];
+      half_mag[slot*MAG_W+:MAG_W] = tree_mag[0][MAG_W-1:0];
     end
   end
 
-  // Search once at the load, once more at the entry of an SPC node and after every split
-  wire search = wide_load || (entry && nd_kind == NODE_SPC) || (active_reg && info_done);
-
-  always @(posedge clk) begin
-    if (search) begin
-      next_pos_reg <= found_pos;
-      next_mag_reg <= found_mag;
-      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          if (wide_load) used_reg[slot*16+lane] <= (found_pos[slot*4+:4] == lane[3:0]);
-          else if (found_pos[slot*4+:4] == lane[3:0]) used_reg[slot*16+lane] <= 1'b1;
-        end
-      end
-    end
-    if (wide_load) begin
-      first_pos_reg <= found_pos;
-      first_mag_reg <= found_mag;
-      for (lane = 0; lane < LANES; lane = lane + 1) lane_reg[lane] <= lane < node_size;
-    end
-  end
-
-  // Read the ranking of every slot's entry slot
-  reg [      MAG_W-1:0] own_next_mag;
-  reg [      MAG_W-1:0] own_first_mag;
-  reg [            3:0] own_next_pos;
-  reg [            3:0] own_first_pos;
-  reg [   16*MAX_L-1:0] flip_mask;
-  reg [        MAG_W:0] plus;
-  reg [        MAG_W:0] minus;
-  reg [PEN_W*MAX_L-1:0] keep_next;
-  reg [PEN_W*MAX_L-1:0] flip_next;
+  // Take the lower half's winner unless the upper half holds a smaller magnitude
+  reg [4*MAX_L-1:0] found_pos;
+  reg [MAG_W*MAX_L-1:0] found_mag;
+  reg lower;
 
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      own_next_mag  = {MAG_W{1'b0}};
-      own_first_mag = {MAG_W{1'b0}};
-      own_next_pos  = 4'd0;
-      own_first_pos = 4'd0;
-      for (src = 0; src < MAX_L; src = src + 1) begin
-        if (entry_reg[slot*SLOT_W+:SLOT_W] == src[SLOT_W-1:0]) begin
-          own_next_mag  = next_mag_reg[src*MAG_W+:MAG_W];
-          own_first_mag = first_mag_reg[src*MAG_W+:MAG_W];
-          own_next_pos  = next_pos_reg[src*4+:4];
-          own_first_pos = first_pos_reg[src*4+:4];
+      lower = part_valid_reg[slot] &&
+          (!half_valid[slot] || part_mag_reg[slot*MAG_W+:MAG_W] <= half_mag[slot*MAG_W+:MAG_W]);
+      found_pos[slot*4+:4] = lower ? {1'b0, part_pos_reg[slot*3+:3]} : {1'b1, half_pos[slot*3+:3]};
+      found_mag[slot*MAG_W+:MAG_W] = lower ? part_mag_reg[slot*MAG_W+:MAG_W] :
+          half_mag[slot*MAG_W+:MAG_W];
+    end
+  end
+
+  // Keep the first position and the next, and mark every found position taken
+  always @(posedge clk) begin
+    if (phase_b_reg) begin
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          used_reg[slot*16+lane] <= (!first_search_reg && used_reg[slot*16+lane]) ||
+              (found_pos[slot*4+:4] == lane[3:0]);
         end
       end
+    end
+    if (search_a) begin
+      part_valid_reg <= half_valid;
+      part_pos_reg   <= half_pos;
+      part_mag_reg   <= half_mag;
+    end
+    if (phase_b_reg && first_search_reg) begin
+      first_pos_reg <= found_pos;
+      first_mag_reg <= found_mag;
+    end
+    if (phase_b_reg && !(first_search_reg && spc_reg)) begin
+      next_pos_reg <= found_pos;
+      next_mag_reg <= found_mag;
+    end
+    if (sp_valid) cur_pos_reg <= next_pos_reg;
+  end
 
-      // Flip the split position, and the least reliable one too in an SPC node
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        flip_mask[slot*16+lane] = (own_next_pos == lane[3:0]) || (spc_reg && own_first_pos == lane[3:0]);
-      end
+  // Read the ranking of every slot's entry slot
+  reg [   MAG_W*MAX_L-1:0] own_next_mag;
+  reg [   MAG_W*MAX_L-1:0] own_first_mag;
+  reg [       4*MAX_L-1:0] own_cur_pos;
+  reg [       4*MAX_L-1:0] own_first_pos;
+  reg [         MAG_W-1:0] next_mag;
+  reg [         MAG_W-1:0] first_mag;
+  reg [           MAG_W:0] plus;
+  reg [           MAG_W:0] minus;
 
-      // Price the split: keep and flip, with the parity fix folded into split 0
-      plus = {1'b0, own_next_mag} + {1'b0, own_first_mag};
-      minus = {1'b0, own_next_mag} - {1'b0, own_first_mag};
-      keep_next[slot*PEN_W+:PEN_W] = {PEN_W{1'b0}};
-      if (!spc_reg) begin
-        flip_next[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W) {1'b0}}, own_next_mag};
-      end else if (split_reg == 4'd0 && tau_reg[slot]) begin
-        keep_next[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W) {1'b0}}, own_first_mag};
-        flip_next[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W) {1'b0}}, own_next_mag};
-      end else begin
-        flip_next[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W - 1) {1'b0}}, tau_reg[slot] ? minus : plus};
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      own_next_mag[slot*MAG_W+:MAG_W]  = {MAG_W{1'b0}};
+      own_first_mag[slot*MAG_W+:MAG_W] = {MAG_W{1'b0}};
+      own_cur_pos[slot*4+:4]           = 4'd0;
+      own_first_pos[slot*4+:4]         = 4'd0;
+      for (src = 0; src < MAX_L; src = src + 1) begin
+        if (entry_reg[slot*SLOT_W+:SLOT_W] == src[SLOT_W-1:0]) begin
+          own_next_mag[slot*MAG_W+:MAG_W]  = next_mag_reg[src*MAG_W+:MAG_W];
+          own_first_mag[slot*MAG_W+:MAG_W] = first_mag_reg[src*MAG_W+:MAG_W];
+          own_cur_pos[slot*4+:4]           = cur_pos_reg[src*4+:4];
+          own_first_pos[slot*4+:4]         = first_pos_reg[src*4+:4];
+        end
       end
     end
   end
 
-  // Step through the node: entry, splits four cycles apart, then the commit
+  // Price the split: keep and flip, with the parity fix folded into split 0
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      next_mag = own_next_mag[slot*MAG_W+:MAG_W];
+      first_mag = own_first_mag[slot*MAG_W+:MAG_W];
+      plus = {1'b0, next_mag} + {1'b0, first_mag};
+      minus = {1'b0, next_mag} - {1'b0, first_mag};
+      sp_keep[slot*PEN_W+:PEN_W] = {PEN_W{1'b0}};
+      if (sp_zero) begin
+        sp_keep[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W) {1'b0}}, first_mag & {MAG_W{tau_reg[slot]}}};
+        sp_flip[slot*PEN_W+:PEN_W] = sp_keep[slot*PEN_W+:PEN_W];
+      end else if (!spc_reg) begin
+        sp_flip[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W) {1'b0}}, next_mag};
+      end else if (split_reg == 4'd0 && tau_reg[slot]) begin
+        sp_keep[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W) {1'b0}}, first_mag};
+        sp_flip[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W) {1'b0}}, next_mag};
+      end else begin
+        sp_flip[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W - 1) {1'b0}}, tau_reg[slot] ? minus : plus};
+      end
+    end
+  end
+
+  // Step through the node: load, entry, splits four cycles apart, then the commit
+  // The first split of an SPC node waits two cycles more for the second position.
   always @(posedge clk) begin
     if (!rst_n || init) begin
-      active_reg <= 1'b0;
-      sp_valid   <= 1'b0;
-      sp_zero    <= 1'b0;
-      commit_reg <= 1'b0;
+      active_reg       <= 1'b0;
+      sp_valid         <= 1'b0;
+      sp_zero          <= 1'b0;
+      commit_reg       <= 1'b0;
+      delay1_reg       <= 1'b0;
+      delay2_reg       <= 1'b0;
+      phase_b_reg      <= 1'b0;
+      first_search_reg <= 1'b0;
     end else begin
-      sp_valid   <= (entry && split_count != 5'd0) || (active_reg && info_done && !last_split);
+      sp_valid <= (entry && !kind_spc && split_count != 5'd0) ||
+          (delay2_reg && spc_reg && splits_reg != 4'd0) || (active_reg && info_done && !last_split);
       commit_reg <= (entry && split_count == 5'd0) || (active_reg && info_done && last_split);
-      sp_zero    <= entry && split_count == 5'd0;
+      sp_zero <= entry && split_count == 5'd0;
+      delay1_reg <= entry;
+      delay2_reg <= delay1_reg;
+      phase_b_reg <= search_a;
+      first_search_reg <= wide_load;
       if (entry) active_reg <= 1'b1;
       else if (commit_reg) active_reg <= 1'b0;
     end
-    if (entry) begin
-      spc_reg    <= nd_kind == NODE_SPC;
+    if (wide_load) begin
+      spc_reg    <= kind_spc;
       splits_reg <= split_count[3:0];
       split_reg  <= 4'd0;
     end else if (active_reg && info_done) begin
@@ -190,43 +252,52 @@ module ogc_dec_split #(
     end
   end
 
-  // Price the split from the registers as they are after the last one
-  assign sp_keep = keep_next;
-  assign sp_flip = flip_next;
-
-  // Enter the node, then copy the node registers of the parent and apply the flip
+  // Take the hard decisions at the load, flip the first position of an odd SPC word at
+  // the entry, then copy the node registers of the parent and apply the flip
   reg [    16*MAX_L-1:0] beta_next;
   reg [SLOT_W*MAX_L-1:0] entry_next;
   reg [       MAX_L-1:0] tau_next;
   reg [            15:0] signs;
-  reg                    parity;
+  reg [            15:0] flip_mask;
+  reg [            15:0] fix_mask;
+  reg [             3:0] parent_cur;
+  reg [             3:0] parent_first;
 
   always @* begin
     beta_next  = beta_reg;
     entry_next = entry_reg;
     tau_next   = tau_reg;
-    signs      = 16'd0;
-    parity     = 1'b0;
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      if (entry) begin
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          signs[lane] = node_llr[(slot*LANES+lane)*LLR_W+LLR_W-1];
-        end
-        parity = ^(signs & lane_reg);
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        signs[lane] = node_llr[(slot*LANES+lane)*LLR_W+LLR_W-1];
+        fix_mask[lane] = (found_pos[slot*4+:4] == lane[3:0]);
+      end
+      parent_cur   = 4'd0;
+      parent_first = 4'd0;
+      flip_mask    = 16'd0;
+      if (wide_load) begin
+        beta_next[slot*16+:16] = signs;
         entry_next[slot*SLOT_W+:SLOT_W] = slot[SLOT_W-1:0];
-        tau_next[slot] = (nd_kind == NODE_SPC) && parity;
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          beta_next[slot*16+lane] = signs[lane] ^
-              ((nd_kind == NODE_SPC) && parity && first_pos_reg[slot*4+:4] == lane[3:0]);
-        end
+        tau_next[slot] = kind_spc && ^(signs & lane_reg);
+      end else if (entry) begin
+        beta_next[slot*16+:16] = beta_reg[slot*16+:16] ^ (fix_mask & {16{tau_reg[slot]}});
       end else if (active_reg && info_done && info_live[slot]) begin
         for (src = 0; src < MAX_L; src = src + 1) begin
           if (info_parent[slot*SLOT_W+:SLOT_W] == src[SLOT_W-1:0]) begin
-            beta_next[slot*16+:16] = beta_reg[src*16+:16] ^ ({16{info_bit[slot]}} & flip_mask[src*16+:16]);
+            beta_next[slot*16+:16] = beta_reg[src*16+:16];
             entry_next[slot*SLOT_W+:SLOT_W] = entry_reg[src*SLOT_W+:SLOT_W];
             tau_next[slot] = tau_reg[src] ^ (spc_reg && info_bit[slot]);
+            parent_cur = own_cur_pos[src*4+:4];
+            parent_first = own_first_pos[src*4+:4];
           end
         end
+
+        // Flip the split position, and the least reliable one too in an SPC node
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          flip_mask[lane] = info_bit[slot] &&
+              ((parent_cur == lane[3:0]) || (spc_reg && parent_first == lane[3:0]));
+        end
+        beta_next[slot*16+:16] = beta_next[slot*16+:16] ^ flip_mask;
       end
     end
   end
@@ -237,7 +308,7 @@ module ogc_dec_split #(
     tau_reg   <= tau_next;
   end
 
-  // Hold the node LLRs from the load to the commit
+  // Keep the node LLRs from the load to the commit
   assign llr_hold = wide_load || entry || active_reg;
   assign busy     = active_reg && !commit_reg;
   assign active   = active_reg;

@@ -129,10 +129,11 @@ module ogc_prune #(
   end
 
   // Find the smallest live metric
+  // Dead slots hold the largest metric, so the tree reads the registers ungated.
   always @* begin
     for (node = 0; node < TREE; node = node + 1) begin
       if (node >= MAX_L - 1) begin
-        min_tree[node] = live_reg[node-MAX_L+1] ? pm_reg[(node-MAX_L+1)*PM_W+:PM_W] : PM_MAX;
+        min_tree[node] = pm_reg[(node-MAX_L+1)*PM_W+:PM_W];
       end
     end
     for (node = MAX_L - 2; node >= 0; node = node - 1) begin
@@ -192,7 +193,7 @@ module ogc_prune #(
     end
   end
 
-  // Select the next metrics and live mask, dead slots at zero
+  // Select the next metrics and live mask, dead slots at the largest metric
   always @* begin
     pm_next   = pm_reg;
     live_next = live_reg;
@@ -205,14 +206,14 @@ module ogc_prune #(
       pm_next = node_pm0;
     end
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      if (!live_next[slot]) pm_next[slot*PM_W+:PM_W] = {PM_W{1'b0}};
+      if (!live_next[slot]) pm_next[slot*PM_W+:PM_W] = PM_MAX;
     end
   end
 
   // Restart at init, step the metric state
   always @(posedge clk) begin
     if (!rst_n || init) begin
-      pm_reg   <= {(PM_W * MAX_L) {1'b0}};
+      pm_reg   <= {{(MAX_L - 1) {PM_MAX}}, {PM_W{1'b0}}};
       live_reg <= {{(MAX_L - 1) {1'b0}}, 1'b1};
       norm_reg <= {PM_W{1'b0}};
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
@@ -242,7 +243,14 @@ module ogc_prune #(
     end
   end
 
-  assign pm        = pm_reg;
+  // Show dead slots at zero
+  genvar gp;
+  generate
+    for (gp = 0; gp < MAX_L; gp = gp + 1) begin : g_pm
+      assign pm[gp*PM_W+:PM_W] = pm_reg[gp*PM_W+:PM_W] & {PM_W{live_reg[gp]}};
+    end
+  endgenerate
+
   assign live      = live_reg;
   assign info_done = info_stage3_reg;
 

@@ -27,6 +27,7 @@ module ogc_psum #(
     input  wire [       16*MAX_L-1:0] nc_code,
     input  wire [   SLOT_W*MAX_L-1:0] nc_entry,
     output wire                       rows_busy,
+    output wire                       rows_many,
     output wire                       rows_pending,
     input  wire                       cmb_valid,
     input  wire [   `OGC_LOG2N_W-1:0] cmb_level,
@@ -193,38 +194,24 @@ module ogc_psum #(
     end
   end
 
-  // Shift the node's information bits into the CRC, eight a cycle after the commit
-  // A serial CRC of up to 16 bits does not fit behind u = beta G in the commit cycle. No
-  // step reads or copies the CRC in the two cycles after the commit, because the next
-  // information leaf issues no earlier than the commit and the verdict waits for the rows.
-  reg                crc_load_reg;
-  reg [16*MAX_L-1:0] crc_bits_reg;
-  reg [         4:0] crc_count_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || init) begin
-      crc_load_reg <= 1'b0;
-    end else begin
-      crc_load_reg <= nc_valid || (crc_load_reg && crc_count_reg > 5'd8);
-    end
-    if (nc_valid) begin
-      crc_bits_reg  <= info_bits;
-      crc_count_reg <= (5'd1 << node_level) - (nc_spc ? 5'd1 : 5'd0);
-    end else if (crc_load_reg) begin
-      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-        crc_bits_reg[slot*16+:16] <= {8'd0, crc_bits_reg[slot*16+8+:8]};
-      end
-      crc_count_reg <= (crc_count_reg > 5'd8) ? crc_count_reg - 5'd8 : 5'd0;
-    end
-  end
+  // Shift two of the node's information bits into the CRC with its first two survivor
+  // rows, and two more with every two buffered rows after it
+  wire               drain_valid;
+  wire               drain_two;
+  wire [2*MAX_L-1:0] drain_bits;
 
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      crc_commit[slot*CRC_W+:CRC_W] = crc_reg[slot*CRC_W+:CRC_W];
-      for (idx = 0; idx < 8; idx = idx + 1) begin
-        if (idx < crc_count_reg) begin
-          crc_commit[slot*CRC_W+:CRC_W] =
-              crc_step(crc_commit[slot*CRC_W+:CRC_W], crc_bits_reg[slot*16+idx], crc11);
+      if (nc_valid) begin
+        crc_commit[slot*CRC_W+:CRC_W] = crc_step(
+            crc_step(crc_reg[slot*CRC_W+:CRC_W], info_bits[slot*16], crc11), info_bits[slot*16+1], crc11
+        );
+      end else begin
+        crc_commit[slot*CRC_W+:CRC_W] = crc_step(crc_reg[slot*CRC_W+:CRC_W], drain_bits[2*slot], crc11);
+        if (drain_two) begin
+          crc_commit[slot*CRC_W+:CRC_W] = crc_step(
+              crc_commit[slot*CRC_W+:CRC_W], drain_bits[2*slot+1], crc11
+          );
         end
       end
     end
@@ -368,30 +355,18 @@ module ogc_psum #(
     end
   end
 
-  // Rotate the parity-check registers and shift the CRC at every leaf
+  // Rotate the parity-check registers at every leaf and node
   always @(posedge clk) begin
     if (!rst_n || init) begin
-      pc_reg  <= {(5 * MAX_L) {1'b0}};
-      crc_reg <= {(CRC_W * MAX_L) {1'b0}};
+      pc_reg <= {(5 * MAX_L) {1'b0}};
     end else if (split_done) begin
-      pc_reg  <= pc_parent;
-      crc_reg <= crc_parent;
+      pc_reg <= pc_parent;
     end else if (nc_valid) begin
       pc_reg <= pc_commit;
-    end else if (crc_load_reg) begin
-      crc_reg <= crc_commit;
-      if (fast_leaf) begin
-        for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-          pc_reg[slot*5+:5] <= pc_step(pc_reg[slot*5+:5], 1'b0);
-        end
-      end
     end else if (info_done) begin
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
         pc_reg[slot*5+:5] <= pc_step(
             pc_turn(pc_parent[slot*5+:5], update_level[1:0]), info_bit[slot]
-        );
-        crc_reg[slot*CRC_W+:CRC_W] <= crc_step(
-            crc_parent[slot*CRC_W+:CRC_W], info_bit[slot], crc11
         );
       end
     end else if (fast_leaf) begin
@@ -401,6 +376,23 @@ module ogc_psum #(
     end else if (node_zero) begin
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
         pc_reg[slot*5+:5] <= pc_step(pc_turn(pc_reg[slot*5+:5], update_level[1:0]), 1'b0);
+      end
+    end
+  end
+
+  // Shift the CRC at every information leaf and node bit
+  always @(posedge clk) begin
+    if (!rst_n || init) begin
+      crc_reg <= {(CRC_W * MAX_L) {1'b0}};
+    end else if (split_done) begin
+      crc_reg <= crc_parent;
+    end else if (nc_valid || drain_valid) begin
+      crc_reg <= crc_commit;
+    end else if (info_done) begin
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        crc_reg[slot*CRC_W+:CRC_W] <= crc_step(
+            crc_parent[slot*CRC_W+:CRC_W], info_bit[slot], crc11
+        );
       end
     end
   end
@@ -477,7 +469,11 @@ module ogc_psum #(
       .nc_entry     (nc_entry),
       .nc_bits      (info_bits),
       .rows_busy    (rows_busy),
+      .rows_many    (rows_many),
       .rows_pending (rows_pending),
+      .drain_valid  (drain_valid),
+      .drain_two    (drain_two),
+      .drain_bits   (drain_bits),
       .tree_done    (tree_done),
       .pm           (pm),
       .live         (live),

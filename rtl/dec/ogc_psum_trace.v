@@ -20,7 +20,11 @@ module ogc_psum_trace #(
     input  wire [   SLOT_W*MAX_L-1:0] nc_entry,
     input  wire [       16*MAX_L-1:0] nc_bits,
     output wire                       rows_busy,
+    output wire                       rows_many,
     output wire                       rows_pending,
+    output wire                       drain_valid,
+    output wire                       drain_two,
+    output wire [        2*MAX_L-1:0] drain_bits,
     input  wire                       tree_done,
     input  wire [`OGC_PM_W*MAX_L-1:0] pm,
     input  wire [          MAX_L-1:0] live,
@@ -58,31 +62,38 @@ module ogc_psum_trace #(
   reg     [   POS_W-1:0] data_row_reg;
   reg     [  SLOT_W-1:0] cur_slot_reg;
 
-  wire    [   ROW_W-1:0] ram_rdata;
-  reg     [   ROW_W-1:0] ram_wdata;
+  wire    [   ROW_W-1:0] even_rdata;
+  wire    [   ROW_W-1:0] odd_rdata;
+  reg     [   ROW_W-1:0] first_wdata;
+  reg     [   ROW_W-1:0] second_wdata;
 
-  // Buffer the rows of a rate-1 or SPC node after its first, and write one a cycle
-  reg     [16*MAX_L-1:0] rows_reg;
+  // Buffer the rows of a rate-1 or SPC node after its first two, and write two a cycle
+  // The survivor memory keeps even rows in one bank and odd rows in the other, so two
+  // consecutive rows always go to different banks.
+  reg     [14*MAX_L-1:0] rows_reg;
   reg     [         3:0] rows_left_reg;
+  wire    [         4:0] node_rows = (5'd1 << nc_level) - (nc_spc ? 5'd1 : 5'd0);
   wire                   row_drain = (rows_left_reg != 4'd0);
   wire                   row_write = info_done || nc_valid || row_drain;
+  wire                   row_second = (nc_valid && node_rows > 5'd1) || (rows_left_reg > 4'd1);
   wire                   ram_read = (state_reg == ST_TRACE) && read_more_reg;
-  wire                   ram_en = row_write || ram_read;
-  wire    [   POS_W-1:0] ram_addr = row_write ? row_count_reg : read_row_reg;
-  wire    [         4:0] node_rows = (5'd1 << nc_level) - (nc_spc ? 5'd1 : 5'd0);
 
   integer                slot;
 
-  // Pack parent and bit of every slot: the leaf or node step, the node's first row, a buffered row
+  // Pack parent and bit of every slot: the leaf or node step, the node's first two rows,
+  // or two buffered rows
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       if (info_done) begin
-        ram_wdata[slot*ENTRY_W+:ENTRY_W] = {info_parent[slot*SLOT_W+:SLOT_W], info_bit[slot]};
+        first_wdata[slot*ENTRY_W+:ENTRY_W] = {info_parent[slot*SLOT_W+:SLOT_W], info_bit[slot]};
       end else if (nc_valid) begin
-        ram_wdata[slot*ENTRY_W+:ENTRY_W] = {nc_entry[slot*SLOT_W+:SLOT_W], nc_bits[slot*16]};
+        first_wdata[slot*ENTRY_W+:ENTRY_W] = {nc_entry[slot*SLOT_W+:SLOT_W], nc_bits[slot*16]};
       end else begin
-        ram_wdata[slot*ENTRY_W+:ENTRY_W] = {slot[SLOT_W-1:0], rows_reg[slot*16]};
+        first_wdata[slot*ENTRY_W+:ENTRY_W] = {slot[SLOT_W-1:0], rows_reg[slot*14]};
       end
+      second_wdata[slot*ENTRY_W+:ENTRY_W] = {
+        slot[SLOT_W-1:0], nc_valid ? nc_bits[slot*16+1] : rows_reg[slot*14+1]
+      };
     end
   end
 
@@ -90,31 +101,70 @@ module ogc_psum_trace #(
     if (!rst_n || init || abort) begin
       rows_left_reg <= 4'd0;
     end else if (nc_valid) begin
-      rows_left_reg <= node_rows[3:0] - 1'b1;
+      rows_left_reg <= (node_rows > 5'd2) ? node_rows[3:0] - 4'd2 : 4'd0;
     end else if (row_drain) begin
-      rows_left_reg <= rows_left_reg - 1'b1;
+      rows_left_reg <= (rows_left_reg > 4'd2) ? rows_left_reg - 4'd2 : 4'd0;
     end
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      if (nc_valid) rows_reg[slot*16+:16] <= {1'b0, nc_bits[slot*16+1+:15]};
-      else if (row_drain) rows_reg[slot*16+:16] <= {1'b0, rows_reg[slot*16+1+:15]};
+      if (nc_valid) rows_reg[slot*14+:14] <= nc_bits[slot*16+2+:14];
+      else if (row_drain) rows_reg[slot*14+:14] <= {2'd0, rows_reg[slot*14+2+:12]};
     end
   end
 
-  // Hold the next step with rows while more rows are left than an information leaf takes cycles
-  assign rows_busy    = (rows_left_reg > 4'd4) || (nc_valid && node_rows > 5'd4);
+  // Hand the buffered bits to the CRC as they are written
+  genvar gd;
+  generate
+    for (gd = 0; gd < MAX_L; gd = gd + 1) begin : g_drain
+      assign drain_bits[2*gd+:2] = rows_reg[gd*14+:2];
+    end
+  endgenerate
+
+  assign drain_valid  = row_drain;
+  assign drain_two    = rows_left_reg > 4'd1;
+
+  // Hold the next step with rows while its first row could meet a buffered one, at two
+  // rows a cycle: an information leaf reaches slot assignment four cycles after its
+  // issue, a repetition node or the first split of a node six cycles or more
+  wire [4:0] rows_ahead = nc_valid ? node_rows : {1'b0, rows_left_reg};
+  assign rows_busy    = (rows_ahead > 5'd8);
+  assign rows_many    = (rows_ahead > 5'd12);
   assign rows_pending = row_drain;
 
+  // Steer the first and the second row of the cycle to the bank of its row parity
+  // An odd row of the pair always shares its address with the row below it.
+  wire first_odd = row_count_reg[0];
+  wire even_write = row_write && (!first_odd || row_second);
+  wire odd_write = row_write && (first_odd || row_second);
+  wire [POS_W-2:0] even_write_addr = row_count_reg[POS_W-1:1] + {{(POS_W - 2) {1'b0}}, first_odd};
+  wire [POS_W-2:0] odd_write_addr = row_count_reg[POS_W-1:1];
+  wire even_read = ram_read && !read_row_reg[0];
+  wire odd_read = ram_read && read_row_reg[0];
+
   ogc_ram_sp #(
-      .DEPTH(1 << POS_W),
+      .DEPTH(1 << (POS_W - 1)),
       .WIDTH(ROW_W)
-  ) u_survivor (
+  ) u_survivor_even (
       .clk  (clk),
-      .en   (ram_en),
-      .we   (row_write),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+      .en   (even_write || even_read),
+      .we   (even_write),
+      .addr (even_write ? even_write_addr : read_row_reg[POS_W-1:1]),
+      .wdata(first_odd ? second_wdata : first_wdata),
+      .rdata(even_rdata)
   );
+
+  ogc_ram_sp #(
+      .DEPTH(1 << (POS_W - 1)),
+      .WIDTH(ROW_W)
+  ) u_survivor_odd (
+      .clk  (clk),
+      .en   (odd_write || odd_read),
+      .we   (odd_write),
+      .addr (odd_write ? odd_write_addr : read_row_reg[POS_W-1:1]),
+      .wdata(first_odd ? first_wdata : second_wdata),
+      .rdata(odd_rdata)
+  );
+
+  wire [ROW_W-1:0] ram_rdata = data_row_reg[0] ? odd_rdata : even_rdata;
 
   // Rank the scanned slot
   // A passing CRC ranks ahead of a smaller metric.
@@ -134,7 +184,7 @@ module ogc_psum_trace #(
     if (!rst_n || init) begin
       row_count_reg <= {POS_W{1'b0}};
     end else if (row_write) begin
-      row_count_reg <= row_count_reg + 1'b1;
+      row_count_reg <= row_count_reg + {{(POS_W - 2) {1'b0}}, row_second, !row_second};
     end
   end
 
