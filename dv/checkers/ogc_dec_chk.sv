@@ -19,6 +19,7 @@ module ogc_dec_chk #(
     input wire [         3*`OGC_POS_W-1:0] pc_pos_reg,
     input wire                             leaf_valid,
     input wire                             ex_node,
+    input wire [         `OGC_LOG2N_W-1:0] ex_level,
     input wire                             nd_valid,
     input wire                             nd_rep,
     input wire                             nd_short,
@@ -107,7 +108,15 @@ module ogc_dec_chk #(
   a_node_pc :
   assert property (nd_valid |-> !node_holds_pc(npc_reg, pc_pos_reg, nd_index, node_low));
 
-  // Node penalties: P0 + P1 is the sum of 2^t magnitudes of at most 127
+  // The penalty sums take three cycles for a chunk of up to eight LLRs and four for one
+  // of 16, and no other node chunk enters execute meanwhile
+  a_node_sum_gap :
+  assert property (ex_node |=> !ex_node [* 2]);
+  a_node_sum_gap_wide :
+  assert property (ex_node && ex_level >= 4'd4 |=> !ex_node [* 3]);
+
+  // Node penalties of a rate-0 or repetition node: P0 + P1 is the sum of 2^t magnitudes
+  // of at most 127
   function automatic logic penalty_bound(input logic [PEN_W*MAX_L-1:0] p0,
                                          input logic [PEN_W*MAX_L-1:0] p1, input integer level);
     integer s;
@@ -119,7 +128,7 @@ module ogc_dec_chk #(
   endfunction
 
   a_node_penalty :
-  assert property (nd_valid |-> penalty_bound(nd_p0, nd_p1, int'(nd_level)));
+  assert property (nd_short |-> penalty_bound(nd_p0, nd_p1, int'(nd_level)));
 
   // Rate-1 and SPC nodes: splits alone, entry slot copied from the parent on every split
   wire wide_entry = nd_valid && nd_kind[1];

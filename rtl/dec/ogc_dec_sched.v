@@ -62,32 +62,32 @@ module ogc_dec_sched (
   localparam [1:0] ST_DRAIN = 2'd2;
 
   // Cycles from the head's last issue to the next issue, less one
-  localparam [2:0] WAIT_INFO = 3'd3;
-  localparam [2:0] WAIT_ZERO = 3'd2;
-  localparam [2:0] WAIT_REP = 3'd5;
-  localparam [2:0] WAIT_MASK = 3'd2;
-  localparam [2:0] WAIT_WIDE = 3'd3;
+  localparam [3:0] WAIT_INFO = 4'd3;
+  localparam [3:0] WAIT_ZERO = 4'd2;
+  localparam [3:0] WAIT_REP = 4'd5;
+  localparam [3:0] WAIT_MASK = 4'd2;
+  localparam [3:0] WAIT_WIDE = 4'd3;
 
   // Cycles from the head's last issue to tree_done, less one
-  localparam [2:0] DRAIN_FROZEN = 3'd1;
-  localparam [2:0] DRAIN_INFO = 3'd4;
-  localparam [2:0] DRAIN_ZERO = 3'd3;
-  localparam [2:0] DRAIN_REP = 3'd6;
-  localparam [2:0] DRAIN_WIDE = 3'd4;
+  localparam [3:0] DRAIN_FROZEN = 4'd1;
+  localparam [3:0] DRAIN_INFO = 4'd4;
+  localparam [3:0] DRAIN_ZERO = 4'd3;
+  localparam [3:0] DRAIN_REP = 4'd6;
+  localparam [3:0] DRAIN_WIDE = 4'd4;
 
   reg [1:0] state_reg;
   reg [LOG2N_W-1:0] level_reg;
   reg [4:0] chunk_reg;
   reg g_reg;
   reg [POS_W-1:0] index_reg;
-  reg [2:0] wait_reg;
-  reg [2:0] drain_reg;
+  reg [3:0] wait_reg;
+  reg [3:0] drain_reg;
   reg [31:0] mask_word_reg;
   reg mask_load_reg;
   reg node_exec_last_reg;
-  reg node_late_reg;
-  reg long_reg;
-  reg gap_reg;
+  reg [1:0] late_reg;
+  reg [1:0] extra_reg;
+  reg [1:0] gap_reg;
 
   wire [POS_W:0] leaf_count = {{POS_W{1'b0}}, 1'b1} << log2n;
   wire [POS_W:0] last_wide = leaf_count - 1'b1;
@@ -101,7 +101,7 @@ module ogc_dec_sched (
   // Hold the read while the bank it needs is being written
   wire ex_writes_ram = ex_valid && !ex_leaf && (ex_level >= 4'd4);
   wire bank_busy = reads_ram && ex_writes_ram && (ex_level[0] == src_level[0]);
-  wire walk_ready = (state_reg == ST_WALK) && (wait_reg == 3'd0) && !abort && !node_busy && !gap_reg;
+  wire walk_ready = (state_reg == ST_WALK) && (wait_reg == 4'd0) && !abort && !node_busy && (gap_reg == 2'd0);
 
   // Run the partial-sum combine one chunk ahead of a g at level 5 or above, so that the
   // g takes a registered chunk. The first chunk costs one cycle before the g issues.
@@ -255,10 +255,10 @@ module ogc_dec_sched (
   wire head_wide = head_one || head_spc;
   wire node_hit = !leaf_mode && !at_leaf && !pc_in_node && (head_zero || head_rep || head_wide);
 
-  // A node chunk of 16 LLRs takes two cycles of the penalty sums, and a rate-0 or
-  // repetition node of 16 leaves or more decides one cycle later
-  wire chunk_wide = node_hit && (level_reg >= 4'd4);
-  wire head_long = chunk_wide && !head_wide;
+  // The penalty sums add eight LLRs a cycle, P0 first, then P1. A rate-0 or repetition
+  // chunk of up to eight LLRs holds the sums for three cycles and one of 16 for four, so
+  // the next chunk waits and the node decides that much later.
+  wire [1:0] head_extra = (!node_hit || head_wide) ? 2'd0 : (level_reg >= 4'd4) ? 2'd3 : 2'd2;
   wire [1:0] head_kind = head_zero ? NODE_RATE0 : head_rep ? NODE_REP :
       head_one ? NODE_RATE1 : NODE_SPC;
 
@@ -312,16 +312,16 @@ module ogc_dec_sched (
   assign chan_rd_row = chunk_reg;
 
   // Pick the gap after the head's last issue and the drain before tree_done
-  reg [2:0] advance_wait;
-  reg [2:0] advance_drain;
+  reg [3:0] advance_wait;
+  reg [3:0] advance_drain;
 
   always @* begin
     if (at_leaf) begin
-      advance_wait  = (leaf_kind == `OGC_LEAF_INFO) ? WAIT_INFO : 3'd0;
+      advance_wait  = (leaf_kind == `OGC_LEAF_INFO) ? WAIT_INFO : 4'd0;
       advance_drain = (leaf_kind == `OGC_LEAF_INFO) ? DRAIN_INFO : DRAIN_FROZEN;
     end else begin
-      advance_wait  = (head_zero ? WAIT_ZERO : head_rep ? WAIT_REP : WAIT_WIDE) + {2'd0, head_long};
-      advance_drain = (head_zero ? DRAIN_ZERO : head_rep ? DRAIN_REP : DRAIN_WIDE) + {2'd0, head_long};
+      advance_wait  = (head_zero ? WAIT_ZERO : head_rep ? WAIT_REP : WAIT_WIDE) + {2'd0, head_extra};
+      advance_drain = (head_zero ? DRAIN_ZERO : head_rep ? DRAIN_REP : DRAIN_WIDE) + {2'd0, head_extra};
     end
   end
 
@@ -329,8 +329,8 @@ module ogc_dec_sched (
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       state_reg <= ST_IDLE;
-      wait_reg  <= 3'd0;
-      drain_reg <= 3'd0;
+      wait_reg  <= 4'd0;
+      drain_reg <= 4'd0;
       tree_done <= 1'b0;
     end else begin
       tree_done <= 1'b0;
@@ -339,11 +339,11 @@ module ogc_dec_sched (
           if (start) begin
             state_reg <= ST_WALK;
             // Classify the first node of a 32-leaf code only once its mask word is back
-            wait_reg  <= (!leaf_mode && log2n == 4'd5) ? WAIT_MASK : 3'd0;
+            wait_reg  <= (!leaf_mode && log2n == 4'd5) ? WAIT_MASK : 4'd0;
           end
         end
         ST_WALK: begin
-          if (wait_reg != 3'd0) begin
+          if (wait_reg != 4'd0) begin
             wait_reg <= wait_reg - 1'b1;
           end else if (advance) begin
             wait_reg <= advance_wait;
@@ -355,7 +355,7 @@ module ogc_dec_sched (
         end
         ST_DRAIN: begin
           // Let a node's splits, commit and survivor rows finish before the verdict
-          if (drain_reg != 3'd1) begin
+          if (drain_reg != 4'd1) begin
             drain_reg <= drain_reg - 1'b1;
           end else if (!node_active && !rows_pending) begin
             state_reg <= ST_IDLE;
@@ -431,12 +431,14 @@ module ogc_dec_sched (
     ex_leaf_index <= index_reg;
   end
 
-  // Leave the cycle after a chunk of 16 LLRs free of issues
+  // Leave the cycles after a rate-0 or repetition chunk free of issues
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      gap_reg <= 1'b0;
-    end else begin
-      gap_reg <= issue && chunk_wide;
+      gap_reg <= 2'd0;
+    end else if (issue) begin
+      gap_reg <= head_extra;
+    end else if (gap_reg != 2'd0) begin
+      gap_reg <= gap_reg - 1'b1;
     end
   end
 
@@ -444,13 +446,14 @@ module ogc_dec_sched (
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       node_exec_last_reg <= 1'b0;
-      node_late_reg      <= 1'b0;
+      late_reg           <= 2'd0;
       nd_load            <= 1'b0;
       nd_valid           <= 1'b0;
     end else begin
       node_exec_last_reg <= advance && !at_leaf;
-      node_late_reg      <= node_exec_last_reg && long_reg;
-      nd_load            <= (node_exec_last_reg && !long_reg) || node_late_reg;
+      if (node_exec_last_reg) late_reg <= extra_reg;
+      else if (late_reg != 2'd0) late_reg <= late_reg - 1'b1;
+      nd_load <= (node_exec_last_reg && extra_reg == 2'd0) || (late_reg == 2'd1);
       nd_valid           <= nd_load;
     end
   end
@@ -460,7 +463,7 @@ module ogc_dec_sched (
       nd_kind  <= head_kind;
       nd_level <= level_reg;
       nd_index <= head_last;
-      long_reg <= head_long;
+      extra_reg <= head_extra;
     end
   end
 
