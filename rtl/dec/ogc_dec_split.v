@@ -59,7 +59,7 @@ module ogc_dec_split #(
   reg  [       MAX_L-1:0] tau_reg;
 
   // Ranking per entry slot: positions taken, the first position, the next one and the
-  // one of the split in flight, and the lower-half winner of a search
+  // one of the split in flight, and the winner of the last half searched
   reg  [    16*MAX_L-1:0] used_reg;
   reg  [     4*MAX_L-1:0] first_pos_reg;
   reg  [ MAG_W*MAX_L-1:0] first_mag_reg;
@@ -154,11 +154,9 @@ module ogc_dec_split #(
         end
       end
     end
-    if (search_a) begin
-      part_valid_reg <= half_valid;
-      part_pos_reg   <= half_pos;
-      part_mag_reg   <= half_mag;
-    end
+    part_valid_reg <= half_valid;
+    part_pos_reg   <= half_pos;
+    part_mag_reg   <= half_mag;
     if (phase_b_reg && first_search_reg) begin
       first_pos_reg <= found_pos;
       first_mag_reg <= found_mag;
@@ -276,7 +274,7 @@ module ogc_dec_split #(
       parent_first = 4'd0;
       flip_mask    = 16'd0;
       if (wide_load) begin
-        beta_next[slot*16+:16] = signs;
+        beta_next[slot*16+:16] = signs & lane_reg;
         entry_next[slot*SLOT_W+:SLOT_W] = slot[SLOT_W-1:0];
         tau_next[slot] = kind_spc && ^(signs & lane_reg);
       end else if (entry) begin

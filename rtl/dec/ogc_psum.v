@@ -168,12 +168,13 @@ module ogc_psum #(
   end
 
   // Recover the bits of a rate-1 or SPC node, u = beta G, and line up its information leaves
+  // The code is zero above its 2^t bits, so the full 16-bit transform gives u of the node.
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       node_bits[slot*16+:16] = nc_code[slot*16+:16];
       for (bit_pos = 0; bit_pos < 4; bit_pos = bit_pos + 1) begin
         for (idx = 0; idx < 16; idx = idx + 1) begin
-          if ((idx & (1 << bit_pos)) == 0 && bit_pos < node_level) begin
+          if ((idx & (1 << bit_pos)) == 0) begin
             node_bits[slot*16+idx] = node_bits[slot*16+idx] ^ node_bits[slot*16+(idx|(1<<bit_pos))];
           end
         end
@@ -183,14 +184,31 @@ module ogc_psum #(
   end
 
   // Step the parity-check register once per leaf of the node, with the node's bits
-  always @* begin
-    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      pc_commit[slot*5+:5] = pc_reg[slot*5+:5];
-      for (idx = 0; idx < 16; idx = idx + 1) begin
-        if (idx < (1 << node_level)) begin
-          pc_commit[slot*5+:5] = pc_step(pc_commit[slot*5+:5], node_bits[slot*16+idx]);
+  // After n = 2^t steps stage i holds stage (i + n) mod 5 of the register, XOR every bit
+  // u_j with (j + 1 - n) mod 5 = i, so each level is one rotation and five XOR groups.
+  function [4:0] pc_node;
+    input [4:0] value;
+    input [15:0] bits;
+    input integer size;
+    integer stage, j;
+    begin
+      for (stage = 0; stage < 5; stage = stage + 1) begin
+        pc_node[stage] = value[(stage+size)%5];
+        for (j = 0; j < size; j = j + 1) begin
+          if ((j + 1 + 5 * 4 - size) % 5 == stage) pc_node[stage] = pc_node[stage] ^ bits[j];
         end
       end
+    end
+  endfunction
+
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      case (node_level[2:0])
+        3'd1: pc_commit[slot*5+:5] = pc_node(pc_reg[slot*5+:5], node_bits[slot*16+:16], 2);
+        3'd2: pc_commit[slot*5+:5] = pc_node(pc_reg[slot*5+:5], node_bits[slot*16+:16], 4);
+        3'd3: pc_commit[slot*5+:5] = pc_node(pc_reg[slot*5+:5], node_bits[slot*16+:16], 8);
+        default: pc_commit[slot*5+:5] = pc_node(pc_reg[slot*5+:5], node_bits[slot*16+:16], 16);
+      endcase
     end
   end
 
@@ -200,19 +218,14 @@ module ogc_psum #(
   wire               drain_two;
   wire [2*MAX_L-1:0] drain_bits;
 
+  reg [1:0] crc_in;
+
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      if (nc_valid) begin
-        crc_commit[slot*CRC_W+:CRC_W] = crc_step(
-            crc_step(crc_reg[slot*CRC_W+:CRC_W], info_bits[slot*16], crc11), info_bits[slot*16+1], crc11
-        );
-      end else begin
-        crc_commit[slot*CRC_W+:CRC_W] = crc_step(crc_reg[slot*CRC_W+:CRC_W], drain_bits[2*slot], crc11);
-        if (drain_two) begin
-          crc_commit[slot*CRC_W+:CRC_W] = crc_step(
-              crc_commit[slot*CRC_W+:CRC_W], drain_bits[2*slot+1], crc11
-          );
-        end
+      crc_in = nc_valid ? info_bits[slot*16+:2] : drain_bits[2*slot+:2];
+      crc_commit[slot*CRC_W+:CRC_W] = crc_step(crc_reg[slot*CRC_W+:CRC_W], crc_in[0], crc11);
+      if (nc_valid || drain_two) begin
+        crc_commit[slot*CRC_W+:CRC_W] = crc_step(crc_commit[slot*CRC_W+:CRC_W], crc_in[1], crc11);
       end
     end
   end
