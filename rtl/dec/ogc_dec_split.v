@@ -50,6 +50,8 @@ module ogc_dec_split #(
   reg                     commit_reg;
   reg                     delay1_reg;
   reg                     delay2_reg;
+  reg                     split1_reg;
+  reg                     split2_reg;
   reg                     phase_b_reg;
   reg                     first_search_reg;
 
@@ -58,14 +60,13 @@ module ogc_dec_split #(
   reg  [SLOT_W*MAX_L-1:0] entry_reg;
   reg  [       MAX_L-1:0] tau_reg;
 
-  // Ranking per entry slot: positions taken, the first position, the next one and the
-  // one of the split in flight, and the winner of the last half searched
+  // Ranking per entry slot: positions taken, the first position, the next one, and the
+  // winner of the last half searched
   reg  [    16*MAX_L-1:0] used_reg;
   reg  [     4*MAX_L-1:0] first_pos_reg;
   reg  [ MAG_W*MAX_L-1:0] first_mag_reg;
   reg  [     4*MAX_L-1:0] next_pos_reg;
   reg  [ MAG_W*MAX_L-1:0] next_mag_reg;
-  reg  [     4*MAX_L-1:0] cur_pos_reg;
   reg  [       MAX_L-1:0] part_valid_reg;
   reg  [     3*MAX_L-1:0] part_pos_reg;
   reg  [ MAG_W*MAX_L-1:0] part_mag_reg;
@@ -90,9 +91,11 @@ module ogc_dec_split #(
   // Search one half of every entry slot a cycle, the lower lanes first
   // The node unit swaps the halves of its LLR register every cycle of the node, so the
   // lower half holds lanes 0 to 7 in the first cycle of a search and lanes 8 to 15 in
-  // the second. A search starts at the load, one cycle after the entry and at every split.
-  wire search_a = wide_load || delay1_reg || sp_valid;
-  wire fresh = wide_load || first_search_reg;
+  // the second. A search starts at the load, one cycle after the entry of an SPC node and
+  // two cycles after every split, so that its result replaces the split's position in
+  // the cycle of the split's info_done, after the flip has read it.
+  wire search_a = wide_load || (delay1_reg && spc_reg) || split2_reg;
+  wire fresh = nd_load || first_search_reg;
 
   reg [MAG_W:0] tree_mag[0:14];
   reg [2:0] tree_pos[0:14];
@@ -165,13 +168,12 @@ module ogc_dec_split #(
       next_pos_reg <= found_pos;
       next_mag_reg <= found_mag;
     end
-    if (sp_valid) cur_pos_reg <= next_pos_reg;
   end
 
   // Read the ranking of every slot's entry slot
   reg [   MAG_W*MAX_L-1:0] own_next_mag;
   reg [   MAG_W*MAX_L-1:0] own_first_mag;
-  reg [       4*MAX_L-1:0] own_cur_pos;
+  reg [       4*MAX_L-1:0] own_next_pos;
   reg [       4*MAX_L-1:0] own_first_pos;
   reg [         MAG_W-1:0] next_mag;
   reg [         MAG_W-1:0] first_mag;
@@ -182,13 +184,13 @@ module ogc_dec_split #(
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       own_next_mag[slot*MAG_W+:MAG_W]  = {MAG_W{1'b0}};
       own_first_mag[slot*MAG_W+:MAG_W] = {MAG_W{1'b0}};
-      own_cur_pos[slot*4+:4]           = 4'd0;
+      own_next_pos[slot*4+:4]          = 4'd0;
       own_first_pos[slot*4+:4]         = 4'd0;
       for (src = 0; src < MAX_L; src = src + 1) begin
         if (entry_reg[slot*SLOT_W+:SLOT_W] == src[SLOT_W-1:0]) begin
           own_next_mag[slot*MAG_W+:MAG_W]  = next_mag_reg[src*MAG_W+:MAG_W];
           own_first_mag[slot*MAG_W+:MAG_W] = first_mag_reg[src*MAG_W+:MAG_W];
-          own_cur_pos[slot*4+:4]           = cur_pos_reg[src*4+:4];
+          own_next_pos[slot*4+:4]          = next_pos_reg[src*4+:4];
           own_first_pos[slot*4+:4]         = first_pos_reg[src*4+:4];
         end
       end
@@ -227,6 +229,8 @@ module ogc_dec_split #(
       commit_reg       <= 1'b0;
       delay1_reg       <= 1'b0;
       delay2_reg       <= 1'b0;
+      split1_reg       <= 1'b0;
+      split2_reg       <= 1'b0;
       phase_b_reg      <= 1'b0;
       first_search_reg <= 1'b0;
     end else begin
@@ -236,6 +240,8 @@ module ogc_dec_split #(
       sp_zero <= entry && split_count == 5'd0;
       delay1_reg <= entry;
       delay2_reg <= delay1_reg;
+      split1_reg <= sp_valid;
+      split2_reg <= split1_reg;
       phase_b_reg <= search_a;
       first_search_reg <= wide_load;
       if (entry) active_reg <= 1'b1;
@@ -285,7 +291,7 @@ module ogc_dec_split #(
             beta_next[slot*16+:16] = beta_reg[src*16+:16];
             entry_next[slot*SLOT_W+:SLOT_W] = entry_reg[src*SLOT_W+:SLOT_W];
             tau_next[slot] = tau_reg[src] ^ (spc_reg && info_bit[slot]);
-            parent_cur = own_cur_pos[src*4+:4];
+            parent_cur = own_next_pos[src*4+:4];
             parent_first = own_first_pos[src*4+:4];
           end
         end
