@@ -287,9 +287,12 @@ Schedule
 ~~~~~~~~
 
 The operation that computes a simplified node's LLRs runs chunk by chunk as
-any other and still writes its level. In the same pass its outputs are
-summed into P0 and P1 per path. The node decides two cycles after the last
-chunk reaches execute, and the walk continues with the g at the lowest level
+any other and still writes its level. Its outputs are summed into P0 and P1
+per path, eight LLRs a cycle, P0 before P1, so a rate-0 or repetition chunk
+takes three cycles of the sums (four for a chunk of 16 LLRs) and the next
+chunk waits for them. A rate-0 or repetition node decides four cycles after
+its last chunk reaches execute (five for chunks of 16 LLRs), a rate-1 or SPC
+node enters after two. The walk then continues with the g at the lowest level
 m >= t whose bit m of i0 is clear (or ends when the node holds the last
 leaf). ``ogc_froz`` writes two flags with every 32-leaf mask word (every
 leaf frozen; only leaf 31 information), so nodes of 32 leaves and more are
@@ -300,8 +303,8 @@ construction) and their cycles are reported by ``make test-top-latency``.
 
 A rate-1 or SPC node takes its LLRs from the one operation that writes
 its level. Its splits go through the filter and slot assignment like
-information leaves, and its survivor rows are written after the node ends
-while the walk goes on.
+information leaves, and its survivor rows are written two a cycle from the
+commit on, while the walk goes on.
 
 Verdict and traceback
 ---------------------
@@ -399,8 +402,10 @@ copied on clone. The decoder departs from that in two places, for area.
 2. Decoded bits are not kept per path. Each information leaf writes one row of
    a survivor memory, the parent slot and bit of every slot, and after the
    verdict a traceback reads the rows backwards, one a cycle, from the chosen
-   slot. Decoded bits in flops with their clone selects would cost about
-   41,000 cells at ``MAX_L`` = 8 and 18,000 at ``MAX_L`` = 4, at 5 and 4.5
+   slot. The memory keeps even rows in one single-port bank and odd rows in
+   another, so a rate-1 or SPC node writes two rows a cycle. Decoded bits in
+   flops with their clone selects would cost about 41,000 cells at
+   ``MAX_L`` = 8 and 18,000 at ``MAX_L`` = 4, at 5 and 4.5
    cells a bit (estimated from the flop partial sums above, which also carried
    update logic). On the unit allocations that puts the default build at about
    146,500 cells and the small build at about 80,000, with no room for the
@@ -419,39 +424,50 @@ excluded, against their allocations:
      - Small build
      - Allocation
    * - ``ogc_psum`` (flop sums, CRC, stores, traceback)
-     - 11,883
+     - 13,791
      - 12,000
-     - 6,845
-     - 6,000
+     - 7,512
+     - 6,700
    * - ``ogc_llr``
-     - 32,135
+     - 31,613
      - 34,000
-     - 12,353
+     - 12,321
      - 14,000
    * - ``ogc_prune`` and ``ogc_dec_sched``
-     - 9,184
+     - 9,406
      - 8,000
-     - 3,796
+     - 3,922
      - 3,000
-   * - ``ogc_dec_node`` (node penalty sums)
-     - 6,846
+   * - ``ogc_dec_node`` (node LLR register and penalty sums)
+     - 5,538
      - none
-     - 3,434
+     - 2,814
+     - none
+   * - ``ogc_dec_split`` (rate-1 and SPC node registers and ranking)
+     - 8,649
+     - none
+     - 3,790
      - none
 
 The default figures come from ``make synth-default`` and the small ones from
-``make synth-small``. ``ogc_psum`` is over its allocation in the small build.
-Most of its cells there are the flop stores of levels 5 to 7 (896 bits at
-``MAX_L`` = 4), which stay in flops because a RAM macro would not take less
-than half their area.
+``make synth-small``. Most of the cells of ``ogc_psum`` in the small build
+are the flop stores of levels 5 to 7 (896 bits at ``MAX_L`` = 4), which stay
+in flops because a RAM macro would not take less than half their area.
 
-Simplified nodes added 8,781 cells to the default build and 4,806 to the small
-build, against the same two targets run on the revision before them. Most of
-it is ``ogc_dec_node`` (the registered node LLRs and two adder trees per slot)
-and the node metrics of ``ogc_prune``, which put ``ogc_prune`` and
-``ogc_dec_sched`` over their allocation in both builds. ``ogc_dec_node`` has
-no allocation yet. Both builds meet the clock in synthesis (worst setup slack
-47 ps in the default build and 324 ps in the small build, ideal clock).
+Simplified nodes add 17,741 cells to the default build (120,005 against
+102,264) and 8,875 to the small build (65,957 against 57,082), against the
+same two targets run on the revision before them. ``ogc_dec_split`` and
+``ogc_dec_node`` take most of it. Per slot, ``ogc_dec_split`` holds the
+codeword, entry slot and toggle of a rate-1 or SPC node with their clone
+selects, and per entry slot an eight-lane search with its ranking registers.
+``ogc_dec_node`` holds the node LLRs of every slot in a register whose halves
+swap, and adds eight of them a cycle in one adder tree per slot. The units
+that grew are ``ogc_psum`` by 1,926 and 900 cells (commit of a rate-1 or SPC
+node, survivor-row buffer and second survivor bank), ``ogc_prune`` and
+``ogc_dec_sched`` by 1,532 and 1,013 (node metrics, classification and the
+schedule of the sums) and the glue of ``ogc_dec`` by 272 and 138. Both builds
+meet the clock in synthesis (worst setup slack 151 ps in the default build
+and 302 ps in the small build, ideal clock).
 
 Segmented jobs
 --------------

@@ -8,15 +8,25 @@ known weakness, with its reason. Failing tests listed here are named in
 Missed targets
 --------------
 
-No target is missed on this revision. Both builds lay out clean and pass
-sign-off (``make pnr``, ``make signoff``), see the synthesis guide, section
-Layout.
+The block's own targets are met in synthesis. The default build synthesizes
+to 120,005 standard cells (under 150,000) and the small build to 65,957
+(under 80,000), both meeting 320 MHz at the slow corner before placement
+(worst setup slack 151 ps and 302 ps, ``make synth-default``, ``make
+synth-small``). Layout and sign-off (``make pnr``, ``make signoff``) were
+not run on this revision.
 
-The block's own targets are met. The default build synthesizes to 102,264
-standard cells (under 150,000) and the small build to 57,082 (under 80,000),
-both meeting 320 MHz at the slow corner before placement (``make synth``).
-Every unit is within its allocation (see the unit interfaces, section
-"Area").
+Simplified-node decoding is over the cells set aside for it, 12,000 in the
+default build and 6,000 in the small one. It adds 17,741 cells to the
+default build and 8,875 to the small build against the revision before
+simplified nodes (``ogc_dec_split`` 8,649 and 3,790, ``ogc_dec_node`` 5,538
+and 2,814, the rest in ``ogc_psum``, ``ogc_prune``, ``ogc_dec_sched`` and the
+glue of ``ogc_dec``, see the decoder specification, section "Storage"). The
+node registers of every slot with their clone selects, the ranking searches
+of every entry slot and the node LLR register, which holds the 16 LLRs of
+every slot and swaps its halves, take most of it. ``ogc_psum`` and ``ogc_prune`` with
+``ogc_dec_sched`` are over their allocations in both builds, and
+``ogc_dec_node`` and ``ogc_dec_split`` have none yet (see the unit
+interfaces, section "Area").
 
 Failing tests
 -------------
@@ -28,25 +38,12 @@ yet. The first difference of ``make test-dec-nodes-l8`` is in ``case_0`` (A =
 where the model decodes leaf 12 and the rest leaf by leaf. The ``LEAF`` cases
 (``test-dec-l8``, ``test-dec-l4``) pass.
 
-Rate-1 and SPC nodes miss two targets of the decoder specification, section
-"Simplified nodes". Simplified-node decoding adds about 27,000 cells to the
-default build against 12,000 (``ogc_dec_split`` 10,919, ``ogc_dec_node``
-10,395, ``ogc_psum`` 7,301, ``make synth-default``), and ``ogc_dec_split``
-takes 4,472 and ``ogc_dec_node`` 5,154 in the small build (``make
-synth-small``). The one-cycle ranking search of every slot, the magnitudes of
-every lane and the hold of the node LLRs take most of it. The default build
-misses 320 MHz by 1.3 ps on the metric path of ``ogc_prune`` (live mask to
-the normalization register). That path's RTL is unchanged, and it had 47 ps
-of slack on the revision before rate-1 and SPC nodes.
-       and no node
-
 Features not yet built
 ----------------------
 
-Simplified-node decoding is specified for rate-0 and repetition nodes, and
-the reference model decodes them, but the decoder core of this revision does
-not build them and ignores descriptor bit 7. Rate-1 and single-parity-check
-nodes are not specified or built.
+The decoder core decides all four kinds of simplified node, but the reference
+model decides rate-0 and repetition nodes only, so the node cases of the
+decoder unit test fail (see above).
 
 Soak runs
 ---------

@@ -824,7 +824,10 @@ such leaves may come every cycle. After an information leaf in cycle c no leaf
 may be given in cycles c + 1 to c + 3. ``pm`` and ``live`` take the new values
 at the end of cycle c + 3. ``log2l`` is sampled with ``init`` and holds for the
 codeword. ``init`` also cancels an information leaf still in flight. A dead
-slot reads ``pm`` 0.
+slot reads ``pm`` 0. Inside ``ogc_prune`` a dead slot holds the largest
+metric, so that the tree that finds the smallest live metric for the
+normalization reads the metric registers without gating. ``pm`` masks dead
+slots to 0.
 
 ``ogc_dec_sched`` issues one operation a cycle with ``iss_valid``, level and
 chunk, and the same operation reaches execute one cycle later. A g at level 5
@@ -855,9 +858,17 @@ Every chunk of the operation of a simplified node reaches execute with
 ``ex_node`` high, and ``ex_node_first`` marks its chunk 0. ``ogc_llr`` gives
 the operation's outputs on ``ex_fg`` (slot s, lane i at ``[8(16s + i) +:
 8]``; lanes at and above 2^t are not part of a node at level t < 4).
-``ogc_dec_node`` registers them in the next cycle and adds them into P0 and
-P1 in the one after, so the sums are complete two cycles after the last
-chunk's execute cycle, the cycle in which ``nd_valid`` is high.
+``ogc_dec_node`` registers them in the next cycle and adds the lower eight
+lanes of the register into P0 or P1 in each cycle after it, with one adder
+tree per slot. A chunk of up to eight LLRs adds into P0 in the first cycle
+and into P1 in the third. A chunk of 16 adds its two halves into P0 in the
+first two cycles and into P1 in the next two. The register swaps its halves
+after every cycle of the chunk but the last. ``ogc_dec_sched`` issues the
+next chunk of a node so that it reaches execute in the last cycle of the
+sums, two or three cycles after the chunk before it. For a rate-0 or
+repetition node whose last chunk is in execute in cycle x, the sums are
+complete at the end of cycle x + 3 (x + 4 for chunks of 16), and
+``nd_valid`` is high in cycle x + 4 (x + 5).
 
 .. list-table:: Node signals inside ogc_dec
    :header-rows: 1
@@ -877,8 +888,8 @@ chunk's execute cycle, the cycle in which ``nd_valid`` is high.
    * - ``nd_p0``, ``nd_p1``
      - node to prune
      - 16 MAX_L each
-     - P0 and P1 of slot s at ``[16s +: 16]``, valid with ``nd_valid`` and
-       held until the next node's sums
+     - P0 and P1 of slot s at ``[16s +: 16]``, valid with ``nd_valid`` of a
+       rate-0 or repetition node and held until the next node's sums
    * - ``nd_valid``, ``nd_kind``
      - sched to prune, psum and split
      - 1, 2
@@ -886,7 +897,8 @@ chunk's execute cycle, the cycle in which ``nd_valid`` is high.
    * - ``nd_load``
      - sched to split
      - 1
-     - The node's LLRs are in the register of ``ogc_dec_node`` (cycle c - 1)
+     - The node's LLRs are in the register of ``ogc_dec_node`` (cycle c - 1,
+       rate-1 and SPC nodes)
    * - ``nd_level``, ``nd_index``
      - sched to psum
      - 4, 10
@@ -910,31 +922,37 @@ g at level 5 or above, so the word is loaded before any smaller node is
 classified. A code of 32 leaves waits two cycles after ``dec_start`` for its
 first mask word, because its first operation (level 4) is classified from it.
 When a node holds the last leaf, ``tree_done`` follows its commit (cycle c + 1
-for rate-0, c + 4 for repetition). ``ogc_dec_node`` loads the LLR register every
-cycle and carries the node in per-lane flags, which also drop the lanes at and
-above 2^t.
+for rate-0, c + 4 for repetition). ``ogc_dec_node`` loads the LLR register in
+every cycle in which it does not swap the halves, and carries the node in
+per-lane flags, which also drop the lanes at and above 2^t.
 
 Rate-1 and SPC nodes (levels 1 to 4) are decided by ``ogc_dec_split``. It
-holds the node registers of every slot (codeword beta, 16 bits, entry slot e,
-3 bits, and the toggle tau) and, for every entry slot, the positions already
-ranked, the next position with its magnitude and the first position j_0 with
-its magnitude. ``ogc_dec_node`` turns the LLRs of the operation in execute
-into sign and magnitude before it registers them, and keeps them while
-``llr_hold`` is high, from ``nd_load`` to the commit. Every search finds the
-least reliable unranked lane of each entry slot in one cycle, the lower lane
-on equal magnitude. The first search runs with ``nd_load``, a second one in
-cycle c for an SPC node, and one more with every split's ``info_done``.
+holds the node registers of every slot (codeword beta, 16 bits, zero above
+2^t, entry slot e, 3 bits, and the toggle tau) and, for every entry slot, the
+positions already ranked, the first position j_0 with its magnitude and the
+next position with its magnitude, which is also the position that a split
+flips.
+``ogc_dec_node`` keeps the node LLRs while ``llr_hold`` is high, from
+``nd_load`` to the commit, by swapping the halves of its register every
+cycle, so its lower half holds lanes 0 to 7 in the cycle of ``nd_load`` and
+every second cycle after it. A search finds the least reliable unranked lane
+of each entry slot in two cycles, lanes 0 to 7 in the first and lanes 8 to 15
+in the second, the lower lane on equal magnitude. Searches start with
+``nd_load`` (j_0), in cycle c + 1 for an SPC node (j_1) and two cycles after
+every split, so that the next position replaces the split's own in the cycle
+of the split's ``info_done``, after the flip has read it.
 
-With ``nd_valid`` in cycle c, every slot enters the node (e = s, beta the
-hard decisions, tau and the parity fix of an SPC node). Split k is given to
-``ogc_prune`` as a repetition step in cycle c + 1 + 4k, with P0 the keep
-penalty and P1 the flip penalty, which both come from the registers of that
-cycle. Its ``info_done`` comes three cycles later, and the clone copies the
-node registers of the parent and flips the flip survivors. A node without
-splits (L = 1) takes its one metric step as a rate-0 step in cycle c + 1. The
-commit (``nc_valid``) follows the last ``info_done`` by one cycle, or comes in
-cycle c + 1 without splits. The next operation can issue in the commit
-cycle.
+With ``nd_load`` in cycle c - 1, every slot takes e = s, beta the hard
+decisions and tau the parity of an SPC node. In cycle c (``nd_valid``) an SPC
+node flips beta at j_0 where tau is 1. Split k is given to ``ogc_prune`` as a
+repetition step in cycle c + 1 + 4k for a rate-1 node and c + 3 + 4k for an
+SPC node, which waits for its second position, with P0 the keep penalty and
+P1 the flip penalty, both from the registers of that cycle. Its
+``info_done`` comes three cycles later, and the clone copies the node
+registers of the parent and flips the flip survivors. A node without splits
+(L = 1) takes its one metric step as a rate-0 step in cycle c + 1. The commit
+(``nc_valid``) follows the last ``info_done`` by one cycle, or comes in cycle
+c + 1 without splits. The next operation can issue in the commit cycle.
 
 .. list-table:: Rate-1 and SPC signals inside ogc_dec
    :header-rows: 1
@@ -946,7 +964,9 @@ cycle.
    * - ``llr_hold``, ``node_llr``
      - split to node, node to split
      - 1, 128 MAX_L
-     - Hold the node LLRs; sign and 7-bit magnitude of slot s, lane i at ``[8(16s + i) +: 8]``
+     - Keep the node LLRs by swapping the halves every cycle; the LLR register,
+       slot s at ``[128s +: 128]``, lanes 0 to 7 in the lower half after the
+       load
    * - ``sp_valid``, ``sp_zero``
      - split to prune and psum
      - 1, 1
@@ -967,10 +987,11 @@ cycle.
      - split to psum
      - 16 MAX_L, 3 MAX_L
      - Beta and e of slot s, held after the commit until the next rate-1 or SPC node
-   * - ``rows_busy``, ``rows_pending``
+   * - ``rows_busy``, ``rows_many``, ``rows_pending``
      - psum to sched
-     - 1, 1
-     - More buffered survivor rows than an information leaf can wait for; any buffered row
+     - 1, 1, 1
+     - More than 8 survivor rows of the node still to write, counting from the
+       commit cycle; more than 12; any buffered row
 
 At a split's ``info_done``, ``ogc_psum``, ``ogc_psum_store`` and ``ogc_llr``
 copy the parent state as at an information leaf, but ``ogc_psum`` folds no
@@ -978,18 +999,24 @@ bit, shifts no CRC and writes no survivor row. At the commit, for every slot,
 ``ogc_psum`` forms u = beta G, steps the parity-check register once per leaf
 and folds beta into the flop partial sums as the node's codeword, repeated
 over 16 bits. It shifts the u bits of the information leaves into the CRC in
-leaf order, eight a cycle, in the one or two cycles after the commit, when no
-step reads the CRC. The levels below t are cleared as for the other nodes. The
+leaf order, two in the commit cycle and two with every pair of buffered rows
+after it (``ogc_psum_trace`` gives them on ``drain_valid``, ``drain_two`` and
+``drain_bits``), so the CRC is complete when the last row is written. The levels
+below t are cleared as for the other nodes. The
 combine reads the same repeated codeword in place of the bit of the last
 leaf while the last step was a rate-1 or SPC commit.
 
-The survivor rows of the node are written one a cycle. The first, (e, u) of
-every slot, is written in the commit cycle and the others, (s, u), from a
-buffer in the cycles after it. ``ogc_dec_sched`` holds an information leaf
-or a node other than rate-0 while more than four rows wait in the buffer,
-and in the commit cycle of a node with more than four rows, so that no two
-rows meet. It raises ``tree_done`` only once the node has committed and every
-row is written.
+The survivor memory keeps even rows in one single-port bank and odd rows in
+the other, and the traceback reads them alternately. The survivor rows of the
+node are written two a cycle. The first, (e, u) of every slot, and the second,
+(s, u), are written in the commit cycle and the others, (s, u), from a buffer
+in the cycles after it. ``ogc_dec_sched`` holds an information leaf, and a
+rate-1 or SPC node at L = 1, while ``rows_busy`` is high, and a repetition
+node or a rate-1 or SPC node at a larger L while ``rows_many`` is high. The
+first row or CRC step of the held step then comes after the last buffered
+row, four cycles after its issue for an information leaf and at least six
+for the others. It raises ``tree_done`` only once the node has committed and
+every row is written.
 
 The LLR and partial-sum pointer tables are both instances of ``ogc_dec_ptr``,
 with 9 and 4 levels respectively. A clone and a write never come in the same
@@ -1275,6 +1302,12 @@ its measured cells (the table is read from ``syn/budget.tsv``):
    * - Glue in ``ogc_dec`` and ``ogc_top``
      - 500
      - 500
+   * - ``ogc_dec_node``
+     - 0 (not set)
+     - 0 (not set)
+   * - ``ogc_dec_split``
+     - 0 (not set)
+     - 0 (not set)
    * - Total
      - 108,000
      - 62,200
@@ -1285,6 +1318,10 @@ small one for the buffers and resizing that layout adds. ``ogc_dma`` has
 output register, a two-entry command queue and its address in flops.
 ``ogc_psum`` has 6,700 cells in the small build, because at L = 4 its stores
 of levels 5 to 7 hold 512 bits or less each, which the unit keeps in flops.
+The two sub-units of simplified-node decoding, ``ogc_dec_node`` and
+``ogc_dec_split``, have no allocation yet, so ``make synth`` reports all of
+their cells as over. The decoder specification, section "Storage", gives
+their cells and how much each unit grew with simplified nodes.
 
 RAM placement
 ~~~~~~~~~~~~~
