@@ -15,8 +15,6 @@ module ogc_psum_chk #(
     input wire                  row_drain,
     input wire                  row_write,
     input wire                  row_second,
-    input wire                  even_write,
-    input wire                  odd_write,
     input wire [           3:0] rows_left_reg,
     input wire                  tree_done,
     input wire [           1:0] state_reg,
@@ -30,7 +28,7 @@ module ogc_psum_chk #(
   default disable iff (!rst_n || abort);
 
   // One survivor row per information leaf, written in order and never during traceback
-  // A node writes two rows a cycle, one to each bank.
+  // A node writes two rows a cycle, and never beside a leaf or node step.
   integer rows_written;
   integer next_read;
 
@@ -46,8 +44,6 @@ module ogc_psum_chk #(
   assert property (row_write |-> row_count_reg == rows_written[`OGC_POS_W-1:0]);
   a_row_bound :
   assert property (row_write |-> rows_written + (row_second ? 1 : 0) < k);
-  a_row_banks :
-  assert property (row_write |-> (even_write && odd_write) == row_second);
   a_row_pair :
   assert property (row_second |-> !info_done);
   a_row_idle :
