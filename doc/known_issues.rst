@@ -8,20 +8,25 @@ known weakness, with its reason. Failing tests listed here are named in
 Missed targets
 --------------
 
-No target is missed on this revision. Both builds laid out clean and
-passed sign-off (``make pnr``, ``make signoff``) before ``LEAF`` and the
-mask-word flags were added, see the synthesis guide, section Layout. Neither
-target was run again since.
+The block's own targets are met in synthesis. The default build synthesizes
+to 120,005 standard cells (under 150,000) and the small build to 65,957
+(under 80,000), both meeting 320 MHz at the slow corner before placement
+(worst setup slack 151 ps and 302 ps, ``make synth-default``, ``make
+synth-small``). Layout and sign-off (``make pnr``, ``make signoff``) were
+not run on this revision.
 
-The block's own targets are met. The default build synthesizes to 103,557
-standard cells (under 150,000) and the small build to 57,633 (under 80,000),
-both meeting 320 MHz at the slow corner before placement
-(``make synth-default``, ``make synth-small``). Every unit is within its
-allocation (see the unit interfaces, section "Area") except ``ogc_seq`` with
-``ogc_rrec_join``, at 4,543 cells in the default build and 4,415 in the
-small build against 4,000. The mask-word flags of both slots (128 flops with
-their write enables and the select of the slot being decoded) added about
-600 cells to ``ogc_seq`` in the default build.
+Simplified-node decoding is over the cells set aside for it, 12,000 in the
+default build and 6,000 in the small one. It adds 17,741 cells to the
+default build and 8,875 to the small build against the revision before
+simplified nodes (``ogc_dec_split`` 8,649 and 3,790, ``ogc_dec_node`` 5,538
+and 2,814, the rest in ``ogc_psum``, ``ogc_prune``, ``ogc_dec_sched`` and the
+glue of ``ogc_dec``, see the decoder specification, section "Storage"). The
+node registers of every slot with their clone selects, the ranking searches
+of every entry slot and the node LLR register, which holds the 16 LLRs of
+every slot and swaps its halves, take most of it. ``ogc_psum`` and ``ogc_prune`` with
+``ogc_dec_sched`` are over their allocations in both builds, and
+``ogc_dec_node`` and ``ogc_dec_split`` have none yet (see the unit
+interfaces, section "Area").
 
 Soak runs
 ---------

@@ -8,6 +8,7 @@ module ogc_dec_sched (
     input  wire                         start,
     input  wire                         abort,
     input  wire [     `OGC_LOG2N_W-1:0] log2n,
+    input  wire [                  1:0] log2l,
     input  wire [                  1:0] npc,
     input  wire [     3*`OGC_POS_W-1:0] pc_pos,
     input  wire                         leaf_mode,
@@ -43,6 +44,7 @@ module ogc_dec_sched (
     input  wire                         node_busy,
     input  wire                         node_active,
     input  wire                         rows_busy,
+    input  wire                         rows_many,
     input  wire                         rows_pending,
     output reg                          tree_done
 );
@@ -60,29 +62,32 @@ module ogc_dec_sched (
   localparam [1:0] ST_DRAIN = 2'd2;
 
   // Cycles from the head's last issue to the next issue, less one
-  localparam [2:0] WAIT_INFO = 3'd3;
-  localparam [2:0] WAIT_ZERO = 3'd2;
-  localparam [2:0] WAIT_REP = 3'd5;
-  localparam [2:0] WAIT_MASK = 3'd2;
-  localparam [2:0] WAIT_WIDE = 3'd3;
+  localparam [3:0] WAIT_INFO = 4'd3;
+  localparam [3:0] WAIT_ZERO = 4'd2;
+  localparam [3:0] WAIT_REP = 4'd5;
+  localparam [3:0] WAIT_MASK = 4'd2;
+  localparam [3:0] WAIT_WIDE = 4'd3;
 
   // Cycles from the head's last issue to tree_done, less one
-  localparam [2:0] DRAIN_FROZEN = 3'd1;
-  localparam [2:0] DRAIN_INFO = 3'd4;
-  localparam [2:0] DRAIN_ZERO = 3'd3;
-  localparam [2:0] DRAIN_REP = 3'd6;
-  localparam [2:0] DRAIN_WIDE = 3'd4;
+  localparam [3:0] DRAIN_FROZEN = 4'd1;
+  localparam [3:0] DRAIN_INFO = 4'd4;
+  localparam [3:0] DRAIN_ZERO = 4'd3;
+  localparam [3:0] DRAIN_REP = 4'd6;
+  localparam [3:0] DRAIN_WIDE = 4'd4;
 
   reg [1:0] state_reg;
   reg [LOG2N_W-1:0] level_reg;
   reg [4:0] chunk_reg;
   reg g_reg;
   reg [POS_W-1:0] index_reg;
-  reg [2:0] wait_reg;
-  reg [2:0] drain_reg;
+  reg [3:0] wait_reg;
+  reg [3:0] drain_reg;
   reg [31:0] mask_word_reg;
   reg mask_load_reg;
   reg node_exec_last_reg;
+  reg [1:0] late_reg;
+  reg [1:0] extra_reg;
+  reg [1:0] gap_reg;
 
   wire [POS_W:0] leaf_count = {{POS_W{1'b0}}, 1'b1} << log2n;
   wire [POS_W:0] last_wide = leaf_count - 1'b1;
@@ -96,7 +101,7 @@ module ogc_dec_sched (
   // Hold the read while the bank it needs is being written
   wire ex_writes_ram = ex_valid && !ex_leaf && (ex_level >= 4'd4);
   wire bank_busy = reads_ram && ex_writes_ram && (ex_level[0] == src_level[0]);
-  wire walk_ready = (state_reg == ST_WALK) && (wait_reg == 3'd0) && !abort && !node_busy;
+  wire walk_ready = (state_reg == ST_WALK) && (wait_reg == 4'd0) && !abort && !node_busy && (gap_reg == 2'd0);
 
   // Run the partial-sum combine one chunk ahead of a g at level 5 or above, so that the
   // g takes a registered chunk. The first chunk costs one cycle before the g issues.
@@ -249,12 +254,19 @@ module ogc_dec_sched (
 
   wire head_wide = head_one || head_spc;
   wire node_hit = !leaf_mode && !at_leaf && !pc_in_node && (head_zero || head_rep || head_wide);
+
+  // The penalty sums add eight LLRs a cycle, P0 first, then P1. A rate-0 or repetition
+  // chunk of up to eight LLRs holds the sums for three cycles and one of 16 for four, so
+  // the next chunk waits and the node decides that much later.
+  wire [1:0] head_extra = (!node_hit || head_wide) ? 2'd0 : (level_reg >= 4'd4) ? 2'd3 : 2'd2;
   wire [1:0] head_kind = head_zero ? NODE_RATE0 : head_rep ? NODE_REP :
       head_one ? NODE_RATE1 : NODE_SPC;
 
   // Hold a step that writes survivor rows until the rows of the last node are nearly in
+  // A rate-1 or SPC node at L = 1 commits as soon as an information leaf decides.
+  wire row_late = !at_leaf && (head_rep || (head_wide && log2l != 2'd0));
   wire row_step = at_leaf ? (leaf_kind == `OGC_LEAF_INFO) : (node_hit && !head_zero);
-  assign row_hold = rows_busy && row_step;
+  assign row_hold = row_step && (row_late ? rows_many : rows_busy);
 
   // Move the head past its last leaf after a leaf or the last chunk of a node
   wire [POS_W-1:0] head_last = index_reg | ~node_high;
@@ -300,16 +312,16 @@ module ogc_dec_sched (
   assign chan_rd_row = chunk_reg;
 
   // Pick the gap after the head's last issue and the drain before tree_done
-  reg [2:0] advance_wait;
-  reg [2:0] advance_drain;
+  reg [3:0] advance_wait;
+  reg [3:0] advance_drain;
 
   always @* begin
     if (at_leaf) begin
-      advance_wait  = (leaf_kind == `OGC_LEAF_INFO) ? WAIT_INFO : 3'd0;
+      advance_wait  = (leaf_kind == `OGC_LEAF_INFO) ? WAIT_INFO : 4'd0;
       advance_drain = (leaf_kind == `OGC_LEAF_INFO) ? DRAIN_INFO : DRAIN_FROZEN;
     end else begin
-      advance_wait  = head_zero ? WAIT_ZERO : head_rep ? WAIT_REP : WAIT_WIDE;
-      advance_drain = head_zero ? DRAIN_ZERO : head_rep ? DRAIN_REP : DRAIN_WIDE;
+      advance_wait  = (head_zero ? WAIT_ZERO : head_rep ? WAIT_REP : WAIT_WIDE) + {2'd0, head_extra};
+      advance_drain = (head_zero ? DRAIN_ZERO : head_rep ? DRAIN_REP : DRAIN_WIDE) + {2'd0, head_extra};
     end
   end
 
@@ -317,8 +329,8 @@ module ogc_dec_sched (
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       state_reg <= ST_IDLE;
-      wait_reg  <= 3'd0;
-      drain_reg <= 3'd0;
+      wait_reg  <= 4'd0;
+      drain_reg <= 4'd0;
       tree_done <= 1'b0;
     end else begin
       tree_done <= 1'b0;
@@ -327,11 +339,11 @@ module ogc_dec_sched (
           if (start) begin
             state_reg <= ST_WALK;
             // Classify the first node of a 32-leaf code only once its mask word is back
-            wait_reg  <= (!leaf_mode && log2n == 4'd5) ? WAIT_MASK : 3'd0;
+            wait_reg  <= (!leaf_mode && log2n == 4'd5) ? WAIT_MASK : 4'd0;
           end
         end
         ST_WALK: begin
-          if (wait_reg != 3'd0) begin
+          if (wait_reg != 4'd0) begin
             wait_reg <= wait_reg - 1'b1;
           end else if (advance) begin
             wait_reg <= advance_wait;
@@ -343,7 +355,7 @@ module ogc_dec_sched (
         end
         ST_DRAIN: begin
           // Let a node's splits, commit and survivor rows finish before the verdict
-          if (drain_reg != 3'd1) begin
+          if (drain_reg != 4'd1) begin
             drain_reg <= drain_reg - 1'b1;
           end else if (!node_active && !rows_pending) begin
             state_reg <= ST_IDLE;
@@ -419,15 +431,29 @@ module ogc_dec_sched (
     ex_leaf_index <= index_reg;
   end
 
+  // Leave the cycles after a rate-0 or repetition chunk free of issues
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      gap_reg <= 2'd0;
+    end else if (issue) begin
+      gap_reg <= head_extra;
+    end else if (gap_reg != 2'd0) begin
+      gap_reg <= gap_reg - 1'b1;
+    end
+  end
+
   // Decide the node two cycles after its last chunk leaves execute, once its sums are in
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       node_exec_last_reg <= 1'b0;
+      late_reg           <= 2'd0;
       nd_load            <= 1'b0;
       nd_valid           <= 1'b0;
     end else begin
       node_exec_last_reg <= advance && !at_leaf;
-      nd_load            <= node_exec_last_reg;
+      if (node_exec_last_reg) late_reg <= extra_reg;
+      else if (late_reg != 2'd0) late_reg <= late_reg - 1'b1;
+      nd_load <= (node_exec_last_reg && extra_reg == 2'd0) || (late_reg == 2'd1);
       nd_valid           <= nd_load;
     end
   end
@@ -437,6 +463,7 @@ module ogc_dec_sched (
       nd_kind  <= head_kind;
       nd_level <= level_reg;
       nd_index <= head_last;
+      extra_reg <= head_extra;
     end
   end
 
