@@ -11,11 +11,14 @@ test-prune-l4:
 test-prune-l8:
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,$(PRUNE_SIM_FILES) -GMAX_L=8,tb_prune,1)
 
-FORMAL_TARGETS += formal-prune
+FORMAL_TARGETS += formal-prune formal-prune-node
 
-.PHONY: formal-prune
+.PHONY: formal-prune formal-prune-node
 formal-prune:
 	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/prune/run.sh $(BUILD)/prune/formal
+
+formal-prune-node:
+	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/prune/run_node.sh $(BUILD)/prune/formal_node
 
 # Standalone synthesis at the slow corner
 .PHONY: synth-prune synth-prune-l4
