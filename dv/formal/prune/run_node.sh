@@ -27,8 +27,8 @@ for task in prove cover; do
 
   # List the step at which every cover was first reached
   if [ "$task" = cover ]; then
-    grep -h "reached cover statement" "$out_dir/$task/logfile.txt" 2>/dev/null |
-      sed 's/^.*summary: */[formal] /'
+    grep -h "Reached cover statement in step" "$out_dir/$task/logfile.txt" 2>/dev/null |
+      sed 's/^.*engine_0: ## *[0-9:]* */[formal] /'
   fi
   if [ $rc -ne 0 ] || [ "${status%% *}" != "PASS" ]; then
     verdict=1

@@ -25,9 +25,19 @@ test-dec-nodes-l8:
 test-dec-nodes-l4:
 	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/nodes4 --max-l 4 --mode nodes && $(call sim_run,$(DEC_FILES) -GMAX_L=4 +dir=$(DEC_BUILD)/nodes4,tb_dec,1)'
 
-# Pointer-table proofs at MAX_L = 4
-FORMAL_TARGETS += formal-ptr-llr formal-ptr-psum
+# Pointer-table and partial-sum store proofs at MAX_L = 4
+FORMAL_TARGETS += formal-ptr-llr formal-ptr-psum formal-ptr-llr-node formal-psum-store \
+                  formal-psum-store-cover
 
-.PHONY: formal-ptr-llr formal-ptr-psum
+.PHONY: formal-ptr-llr formal-ptr-psum formal-ptr-llr-node formal-psum-store formal-psum-store-cover
 formal-ptr-llr formal-ptr-psum: formal-ptr-%:
 	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/ptr/run.sh $* $(BUILD)/dec/formal_$*
+
+formal-ptr-llr-node:
+	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/ptr/run.sh walk $(BUILD)/dec/formal_walk
+
+formal-psum-store:
+	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/ptr/run.sh store $(BUILD)/dec/formal_store
+
+formal-psum-store-cover:
+	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/ptr/run.sh store-cover $(BUILD)/dec/formal_store_cover
