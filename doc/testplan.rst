@@ -1406,6 +1406,50 @@ run to run. Before the retry flags were freed, the same targets took 51 to
      - ``ogc_comb_table`` with jobs on contexts 0 to 3 (two RAM words) of
        the 32; smtbmc with bitwuzla
      - Unbounded, k-induction at depth 3. 53 s
+   * - ``formal-prune-node``
+     - With free leaves and nodes, the metrics, live mask and ``info_done``
+       of ``ogc_prune``, and the parent, bit and liveness of every live slot
+       after a decision step, equal a reference written from the decoder
+       specification. A repetition node keeps the L smallest of the keys
+       (m_b0, p, 0) and (m_(1 - b0), p, 1), where b0 = 1 only when m1 < m0,
+       and each survivor carries the bit b0 XOR d. A rate-0 node gives
+       sat12(PM - M + P0). After every decision step the number of live
+       paths is min(L, 2 x the live paths before), and M never exceeds a
+       live metric.
+     - ``ogc_prune`` with its filter, layers and slot assignment,
+       ``MAX_L`` = 4, run-time L free; smtbmc with bitwuzla
+     - Unbounded, k-induction at depth 6. 227 s. A tie (m0 =
+       m1 below 4,095) and two saturated metrics (m0 = m1 = 4,095) of a
+       repetition node are each reached at step 5 of 12 (4 s)
+   * - ``formal-ptr-llr-node``
+     - Every read that a node walk makes, through ``ptr_next`` at issue,
+       finds for every live path a level written since ``init`` and the
+       path's own copy of it
+     - ``ogc_dec_ptr`` with the 9 levels of the LLR table, a tree of 1,024
+       leaves, ``MAX_L`` = 4; smtbmc with bitwuzla
+     - Unbounded, k-induction at depth 8. 10 s. A read through
+       a pointer to another slot after a node decision is reached at step
+       8, and a whole walk with decisions at a node of level 2 or above and
+       at a leaf at step 38 of 40 (70 s)
+   * - ``formal-psum-store``
+     - Every chunk of a combine equals its right code, its left code on
+       even chunks, and for each stored level k below the combine whose
+       chunk bit k - 4 is clear, the path's own copy of the row that the
+       latest pass at level k wrote, or zero while a node above level k has
+       committed since that pass. Helper invariants compare every row that
+       a path's copy holds with the row of the slot that Q names, and the
+       zero flags with the reference.
+     - ``ogc_psum_store`` with its table Q and the macro model of the level
+       8 RAM, ``MAX_L`` = 4; smtbmc with bitwuzla
+     - Unbounded, k-induction at depth 5. 401 s
+   * - ``formal-psum-store-cover``
+     - Reads of every stored level, of a flagged level 5 and level 8, of a
+       row copied at a clone, and a chunk that reads a flagged and a copied
+       row together, in the environment of ``formal-psum-store``. It runs
+       as a separate target to keep each run under 10 minutes.
+     - As ``formal-psum-store``; cover mode with smtbmc and bitwuzla
+     - Each reached within 30 cycles, the read of level 8 at step 20 after
+       a whole level-8 pass. 409 s
 
 The job-queue harness models software, memory and both engines with small
 state of their own. Software posts in order on rings 0 and 1, keeps one
@@ -1483,6 +1527,61 @@ end only for a job that holds its context and only while the end queue has
 room (``ogc_comb`` asserts that it always has), checks only first jobs, and
 leaves a cycle between register reads and 64 cycles between slot ticks.
 
+The node harness of the pruner gives steps only after ``init`` and never
+in its cycle, never a leaf and a node together, and no step in the three
+cycles after an information leaf or a repetition node. Leaf LLRs range from
+-127 to 127, and P0 and P1 are free 16-bit values with P0 + P1 at most
+65,024 (127 x 512). A rate-1 or SPC split reaches the pruner as a
+repetition step whose P0 is at most its P1, so these free penalties hold
+it too. The reference keeps its own metrics, live mask and M. M and the
+run-time L are not visible at the ports, so two helper assertions tie them
+to ``norm_reg`` and ``below_l_reg`` of ``ogc_prune``. With ``MAX_L`` = 8
+the base case passed in 25 s, but the induction step had not finished
+after 12 minutes and was stopped, so the proof runs at ``MAX_L`` = 4.
+The times of the node targets come from runs of each target through
+``make`` on this revision, with up to two other proofs running beside it.
+The total for ``make formal`` above was measured before they were added
+and has not been measured again.
+
+The walk harness enters the root after ``init``. At each node it either
+stops, at any level from 0 to 9 (a leaf always stops), or issues the f
+into the left child. After a stop it issues the g at the lowest level m at
+or above the node's level whose bit m of the node's first leaf is clear
+(decoder specification, section "Schedule"), and the walk ends after the
+last leaf. A decision clones three cycles after its stop, with free
+parents among the live paths, and the next operation issues no earlier.
+Each operation writes its level in the cycle after issue (a leaf writes
+none), and stalls are free. ``formal-ptr-llr`` already shows, for any
+order of writes and clones, that every level a live path has written reads
+its own copy, and the walk proof uses that property as a helper
+invariant. What the walk proof adds is that a node walk, which leaves the
+levels below each node unwritten, reads only levels written since ``init``.
+
+The store harness drives combine passes, clones and node commits with free
+codes, free commit levels from 1 to 9 and clone parents among the live
+paths. A pass at level 5 to 9 issues every chunk of its level in order,
+with free stalls, and starts only when no chunk executes. Clones and
+commits come between passes, in a cycle in which no chunk executes, and
+may meet the issue of chunk 0. The harness needs this whole-pass rule,
+because the first chunk of a pass makes every path own its level in Q. A
+first version that let a clone fall between two chunks failed at cycle 8:
+after a clone between chunks 0 and 1 of a level-6 pass, chunk 1 made slot
+0 own level 6 again, and a level-7 combine read slot 0's old row
+(0x7c02) instead of the row of its parent, slot 2 (0xbdfe). The decoder
+never does this, because a pass runs within one g, but
+``ogc_psum_store_chk`` does not assert it. The helper invariants read
+``q_reg``, ``zero_reg`` and ``ex_valid_reg`` of ``ogc_psum_store``, the
+row flops of levels 5 to 7 and the two 46-bit columns of the macro model
+that holds level 8 at ``MAX_L`` = 4, so they must follow a change of the
+RAM tiling.
+
+Of these properties, ``ogc_prune_chk`` carries the live count, the
+survivor set and the rate-0 metrics as concurrent assertions
+(``a_live_count``, ``a_survivors``, ``a_zero_node``), and
+``ogc_psum_store_chk`` the zero flags (``a_flag_set``, ``a_flag_clear``,
+``a_flag_read``). The row that a combine reads through Q is checked only
+by ``formal-psum-store``.
+
 What the small sizes leave out:
 
 * The job-queue checks are bounded. The wide check at 20 cycles holds one
@@ -1505,6 +1604,12 @@ What the small sizes leave out:
   ``a_end_applied`` checks the same bound in simulation.
 * The table proof uses 4 of the 32 contexts, and accumulate checks, whose
   outcome only changes how long the RAM port is held, are not run.
+* The node proofs run at ``MAX_L`` = 4. ``formal-prune-node`` checks the
+  pruner alone. That the scheduler keeps the timing it assumes is checked
+  only by ``ogc_prune_chk`` in simulation.
+* The store proof takes the codes of level 4 and below as free inputs, so
+  the flop partial sums of ``ogc_psum`` and the choice of which combine
+  follows a node are not part of it. The decoder unit tests cover them.
 
 Each proof was run on deliberate test bugs, one changed line in a copy of
 the RTL outside ``rtl/``, to show that it can fail. These bugs are not part
@@ -1563,6 +1668,19 @@ swapped flags fire ``a_retry_kept`` in ``test-top-adapt`` as well.
    * - ``formal-comb-owner``
      - ``ogc_comb_table``: a kept context's end is never taken off the queue
      - Passes, because a lost end is liveness (see above)
+   * - ``formal-prune-node``
+     - ``ogc_prune``: a repetition node takes bit 1 on a tie (``<=`` for
+       ``<`` in the choice of b0)
+     - Fails, the bit of a survivor, in the base case (9 s)
+   * - ``formal-prune-node``
+     - ``ogc_prune``: the P0 metric of a node wraps instead of saturating
+     - Fails, the metrics after a rate-0 node, in the base case (3 s)
+   * - ``formal-ptr-llr-node``
+     - ``ogc_dec_ptr``: a clone keeps the child's own pointer row
+     - Fails, the freshness invariant at step 7 (12 s)
+   * - ``formal-psum-store``
+     - ``ogc_psum_store``: a node at level t also flags level t
+     - Fails, the zero flags against the reference, in the base case (40 s)
 
 Corner cases
 ------------
