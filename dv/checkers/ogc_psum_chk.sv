@@ -12,6 +12,10 @@ module ogc_psum_chk #(
     input wire [  `OGC_K_W-1:0] k,
     input wire                  info_done,
     input wire                  nc_valid,
+    input wire                  nc_spc,
+    input wire [           2:0] nc_level,
+    input wire                  rows_busy,
+    input wire                  rows_many,
     input wire                  row_drain,
     input wire                  row_write,
     input wire                  row_second,
@@ -56,6 +60,28 @@ module ogc_psum_chk #(
   assert property ($onehot0({info_done, nc_valid, row_drain}));
   a_row_drain :
   assert property (nc_valid ##1 (rows_left_reg != 4'd0) |-> row_drain [* 1: $] ##1 rows_left_reg == 4'd0);
+
+  // Hold flags of the unit contract: more than 8 or 12 of the node's rows still to write,
+  // counting the rows of the commit cycle itself
+  wire [4:0] node_rows = (5'd1 << nc_level) - {4'd0, nc_spc};
+  reg  [4:0] rows_left;
+
+  always @(posedge clk) begin
+    if (!rst_n || init || abort) begin
+      rows_left <= 5'd0;
+    end else if (nc_valid) begin
+      rows_left <= node_rows - (row_second ? 5'd2 : 5'd1);
+    end else if (row_drain) begin
+      rows_left <= rows_left - (row_second ? 5'd2 : 5'd1);
+    end
+  end
+
+  wire [4:0] rows_ahead = nc_valid ? node_rows : rows_left;
+
+  a_rows_busy :
+  assert property (rows_busy == (rows_ahead > 5'd8));
+  a_rows_many :
+  assert property (rows_many == (rows_ahead > 5'd12));
 
   // Traceback reads every row once, from K - 1 down
   always @(posedge clk) begin

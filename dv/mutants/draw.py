@@ -16,7 +16,8 @@ COLUMNS = ["id", "unit", "file", "before", "after", "operator", "class", "test",
 # Map files to units and their tests
 UNITS = [
     ("prune", r"rtl/dec/ogc_prune\w*\.v", "test-prune-l8 test-prune-l4"),
-    ("dec", r"rtl/dec/ogc_(dec|llr|psum)\w*\.v", "test-dec-l8 test-dec-l4"),
+    ("dec", r"rtl/dec/ogc_(dec|llr|psum)\w*\.v",
+     "test-dec-l8 test-dec-l4 test-dec-nodes-l8 test-dec-nodes-l4 test-dec-split-l8 test-dec-split-l4"),
     ("froz", r"rtl/froz/ogc_froz_rel_rom\.v", "test-froz-tables test-froz"),
     ("froz", r"rtl/froz/\w+\.v", "test-froz"),
     ("enc", r"rtl/enc/\w+\.v", "test-enc"),
@@ -77,12 +78,29 @@ def op_eq_ne(text):
     return None
 
 
+def condition_span(text):
+    # Return the inside of the parentheses of a leading if, or None
+    if not re.match(r"^(end\s+)?(else\s+)?if\s*\(", text):
+        return None
+    opened = text.index("(")
+    depth = 0
+    for index in range(opened, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return opened + 1, index
+    return None
+
+
 def op_lt_le(text):
-    body, start = text, 0
+    body, start, stop = text, 0, len(text) - 1
     match = ASSIGN.match(text)
+    span = condition_span(text)
     if match:
         start = len(match.group("head"))
-    for index in range(start, len(body) - 1):
+    elif span:
+        # Keep a nonblocking assignment behind the condition as it is
+        start, stop = span
+    for index in range(start, stop):
         pair = body[index:index + 2]
         before = body[index - 1:index]
         if pair in ("<=", ">=") and before not in "<>=!":
@@ -147,7 +165,8 @@ def op_swap_operands(text):
     if match and match.group(1) != match.group(2):
         return (text[:match.start()] + f"? {match.group(2)} : {match.group(1)}"
                 + text[match.end(2):])
-    match = re.search(r"\b(\w+)\s*-\s*(\w+)\b", text)
+    # Leave a replication count alone, because a negative count does not build
+    match = re.search(r"\b(\w+)\s*-\s*(\w+)\b(?!\)\s*\{)", text)
     if match and not match.group(2).isdigit() and not match.group(1).isdigit():
         return text[:match.start()] + f"{match.group(2)} - {match.group(1)}" + text[match.end():]
     return None

@@ -4,7 +4,8 @@
 MUTANT_TARGETS ?= test-prune-l8 test-prune-l4 test-froz test-froz-tables test-enc \
 	test-dma-random test-dma-errors test-dma-rd-stalled-client test-dma-outstanding \
 	test-dma-throughput test-dma-reset test-jobq test-jobq-small test-rrec \
-	test-enc-backpressure test-dec-l8 test-dec-l4 test-top-dec-mix test-top-enc-mix \
+	test-enc-backpressure test-dec-l8 test-dec-l4 test-dec-nodes-l8 test-dec-nodes-l4 \
+	test-dec-split-l8 test-dec-split-l4 test-top-dec-mix test-top-enc-mix \
 	test-comb test-comb-rand test-top-errors-small test-top-comb-faults test-top-adapt test-top-adapt-seg \
 	test-top-abort-wait-comb
 MUTANT_JOBS ?= $(NPROC)
