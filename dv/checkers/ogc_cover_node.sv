@@ -5,21 +5,40 @@
 module ogc_cover_node #(
     parameter MAX_L = 8
 ) (
-    input wire                                 clk,
-    input wire                                 rst_n,
-    input wire                                 dec_start,
-    input wire                                 dec_leaf,
-    input wire [                          1:0] log2l_reg,
-    input wire [                    MAX_L-1:0] live,
-    input wire [           `OGC_PM_W*MAX_L-1:0] pm,
-    input wire                                 leaf_valid,
-    input wire                                 nd_valid,
-    input wire                                 nd_rep,
-    input wire [                          3:0] nd_level,
-    input wire [                          9:0] nd_index,
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire                             dec_start,
+    input wire                             dec_leaf,
+    input wire                             dec_abort,
+    input wire [                      1:0] log2l_reg,
+    input wire [                MAX_L-1:0] live,
+    input wire [         `OGC_PM_W*MAX_L-1:0] pm,
+    input wire                             leaf_valid,
+    input wire                             nd_valid,
+    input wire [                      1:0] nd_kind,
+    input wire [                      3:0] nd_level,
+    input wire [                      9:0] nd_index,
     input wire [`OGC_NODE_PEN_W*MAX_L-1:0] nd_p0,
-    input wire [`OGC_NODE_PEN_W*MAX_L-1:0] nd_p1
+    input wire [`OGC_NODE_PEN_W*MAX_L-1:0] nd_p1,
+    input wire                             sp_valid,
+    input wire                             sp_zero,
+    input wire [`OGC_NODE_PEN_W*MAX_L-1:0] sp_keep,
+    input wire [`OGC_NODE_PEN_W*MAX_L-1:0] sp_flip,
+    input wire                             nc_valid,
+    input wire                             nc_spc,
+    input wire [              3*MAX_L-1:0] nc_entry,
+    input wire                             info_done,
+    input wire [              3*MAX_L-1:0] info_parent,
+    input wire [                MAX_L-1:0] info_live,
+    input wire                             rows_pending
 );
+
+  // Hold the disable one cycle past an abort, whose effect shows a cycle later
+  reg abort_reg;
+
+  always @(posedge clk) begin
+    abort_reg <= rst_n && dec_abort;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -28,7 +47,19 @@ module ogc_cover_node #(
   localparam PM_W = `OGC_PM_W;
   localparam PEN_W = `OGC_NODE_PEN_W;
   localparam SUM_W = PEN_W + 2;
+  localparam SLOT_W = 3;
   localparam [SUM_W-1:0] PM_MAX = `OGC_PM_MAX;
+  localparam [1:0] KIND_RATE0 = 2'd0;
+  localparam [1:0] KIND_REP = 2'd1;
+  localparam [1:0] KIND_RATE1 = 2'd2;
+  localparam [1:0] KIND_SPC = 2'd3;
+
+  // Metric steps: leaves, rate-0 and repetition nodes, splits and single steps
+  wire rate0_step = nd_valid && nd_kind == KIND_RATE0;
+  wire rep_step = nd_valid && nd_kind == KIND_REP;
+  wire rate1_entry = nd_valid && nd_kind == KIND_RATE1;
+  wire spc_entry = nd_valid && nd_kind == KIND_SPC;
+  wire metric_step = leaf_valid || rate0_step || rep_step || sp_valid || sp_zero;
 
   // Shadow the pending normalization M of the decoder specification
   reg [PM_W-1:0] norm_reg;
@@ -43,70 +74,141 @@ module ogc_cover_node #(
 
   always @(posedge clk) begin
     if (!rst_n || dec_start) norm_reg <= {PM_W{1'b0}};
-    else if (leaf_valid || nd_valid) norm_reg <= live_min - norm_reg;
+    else if (metric_step) norm_reg <= live_min - norm_reg;
   end
 
-  // Form both candidate metrics of every live slot below L before the clamp
-  reg [SUM_W-1:0] base;
-  reg [SUM_W-1:0] metric0;
-  reg [SUM_W-1:0] metric1;
-  reg tie_any;
-  reg both_saturated_any;
-  reg zero_saturates_any;
-  integer slot;
-
-  always @(*) begin
-    tie_any = 1'b0;
-    both_saturated_any = 1'b0;
-    zero_saturates_any = 1'b0;
-    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      base    = {{(SUM_W - PM_W) {1'b0}}, pm[slot*PM_W+:PM_W]} - {{(SUM_W - PM_W) {1'b0}}, norm_reg};
-      metric0 = base + {2'b00, nd_p0[slot*PEN_W+:PEN_W]};
-      metric1 = base + {2'b00, nd_p1[slot*PEN_W+:PEN_W]};
-      if (live[slot] && slot < (1 << log2l_reg)) begin
-        if (nd_p0[slot*PEN_W+:PEN_W] == nd_p1[slot*PEN_W+:PEN_W]) tie_any = 1'b1;
-        if (metric0 >= PM_MAX && metric1 >= PM_MAX) both_saturated_any = 1'b1;
-        if (base < PM_MAX && metric0 >= PM_MAX && nd_p0[slot*PEN_W+:PEN_W] != 0) zero_saturates_any = 1'b1;
-      end
-    end
-  end
-
-  // Check the shadow against the metrics that a rate-0 node writes, so that
-  // the saturation points below mean what they say
-  reg [PM_W*MAX_L-1:0] rate0_expect;
-  reg [PM_W*MAX_L-1:0] rate0_expect_reg;
-  reg [MAX_L-1:0] rate0_live_reg;
-  reg rate0_check_reg;
-  reg [SUM_W-1:0] rate0_metric;
-  integer rate0_slot;
-
-  always @(*) begin
-    for (rate0_slot = 0; rate0_slot < MAX_L; rate0_slot = rate0_slot + 1) begin
-      rate0_metric = {{(SUM_W - PM_W) {1'b0}}, pm[rate0_slot*PM_W+:PM_W]} - {{(SUM_W - PM_W) {1'b0}}, norm_reg}
-                     + {2'b00, nd_p0[rate0_slot*PEN_W+:PEN_W]};
-      rate0_expect[rate0_slot*PM_W+:PM_W] = rate0_metric >= PM_MAX ? PM_MAX[PM_W-1:0] : rate0_metric[PM_W-1:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    rate0_check_reg  <= rst_n && nd_valid && !nd_rep;
-    rate0_expect_reg <= rate0_expect;
-    rate0_live_reg   <= live;
-  end
-
-  a_node_rate0_metric :
-  assert property (rate0_check_reg |-> (live == rate0_live_reg) &&
-                   ((pm ^ rate0_expect_reg) & live_bits(live)) == 0);
+  function automatic [PM_W-1:0] clamp(input [SUM_W-1:0] metric);
+    clamp = metric >= PM_MAX ? PM_MAX[PM_W-1:0] : metric[PM_W-1:0];
+  endfunction
 
   function automatic [PM_W*MAX_L-1:0] live_bits(input [MAX_L-1:0] mask);
     integer index;
     for (index = 0; index < MAX_L; index = index + 1) live_bits[index*PM_W+:PM_W] = {PM_W{mask[index]}};
   endfunction
 
+  // Form both candidate metrics of every slot before the clamp, from the
+  // node sums for a repetition node and from the split penalties for a split
+  wire [PEN_W*MAX_L-1:0] pen0 = (sp_valid || sp_zero) ? sp_keep : nd_p0;
+  wire [PEN_W*MAX_L-1:0] pen1 = sp_valid ? sp_flip : nd_p1;
+  reg [SUM_W*MAX_L-1:0] metric0;
+  reg [SUM_W*MAX_L-1:0] metric1;
+  reg [SUM_W-1:0] base;
+  reg tie_any;
+  reg metric_tie_any;
+  reg both_saturated_any;
+  reg zero_saturates_any;
+  reg clone_any;
+  integer slot;
+
+  always @(*) begin
+    tie_any = 1'b0;
+    metric_tie_any = 1'b0;
+    both_saturated_any = 1'b0;
+    zero_saturates_any = 1'b0;
+    clone_any = 1'b0;
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      base = {{(SUM_W - PM_W) {1'b0}}, pm[slot*PM_W+:PM_W]} - {{(SUM_W - PM_W) {1'b0}}, norm_reg};
+      metric0[slot*SUM_W+:SUM_W] = base + {2'b00, pen0[slot*PEN_W+:PEN_W]};
+      metric1[slot*SUM_W+:SUM_W] = base + {2'b00, pen1[slot*PEN_W+:PEN_W]};
+      if (live[slot] && slot < (1 << log2l_reg)) begin
+        if (pen0[slot*PEN_W+:PEN_W] == pen1[slot*PEN_W+:PEN_W]) tie_any = 1'b1;
+        if (clamp(metric0[slot*SUM_W+:SUM_W]) == clamp(metric1[slot*SUM_W+:SUM_W])) metric_tie_any = 1'b1;
+        if (metric0[slot*SUM_W+:SUM_W] >= PM_MAX && metric1[slot*SUM_W+:SUM_W] >= PM_MAX)
+          both_saturated_any = 1'b1;
+        if (base < PM_MAX && metric0[slot*SUM_W+:SUM_W] >= PM_MAX && pen0[slot*PEN_W+:PEN_W] != 0)
+          zero_saturates_any = 1'b1;
+        if (nc_entry[slot*SLOT_W+:SLOT_W] != slot) clone_any = 1'b1;
+      end
+    end
+  end
+
+  // Check the shadow against the metrics of every step without candidates
+  // (rate-0 node, single step of a node without splits), so that the
+  // saturation and tie points below mean what they say
+  reg [PM_W*MAX_L-1:0] plain_expect;
+  reg [PM_W*MAX_L-1:0] plain_expect_reg;
+  reg [MAX_L-1:0] plain_live_reg;
+  reg plain_check_reg;
+  integer plain_slot;
+
+  always @(*) begin
+    for (plain_slot = 0; plain_slot < MAX_L; plain_slot = plain_slot + 1)
+      plain_expect[plain_slot*PM_W+:PM_W] = clamp(metric0[plain_slot*SUM_W+:SUM_W]);
+  end
+
+  always @(posedge clk) begin
+    plain_check_reg  <= rst_n && !dec_abort && (rate0_step || sp_zero);
+    plain_expect_reg <= plain_expect;
+    plain_live_reg   <= live;
+  end
+
+  // An abort drops a step in flight, so the checks skip the cycles around one
+  a_node_rate0_metric :
+  assert property (disable iff (!rst_n || dec_abort || abort_reg) plain_check_reg |-> (live == plain_live_reg) &&
+                   ((pm ^ plain_expect_reg) & live_bits(live)) == 0);
+
+  // Check every split: each survivor holds the keep or the flip metric of its parent
+  reg [PM_W*MAX_L-1:0] keep_reg;
+  reg [PM_W*MAX_L-1:0] flip_reg;
+  reg split_wait_reg;
+  reg split_check_reg;
+  reg [SLOT_W*MAX_L-1:0] parent_reg;
+  reg [MAX_L-1:0] survivor_reg;
+  integer split_slot;
+
+  always @(posedge clk) begin
+    if (sp_valid) begin
+      for (split_slot = 0; split_slot < MAX_L; split_slot = split_slot + 1) begin
+        keep_reg[split_slot*PM_W+:PM_W] <= clamp(metric0[split_slot*SUM_W+:SUM_W]);
+        flip_reg[split_slot*PM_W+:PM_W] <= clamp(metric1[split_slot*SUM_W+:SUM_W]);
+      end
+    end
+    if (!rst_n || dec_start || dec_abort) split_wait_reg <= 1'b0;
+    else if (sp_valid) split_wait_reg <= 1'b1;
+    else if (info_done) split_wait_reg <= 1'b0;
+    split_check_reg <= rst_n && !dec_abort && info_done && split_wait_reg;
+    parent_reg <= info_parent;
+    survivor_reg <= info_live;
+  end
+
+  function automatic logic split_metrics_ok(input [PM_W*MAX_L-1:0] metric, input [MAX_L-1:0] alive,
+                                            input [SLOT_W*MAX_L-1:0] parent, input [PM_W*MAX_L-1:0] keep,
+                                            input [PM_W*MAX_L-1:0] flip);
+    integer s;
+    integer p;
+    split_metrics_ok = 1'b1;
+    for (s = 0; s < MAX_L; s = s + 1) begin
+      p = int'(parent[s*SLOT_W+:SLOT_W]);
+      if (alive[s] && metric[s*PM_W+:PM_W] != keep[p*PM_W+:PM_W] && metric[s*PM_W+:PM_W] != flip[p*PM_W+:PM_W])
+        split_metrics_ok = 1'b0;
+    end
+  endfunction
+
+  a_node_split_metric :
+  assert property (disable iff (!rst_n || dec_abort || abort_reg) split_check_reg |-> live == survivor_reg &&
+                   split_metrics_ok(pm, live, parent_reg, keep_reg, flip_reg));
+
+  // Kind of the rate-1 or SPC node that has entered and not committed
+  reg [1:0] wide_kind_reg;
+  reg wide_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dec_start) wide_open_reg <= 1'b0;
+    else if (rate1_entry || spc_entry) wide_open_reg <= 1'b1;
+    else if (nc_valid) wide_open_reg <= 1'b0;
+    if (rate1_entry || spc_entry) wide_kind_reg <= nd_kind;
+  end
+
+  // Decision steps three cycles back, to meet rows still buffered at their info_done
+  reg [2:0] rows_at_step_reg;
+
+  always @(posedge clk) begin
+    rows_at_step_reg <= {rows_at_step_reg[1:0], rst_n && rows_pending};
+  end
+
   // Node kinds by level, list size and side
-  wire rate0_step = nd_valid && !nd_rep;
-  wire rep_step = nd_valid && nd_rep;
   wire left_step = nd_valid && !nd_index[nd_level];
+  wire [5:0] level_list = {nd_level, log2l_reg};
 
   covergroup cg_node_rate0 @(posedge clk iff (rst_n && rate0_step));
     cp_node_rate0_level: coverpoint nd_level {
@@ -128,14 +230,43 @@ module ogc_cover_node #(
     cp_node_left_level: coverpoint nd_level {bins t5 = {5}; bins t6 = {6}; bins t7 = {7}; bins t8 = {8}; bins t9 = {9};}
   endgroup
 
+  // Level and run-time L of rate-1 and SPC nodes, as {level, log2 L}
+  covergroup cg_node_rate1 @(posedge clk iff (rst_n && rate1_entry));
+    cp_node_rate1_level_list: coverpoint level_list {
+      bins t1_l1 = {6'h04}; bins t1_l2 = {6'h05}; bins t1_l4 = {6'h06}; bins t1_l8 = {6'h07};
+      bins t2_l1 = {6'h08}; bins t2_l2 = {6'h09}; bins t2_l4 = {6'h0a}; bins t2_l8 = {6'h0b};
+      bins t3_l1 = {6'h0c}; bins t3_l2 = {6'h0d}; bins t3_l4 = {6'h0e}; bins t3_l8 = {6'h0f};
+      bins t4_l1 = {6'h10}; bins t4_l2 = {6'h11}; bins t4_l4 = {6'h12}; bins t4_l8 = {6'h13};
+    }
+  endgroup
+
+  covergroup cg_node_spc @(posedge clk iff (rst_n && spc_entry));
+    cp_node_spc_level_list: coverpoint level_list {
+      bins t2_l1 = {6'h08}; bins t2_l2 = {6'h09}; bins t2_l4 = {6'h0a}; bins t2_l8 = {6'h0b};
+      bins t3_l1 = {6'h0c}; bins t3_l2 = {6'h0d}; bins t3_l4 = {6'h0e}; bins t3_l8 = {6'h0f};
+      bins t4_l1 = {6'h10}; bins t4_l2 = {6'h11}; bins t4_l4 = {6'h12}; bins t4_l8 = {6'h13};
+    }
+  endgroup
+
   cg_node_rate0 cg_node_rate0_inst = new;
   cg_node_rep cg_node_rep_inst = new;
   cg_node_left cg_node_left_inst = new;
+  cg_node_rate1 cg_node_rate1_inst = new;
+  cg_node_spc cg_node_spc_inst = new;
 
   // Penalties and metrics of a node step
   cp_node_rep_tie: cover property (rep_step && tie_any);
   cp_node_rep_both_saturate: cover property (rep_step && both_saturated_any);
   cp_node_rate0_saturate: cover property (rate0_step && zero_saturates_any);
+
+  // Rate-1 and SPC nodes
+  cp_node_rate1_one_path: cover property (rate1_entry && log2l_reg != 0 && $countones(live) == 1);
+  cp_node_rate1_split_clone: cover property (sp_valid && wide_kind_reg == KIND_RATE1 && log2l_reg == 3 && clone_any);
+  cp_node_spc_split_clone: cover property (sp_valid && wide_kind_reg == KIND_SPC && log2l_reg == 3 && clone_any);
+  cp_node_split_tie: cover property (sp_valid && metric_tie_any);
+  cp_node_rate1_single: cover property (sp_zero && !nc_spc);
+  cp_node_spc_single: cover property (sp_zero && nc_spc);
+  cp_node_rows_at_step: cover property (info_done && rows_at_step_reg[2]);
 
   // A decode with LEAF
   cp_node_leaf_job: cover property (dec_start && dec_leaf);

@@ -3129,6 +3129,10 @@ module tb_top #(
     check(u_dut.u_dec.u_node_mon.node_verdicts == node_decodes,
           $sformatf("node monitor saw %0d verdicts after node steps, the records show %0d decodes without LEAF",
                     u_dut.u_dec.u_node_mon.node_verdicts, node_decodes));
+    $display("[latency] %0d of %0d decodes without LEAF had rate-1 or SPC nodes", u_dut.u_dec.u_node_mon.wide_verdicts,
+             node_decodes);
+    check(node_decodes == 0 || u_dut.u_dec.u_node_mon.wide_verdicts > 0,
+          "node monitor saw no rate-1 or SPC commit in any decode without LEAF");
 `else
     $display("[latency] node cycles not reported: the node monitor is compiled only with ogc_dec_node in the RTL");
 `endif
