@@ -224,13 +224,17 @@ their covergroups. Runs reached 306 of them. The other one,
 ``cp_comb_tick_wrap``, is excluded because ``test-top-comb-tick-wrap`` is
 left out of this target, and ``doc/known_issues.rst`` lists it.
 
-These figures predate the cover points of simplified nodes. Those come from
-``ogc_cover_node``, which is compiled only when the RTL holds
-``rtl/dec/ogc_dec_node.v`` (see the test plan, section "Simplified nodes").
-Without it the report finds none of their names in the data and fails. The
+These figures predate the cover points of simplified nodes, which
+``ogc_cover_node`` holds (see the test plan, section "Simplified nodes").
+The full target has not been run since they were added. Fourteen of its
+runs were made on the coverage builds of this revision (``top-node-pc``,
+``top-node-levels``, ``top-node-wide``, ``top-node-wide-pc``, each on both
+builds, and ``top-latency``, ``top-latency-nodes``, ``top-zero``,
+``top-zero-small``, ``top-dec-mix`` and ``top-mix-small``), and every node
+cover point and bin of the test plan was reached in them except the three
 level-9 bins ``cp_node_rate0_level.t9``, ``cp_node_rep_level.t9`` and
-``cp_node_left_level.t9`` are excluded, because no UCI code has a simplified
-node at level 9.
+``cp_node_left_level.t9``. These are excluded, because no UCI code has a
+simplified node at level 9.
 
 Exclusions
 ----------

@@ -534,8 +534,7 @@ Tests
      - ``cp_dec_latency_case``
    * - ``test-top-latency-nodes``
      - The same code at L = 8 without ``LEAF`` against 2,300 cycles, the
-       latency target of simplified-node decoding. It fails on this revision
-       (see the known issues)
+       latency target of simplified-node decoding
      - None
    * - ``test-top-node-pc``, ``test-top-node-pc-small``
      - ``node_codes.txt``: parity-check codes A = 16, E = 100 (N = 128,
@@ -553,6 +552,27 @@ Tests
        ``cp_node_rate0_list``, ``cp_node_rep_list``, ``cp_node_left_level``,
        ``cp_node_rep_tie``, ``cp_node_rep_both_saturate``,
        ``cp_node_rate0_saturate``
+   * - ``test-top-node-wide``, ``test-top-node-wide-small``
+     - ``node_wide.txt``: codes with rate-1 nodes at levels 1 to 4 and SPC
+       nodes at levels 2 to 4 (A = 45, E = 62, N = 64, and A = 61, E = 78,
+       A = 68, E = 181 and A = 79, E = 579, N = 128 to 1,024) at L = 1, 2, 4
+       and 8, some with ``LEAF``. L = 8 jobs at low SNR whose payload bits lie
+       in node rows, so the traceback reads them and leaves through entry
+       slots, and zero, saturated, inverted and random LLRs. A = 20, E = 62
+       has repetition nodes at level 1, which shortening leaves outside any
+       SPC node. The L = 8 jobs complete ``INVALID`` on the small build
+     - ``cp_node_rate1_level_list``, ``cp_node_spc_level_list``,
+       ``cp_node_rate1_split_clone``, ``cp_node_spc_split_clone``,
+       ``cp_node_split_tie``, ``cp_node_rate1_single``,
+       ``cp_node_spc_single``
+   * - ``test-top-node-wide-pc``, ``test-top-node-wide-pc-small``
+     - ``node_wide_pc.txt``: parity-check codes whose parity-check leaves sit
+       inside nodes that would otherwise be rate-1 or SPC nodes (A = 16,
+       E = 100, and A = 12, 13 and 18 at N = 32, with the rate-1 node of
+       leaves 16 to 31 at A = 18, E = 32 and the SPC node of leaves 16 to 31
+       at A = 13, E = 36), at L = 1, 2, 4 and 8, some with ``LEAF``. A = 16,
+       E = 100 has a rate-1 node as its first decision step
+     - ``cp_node_rate1_one_path``, ``cp_node_rows_at_step``
    * - ``test-top-load``
      - 24 decodes (N = 1,024, K = 512, L = 8) and 48 DCI encodes (N = 512)
        posted at the start of a 160,000-cycle slot, with 200-cycle memory
@@ -890,14 +910,24 @@ testbench, for ``make test`` and ``make coverage``, only when the RTL holds
 ``OGC_NODE_CHECKERS``, and the latency test reads the monitor by
 hierarchical name.
 
-``ogc_cover_node`` holds the cover points below. It keeps its own copy of
-the pending normalization M of the decoder specification (section "Path
-metrics"), which every leaf (``leaf_valid``) and every node step
-(``nd_valid``) updates from the live metrics before the step. From it and
-``nd_p0`` and ``nd_p1`` it forms both candidate metrics of every live slot
-below L before the clamp to 4,095. The assertion ``a_node_rate0_metric``
-checks that copy: the cycle after a rate-0 node every live slot must hold
-``sat12(PM - M + P0)``.
+``ogc_cover_node`` holds the cover points below. It tells the four kinds
+apart by ``nd_kind`` and keeps its own copy of the pending normalization M
+of the decoder specification (section "Path metrics"). The copy is updated
+from the live metrics before every metric step: a leaf (``leaf_valid``), a
+rate-0 or repetition node (``nd_valid``), a split of a rate-1 or SPC node
+(``sp_valid``) and the single step of such a node without splits
+(``sp_zero``). The entry of a rate-1 or SPC node (``nd_valid`` with
+``nd_kind`` 2 or 3) is no metric step. From M and the penalties of the step
+(``nd_p0`` and ``nd_p1`` at a node, ``sp_keep`` and ``sp_flip`` at a split)
+the module forms both candidate metrics of every live slot below L before
+the clamp to 4,095. Two assertions check that copy:
+
+* ``a_node_rate0_metric``: the cycle after a rate-0 node or a single step,
+  the live mask is unchanged and every live slot holds
+  ``sat12(PM - M + P)``, with P the node's P0 or the step's keep penalty.
+* ``a_node_split_metric``: the cycle after a split's ``info_done``, the live
+  mask equals ``info_live`` and every live slot holds the clamped keep or
+  flip metric of its parent slot (``info_parent``).
 
 .. list-table::
    :header-rows: 1
@@ -922,6 +952,29 @@ checks that copy: the cycle after a rate-0 node every live slot must hold
    * - ``cp_node_rate0_saturate``
      - A rate-0 node with a nonzero P0 that takes the metric of a live slot
        from below 4,095 to 4,095
+   * - ``cp_node_rate1_level_list``
+     - A rate-1 node entry at each level 1 to 4 and each run-time L (bins
+       ``t1_l1`` to ``t4_l8``). The small build reaches ``l1`` to ``l4``
+   * - ``cp_node_spc_level_list``
+     - An SPC node entry at each level 2 to 4 and each run-time L (bins
+       ``t2_l1`` to ``t4_l8``)
+   * - ``cp_node_rate1_split_clone``, ``cp_node_spc_split_clone``
+     - At L = 8, a split of a rate-1 or SPC node while a live slot holds a
+       path cloned by an earlier split of the same node (``nc_entry`` of the
+       slot is not the slot)
+   * - ``cp_node_rate1_one_path``
+     - A rate-1 node entered with one live path at L of 2 or more
+   * - ``cp_node_split_tie``
+     - A split whose clamped keep and flip metrics are equal in a live slot
+       below L
+   * - ``cp_node_rate1_single``, ``cp_node_spc_single``
+     - The single step of a rate-1 or SPC node without splits (S = 0, at
+       L = 1)
+   * - ``cp_node_rows_at_step``
+     - A decision step (information leaf, repetition node or split) while
+       survivor rows of a rate-1 or SPC node still wait in the buffer
+       (``rows_pending`` in the cycle of the step, three cycles before its
+       ``info_done``)
    * - ``cp_node_leaf_job``
      - A decode start with ``dec_leaf`` set
 
@@ -931,35 +984,44 @@ such code holds at least two information leaves (510 and 511 at A = 54,
 E = 584, the smallest count among the codes of N = 1,024). The bins ``t9``
 are therefore excluded in ``dv/coverage/exclusions.txt``.
 
-``ogc_node_mon`` times every node step of a decode and prints, at each
-verdict, one line per kind and level (``[node]``) and a total. For each node
-it counts:
+``ogc_node_mon`` times every node of a decode and prints, at each verdict,
+one line per kind and level (``[node]``), one line per kind over all levels
+and a total. For each node it counts:
 
 * the cycles from the one in which its chunk 0 is in execute
   (``ex_node_first``) through the one with its ``nd_valid``, both included,
   as cycles to the step
 * the cycles after ``nd_valid`` up to, not including, the next
   ``iss_valid``, as waiting (0 when the next operation issues in the step's
-  cycle)
+  cycle). For a rate-1 or SPC node this holds its splits and its commit.
 
-The total is the count of cycles from ``dec_start`` to ``verdict_valid``, and
-the plain walk is that total less the node cycles, so it holds every leaf,
-every operation of a node that is not simplified and the issue of each node's
-operation. It asserts that a decode with ``LEAF`` has no ``ex_node`` and no
-``nd_valid`` (``a_leaf_no_node``), and that every ``nd_valid`` follows a chunk
-0 of its decode (``a_step_timed``). The latency test checks that the monitor
-saw one verdict for every decode record of the run, and a node step before
-the verdict of every decode without ``LEAF``. Without the node datapath it
-prints that the node cycles are not reported.
+For rate-1 and SPC nodes the lines also give the splits (``sp_valid``), the
+single steps (``sp_zero``) and the commits (``nc_valid``). The total is the
+count of cycles from ``dec_start`` to ``verdict_valid``, and the plain walk
+is that total less the node cycles, so it holds every leaf, every operation
+of a node that is not simplified and the issue of each node's operation.
+
+The monitor asserts that a decode with ``LEAF`` has no ``ex_node``,
+``nd_valid``, ``sp_valid``, ``sp_zero`` or ``nc_valid``
+(``a_leaf_no_node``), that every ``nd_valid`` follows a chunk 0 of its decode
+(``a_step_timed``), that splits and single steps come only inside a rate-1 or
+SPC node (``a_split_in_node``), that the commit closes such a node with
+``nc_spc`` of its kind (``a_commit_in_node``), and that the node commits
+before the next ``nd_valid`` and before the verdict
+(``a_commit_before_next``). The latency test checks that the monitor saw one
+verdict for every decode record of the run, a node step before the verdict
+of every decode without ``LEAF``, and a rate-1 or SPC commit in at least one
+of them. Without the node datapath it prints that the node cycles are not
+reported.
 
 Decode latency by mode
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``make test-top-latency`` prints one ``[latency]`` line per job with its L,
-its ``LEAF`` and its ``CYCLES``. The targets hold at L = 8: 4,600 cycles
-in either mode, and 2,300 without ``LEAF`` (``test-top-latency-nodes``). The
-RTL of this revision has no node datapath, so both modes decode leaf by leaf
-and the table below has not been measured with simplified nodes.
+its ``LEAF`` and its ``CYCLES``, and the node monitor's lines for each
+decode. The targets hold at L = 8: 4,600 cycles in either mode, and 2,300
+without ``LEAF`` (``test-top-latency-nodes``). The table gives the
+``CYCLES`` of the latency code (N = 1,024, K = 512, SNR 2 dB).
 
 .. list-table::
    :header-rows: 1
@@ -969,20 +1031,58 @@ and the table below has not been measured with simplified nodes.
      - ``CYCLES`` without ``LEAF``
      - Make target
    * - 1
-     - not measured
-     - not measured
+     - 4,009
+     - 1,045
      - ``test-top-latency``
    * - 2
-     - not measured
-     - not measured
+     - 4,009
+     - 1,257
      - ``test-top-latency``
    * - 4
-     - not measured
-     - not measured
+     - 4,009
+     - 1,669
      - ``test-top-latency``
    * - 8
-     - not measured
-     - not measured
+     - 4,009
+     - 2,201
+     - ``test-top-latency``
+
+Without ``LEAF`` the monitor splits these cycles by node kind as follows.
+Rate-0 and repetition nodes take the same cycles at every L, and the plain
+walk takes 525 cycles at every L.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - Rate-0 (14 nodes)
+     - Repetition (28 nodes)
+     - Rate-1 (27 nodes)
+     - SPC (26 nodes)
+     - Make target
+   * - 1
+     - 43
+     - 154
+     - 200 (27 single steps)
+     - 123 (26 single steps)
+     - ``test-top-latency``
+   * - 2
+     - 43
+     - 154
+     - 308 (27 splits)
+     - 227 (26 splits)
+     - ``test-top-latency``
+   * - 4
+     - 43
+     - 154
+     - 512 (78 splits)
+     - 435 (78 splits)
+     - ``test-top-latency``
+   * - 8
+     - 43
+     - 154
+     - 836 (159 splits)
+     - 643 (130 splits)
      - ``test-top-latency``
 
 Measured figures
@@ -995,10 +1095,14 @@ Measured figures
      - Target
      - Measured
      - Make target
-   * - ``CYCLES`` of the N = 1,024, L = 8, K = 512 decode
+   * - ``CYCLES`` of the N = 1,024, L = 8, K = 512 decode with ``LEAF``
      - 4,600
      - 4,009
      - ``test-top-latency``
+   * - ``CYCLES`` of the N = 1,024, L = 8, K = 512 decode without ``LEAF``
+     - 2,300
+     - 2,201
+     - ``test-top-latency-nodes``
    * - Last completion after the slot start, encodes and decodes on separate rings
      - 160,000
      - 110,539
