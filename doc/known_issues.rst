@@ -23,6 +23,28 @@ small build against 4,000. The mask-word flags of both slots (128 flops with
 their write enables and the select of the slot being decoded) added about
 600 cells to ``ogc_seq`` in the default build.
 
+Failing tests
+-------------
+
+Eight abort tests fail on the assertion ``a_zero_node`` of ``ogc_prune_chk``
+and on nothing else: ``test-top-abort-seg``, ``test-top-abort-seg-small``,
+``test-top-abort-sweep-decspill``, ``test-top-abort-adapt``,
+``test-top-abort-adapt-small``, ``test-top-abort-adapt-seg``,
+``test-top-abort-adapt-seg-small`` and ``test-top-abort-adapt-comb``. In
+both failures of ``test-top-abort-sweep-decspill`` (seed 149) a rate-0
+node step (``nd_valid`` with ``nd_kind`` 0) and ``dec_abort`` came in the
+same cycle. The assertion expects the metrics of the rate-0 step in the next
+cycle, and it is disabled only by ``init``, not by an abort. The testbench
+checks of these tests pass (every record matched the model). The failures
+of the other seven tests were not traced cycle by cycle. ``ogc_cover_node``, whose check of the same step skips the cycles
+around an abort, passes in these runs.
+
+``test-top-abort-wait-comb`` fails because no abort of its sweep reaches
+``c_abort_seg_full_none`` and ``cp_seq_abort_between``. The test plan
+(Abort sweeps) says that a change of a few cycles in the decoder's timing
+can move these points out of reach, and decodes with rate-1 and SPC nodes
+are shorter than before.
+
 Features not yet built
 ----------------------
 
@@ -62,23 +84,25 @@ Weaknesses
        because it cannot see M. That case is reached only through the
        model's comparison after every step, on the level-9 node of the node
        cases, which the generator requires.
-   * - Node checkers not compiled
-     - ``ogc_cover_node`` and ``ogc_node_mon`` bind to the node signals of
-       ``ogc_dec`` and are compiled only when the RTL holds
-       ``rtl/dec/ogc_dec_node.v``. Until then ``make coverage`` fails on the
-       node cover points of the test plan, the latency test prints no node
-       cycles, and the assertions ``a_leaf_no_node``, ``a_step_timed`` and
-       ``a_node_rate0_metric`` do not run. The two files were checked only
-       by Verilator's lint and by a short simulation against a stand-in for
-       ``ogc_dec`` with the signal names of the unit interfaces.
+   * - Node checkers and the pending normalization
+     - ``ogc_cover_node`` keeps its own copy of the pending normalization M
+       and updates it at every leaf, rate-0 and repetition node, split and
+       single step. Its assertions check the metrics after a rate-0 node or
+       a single step exactly, but after a split only that every survivor
+       holds the keep or the flip metric of its parent, not which of the
+       two. ``cp_node_rows_at_step`` takes a decision step from the
+       ``info_done`` three cycles later, as the unit interfaces (section
+       "Decoder") time it, because no signal of ``ogc_dec`` that the unit
+       interfaces name marks an information leaf by itself.
    * - Reach of the node saturation points
-     - ``cp_node_rep_both_saturate`` and ``cp_node_rate0_saturate`` are aimed
-       at by the saturated, inverted and random LLRs of ``node_levels.txt``.
-       The reference model of this revision decodes leaf by leaf, so no run
-       has shown that these jobs reach them. The two points, and the
-       assertion ``a_node_rate0_metric``, rest on the testbench's own copy of
-       the pending normalization M, which is updated at every
-       ``leaf_valid`` and ``nd_valid``.
+     - ``cp_node_rep_both_saturate`` and ``cp_node_rate0_saturate`` are each
+       reached by two or three steps of the jobs of ``node_levels.txt`` that
+       the model showed to reach them (A = 31, E = 400 and A = 23, E = 605
+       with weaker LLRs), in the coverage runs of ``top-node-levels`` and
+       ``top-node-levels-small``. The older saturated, inverted and random
+       jobs of that list do not reach them, because a rate-1 or SPC split
+       drops a saturated path before the next repetition node. Other
+       noise draws or a change of the node rules can lose them.
    * - Verilator runs of the tests
      - The testbenches compile and run under Verilator for ``make coverage``,
        but ``make test`` runs them in one simulator only.
@@ -208,7 +232,11 @@ Weaknesses
    * - Cover points that no coverage run reaches
      - ``make coverage`` reaches every cover point of the test plan except
        ``cp_comb_tick_wrap``, because ``test-top-comb-tick-wrap`` is not run
-       by that target. ``dv/coverage/exclusions.txt`` gives the reason.
+       by that target, and the level-9 bins of the node cover points, because
+       no UCI code has a node at level 9. ``dv/coverage/exclusions.txt`` gives
+       the reasons. The full target was last run before the node cover
+       points were added, which were checked only in the fourteen runs that
+       the coverage guide names.
    * - Reach of the adaptive abort sweep
      - Three sweeps abort adaptive decodes, all with memory that never
        stalls. ``test-top-abort-adapt`` sweeps one plain ``ADAPT`` decode at
