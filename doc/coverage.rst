@@ -224,17 +224,17 @@ their covergroups. Runs reached 306 of them. The other one,
 ``cp_comb_tick_wrap``, is excluded because ``test-top-comb-tick-wrap`` is
 left out of this target, and ``doc/known_issues.rst`` lists it.
 
-These figures predate the cover points of simplified nodes, which
-``ogc_cover_node`` holds (see the test plan, section "Simplified nodes").
-The full target has not been run since they were added. Fourteen of its
-runs were made on the coverage builds of this revision (``top-node-pc``,
-``top-node-levels``, ``top-node-wide``, ``top-node-wide-pc``, each on both
-builds, and ``top-latency``, ``top-latency-nodes``, ``top-zero``,
-``top-zero-small``, ``top-dec-mix`` and ``top-mix-small``), and every node
-cover point and bin of the test plan was reached in them except the three
-level-9 bins ``cp_node_rate0_level.t9``, ``cp_node_rep_level.t9`` and
-``cp_node_left_level.t9``. These are excluded, because no UCI code has a
-simplified node at level 9.
+The table and the counts above predate rate-1 and SPC nodes. A later run
+of the full target on this revision (``make coverage NPROC=3``, 1,089 s,
+94 runs) reached 3,647 of 3,655 lines (99.8%) and 3,207 of 3,225 branches
+(99.4%). Its 377 cover points (178 names) were all reached or excluded,
+the node cover points of ``ogc_cover_node`` among them (see the test plan,
+section "Simplified nodes"). The level-9 bins ``cp_node_rate0_level.t9``,
+``cp_node_rep_level.t9`` and ``cp_node_left_level.t9`` are excluded,
+because no UCI code has a simplified node at level 9. One run,
+``top-abort-wait-comb``, did not pass (see the known issues). That run left
+26 lines and branches unreached, the 20 that the next sections list and six in ``ogc_psum.v``
+(lines 383 to 385), which no test of this target was written for.
 
 Exclusions
 ----------

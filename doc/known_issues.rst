@@ -234,9 +234,7 @@ Weaknesses
        ``cp_comb_tick_wrap``, because ``test-top-comb-tick-wrap`` is not run
        by that target, and the level-9 bins of the node cover points, because
        no UCI code has a node at level 9. ``dv/coverage/exclusions.txt`` gives
-       the reasons. The full target was last run before the node cover
-       points were added, which were checked only in the fourteen runs that
-       the coverage guide names.
+       the reasons.
    * - Reach of the adaptive abort sweep
      - Three sweeps abort adaptive decodes, all with memory that never
        stalls. ``test-top-abort-adapt`` sweeps one plain ``ADAPT`` decode at
