@@ -225,9 +225,10 @@ module ogc_prune_chk #(
   a_info_done :
   assert property (disable iff (!rst_n || init) info_done |-> $past(info_step, 3));
 
-  // A rate-0 node adds P0 to every live metric and keeps the live mask
+  // A rate-0 node adds P0 to every live metric and keeps the live mask. An init in the
+  // node's own cycle, as an abort gives, restarts the metrics instead.
   a_zero_node :
-  assert property (disable iff (!rst_n || init) node_zero |=> pm == $past(
+  assert property (disable iff (!rst_n) node_zero && !init |=> pm == $past(
       zero_node_pm(pm, live, norm_reg, node_p0)
   ) && live == $past(
       live

@@ -926,8 +926,9 @@
   // both then wait full while the decoder holds off for the two unanswered results.
   task automatic test_abort_seg_wait();
     string seg_name = "abort_states_segmented";
+    string plain_name = "abort_states_plain";
     int seg;
-    int plain = sw_find_def("abort_states_plain");
+    int plain;
     int defs[$];
     int found = 0;
     int runs = 0;
@@ -942,8 +943,10 @@
     string what = "waiting first codeword";
     void'($value$plusargs("sweep_extra=%d", hold));
     void'($value$plusargs("sweep_seg=%s", seg_name));
+    void'($value$plusargs("sweep_plain=%s", plain_name));
     seg = sw_find_def(seg_name);
-    $display("[tb] %s: segmented job %s", what, seg_name);
+    plain = sw_find_def(plain_name);
+    $display("[tb] %s: segmented job %s, plain job %s", what, seg_name, plain_name);
     check(def_status[seg] == ST_OK && def_status[plain] == ST_OK, "the abort_states jobs must decode with CRC pass");
     sw_setup();
     defs.push_back(plain);

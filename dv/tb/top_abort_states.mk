@@ -28,7 +28,7 @@ $(eval $(call top_test,top-abort-wait-small,small,$(seed_abort_wait_small),+test
 
 # The same aborts of a segmented job that combines on context 7, each run
 # reposting it, so that a context left busy stops the next run
-$(eval $(call top_test,top-abort-wait-comb,default,$(seed_abort_wait_comb),+test=abort_sweep +sweep=seg_wait +sweep_seg=abort_states_segmented_comb $(TBA_MEM),$(TBA_STATES),$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-abort-wait-comb,default,$(seed_abort_wait_comb),+test=abort_sweep +sweep=seg_wait +sweep_seg=abort_states_segmented_comb_leaf +sweep_plain=abort_states_plain_leaf $(TBA_MEM),$(TBA_STATES),$(TB_MODEL_STAMP)))
 
 # Every cycle before the first input read of a plain decode
 $(eval $(call top_test,top-abort-rr-start,default,$(seed_abort_rr_start),+test=abort_sweep +sweep=rr_start $(TBA_MEM),$(TBA_STATES),$(TB_MODEL_STAMP)))
