@@ -276,8 +276,11 @@ The first of these rows holds (e, u) of each slot and the others (s, u), so
 the traceback reads the node's bits and continues in the entry slot. The
 first leaf of an SPC node has u = 0 because the parity of beta is even.
 
-Decoded bits may differ from a ``LEAF`` decode of the same input, because a
-node's penalty is not the sum of its leaves' penalties.
+Decoded bits may differ from a ``LEAF`` decode of the same input. Without
+saturation a rate-0 or repetition node's penalty equals the sum of its
+leaves' penalties, so the two differ where LLRs or metrics saturate, and at
+rate-1 and SPC nodes, whose splits follow the ranking rather than the leaf
+order.
 
 After every decision step (an information leaf, a repetition node or one
 split of a rate-1 or SPC node) the number of live paths is min(L, 2^steps),
@@ -424,50 +427,49 @@ excluded, against their allocations:
      - Small build
      - Allocation
    * - ``ogc_psum`` (flop sums, CRC, stores, traceback)
-     - 13,791
+     - 13,844
      - 12,000
-     - 7,512
+     - 7,523
      - 6,700
    * - ``ogc_llr``
-     - 31,613
+     - 31,633
      - 34,000
-     - 12,321
+     - 12,217
      - 14,000
    * - ``ogc_prune`` and ``ogc_dec_sched``
-     - 9,406
+     - 9,430
      - 8,000
-     - 3,922
+     - 3,906
      - 3,000
-   * - ``ogc_dec_node`` (node LLR register and penalty sums)
-     - 5,538
-     - none
-     - 2,814
-     - none
-   * - ``ogc_dec_split`` (rate-1 and SPC node registers and ranking)
-     - 8,649
-     - none
-     - 3,790
-     - none
+   * - ``ogc_dec_node`` (node LLR register and penalty sums) and
+       ``ogc_dec_split`` (rate-1 and SPC node registers and ranking)
+     - 5,542 and 8,665
+     - 12,000 together
+     - 2,817 and 3,783
+     - 6,000 together
 
 The default figures come from ``make synth-default`` and the small ones from
 ``make synth-small``. Most of the cells of ``ogc_psum`` in the small build
 are the flop stores of levels 5 to 7 (896 bits at ``MAX_L`` = 4), which stay
 in flops because a RAM macro would not take less than half their area.
 
-Simplified nodes add 17,741 cells to the default build (120,005 against
-102,264) and 8,875 to the small build (65,957 against 57,082), against the
-same two targets run on the revision before them. ``ogc_dec_split`` and
+Simplified nodes add 18,602 cells to the default build (120,866 against
+102,264) and 9,395 to the small build (66,477 against 57,082), against the
+same two targets run on the revision before them, the mask-word flags of
+``ogc_seq`` included. That is over the 12,000 and 6,000 cells set aside for
+the feature (see the known issues). ``ogc_dec_split`` and
 ``ogc_dec_node`` take most of it. Per slot, ``ogc_dec_split`` holds the
 codeword, entry slot and toggle of a rate-1 or SPC node with their clone
 selects, and per entry slot an eight-lane search with its ranking registers.
 ``ogc_dec_node`` holds the node LLRs of every slot in a register whose halves
 swap, and adds eight of them a cycle in one adder tree per slot. The units
-that grew are ``ogc_psum`` by 1,926 and 900 cells (commit of a rate-1 or SPC
+that grew are ``ogc_psum`` by 1,979 and 911 cells (commit of a rate-1 or SPC
 node, survivor-row buffer and second survivor bank), ``ogc_prune`` and
-``ogc_dec_sched`` by 1,532 and 1,013 (node metrics, classification and the
-schedule of the sums) and the glue of ``ogc_dec`` by 272 and 138. Both builds
-meet the clock in synthesis (worst setup slack 151 ps in the default build
-and 302 ps in the small build, ideal clock).
+``ogc_dec_sched`` by 1,556 and 997 (node metrics, classification and the
+schedule of the sums), ``ogc_seq`` by 633 and 611 (mask-word flags) and the
+glue of ``ogc_dec``. Both builds meet the clock in synthesis (worst setup
+slack 46.6 ps in the default build and 223.9 ps in the small build, ideal
+clock).
 
 Segmented jobs
 --------------

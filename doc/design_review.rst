@@ -263,3 +263,77 @@ none, and the test or run that covers it.
        ``test-top-abort-sweep-dec``, ``test-top-abort-sweep-dec-small`` and
        ``test-top-abort-sweep-spill`` (one abort per cycle from before the
        first AW to after the last B), and ``make soak``
+   * - The latency job with simplified nodes was projected at about 1,500
+       cycles by scaling a node cost model that counted level-0 operations
+       the decoder never spends. Counted item by item it is about 1,990,
+       with ten cycles left for the overheads of 95 nodes.
+     - Serious
+     - The parity fix of an SPC node is folded into its first split, the
+       projection was redone item by item and the target is 2,300 cycles.
+       The built decoder takes 2,232.
+     - ``test-top-latency`` (both modes at L = 1, 2, 4 and 8, with the
+       cycles of every node kind from ``ogc_node_mon``),
+       ``test-top-latency-nodes``
+   * - A rate-1 node of 16 leaves at L = 8 makes 7 splits. Writing a
+       survivor row per split gives 7 rows of flip bits where the traceback
+       needs 16 rows of u in leaf order, and a split that clones a slot
+       loses the slot's codeword, entry slot and SPC toggle.
+     - Serious
+     - Every slot keeps node registers (codeword, entry slot, toggle) that
+       a clone copies. A split writes no row and changes no CRC,
+       parity-check or partial-sum state. The node commits once at its end
+       (u = beta G, CRC, parity check, partial sums, one row per information
+       leaf in leaf order, the first holding the entry slot).
+     - ``test-dec-split-l8``, ``test-dec-split-l4`` (rate-1 and SPC nodes of
+       every size at every L, splits landing on cloned slots, payload bits
+       in node rows), ``cp_node_rate1_split_clone``,
+       ``cp_node_spc_split_clone``, ``cp_node_rate1_one_path``, and the
+       entry-slot and commit assertions of ``ogc_dec_chk``
+   * - An SPC node of 4 leaves at L = 2 with alpha = (-127, -127, -127,
+       +127). The parity is odd, the split on bit 1 then costs nothing, and
+       under a (metric, p, bit) key the flip sorts ahead of the keep, which
+       breaks the wired first layer of the filter. A repetition node whose
+       two metrics saturate does the same.
+     - Minor
+     - Every split is keyed (metric, p, d), with d = 0 for the keep, or at a
+       repetition node for the smaller saturated metric with bit 0 on a tie.
+     - The model tests of that case at L = 1 and 2, the tie and saturation
+       cases of ``test-dec-nodes-l8`` and ``test-dec-split-l8``,
+       ``formal-prune-node`` (ties and saturated metrics covered),
+       ``cp_node_rep_tie``, ``cp_node_split_tie``,
+       ``cp_node_rep_both_saturate``
+   * - A = 16 and E = 100 (N = 128, parity-check leaves 61, 91 and 116).
+       Classified from the mask alone, leaves 88 to 91 form a repetition
+       node whose last leaf is a parity check, and leaves 60 to 63 and 116
+       to 119 SPC and rate-1 nodes, so the parity-check bit is split on or
+       forced to 0.
+     - Minor
+     - The classifier compares the job's parity-check positions with each
+       node's leaf range, and a node that holds one is walked below.
+     - ``test-top-node-pc``, ``test-top-node-wide-pc`` and their small
+       builds, the parity-check cases of ``test-dec-split-l8`` and
+       ``test-dec-split-l4``, the classification tests of the model, and
+       the parity-check assertion of ``ogc_dec_chk``
+   * - A rate-0 node at leaves 256 to 287, a left child at level 5, leaves
+       its partial sums unwritten. The g of leaves 288 to 319 reads them
+       through the pointer table and finds the codeword of leaves 192 to
+       223.
+     - Minor
+     - A node clears the flop partial sums below its level and sets a zero
+       flag for each stored level below it, which a combine reads as zero
+       until that level is written again. The node's own codeword is built
+       by the combine that follows.
+     - ``test-dec-nodes-l8``, ``test-dec-nodes-l4`` (rate-0 and repetition
+       left children at levels 5 to 9), ``formal-psum-store``,
+       ``formal-ptr-llr-node``, and the zero-flag assertions of
+       ``ogc_psum_store_chk``
+   * - The latency job with the rows of each node written one a cycle at
+       its end. The backlog reaches 16 rows at L = 8 but 26, 109 and 164 at
+       L = 4, 2 and 1, and the first pass of an adaptive decode stalls.
+     - Minor
+     - The survivor memory keeps even and odd rows in two banks, a node's
+       rows are written two a cycle, and the walk holds a decision step only
+       while more than 8 (or 12) rows are left. The cycles are reported at
+       every L.
+     - ``test-top-latency`` (L = 1, 2, 4 and 8), the row-hold assertions of
+       ``ogc_psum_chk``, ``cp_node_rows_at_step``

@@ -8,63 +8,52 @@ known weakness, with its reason. Failing tests listed here are named in
 Missed targets
 --------------
 
-The block's own targets are met in synthesis. The default build synthesizes
-to 120,005 standard cells (under 150,000) and the small build to 65,957
-(under 80,000), both meeting 320 MHz at the slow corner before placement
-(worst setup slack 151 ps and 302 ps, ``make synth-default``, ``make
-synth-small``). Layout and sign-off (``make pnr``, ``make signoff``) were
-not run on this revision.
-
 Simplified-node decoding is over the cells set aside for it, 12,000 in the
-default build and 6,000 in the small one. It adds 17,741 cells to the
-default build and 8,875 to the small build against the revision before
-simplified nodes (``ogc_dec_split`` 8,649 and 3,790, ``ogc_dec_node`` 5,538
-and 2,814, the rest in ``ogc_psum``, ``ogc_prune``, ``ogc_dec_sched`` and the
-glue of ``ogc_dec``, see the decoder specification, section "Storage"). The
-node registers of every slot with their clone selects, the ranking searches
-of every entry slot and the node LLR register, which holds the 16 LLRs of
-every slot and swaps its halves, take most of it. ``ogc_psum`` and ``ogc_prune`` with
-``ogc_dec_sched`` are over their allocations in both builds, and
-``ogc_dec_node`` and ``ogc_dec_split`` have none yet (see the unit
-interfaces, section "Area").
-The block's own targets are met. The default build synthesizes to 103,557
-standard cells (under 150,000) and the small build to 57,633 (under 80,000),
-both meeting 320 MHz at the slow corner before placement
-(``make synth-default``, ``make synth-small``). Every unit is within its
-allocation (see the unit interfaces, section "Area") except ``ogc_seq`` with
-``ogc_rrec_join``, at 4,543 cells in the default build and 4,415 in the
-small build against 4,000. The mask-word flags of both slots (128 flops with
-their write enables and the select of the slot being decoded) added about
-600 cells to ``ogc_seq`` in the default build.
+default build and 6,000 in the small build. Against the revision before simplified nodes (102,264
+and 57,082 cells) it adds 18,602 cells to the default build and 9,395 to the
+small build (``make synth-default``, ``make synth-small``):
 
-Failing tests
--------------
+.. list-table::
+   :header-rows: 1
 
-Eight abort tests fail on the assertion ``a_zero_node`` of ``ogc_prune_chk``
-and on nothing else: ``test-top-abort-seg``, ``test-top-abort-seg-small``,
-``test-top-abort-sweep-decspill``, ``test-top-abort-adapt``,
-``test-top-abort-adapt-small``, ``test-top-abort-adapt-seg``,
-``test-top-abort-adapt-seg-small`` and ``test-top-abort-adapt-comb``. In
-both failures of ``test-top-abort-sweep-decspill`` (seed 149) a rate-0
-node step (``nd_valid`` with ``nd_kind`` 0) and ``dec_abort`` came in the
-same cycle. The assertion expects the metrics of the rate-0 step in the next
-cycle, and it is disabled only by ``init``, not by an abort. The testbench
-checks of these tests pass (every record matched the model). The failures
-of the other seven tests were not traced cycle by cycle. ``ogc_cover_node``, whose check of the same step skips the cycles
-around an abort, passes in these runs.
+   * - Sub-unit
+     - Default build
+     - Small build
+   * - ``ogc_dec_split`` (node registers, ranking searches), new
+     - 8,665
+     - 3,783
+   * - ``ogc_dec_node`` (node LLRs, penalty sums), new
+     - 5,542
+     - 2,817
+   * - Growth of ``ogc_psum`` (commit, row buffer, zero flags)
+     - 1,979
+     - 911
+   * - Growth of ``ogc_prune`` and ``ogc_dec_sched``
+     - 1,556
+     - 997
+   * - Growth of ``ogc_seq`` and ``ogc_rrec_join`` (mask-word flags)
+     - 633
+     - 611
+   * - Growth of the other units and the glue
+     - 227
+     - 276
 
-``test-top-abort-wait-comb`` fails because no abort of its sweep reaches
-``c_abort_seg_full_none`` and ``cp_seq_abort_between``. The test plan
-(Abort sweeps) says that a change of a few cycles in the decoder's timing
-can move these points out of reach, and decodes with rate-1 and SPC nodes
-are shorter than before.
+This is the best of two attempts. The first build of rate-1 and SPC nodes
+added about 26,500 and 12,300 cells. The second cut the node LLR register
+to raw LLRs whose halves swap, searched eight lanes a cycle, summed P0 and P1
+in one adder tree per path and wrote survivor rows two a cycle. The node
+registers of every slot with their clone selects, the ranking searches of
+every entry slot and the node LLR register still take most of it. Both
+block targets are met (120,866 cells under 150,000, 66,477 under 80,000),
+and ``ogc_psum``, ``ogc_prune`` with ``ogc_dec_sched``, and ``ogc_seq``
+with ``ogc_rrec_join`` are over their allocations by their
+growth (see the unit interfaces, section "Area").
 
-Features not yet built
-----------------------
-
-Simplified-node decoding decodes rate-0 and repetition nodes. Rate-1 and
-single-parity-check nodes are specified (decoder specification, section
-"Simplified nodes") but not yet built, so their leaves are decoded one by one.
+Every other target is met. Both builds meet 320 MHz at the slow corner in
+synthesis and after layout, lay out with no DRC violation and pass sign-off
+(``make pnr``, ``make signoff``, see the synthesis guide). The latency job
+decodes in 2,232 cycles with simplified nodes and 4,009 with ``LEAF``
+(``make test-top-latency``, targets 2,300 and 4,600).
 
 Soak runs
 ---------
@@ -92,52 +81,47 @@ Weaknesses
    * - Item
      - State
    * - Node corner cases in the decoder core test
-     - The testbench counts repetition ties, penalties above 4,095, equal
-       candidates and rate-0 saturation from ``nd_p0``, ``nd_p1`` and the
-       metrics, but not a repetition node whose m0 and m1 both saturate,
-       because it cannot see M. That case is reached only through the
-       model's comparison after every step, on the level-9 node of the node
-       cases, which the generator requires.
+     - The decoder core testbench counts repetition ties, penalties above
+       4,095, equal candidates and rate-0 saturation from ``nd_p0``,
+       ``nd_p1`` and the metrics, but not a repetition node whose m0 and m1
+       both saturate, because it cannot see M. That case is checked only
+       through the model's comparison after every step, on the level-9 node
+       of the node cases, which the generator requires. It does not read the
+       split positions or tau either, so a wrong position or toggle shows
+       only through the penalties, metrics, codewords and decoded bits.
    * - Node checkers and the pending normalization
-     - ``ogc_cover_node`` keeps its own copy of the pending normalization M
-       and updates it at every leaf, rate-0 and repetition node, split and
-       single step. Its assertions check the metrics after a rate-0 node or
-       a single step exactly, but after a split only that every survivor
-       holds the keep or the flip metric of its parent, not which of the
-       two. ``cp_node_rows_at_step`` takes a decision step from the
-       ``info_done`` three cycles later, as the unit interfaces (section
-       "Decoder") time it, because no signal of ``ogc_dec`` that the unit
+     - ``ogc_cover_node`` keeps its own copy of the pending normalization M.
+       Its assertions check the metrics after a rate-0 node or a single step
+       exactly, but after a split only that every survivor holds the keep or
+       the flip metric of its parent, not which of the two.
+       ``cp_node_rows_at_step`` takes a decision step from the ``info_done``
+       three cycles later, because no signal of ``ogc_dec`` that the unit
        interfaces name marks an information leaf by itself.
    * - Reach of the node saturation points
-     - ``cp_node_rep_both_saturate`` and ``cp_node_rate0_saturate`` are aimed
-       at by the saturated, inverted and random LLRs of ``node_levels.txt``.
-       The reference model of this revision decodes leaf by leaf, so no run
-       has shown that these jobs reach them. The two points, and the
-       assertion ``a_node_rate0_metric``, rest on the testbench's own copy of
-       the pending normalization M, which is updated at every
-       ``leaf_valid`` and ``nd_valid``.
-   * - Rate-1 and SPC checks in the decoder core test
-     - The testbench reads ``nd_kind``, ``sp_valid``, ``sp_zero``,
-       ``sp_keep``, ``sp_flip``, ``nc_valid``, ``nc_code`` and
-       ``nc_entry`` only when ``rtl/dec/dec.f`` lists ``ogc_dec_split``.
-       That part has been elaborated against a stub of the decoder with
-       those signals but never run against a decoder that drives them. The
-       split positions and tau are not read. A wrong position or toggle shows
-       only through the penalties, metrics, codewords and decoded bits.
+     - ``cp_node_rep_both_saturate`` and ``cp_node_rate0_saturate`` are each
+       reached by two or three steps of the jobs of ``node_levels.txt`` that
+       the model showed to reach them (A = 31, E = 400 and A = 23, E = 605
+       with weaker LLRs). The older saturated jobs of that list no longer
+       reach them, because a rate-1 or SPC split drops a saturated path
+       before the next repetition node. Other noise draws or a change of the
+       node rules can lose them.
    * - Independence of the rate-1 and SPC model
      - The recursive model and the fast kernel of the accuracy run decode
        rate-1 and SPC nodes in two separate implementations that agree on 200
        random codes, but both were written from one reading of the
        specification. The hand-worked model tests are the check against
        that reading.
-     - ``cp_node_rep_both_saturate`` and ``cp_node_rate0_saturate`` are each
-       reached by two or three steps of the jobs of ``node_levels.txt`` that
-       the model showed to reach them (A = 31, E = 400 and A = 23, E = 605
-       with weaker LLRs), in the coverage runs of ``top-node-levels`` and
-       ``top-node-levels-small``. The older saturated, inverted and random
-       jobs of that list do not reach them, because a rate-1 or SPC split
-       drops a saturated path before the next repetition node. Other
-       noise draws or a change of the node rules can lose them.
+   * - Abort sweep of the waiting first codeword with combining
+     - ``test-top-abort-wait-comb`` decodes its plain and segmented jobs with
+       ``LEAF`` set. With simplified nodes the decodes were too short for any
+       abort of the sweep to reach ``c_abort_seg_full_none`` and
+       ``cp_seq_abort_between``. The same sequencer states with simplified
+       nodes are reached only by the other segmented sweeps.
+   * - Survivor-row stalls
+     - A rate-1 or SPC node writes its rows two a cycle after the commit, and
+       the walk holds the next decision step while more than 8 or 12 rows
+       are left. The cycles of ``make test-top-latency`` include these
+       holds, but no target counts them on their own.
    * - Verilator runs of the tests
      - The testbenches compile and run under Verilator for ``make coverage``,
        but ``make test`` runs them in one simulator only.
@@ -177,13 +161,10 @@ Weaknesses
        placer can still put two macros with their pin edges facing across a
        narrow channel, which no run of this revision showed.
    * - Timing margin before placement
-     - The default build meets the clock before placement by 8.9 ps
-       (``make synth-default``), on the path from the top-L filter's output
-       register to the partial sums. The decoder missed by 11.1 ps before
-       the run-time L mask moved into that register, and synthesis trades
-       spare time for area, so a small change in the decoder can show a
-       miss here again. After layout the worst setup slack at WC is
-       147.0 ps (``make pnr``).
+     - The default build meets the clock before placement by 46.6 ps
+       (``make synth-default``). Synthesis trades spare time for area, so a
+       small change in the decoder can show a miss here. After layout the
+       worst setup slack at WC is 116.0 ps (``make pnr``).
    * - Descriptor reads after a fatal error
      - A descriptor read requested before a completion-record write is
        answered with an error can still start on the master port after the

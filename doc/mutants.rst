@@ -4,10 +4,10 @@ Mutants
 The mutants are deliberate test bugs. Each is a one-line fault in the RTL,
 planted in a copy of the RTL under ``build/mutants/<id>/`` and never in
 ``rtl/`` itself, and the test named for it must fail. The table
-``dv/mutants/mutants.tsv`` holds 44 of them. The first draw gave 30, 15 in
-control logic and 15 in the datapath, a later draw added 4 rows of the
-combining store, and a third added 10 rows over the lines of adaptive list
-size.
+``dv/mutants/mutants.tsv`` holds 63 of them. The first draw gave 30, 15 in
+control logic and 15 in the datapath, later draws added rows of the
+combining store, of adaptive list size and of the top-L filter, and the last
+one added 16 rows over the lines of simplified-node decoding.
 
 Drawing the table
 -----------------
@@ -180,6 +180,22 @@ rows alone.
 Rows m53 and m54 were drawn with ``--since d665d76 --add 2`` over the lines
 that mark a checked context valid in ``ogc_comb_table``, and both were killed
 by ``test-comb``.
+
+Rows m55 to m72 were drawn with ``--since b0a3028 --add 16`` over the lines
+that simplified-node decoding added or changed, eight in control logic and
+eight in the datapath, all in the decoder core. Row m01 left the table
+because the mask fetch that it faulted was rewritten to fetch at every new
+mask word, and rows m60 and m71 left because their faults did not build (a
+negative replication count). ``draw.py`` now leaves replication counts alone,
+and it no longer turns the nonblocking assignment behind an ``if`` condition
+into a comparison, which a first draw of this set did three times before any
+row was run (that draw was discarded). From
+then on a decoder row also names the node unit tests (``test-dec-nodes-l8``,
+``test-dec-nodes-l4``, ``test-dec-split-l8``, ``test-dec-split-l4``), which
+killed most of the new rows. Row m70 lets the walk hold a decision step
+with exactly 8 survivor rows left. It survived every test until
+``ogc_psum_chk`` asserted the row-hold flags of the unit interfaces
+(``a_rows_busy``, ``a_rows_many``), and ``test-dec-split-l8`` then killed it.
 
 Rows m05 and m25 name ``ogc_dma_wr_client.v`` and ``ogc_dma_rd_client.v``.
 Their lines moved there unchanged when the DMA engines were split at their

@@ -1032,24 +1032,24 @@ without ``LEAF`` (``test-top-latency-nodes``). The table gives the
      - Make target
    * - 1
      - 4,009
-     - 1,045
+     - 1,040
      - ``test-top-latency``
    * - 2
      - 4,009
-     - 1,257
+     - 1,288
      - ``test-top-latency``
    * - 4
      - 4,009
-     - 1,669
+     - 1,700
      - ``test-top-latency``
    * - 8
      - 4,009
-     - 2,201
+     - 2,232
      - ``test-top-latency``
 
 Without ``LEAF`` the monitor splits these cycles by node kind as follows.
 Rate-0 and repetition nodes take the same cycles at every L, and the plain
-walk takes 525 cycles at every L.
+walk takes 480 cycles at every L.
 
 .. list-table::
    :header-rows: 1
@@ -1061,28 +1061,28 @@ walk takes 525 cycles at every L.
      - SPC (26 nodes)
      - Make target
    * - 1
-     - 43
-     - 154
-     - 200 (27 single steps)
-     - 123 (26 single steps)
+     - 77
+     - 250
+     - 136 (27 single steps)
+     - 97 (26 single steps)
      - ``test-top-latency``
    * - 2
-     - 43
-     - 154
-     - 308 (27 splits)
-     - 227 (26 splits)
+     - 77
+     - 250
+     - 232 (27 splits)
+     - 249 (26 splits)
      - ``test-top-latency``
    * - 4
-     - 43
-     - 154
-     - 512 (78 splits)
-     - 435 (78 splits)
+     - 77
+     - 250
+     - 436 (78 splits)
+     - 457 (78 splits)
      - ``test-top-latency``
    * - 8
-     - 43
-     - 154
-     - 836 (159 splits)
-     - 643 (130 splits)
+     - 77
+     - 250
+     - 760 (159 splits)
+     - 665 (130 splits)
      - ``test-top-latency``
 
 Measured figures
@@ -1101,7 +1101,7 @@ Measured figures
      - ``test-top-latency``
    * - ``CYCLES`` of the N = 1,024, L = 8, K = 512 decode without ``LEAF``
      - 2,300
-     - 2,201
+     - 2,232
      - ``test-top-latency-nodes``
    * - Last completion after the slot start, encodes and decodes on separate rings
      - 160,000

@@ -1308,26 +1308,24 @@ its measured cells (the table is read from ``syn/budget.tsv``):
    * - Glue in ``ogc_dec`` and ``ogc_top``
      - 500
      - 500
-   * - ``ogc_dec_node``
-     - 0 (not set)
-     - 0 (not set)
-   * - ``ogc_dec_split``
-     - 0 (not set)
-     - 0 (not set)
+   * - Simplified-node decoding (``ogc_dec_node``, ``ogc_dec_split``)
+     - 12,000
+     - 6,000
    * - Total
-     - 108,000
-     - 62,200
+     - 120,000
+     - 68,200
 
-The totals leave about 42,000 cells of the default target and 17,800 of the
+The totals leave about 30,000 cells of the default target and 11,800 of the
 small one for the buffers and resizing that layout adds. ``ogc_dma`` has
 12,500 cells in the default build, because each of its client ports keeps an
 output register, a two-entry command queue and its address in flops.
 ``ogc_psum`` has 6,700 cells in the small build, because at L = 4 its stores
 of levels 5 to 7 hold 512 bits or less each, which the unit keeps in flops.
-The two sub-units of simplified-node decoding, ``ogc_dec_node`` and
-``ogc_dec_split``, have no allocation yet, so ``make synth`` reports all of
-their cells as over. The decoder specification, section "Storage", gives
-their cells and how much each unit grew with simplified nodes.
+Simplified-node decoding has one allocation for everything it adds, which
+``make synth`` prints against its two sub-units. The growth that the
+feature brought to ``ogc_psum``, ``ogc_prune``, ``ogc_dec_sched`` and
+``ogc_seq`` counts against it too, and the known issues list the cells of
+each part, because the feature is over its allocation.
 
 RAM placement
 ~~~~~~~~~~~~~
