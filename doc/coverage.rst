@@ -133,7 +133,9 @@ coverage alone sweep the same jobs more coarsely in their place.
 ``top-abort-adapt-coarse`` and ``top-abort-adapt-coarse-small`` abort one
 adaptive decode every 64 cycles and at every second cycle near the restart,
 ``top-abort-adapt-seg-coarse`` and ``top-abort-adapt-seg-coarse-small`` the
-segmented job every 1,024 cycles and at every cycle near each restart, and
+segmented job every 512 cycles (every 1,024 before simplified nodes made
+the first pass of a codeword shorter than that spacing) and at every cycle
+near each restart, and
 ``top-abort-adapt-comb-coarse`` the accumulate every 128 cycles and at every
 cycle near the restart. The segmented abort pairs are reached by the shorter
 directed runs ``test-top-abort-held`` and ``test-top-abort-wait``.

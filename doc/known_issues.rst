@@ -58,18 +58,15 @@ decodes in 2,232 cycles with simplified nodes and 4,009 with ``LEAF``
 Soak runs
 ---------
 
-``make soak`` ran every test of its list with seeds 301 to 320 on both
-builds, 480 runs, and all of them passed. It ran in two parts:
-
-* The 21 tests that the list held before the adaptive sweeps were added,
-  420 runs with the segmented sweeps first (``make -j4 soak`` with
-  ``SOAK_TESTS`` reordered). Their RTL differs from this revision's only by
-  the name of one wire of the context table, and synthesis writes the same
-  netlist for both. Their testbench lacks the job-queue retry checker and
-  the new sequencer cover points of this revision.
-* The three adaptive sweeps ``top-abort-adapt-seg``,
-  ``top-abort-adapt-seg-small`` and ``top-abort-adapt-comb``, 60 runs, on
-  the RTL and testbench of this revision.
+On this revision ``make -j2 soak SOAK_SEEDS="301 302 303 304 305"`` ran the
+29 tests of the soak list with five seeds each, 145 runs, and all of them
+passed. The list now holds the node tests of both builds
+(``top-node-wide``, ``top-node-wide-small``, ``top-node-wide-pc``), the reset
+test and the result-write abort sweep with ``LEAF`` jobs, beside the abort,
+error, reset, load and adaptive tests, which decode with simplified nodes
+unless a job sets ``LEAF``. The full 20 seeds were not run on this revision.
+On the revision before simplified nodes all 480 runs of seeds 301 to 320
+passed.
 
 Weaknesses
 ----------

@@ -778,14 +778,18 @@ simulator of ``make test`` on a shared machine.
 In the full runs the aborts that reach the restart are offered 7 to 9
 cycles before ``CNT_RETRY`` is seen to count. ``make coverage`` runs both
 sweeps at a coarser spacing in their place: ``top-abort-adapt-seg-coarse``
-and ``top-abort-adapt-seg-coarse-small`` abort every 1,024th cycle, every
+and ``top-abort-adapt-seg-coarse-small`` abort every 512th cycle, every
 cycle from 20 before each restart to the restart and at each port event,
 and ``top-abort-adapt-comb-coarse`` every 128th cycle, every cycle from 16
 before the restart to 1 after it and within 1 of each port event. The
 segmented one took 66 aborts and 546,647 cycles on the default build (3
 minutes 17 seconds in the coverage build) and 546,037 cycles on the small
-build (about 2 minutes). The accumulate took 41 aborts and 113,634 cycles
-(46 seconds). Each reached every cover point that its full sweep aims at.
+build (about 2 minutes) before simplified nodes, at a spacing of 1,024
+cycles. With simplified nodes that spacing stepped over the first pass of
+the second codeword, so the spacing is now 512 (229,441 cycles and 97
+seconds on the default build). The accumulate took 41 aborts and 113,634
+cycles (46 seconds) before simplified nodes. Each reached every cover point
+that its full sweep aims at.
 
 Directed aborts of sequencer states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -60,7 +60,7 @@ TOP_FILES_$(1) := $(TB_JOBS)/$(5)
 TOP_DEPS_$(1) := $(TB_MODEL_STAMP)
 endef
 TBA_ADAPT_COARSE := +test=abort_sweep +sweep=adapt +sweep_only=abort_adapt_l1 +sweep_step=64 +sweep_fine=2 +sweep_before=32
-TBA_ADAPT_SEG_COARSE := +test=abort_sweep +sweep=adapt_seg +sweep_step=1024 +sweep_fine=0 +sweep_before=20
+TBA_ADAPT_SEG_COARSE := +test=abort_sweep +sweep=adapt_seg +sweep_step=512 +sweep_fine=0 +sweep_before=20
 TBA_ADAPT_COMB_COARSE := +test=abort_sweep +sweep=adapt_comb +sweep_step=128 +sweep_fine=1 +sweep_before=16
 $(eval $(call abort_coverage_run,top-abort-adapt-coarse,default,$(seed_abort_adapt),$(TBA_ADAPT_COARSE),abort_adapt.jobs))
 $(eval $(call abort_coverage_run,top-abort-adapt-coarse-small,small,$(seed_abort_adapt_small),$(TBA_ADAPT_COARSE),abort_adapt.jobs))
