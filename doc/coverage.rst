@@ -151,9 +151,12 @@ tests' own build folders, which this target does not write.
 Results
 -------
 
-These figures were measured by ``make coverage`` in one run of ``.ci/run`` on
-a clean clone of this revision, after the exclusions below. Every one of the
-83 runs passed, while a soak of the same RTL shared the machine.
+These figures were measured by ``make coverage`` on this revision, after the
+exclusions below. Every one of the 94 runs passed. A full run of ``.ci/run``
+on a clean clone of the revision just before the last two test changes (the
+spacing of the coarse segmented adaptive sweep and the seed of
+``top-queue-counters``) failed in this target on those two runs. Lines
+3,708 of 3,714 and branches 3,279 of 3,293 are reached.
 
 .. list-table::
    :header-rows: 1
@@ -167,16 +170,16 @@ a clean clone of this revision, after the exclusions below. Every one of the
      - 238
      - 100.0%
      - 128
-     - 96.1%
+     - 96.9%
    * - common
      - 42
      - 100.0%
      - 50
      - 100.0%
    * - dec
-     - 463
+     - 904
      - 100.0%
-     - 569
+     - 1,095
      - 100.0%
    * - dma
      - 370
@@ -189,14 +192,14 @@ a clean clone of this revision, after the exclusions below. Every one of the
      - 170
      - 97.1%
    * - froz
-     - 569
+     - 572
      - 100.0%
      - 191
      - 100.0%
    * - jobq
-     - 376
+     - 377
      - 100.0%
-     - 478
+     - 479
      - 100.0%
    * - rrec
      - 332
@@ -204,39 +207,33 @@ a clean clone of this revision, after the exclusions below. Every one of the
      - 151
      - 99.3%
    * - seq
-     - 328
+     - 333
      - 100.0%
-     - 321
-     - 99.1%
+     - 327
+     - 98.8%
    * - top
      - 202
      - 100.0%
      - 242
      - 100.0%
    * - Total
-     - 3,264
+     - 3,714
      - 99.8%
-     - 2,760
-     - 99.5%
+     - 3,293
+     - 99.6%
 
 The requirement of 90% is met in total and in every file.
 
-The test plan names 160 cover points, which expand to 307 with the bins of
-their covergroups. Runs reached 306 of them. The other one,
-``cp_comb_tick_wrap``, is excluded because ``test-top-comb-tick-wrap`` is
-left out of this target, and ``doc/known_issues.rst`` lists it.
-
-The table and the counts above predate rate-1 and SPC nodes. A later run
-of the full target on this revision (``make coverage NPROC=3``, 1,089 s,
-94 runs) reached 3,647 of 3,655 lines (99.8%) and 3,207 of 3,225 branches
-(99.4%). Its 377 cover points (178 names) were all reached or excluded,
-the node cover points of ``ogc_cover_node`` among them (see the test plan,
-section "Simplified nodes"). The level-9 bins ``cp_node_rate0_level.t9``,
-``cp_node_rep_level.t9`` and ``cp_node_left_level.t9`` are excluded,
-because no UCI code has a simplified node at level 9. One run,
-``top-abort-wait-comb``, did not pass (see the known issues). That run left
-26 lines and branches unreached, the 20 that the next sections list and six in ``ogc_psum.v``
-(lines 383 to 385), which no test of this target was written for.
+The test plan names 178 cover points, which expand to 377 with the bins of
+their covergroups. Runs reached 373 of them. The other four are excluded and
+listed in ``doc/known_issues.rst``: ``cp_comb_tick_wrap``, because
+``test-top-comb-tick-wrap`` is left out of this target, and the level-9 bins
+``cp_node_rate0_level.t9``, ``cp_node_rep_level.t9`` and
+``cp_node_left_level.t9``, because no UCI code has a simplified node at
+level 9. The unit runs of the decoder take its ``LEAF`` cases only
+(``test-dec-l8``). Its node cases run in ``make test`` but not here, and the
+decoder core's lines and branches are all reached by the top-level runs,
+which decode with simplified nodes.
 
 Exclusions
 ----------

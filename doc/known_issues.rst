@@ -114,6 +114,12 @@ Weaknesses
        abort of the sweep to reach ``c_abort_seg_full_none`` and
        ``cp_seq_abort_between``. The same sequencer states with simplified
        nodes are reached only by the other segmented sweeps.
+   * - A completion beside an error response
+     - ``cp_cnt_cpl_beside_err`` is reached only when a completion and an
+       error response happen to meet in one cycle. With simplified nodes the
+       seed of ``top-queue-counters`` that reached it (215) no longer did, and
+       its seed is now 223, which reaches it once. A later change of timing
+       can lose it again.
    * - Survivor-row stalls
      - A rate-1 or SPC node writes its rows two a cycle after the commit, and
        the walk holds the next decision step while more than 8 or 12 rows

@@ -1109,20 +1109,20 @@ Measured figures
      - ``test-top-latency-nodes``
    * - Last completion after the slot start, encodes and decodes on separate rings
      - 160,000
-     - 110,539
+     - 67,897
      - ``test-top-load``
    * - Last completion after the slot start, 48 encodes ahead of 24 decodes on one ring
      - 160,000
-     - 147,931
+     - 105,287
      - ``test-top-load``
    * - Last completion after the slot start, 24 adaptive decodes at L = 2 (6 retried) and 48 encodes
      - none set
-     - 134,556
+     - 58,587
      - ``test-top-load``
 
-The load test simulates its three slots (about 390,000 cycles) in about 31
-seconds, so it runs in CI. The figures are those of the clean-clone run of
-``.ci/run`` on this revision.
+The load test simulates its three slots in well under a minute, so it runs
+in CI. The figures are those of ``make test`` on this revision, with
+simplified nodes.
 
 Soak runs
 ---------
