@@ -128,50 +128,36 @@ module ogc_ptr_walk_formal #(
   end
 
   // Each path's own copy beside the lazy table
-  reg [SLOTS*LEVELS*DATA_W-1:0] mem_reg;
-  reg [MAX_L*LEVELS*DATA_W-1:0] own_reg;
-  reg [       MAX_L*LEVELS-1:0] known_reg;
-  reg [              MAX_L-1:0] live_reg;
+  wire [SLOTS*LEVELS*DATA_W-1:0] mem_reg;
+  wire [MAX_L*LEVELS*DATA_W-1:0] own_reg;
+  wire [       MAX_L*LEVELS-1:0] known_reg;
+  wire [              MAX_L-1:0] live_reg;
+  wire                           fresh;
 
-  always @* begin : parents
-    integer p;
-    if (clone) begin
-      for (p = 0; p < MAX_L; p = p + 1) begin
-        if (clone_live[p]) begin
-          assume (clone_parent[p*SLOT_W+:SLOT_W] < MAX_L);
-          assume (live_reg[clone_parent[p*SLOT_W+:SLOT_W]]);
-        end
-      end
-      assume (clone_live != 0);
-    end
-  end
+  ogc_ptr_shadow #(
+      .MAX_L (MAX_L),
+      .LEVELS(LEVELS),
+      .DATA_W(DATA_W)
+  ) shadow (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init        (init),
+      .clone       (clone),
+      .clone_parent(clone_parent),
+      .clone_live  (clone_live),
+      .write       (write),
+      .write_data  (write_data),
+      .ptr_reg     (ptr_reg),
+      .mem_reg     (mem_reg),
+      .own_reg     (own_reg),
+      .known_reg   (known_reg),
+      .live_reg    (live_reg),
+      .fresh       (fresh)
+  );
 
-  always @(posedge clk) begin : eager
-    integer p, t;
-    reg [SLOT_W-1:0] parent;
-    if (!rst_n || init) begin
-      live_reg  <= {{(MAX_L - 1) {1'b0}}, 1'b1};
-      known_reg <= {(MAX_L * LEVELS) {1'b0}};
-    end else if (clone) begin
-      live_reg <= clone_live;
-      for (p = 0; p < MAX_L; p = p + 1) begin
-        parent = clone_parent[p*SLOT_W+:SLOT_W];
-        for (t = 0; t < LEVELS; t = t + 1) begin
-          known_reg[p*LEVELS+t] <= clone_live[p] && known_reg[parent*LEVELS+t];
-          own_reg[(p*LEVELS+t)*DATA_W+:DATA_W] <= own_reg[(parent*LEVELS+t)*DATA_W+:DATA_W];
-        end
-      end
-    end else begin
-      for (t = 0; t < LEVELS; t = t + 1) begin
-        if (write[t]) begin
-          for (p = 0; p < MAX_L; p = p + 1) begin
-            known_reg[p*LEVELS+t] <= 1'b1;
-            mem_reg[(p*LEVELS+t)*DATA_W+:DATA_W] <= write_data[p*DATA_W+:DATA_W];
-            own_reg[(p*LEVELS+t)*DATA_W+:DATA_W] <= write_data[p*DATA_W+:DATA_W];
-          end
-        end
-      end
-    end
+  // A decision keeps at least one path
+  always @* begin
+    if (clone) assume (clone_live != 0);
   end
 
   // An operation reads the level above it through the table as it will be
@@ -209,18 +195,15 @@ module ogc_ptr_walk_formal #(
   // levels of the node entered and its ancestors are written.
   always @* begin : invariants
     integer p, t;
-    reg [SLOT_W-1:0] slot;
     if (started_reg && state_reg != IDLE) begin
       assert (node_level_reg <= TOP);
       assert ((node_pos_reg & ((1 << node_level_reg) - 1)) == 0);
       assert (node_pos_reg < (1 << TOP));
       if (ex_valid_reg) assert (state_reg == ENTER && ex_level_reg == node_level_reg);
       if (wait_reg != 0) assert (state_reg == DECIDE && clone_due_reg);
+      assert (fresh);
       for (p = 0; p < MAX_L; p = p + 1) begin
         for (t = 0; t < LEVELS; t = t + 1) begin
-          slot = ptr_reg[(p*LEVELS+t)*SLOT_W+:SLOT_W];
-          if (live_reg[p] && known_reg[p*LEVELS+t])
-            assert (mem_reg[(slot*LEVELS+t)*DATA_W+:DATA_W] == own_reg[(p*LEVELS+t)*DATA_W+:DATA_W]);
           if (live_reg[p] && (state_reg == ENTER || state_reg == DECIDE) && t + 1 >= node_level_reg &&
               !(ex_valid_reg && ex_level_reg == t + 1))
             assert (known_reg[p*LEVELS+t]);
