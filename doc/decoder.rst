@@ -492,6 +492,83 @@ The second codeword takes the next channel-buffer slot that becomes free,
 ahead of any job not yet taken, so the two codewords always decode back to
 back. A job that waits for a busy combining context holds no slot.
 
+Downlink search
+---------------
+
+A search entry (interface specification, section "Downlink blind search") is
+decoded by the same list decoder, leaf by leaf with ``LEAF`` or with
+simplified nodes without it, with every rule above except the CRC register
+and the verdict, which this section replaces. The code is that of DCI: K = A
++ 24, n_PC = 0, n_max = 9, E = 108 AL, rate recovery without the channel
+interleaver. There are no parity-check leaves.
+
+Bit order
+~~~~~~~~~
+
+Let c_0 to c_(K-1) be the payload a_0 to a_(A-1) followed by the 24 CRC bits
+p_0 to p_23 of TS 38.212 section 7.3.2, the last 16 scrambled by the RNTI.
+The input interleaver of section 5.3.1.1 uses the 164-entry pattern
+Pi_max. Walking Pi_max in order and keeping the values v >= 164 - K gives
+v_0 to v_(K-1), and information leaf k (counting from 0 in ascending leaf
+index) carries c'_k = c_(v_k - (164 - K)). So leaf k carries payload bit
+a_i with i = v_k - 140 + A when v_k < 140, and CRC bit p_j with j = v_k - 140
+when v_k >= 140. The walk depends only on K.
+
+Syndrome and RNTI mask
+~~~~~~~~~~~~~~~~~~~~~~
+
+For a pattern value v < 140, the column col(v) is the 24-bit vector whose
+bit j is the coefficient of x^(23 - j) in x^(163 - v) mod g(x), with g the
+CRC24C generator of section 5.1. It does not depend on A. The start value
+s0(A) has bit j equal to the coefficient of x^(23 - j) in x^(24 + A) (x^23 +
+x^22 + ... + 1) mod g(x): the parity that 24 leading ones followed by A zero
+bits give. With these, the 24 CRC bits of payload a are p = s0(A) XOR (XOR of
+col(v) over the payload bits of value 1, v = i + 140 - A).
+
+Each path has a 24-bit syndrome S and a 4-bit RNTI mask R, both part of its
+state: a new path in a slot copies them from its parent with the rest of its
+state. At the start of an entry S = s0(A) and R has bits 0 to NRNTI - 1 set.
+Let x_(r,m) be bit 15 - m of RNTI r (the most significant bit first, as
+section 7.3.2 scrambles). When a path takes bit b at information leaf k with
+value v = v_k:
+
+* v < 140: when b = 1, S = S XOR col(v).
+* v >= 140 and j = v - 140 < 8: when b differs from S[j], R = 0.
+* v >= 140 and j >= 8: for each r, bit r of R is cleared when b differs from
+  S[j] XOR x_(r, j - 8).
+
+A path with R = 0 is not removed. It keeps its metric and takes part in the
+list rules like any other, so every path, metric and slot is exactly that
+of the same decode without these checks. A simplified node applies the
+rules to its u bits in leaf order when it commits, with the values v of its
+information leaves in their order.
+
+Early termination and verdict
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A decision step that decides at least one CRC bit (an information leaf with v
+>= 140, or the commit of a node whose information leaves include one) is a
+check step. Unless the descriptor sets ``FULL``, the decode stops after a
+check step when no live path has R nonzero. The entry is then a miss, and it
+counts as stopped early when the step did not end at leaf N - 1. There is no
+traceback.
+
+Otherwise, after the last leaf, the verdict takes among the live paths with
+R nonzero the one with the smallest metric, the lowest slot on a tie. Its RNTI
+index is the lowest set bit of its R. When no live path has R nonzero, the
+entry is a miss, with no traceback. R never gains a bit, so a decode stopped
+early would also have been a miss at its last leaf: ``FULL`` changes only the
+cycles and the count of early stops, never a hit, its RNTI, its metric or its
+payload.
+
+Result
+~~~~~~
+
+A hit is traced back from the chosen path. Its information leaf k gives c'_k,
+and with v = v_k the payload bit a_(v - 140 + A) for v < 140. The CRC bits are
+dropped. The record carries the chosen path's metric PM as it stands after
+the last leaf, and the RNTI index above.
+
 Accuracy
 --------
 

@@ -255,7 +255,9 @@ Descriptors
 -----------
 
 A descriptor is 64 bytes (16 little-endian 32-bit words) at ``base + 64 *
-index`` in its ring. Words 8 to 15 are reserved and ignored.
+index`` in its ring. Words 8 to 15 are reserved and ignored, except in a
+search descriptor (opcode 4), whose layout is given in section "Downlink blind
+search".
 
 .. list-table::
    :header-rows: 1
@@ -267,7 +269,7 @@ index`` in its ring. Words 8 to 15 are reserved and ignored.
    * - 0
      - 3:0
      - ``OPCODE``
-     - 1 decode, 2 DCI encode, 3 broadcast encode. Any other value is invalid.
+     - 1 decode, 2 DCI encode, 3 broadcast encode, 4 search. Any other value is invalid.
    * - 0
      - 5:4
      - ``LOG2L``
@@ -336,13 +338,14 @@ segmented into two codewords as in TS 38.212 section 6.3.1.2.1. A descriptor
 completes as ``INVALID``, with no memory access beyond its own fetch, when
 any of these holds:
 
-* the opcode is not 1, 2 or 3, or names a unit that the build leaves out;
+* the opcode is not 1, 2, 3 or 4, or names a unit that the build leaves out;
 * decode with A < 12, A > 1706, E < 1, E > 8192, L > ``MAX_L``, ``COMB_OP``
   = 3, or ``COMB_OP`` nonzero with ``ENABLE_COMB`` = 0;
 * decode with K + n_PC > E, where for a segmented job K, n_PC and E are those
   of one codeword (K_r = ceil(A / 2) + 11, E_r = floor(E / 2));
 * DCI encode with A < 12, A > 140, E < A + 24 or E > 8192;
-* broadcast encode with A other than 32, E < 56 or E > 8192.
+* broadcast encode with A other than 32, E < 56 or E > 8192;
+* search with any of the rules of section "Downlink blind search".
 
 ``LEAF`` and ``ADAPT`` never make a descriptor invalid. An encode ignores
 both.
@@ -404,11 +407,16 @@ A completion record is 16 bytes (four words) at ``CQ_BASE + 16 * CQ_PROD``.
        was decoded twice, over both passes. 0 for encodes and for jobs that
        never decoded.
    * - 3
-     - 31:0
-     - reserved
-     - 0
+     - 3:0
+     - ``HITS``
+     - Search: hit records written (see Downlink blind search). 0 for other
+       opcodes.
+   * - 3
+     - 11:8
+     - ``EARLY``
+     - Search: entries whose decode stopped early. 0 for other opcodes.
 
-Other bits of word 1 are 0. A decode that completes ``WRITE_ERR`` keeps its
+Other bits of words 1 and 3 are 0. A decode that completes ``WRITE_ERR`` keeps its
 CRC flags, ``SEG``, ``RETRY0``, ``RETRY1`` and ``CYCLES``. Records with
 status ``INVALID``, ``FETCH_ERR``, ``READ_ERR``, ``ABORTED`` or ``COMB_ERR``
 carry ``CRC0``, ``CRC1``, ``SEG``, ``RETRY0`` and ``RETRY1`` 0.
@@ -421,7 +429,8 @@ carry ``CRC0``, ``CRC1``, ``SEG``, ``RETRY0`` and ``RETRY1`` 0.
      - Meaning
    * - 0
      - ``OK``
-     - Done. For a decode, every CRC passed.
+     - Done. For a decode, every CRC passed. For a search, every entry was
+       searched, with or without hits.
    * - 1
      - ``CRC_FAIL``
      - Decode done, and a CRC failed. The payload of the best-metric path was written.
@@ -433,7 +442,8 @@ carry ``CRC0``, ``CRC1``, ``SEG``, ``RETRY0`` and ``RETRY1`` 0.
      - The descriptor read returned an error. The ring halts.
    * - 4
      - ``READ_ERR``
-     - An input read returned an error. No output was written.
+     - An input read returned an error. No output was written, except the
+       hit records of a search written before the failing entry.
    * - 5
      - ``WRITE_ERR``
      - An output write returned an error.
@@ -474,7 +484,7 @@ in the shipped builds), and their other bits read as 0.
      - ``BUILD``
      - RO
      - build
-     - Bit 0 ``ENABLE_ENC``, bit 1 ``ENABLE_COMB``, bits 7:4 ``MAX_L``, bits 31:16 register map version (2)
+     - Bit 0 ``ENABLE_ENC``, bit 1 ``ENABLE_COMB``, bits 7:4 ``MAX_L``, bits 31:16 register map version (3)
    * - 0x0010
      - ``IRQ_STATUS``
      - RW1C
@@ -624,6 +634,23 @@ in the shipped builds), and their other bits read as 0.
      - Codewords decoded a second time at L = ``MAX_L`` (``ADAPT``),
        counted when the second pass starts. Saturates at 2^32 - 1. A write
        clears it.
+   * - 0x0230
+     - ``CNT_SRCH_ENT``
+     - RW
+     - 0
+     - Search entries decoded to a verdict (hit, miss or early stop),
+       counted at the verdict. Saturates at 2^32 - 1. A write clears it.
+   * - 0x0234
+     - ``CNT_SRCH_EARLY``
+     - RW
+     - 0
+     - Search entries whose decode stopped early. Saturates, a write clears it.
+   * - 0x0238
+     - ``CNT_SRCH_HIT``
+     - RW
+     - 0
+     - Search entries with a hit, counted at the verdict, whether or not the
+       record write succeeds. Saturates, a write clears it.
 
 .. list-table:: Interrupt sources
    :header-rows: 1
@@ -706,7 +733,9 @@ Errors
    * - Invalid descriptor
      - Completes ``INVALID`` without touching data.
    * - Input read answered with an error
-     - The job stops, writes no output and completes ``READ_ERR``.
+     - The job stops, writes no output and completes ``READ_ERR``. A search
+       job keeps the hit records of the entries before the failing one (see
+       Downlink blind search).
    * - Output write answered with an error
      - Completes ``WRITE_ERR``.
    * - Completion-record write answered with an error
@@ -764,6 +793,194 @@ between them, completes the job ``ABORTED`` with the output rule of Abort
 below, and an abort of a segmented job's second codeword behaves the same
 whether or not its first codeword was decoded twice.
 
+Downlink blind search
+~~~~~~~~~~~~~~~~~~~~~
+
+A search job (opcode 4) decodes a list of PDCCH candidates of one CORESET
+against one to four RNTIs and reports every DCI that it finds. Each candidate
+(an entry) is decoded as a DCI codeword of TS 38.212 section 7.3: K = A + 24
+with the CRC24C of section 7.3.2 (24 leading ones, the last 16 CRC bits
+scrambled by the RNTI), the input interleaver, n_max = 9 and no
+parity-check bits, E = 108 AL for aggregation level AL, and no channel
+interleaver. The decoder checks the distributed CRC while it decodes and
+stops an entry early when no path can still pass it (see the decoder
+specification, section "Downlink search").
+
+.. list-table:: Search descriptor
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 3:0
+     - ``OPCODE``
+     - 4
+   * - 0
+     - 5:4
+     - ``LOG2L``
+     - List size L = 2^LOG2L for every entry
+   * - 0
+     - 7
+     - ``LEAF``
+     - Decode every entry leaf by leaf, without simplified nodes
+   * - 0
+     - 10:8
+     - ``SCALE``
+     - As for a decode
+   * - 0
+     - 14
+     - ``FULL``
+     - Decode every entry to its last leaf, without early termination
+   * - 0
+     - 27:24
+     - ``NENT``
+     - Number of entries, 1 to 14
+   * - 0
+     - 30:28
+     - ``NRNTI``
+     - Number of RNTIs, 1 to 4
+   * - 1
+     - 31:0
+     - ``TAG``
+     - Copied into the completion record
+   * - 2
+     - 10:0
+     - ``A0``
+     - DCI size 0 in bits
+   * - 2
+     - 26:16
+     - ``A1``
+     - DCI size 1 in bits
+   * - 3
+     - 15:0, 31:16
+     - ``RNTI0``, ``RNTI1``
+     - RNTIs 0 and 1
+   * - 4, 5
+     - 63:0
+     - ``IN_ADDR``
+     - CORESET LLRs: 108 signed 8-bit LLRs per CCE, CCE 0 first, each CCE's
+       LLRs in transmission order
+   * - 6, 7
+     - 63:0
+     - ``OUT_ADDR``
+     - Hit records
+   * - 8 to 14
+     - 15:0, 31:16
+     - entries
+     - Entry 2(w - 8) in bits 15:0 of word w and entry 2(w - 8) + 1 in bits
+       31:16, laid out as in the next table. Entries at and above ``NENT``
+       are ignored.
+   * - 15
+     - 15:0, 31:16
+     - ``RNTI2``, ``RNTI3``
+     - RNTIs 2 and 3
+
+``IBIL``, ``ADAPT``, ``COMB_OP``, ``COMB_CTX`` and the other bits are
+ignored. RNTIs at and above ``NRNTI`` are ignored.
+
+.. list-table:: Search entry (16 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 6:0
+     - ``CCE``
+     - First CCE of the candidate, 0 to 127
+   * - 10:8
+     - ``ALC``
+     - Aggregation level AL = 2^ALC (1, 2, 4, 8 or 16)
+   * - 12
+     - ``SEL``
+     - DCI size: 0 for ``A0``, 1 for ``A1``
+
+Entry n reads its E = 108 AL LLRs from ``IN_ADDR + 108 CCE``. Entries may
+overlap or repeat; each is searched on its own.
+
+A search descriptor completes ``INVALID``, touching no data, when any of these
+holds:
+
+* ``NENT`` is 0 or above 14;
+* ``NRNTI`` is 0 or above 4;
+* L > ``MAX_L``;
+* an entry below ``NENT`` has ``ALC`` above 4, has ``CCE`` + AL above 128, or
+  selects a size A outside 12 to 140, or one with A + 24 > 108 AL (at AL = 1,
+  A above 84).
+
+A size that no entry below ``NENT`` selects is not checked.
+
+Each entry is decoded with every RNTI of the job. An entry has a hit when its
+decode finds a path whose CRC passes with one of the RNTIs (the rules are in
+the decoder specification). A hit writes one 32-byte record at ``OUT_ADDR +
+32 h``, where h counts the job's hits before it, so records follow entry
+order. An entry without a hit writes nothing.
+
+.. list-table:: Hit record (32 bytes)
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 3:0
+     - ``ENTRY``
+     - Entry index, 0 to 13
+   * - 0
+     - 9:8
+     - ``RNTI``
+     - Index of the RNTI whose check passed (the lowest one if several did)
+   * - 0
+     - 23:16
+     - ``A``
+     - DCI size of the entry
+   * - 1
+     - 11:0
+     - ``METRIC``
+     - Path metric of the decoded path
+   * - 2 to 7
+     - 
+     - payload
+     - a_0 to a_(A-1) from byte 8 on, bit i in bit i mod 8 of byte 8 + i / 8
+
+Every other bit of the record, including the bytes after the payload, is
+written as 0.
+
+The completion record of a search carries ``CRC0``, ``CRC1``, ``SEG``,
+``RETRY0`` and ``RETRY1`` 0. ``HITS`` (word 3) is the number of hit records
+written, ``EARLY`` the number of entries whose decode stopped early, and
+``CYCLES`` the sum over the entries decoded of the cycles from the start of
+the entry's decode to its verdict (a hit, a miss at the last leaf or an early
+stop).
+
+.. list-table:: Search completion
+   :header-rows: 1
+
+   * - Event
+     - Status and output
+   * - Every entry searched
+     - ``OK``, with or without hits. Records of every hit.
+   * - The LLR read of entry i answered with an error
+     - ``READ_ERR``. Entries 0 to i - 1 are decoded and write their records.
+       No entry from i on is decoded and none writes a record. ``HITS``,
+       ``EARLY`` and ``CYCLES`` count entries 0 to i - 1.
+   * - A hit record write answered with an error
+     - ``WRITE_ERR``. The search goes on to its last entry and writes every
+       hit's record. ``HITS`` counts every record, the failed one included,
+       and the bytes of a failed record are undefined.
+   * - Abort
+     - ``ABORTED`` (see Abort). The output holds only whole records, those
+       of the first ``HITS`` hits. ``EARLY`` and ``CYCLES`` count the entries
+       that reached a verdict before the search stopped.
+
+A read error after a write error completes ``READ_ERR``. ``CNT_SRCH_ENT``,
+``CNT_SRCH_EARLY`` and ``CNT_SRCH_HIT`` count entries, early stops and hits
+at each verdict. ``LAST_DEC_CYCLES`` is set at each entry's verdict to that
+entry's cycles. For opcode 4, unlike the other opcodes, ``READ_ERR`` and
+``ABORTED`` can come with records already written.
+
 Abort
 ~~~~~
 
@@ -799,6 +1016,11 @@ the abort took effect:
      - Unchanged
    * - Output write started, or finished with the record not yet written
      - The whole output
+   * - A search job, at any point
+     - The hit records of the first ``HITS`` hits, each whole, and nothing
+       else. A record whose write has started is written to its end and
+       counted. A hit that has not started its record write when the abort
+       takes effect writes none.
 
 Bytes outside the job's output buffer are never written by an aborted job,
 except the stored sums of its combining context (see Soft combining). The

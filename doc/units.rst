@@ -270,6 +270,9 @@ Registers and job queues
 
 ``ogc_regs`` also takes ``dec_cycles_valid`` (pulse), ``dec_cycles`` (32)
 and ``retry_event`` (pulse as a second pass starts) from ``ogc_seq``,
+and ``srch_ent_event``, ``srch_early_event`` and ``srch_hit_event`` (pulses
+at a search entry's verdict, the last two with the first when it stopped
+early or hit),
 ``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and gives
 ``comb_base``, ``comb_timeout`` and ``slot_tick`` to ``ogc_comb``.
 
@@ -342,6 +345,47 @@ Dispatch and completion
 Only validated jobs are dispatched. ``ogc_jobq`` completes invalid
 descriptors itself.
 
+A search job (opcode 4) is dispatched on the same port with these fields
+beside the others: ``dec_job_a`` carries ``A0``, ``dec_job_log2l``,
+``dec_job_leaf`` and ``dec_job_scale`` their fields, and ``dec_job_seg``,
+``dec_job_adapt``, ``dec_job_ibil`` and ``dec_job_comb_op`` are 0.
+
+.. list-table:: Search fields, ogc_jobq to ogc_seq
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dec_job_search``
+     - 1
+     - The job is a search
+   * - ``dec_job_full``
+     - 1
+     - ``FULL``
+   * - ``dec_job_a1``
+     - 11
+     - ``A1``
+   * - ``dec_job_nent``
+     - 4
+     - ``NENT``, 1 to 14
+   * - ``dec_job_nrnti``
+     - 3
+     - ``NRNTI``, 1 to 4
+   * - ``dec_job_rnti``
+     - 64
+     - RNTI r in bits 16 r + 15 to 16 r, 0 at and above ``NRNTI``
+   * - ``srch_rd_en``, ``srch_rd_id``, ``srch_rd_ent``
+     - 1, 4, 4
+     - From ``ogc_seq``: read entry ``srch_rd_ent`` of job ``srch_rd_id``
+       (any job that ``ogc_seq`` holds)
+   * - ``srch_rd_data``
+     - 11
+     - The entry, valid in the cycle after ``srch_rd_en``: bits 6:0
+       ``CCE``, bits 9:7 ``ALC``, bit 10 ``SEL``
+
+The entries are stored at fetch and stay readable from dispatch until the
+job's completion is taken. ``ogc_jobq`` accepts ``srch_rd_en`` in any cycle.
+
 ``ogc_jobq`` holds the job table and the ring counters. Its parts are
 ``ogc_jobq_fetch`` (descriptor reads), ``ogc_jobq_check`` (validation),
 ``ogc_jobq_dispatch`` (descriptor store, waiting queues per ring and engine,
@@ -399,6 +443,9 @@ behind a busy context is tried again every 16 cycles.
    * - ``dec_done_cycles``
      - 32
      - Decode cycles
+   * - ``dec_done_hits``, ``dec_done_early``
+     - 4, 4
+     - Search: ``HITS`` and ``EARLY`` of the record. 0 for decodes.
 
 ``ADAPT`` is kept in the descriptor store beside ``LOG2L`` and ``SCALE`` and
 is offered as ``dec_job_adapt`` with the other fields. It plays no part in
@@ -779,8 +826,38 @@ Decoder
      - out
      - 1
      - Pulse after the bit of index 0
+   * - ``dec_dl``, ``dec_full``
+     - in
+     - 1, 1
+     - With ``dec_start``: a search entry (downlink mode), and its ``FULL``
+   * - ``dec_syn0``
+     - in
+     - 24
+     - With ``dec_start`` in downlink mode: the syndrome start value s0(A)
+   * - ``dec_rnti``, ``dec_rmask``
+     - in
+     - 64, 4
+     - With ``dec_start`` in downlink mode: RNTI r in bits 16 r + 15 to 16 r,
+       and the start mask (bits 0 to NRNTI - 1 set)
+   * - ``verdict_rnti``, ``verdict_metric``, ``verdict_early``
+     - out
+     - 2, 12, 1
+     - With ``verdict_valid`` in downlink mode: RNTI index and metric of a
+       hit (``verdict_pass`` high), and a miss that stopped early
 
 ``CYCLES`` counts the cycles from ``dec_start`` to ``verdict_valid``.
+
+In downlink mode the decoder latches ``dec_syn0``, ``dec_rnti``,
+``dec_rmask`` and ``dec_full`` at ``dec_start`` and ignores ``dec_crc11``,
+``dec_npc`` and ``dec_pc_pos`` (``ogc_seq`` gives 0). ``verdict_pass`` marks
+a hit. A hit is traced back, and its ``tb_index`` is the payload position
+v - (164 - K) of each information bit, which is A or more for a CRC bit, so
+``ogc_rrec_join`` drops the CRC bits by its existing rule (index >= A). The
+beats come in reverse information-leaf order, so their indices are not
+monotonic. A miss, early or at the last leaf, gives ``verdict_valid`` with
+``verdict_pass`` low and no traceback: neither ``tb_valid`` nor ``tb_done``
+follows, and ``dec_busy`` falls in the cycle after the verdict. Outside
+downlink mode the new outputs are 0.
 
 Inside ``ogc_dec``, ``ogc_prune`` has these ports (``PW`` = 3 bits per slot
 index):

@@ -44,11 +44,36 @@
 `define OGC_D0_ADAPT 11
 `define OGC_D0_COMB_OP 13:12
 `define OGC_D0_COMB_CTX 20:16
+// Search descriptor (opcode 4), word 0
+`define OGC_D0_FULL 14
+`define OGC_D0_NENT 27:24
+`define OGC_D0_NRNTI 30:28
 // Descriptor word 2
 `define OGC_D2_A 10:0
 `define OGC_D2_E 29:16
+// Search descriptor, word 2: the two DCI sizes (A0 in OGC_D2_A)
+`define OGC_D2_A1 26:16
 // Descriptor word 3
 `define OGC_D3_RNTI 15:0
+`define OGC_D3_RNTI1 31:16
+// Search descriptor, words 8 to 14: entry 2(w - 8) in bits 15:0 of word w,
+// entry 2(w - 8) + 1 in bits 31:16. Word 15: RNTI2 in 15:0, RNTI3 in 31:16.
+`define OGC_SE_CCE 6:0
+`define OGC_SE_ALC 10:8
+`define OGC_SE_SEL 12
+// Packed entry between the job queues and the sequencer: {SEL, ALC, CCE}
+`define OGC_SENT_W 11
+`define OGC_SENT_CCE 6:0
+`define OGC_SENT_ALC 9:7
+`define OGC_SENT_SEL 10
+`define OGC_SRCH_ENT_MAX 14
+`define OGC_SRCH_ENT_W 4
+`define OGC_SRCH_RNTI_MAX 4
+`define OGC_SRCH_CCES 128
+`define OGC_SRCH_CCE_LLRS 108
+`define OGC_SRCH_ALC_MAX 4
+`define OGC_SRCH_REC_BYTES 32
+`define OGC_CRC24_W 24
 
 // Completion record word 1
 `define OGC_C1_INDEX 7:0
@@ -59,6 +84,15 @@
 `define OGC_C1_SEG 26
 `define OGC_C1_RETRY0 27
 `define OGC_C1_RETRY1 28
+// Completion record word 3 (search jobs)
+`define OGC_C3_HITS 3:0
+`define OGC_C3_EARLY 11:8
+// Search hit record: word 0 and word 1 fields, payload from byte 8
+`define OGC_HR0_ENTRY 3:0
+`define OGC_HR0_RNTI 9:8
+`define OGC_HR0_A 23:16
+`define OGC_HR1_METRIC 11:0
+`define OGC_HR_PAYLOAD_BYTE 8
 
 // Opcodes
 `define OGC_OP_W 4
@@ -66,6 +100,7 @@
 `define OGC_OP_DECODE 4'd1
 `define OGC_OP_ENC_DCI 4'd2
 `define OGC_OP_ENC_BCH 4'd3
+`define OGC_OP_SEARCH 4'd4
 
 // Combining operations
 `define OGC_COMB_NONE 2'd0
@@ -190,7 +225,10 @@
 `define OGC_REG_CNT_RD_ERR 16'h0224
 `define OGC_REG_CNT_WR_ERR 16'h0228
 `define OGC_REG_CNT_RETRY 16'h022C
-`define OGC_REG_MAP_VERSION 16'd2
+`define OGC_REG_CNT_SRCH_ENT 16'h0230
+`define OGC_REG_CNT_SRCH_EARLY 16'h0234
+`define OGC_REG_CNT_SRCH_HIT 16'h0238
+`define OGC_REG_MAP_VERSION 16'd3
 `define OGC_ID_VALUE 32'h4F474353
 
 // Interrupt status bits

@@ -17,6 +17,14 @@ module ogc_dec #(
     input  wire                         dec_leaf,
     input  wire [`OGC_MASK_FLAGS_W-1:0] mask_flags,
     input  wire                         dec_abort,
+    input  wire                         dec_dl,
+    input  wire                         dec_full,
+    input  wire [     `OGC_CRC24_W-1:0] dec_syn0,
+    input  wire [                 63:0] dec_rnti,
+    input  wire [                  3:0] dec_rmask,
+    output wire [                  1:0] verdict_rnti,
+    output wire [        `OGC_PM_W-1:0] verdict_metric,
+    output wire                         verdict_early,
     output wire                         chan_rd_en,
     output wire [ `OGC_CHAN_ROW_AW-1:0] chan_rd_row,
     input  wire [  `OGC_CHAN_ROW_W-1:0] chan_rd_data,
@@ -337,5 +345,11 @@ module ogc_dec #(
       .tb_bit       (tb_bit),
       .tb_done      (tb_done)
   );
+
+  // Downlink search: interface in place, not yet built
+  assign verdict_rnti   = 2'd0;
+  assign verdict_metric = {`OGC_PM_W{1'b0}};
+  assign verdict_early  = 1'b0;
+  wire unused_dl = &{1'b0, dec_dl, dec_full, dec_syn0, dec_rnti, dec_rmask};
 
 endmodule

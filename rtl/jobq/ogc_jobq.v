@@ -78,6 +78,16 @@ module ogc_jobq #(
     output wire [                          4:0] dec_job_comb_ctx,
     output wire [               ADDR_WIDTH-1:0] dec_job_in_addr,
     output wire [               ADDR_WIDTH-1:0] dec_job_out_addr,
+    output wire                                 dec_job_search,
+    output wire                                 dec_job_full,
+    output wire [                 `OGC_A_W-1:0] dec_job_a1,
+    output wire [          `OGC_SRCH_ENT_W-1:0] dec_job_nent,
+    output wire [                          2:0] dec_job_nrnti,
+    output wire [                         63:0] dec_job_rnti,
+    input  wire                                 srch_rd_en,
+    input  wire [               `OGC_JOB_W-1:0] srch_rd_id,
+    input  wire [          `OGC_SRCH_ENT_W-1:0] srch_rd_ent,
+    output wire [              `OGC_SENT_W-1:0] srch_rd_data,
     input  wire                                 dec_done_valid,
     output wire                                 dec_done_ready,
     input  wire [               `OGC_JOB_W-1:0] dec_done_id,
@@ -86,6 +96,8 @@ module ogc_jobq #(
     input  wire                                 dec_done_seg,
     input  wire [                          1:0] dec_done_retry,
     input  wire [                         31:0] dec_done_cycles,
+    input  wire [                          3:0] dec_done_hits,
+    input  wire [                          3:0] dec_done_early,
     output wire                                 dec_abort_valid,
     output wire [               `OGC_JOB_W-1:0] dec_abort_id,
     // Combining contexts in use
@@ -623,5 +635,15 @@ module ogc_jobq #(
   assign ring_halted     = halted_reg;
   assign ring_fatal      = fatal;
   assign fetch_err_event = command_end && rd_data_err;
+
+  // Search jobs: interface in place, not yet built
+  assign dec_job_search = 1'b0;
+  assign dec_job_full   = 1'b0;
+  assign dec_job_a1     = {`OGC_A_W{1'b0}};
+  assign dec_job_nent   = {`OGC_SRCH_ENT_W{1'b0}};
+  assign dec_job_nrnti  = 3'd0;
+  assign dec_job_rnti   = 64'd0;
+  assign srch_rd_data   = {`OGC_SENT_W{1'b0}};
+  wire unused_srch = &{1'b0, srch_rd_en, srch_rd_id, srch_rd_ent, dec_done_hits, dec_done_early};
 
 endmodule

@@ -27,6 +27,16 @@ module ogc_seq #(
     input  wire [           4:0] dec_job_comb_ctx,
     input  wire [ADDR_WIDTH-1:0] dec_job_in_addr,
     input  wire [ADDR_WIDTH-1:0] dec_job_out_addr,
+    input  wire                  dec_job_search,
+    input  wire                  dec_job_full,
+    input  wire [  `OGC_A_W-1:0] dec_job_a1,
+    input  wire [           3:0] dec_job_nent,
+    input  wire [           2:0] dec_job_nrnti,
+    input  wire [          63:0] dec_job_rnti,
+    output wire                  srch_rd_en,
+    output wire [`OGC_JOB_W-1:0] srch_rd_id,
+    output wire [           3:0] srch_rd_ent,
+    input  wire [`OGC_SENT_W-1:0] srch_rd_data,
     input  wire                  dec_abort_valid,
     input  wire [`OGC_JOB_W-1:0] dec_abort_id,
 
@@ -39,6 +49,8 @@ module ogc_seq #(
     output wire                     dec_done_seg,
     output wire [              1:0] dec_done_retry,
     output wire [             31:0] dec_done_cycles,
+    output wire [              3:0] dec_done_hits,
+    output wire [              3:0] dec_done_early,
 
     // Code construction, requester port 0
     output wire                    cc_req_valid,
@@ -113,6 +125,14 @@ module ogc_seq #(
     output wire [                  1:0] dec_npc,
     output wire [     3*`OGC_POS_W-1:0] dec_pc_pos,
     output wire                         dec_abort,
+    output wire                         dec_dl,
+    output wire                         dec_full,
+    output wire [      `OGC_CRC24_W-1:0] dec_syn0,
+    output wire [                 63:0] dec_rnti,
+    output wire [                  3:0] dec_rmask,
+    input  wire [                  1:0] verdict_rnti,
+    input  wire [      `OGC_PM_W-1:0]   verdict_metric,
+    input  wire                         verdict_early,
     input  wire                         chan_rd_en,
     input  wire [ `OGC_CHAN_ROW_AW-1:0] chan_rd_row,
     output wire [  `OGC_CHAN_ROW_W-1:0] chan_rd_data,
@@ -143,7 +163,10 @@ module ogc_seq #(
     // Decode cycle count to the registers
     output wire        dec_cycles_valid,
     output wire [31:0] dec_cycles,
-    output wire        retry_event
+    output wire        retry_event,
+    output wire        srch_ent_event,
+    output wire        srch_early_event,
+    output wire        srch_hit_event
 );
 
   localparam SLOTS = 2;
@@ -547,5 +570,22 @@ module ogc_seq #(
   );
 
   assign retry_event = restart;
+
+  // Search jobs: interface in place, not yet built
+  assign srch_rd_en       = 1'b0;
+  assign srch_rd_id       = {`OGC_JOB_W{1'b0}};
+  assign srch_rd_ent      = 4'd0;
+  assign dec_done_hits    = 4'd0;
+  assign dec_done_early   = 4'd0;
+  assign dec_dl           = 1'b0;
+  assign dec_full         = 1'b0;
+  assign dec_syn0         = {`OGC_CRC24_W{1'b0}};
+  assign dec_rnti         = 64'd0;
+  assign dec_rmask        = 4'd0;
+  assign srch_ent_event   = 1'b0;
+  assign srch_early_event = 1'b0;
+  assign srch_hit_event   = 1'b0;
+  wire unused_srch = &{1'b0, dec_job_search, dec_job_full, dec_job_a1, dec_job_nent, dec_job_nrnti,
+                       dec_job_rnti, srch_rd_data, verdict_rnti, verdict_metric, verdict_early};
 
 endmodule

@@ -56,6 +56,9 @@ module ogc_regs #(
     // Decode cycles and bus errors
     input  wire                                 dec_cycles_valid,
     input  wire                                 retry_event,
+    input  wire                                 srch_ent_event,
+    input  wire                                 srch_early_event,
+    input  wire                                 srch_hit_event,
     input  wire [                         31:0] dec_cycles,
     input  wire                                 rd_err_event,
     input  wire                                 wr_err_event,
@@ -629,5 +632,8 @@ module ogc_regs #(
   assign stat_rd_ctx     = stat_ctx_reg;
   assign stat_rd_word    = stat_word_reg;
   assign irq             = irq_reg;
+
+  // Search counters: interface in place, not yet built
+  wire unused_srch = &{1'b0, srch_ent_event, srch_early_event, srch_hit_event};
 
 endmodule

@@ -110,6 +110,30 @@ module ogc_top #(
   wire                         rd_err_event;
   wire                         wr_err_event;
   wire                         retry_event;
+  wire                         srch_ent_event;
+  wire                         srch_early_event;
+  wire                         srch_hit_event;
+  // Search jobs between the job queues, the sequencer and the decoder
+  wire                         dec_job_search;
+  wire                         dec_job_full;
+  wire [        `OGC_A_W-1:0]  dec_job_a1;
+  wire [  `OGC_SRCH_ENT_W-1:0] dec_job_nent;
+  wire [                  2:0] dec_job_nrnti;
+  wire [                 63:0] dec_job_rnti;
+  wire                         srch_rd_en;
+  wire [      `OGC_JOB_W-1:0]  srch_rd_id;
+  wire [  `OGC_SRCH_ENT_W-1:0] srch_rd_ent;
+  wire [     `OGC_SENT_W-1:0]  srch_rd_data;
+  wire [                  3:0] dec_done_hits;
+  wire [                  3:0] dec_done_early;
+  wire                         dec_dl;
+  wire                         dec_full;
+  wire [    `OGC_CRC24_W-1:0]  dec_syn0;
+  wire [                 63:0] dec_rnti;
+  wire [                  3:0] dec_rmask;
+  wire [                  1:0] verdict_rnti;
+  wire [       `OGC_PM_W-1:0]  verdict_metric;
+  wire                         verdict_early;
   wire [               AW-1:0] comb_base;
   wire [                 15:0] comb_timeout;
   wire                         slot_tick;
@@ -338,6 +362,9 @@ module ogc_top #(
       .dec_cycles_valid(dec_cycles_valid),
       .dec_cycles      (dec_cycles),
       .retry_event     (retry_event),
+      .srch_ent_event  (srch_ent_event),
+      .srch_early_event(srch_early_event),
+      .srch_hit_event  (srch_hit_event),
       .rd_err_event    (rd_err_event),
       .wr_err_event    (wr_err_event),
       .comb_base       (comb_base),
@@ -418,6 +445,16 @@ module ogc_top #(
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
       .dec_job_out_addr(dec_job_out_addr),
+      .dec_job_search  (dec_job_search),
+      .dec_job_full    (dec_job_full),
+      .dec_job_a1      (dec_job_a1),
+      .dec_job_nent    (dec_job_nent),
+      .dec_job_nrnti   (dec_job_nrnti),
+      .dec_job_rnti    (dec_job_rnti),
+      .srch_rd_en      (srch_rd_en),
+      .srch_rd_id      (srch_rd_id),
+      .srch_rd_ent     (srch_rd_ent),
+      .srch_rd_data    (srch_rd_data),
       .dec_done_valid  (dec_done_valid),
       .dec_done_ready  (dec_done_ready),
       .dec_done_id     (dec_done_id),
@@ -426,6 +463,8 @@ module ogc_top #(
       .dec_done_seg    (dec_done_seg),
       .dec_done_retry  (dec_done_retry),
       .dec_done_cycles (dec_done_cycles),
+      .dec_done_hits   (dec_done_hits),
+      .dec_done_early  (dec_done_early),
       .dec_abort_valid (dec_abort_valid),
       .dec_abort_id    (dec_abort_id),
       .comb_busy       (comb_busy),
@@ -537,6 +576,16 @@ module ogc_top #(
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
       .dec_job_out_addr(dec_job_out_addr),
+      .dec_job_search  (dec_job_search),
+      .dec_job_full    (dec_job_full),
+      .dec_job_a1      (dec_job_a1),
+      .dec_job_nent    (dec_job_nent),
+      .dec_job_nrnti   (dec_job_nrnti),
+      .dec_job_rnti    (dec_job_rnti),
+      .srch_rd_en      (srch_rd_en),
+      .srch_rd_id      (srch_rd_id),
+      .srch_rd_ent     (srch_rd_ent),
+      .srch_rd_data    (srch_rd_data),
       .dec_abort_valid (dec_abort_valid),
       .dec_abort_id    (dec_abort_id),
       .dec_done_valid  (dec_done_valid),
@@ -547,6 +596,8 @@ module ogc_top #(
       .dec_done_seg    (dec_done_seg),
       .dec_done_retry  (dec_done_retry),
       .dec_done_cycles (dec_done_cycles),
+      .dec_done_hits   (dec_done_hits),
+      .dec_done_early  (dec_done_early),
       .cc_req_valid    (cc_req_valid[0]),
       .cc_req_ready    (cc_req_ready[0]),
       .cc_req_target   (cc_req_target[1:0]),
@@ -609,6 +660,11 @@ module ogc_top #(
       .dec_npc         (dec_npc),
       .dec_pc_pos      (dec_pc_pos),
       .dec_abort       (dec_abort),
+      .dec_dl          (dec_dl),
+      .dec_full        (dec_full),
+      .dec_syn0        (dec_syn0),
+      .dec_rnti        (dec_rnti),
+      .dec_rmask       (dec_rmask),
       .chan_rd_en      (chan_rd_en),
       .chan_rd_row     (chan_rd_row),
       .chan_rd_data    (chan_rd_data),
@@ -619,6 +675,9 @@ module ogc_top #(
       .dec_busy        (dec_busy),
       .verdict_valid   (verdict_valid),
       .verdict_pass    (verdict_pass),
+      .verdict_rnti    (verdict_rnti),
+      .verdict_metric  (verdict_metric),
+      .verdict_early   (verdict_early),
       .tb_valid        (tb_valid),
       .tb_index        (tb_index),
       .tb_bit          (tb_bit),
@@ -635,7 +694,10 @@ module ogc_top #(
       .wr_done_err     (wr_done_err[`OGC_CLIENT_RES]),
       .dec_cycles_valid(dec_cycles_valid),
       .dec_cycles      (dec_cycles),
-      .retry_event     (retry_event)
+      .retry_event     (retry_event),
+      .srch_ent_event  (srch_ent_event),
+      .srch_early_event(srch_early_event),
+      .srch_hit_event  (srch_hit_event)
   );
 
   // Result writer reads nothing
@@ -835,6 +897,11 @@ module ogc_top #(
       .dec_npc      (dec_npc),
       .dec_pc_pos   (dec_pc_pos),
       .dec_abort    (dec_abort),
+      .dec_dl       (dec_dl),
+      .dec_full     (dec_full),
+      .dec_syn0     (dec_syn0),
+      .dec_rnti     (dec_rnti),
+      .dec_rmask    (dec_rmask),
       .chan_rd_en   (chan_rd_en),
       .chan_rd_row  (chan_rd_row),
       .chan_rd_data (chan_rd_data),
@@ -845,6 +912,9 @@ module ogc_top #(
       .dec_busy     (dec_busy),
       .verdict_valid(verdict_valid),
       .verdict_pass (verdict_pass),
+      .verdict_rnti  (verdict_rnti),
+      .verdict_metric(verdict_metric),
+      .verdict_early (verdict_early),
       .tb_valid     (tb_valid),
       .tb_index     (tb_index),
       .tb_bit       (tb_bit),
