@@ -537,7 +537,7 @@ value v = v_k:
 * v >= 140 and j >= 8: for each r, bit r of R is cleared when b differs from
   S[j] XOR x_(r, j - 8).
 
-A path with R = 0 is not removed. It keeps its metric and takes part in the
+S and R of a dead slot are not defined. A path with R = 0 is not removed. It keeps its metric and takes part in the
 list rules like any other, so every path, metric and slot is exactly that
 of the same decode without these checks. A simplified node applies the
 rules to its u bits in leaf order when it commits, with the values v of its
@@ -547,8 +547,8 @@ Early termination and verdict
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A decision step that decides at least one CRC bit (an information leaf with v
->= 140, or the commit of a node whose information leaves include one) is a
-check step. Unless the descriptor sets ``FULL``, the decode stops after a
+>= 140, or a repetition node or the commit of a rate-1 or SPC node whose
+information leaves include one) is a check step. Unless the descriptor sets ``FULL``, the decode stops after a
 check step when no live path has R nonzero. The entry is then a miss, and it
 counts as stopped early when the step did not end at leaf N - 1. There is no
 traceback.
