@@ -5,6 +5,7 @@ from collections import namedtuple
 import numpy as np
 
 from .crc import POLY
+from . import search
 
 LEAF_FROZEN = 0
 LEAF_INFO = 1
@@ -22,7 +23,10 @@ SPC_LEVELS = (2, 4)
 LLR_MAX = 127
 PM_MAX = 4095
 
-DecodeResult = namedtuple("DecodeResult", "bits crc_pass slot metrics live norm crc_ok trace")
+DecodeResult = namedtuple("DecodeResult",
+                          "bits crc_pass slot metrics live norm crc_ok trace dl_hit dl_slot dl_rnti dl_metric "
+                          "dl_early dl_stop_leaf dl_payload",
+                          defaults=(None, None, None, None, None, None, None))
 DecodeResult.__doc__ = """Outcome of one codeword.
 
 ``bits`` are the K information and CRC bits of the chosen path in
@@ -31,12 +35,29 @@ information-leaf order, ``crc_pass`` the verdict, ``slot`` the chosen slot,
 the final live mask, ``norm`` the final value of the normalization register
 M, ``crc_ok`` the CRC pass flag of every slot and ``trace`` the per-step
 records (None unless asked for).
+
+In downlink mode ``dl_hit`` is the verdict, ``dl_slot`` the chosen slot,
+``dl_rnti`` the lowest set bit of its mask R, ``dl_metric`` its metric
+after the last leaf and ``dl_payload`` its A payload bits (the last three
+None on a miss). ``dl_early`` tells whether the decode stopped early and
+``dl_stop_leaf`` is the last leaf of the step after which it stopped, or N -
+1. ``crc_pass`` is ``dl_hit``, ``slot`` is ``dl_slot``, ``crc_ok`` marks the
+live slots with R nonzero, and ``bits`` holds the K traced-back bits in
+information-leaf order on a hit and None on a miss. The downlink fields are
+None outside downlink mode.
+"""
+
+Downlink = namedtuple("Downlink", "A rntis full", defaults=(False,))
+Downlink.__doc__ = """Downlink search mode of a decode.
+
+``A`` is the DCI size (K = A + 24), ``rntis`` the list of one to four RNTIs
+and ``full`` the descriptor's ``FULL`` (no early termination).
 """
 
 StepRecord = namedtuple("StepRecord",
                         "leaf kind llr metrics norm live parents bits level first p0 p1 split position entry "
-                        "codeword u",
-                        defaults=(0, None, None, None, None, None, None, None, None))
+                        "codeword u syn rmask check",
+                        defaults=(0, None, None, None, None, None, None, None, None, None, None, None))
 StepRecord.__doc__ = """State after one leaf, simplified node, split or commit.
 
 ``leaf`` is the leaf index, or the last leaf of a node, and ``first`` and
@@ -59,6 +80,11 @@ and ``bits`` None, ``p0`` the penalty of the step and ``p1`` None. Its commit
 gives one record of kind ``rate1_commit`` or ``spc_commit`` with the metrics
 unchanged, ``entry`` the entry slot of every slot (-1 for a dead slot),
 ``codeword`` the node register beta and ``u`` the node's bits, Nv a slot.
+
+In downlink mode ``syn`` holds the syndrome S of every slot (bit j is S[j])
+and ``rmask`` its RNTI mask R after the step, both meaningful for live
+slots, and ``check`` is True at a step that decided a CRC bit. All three
+are None outside downlink mode.
 """
 
 NodeInfo = namedtuple("NodeInfo", "kind level first")
@@ -141,10 +167,14 @@ def g_float(a, b, u):
     return np.where(u != 0, b - a, b + a)
 
 
+class _EarlyStop(Exception):
+    """No live path can pass the distributed CRC any more."""
+
+
 class _ListDecoder:
     """SC list walk shared by the fixed-point and floating-point decoders."""
 
-    def __init__(self, chan, N, K, kinds, crc_len, L, fixed, trace, nodes=False):
+    def __init__(self, chan, N, K, kinds, crc_len, L, fixed, trace, nodes=False, dl=None):
         self.N = N
         self.n = N.bit_length() - 1
         self.K = K
@@ -172,6 +202,19 @@ class _ListDecoder:
         self.rows = []
         self.trace = [] if trace else None
 
+        # Start the distributed CRC of a downlink search
+        self.dl = dl
+        if dl is not None:
+            self.values = search.info_values(K)
+            self.syn = np.full(L, search.syn0(dl.A), dtype=np.int64)
+            self.rmask = np.full(L, (1 << len(dl.rntis)) - 1, dtype=np.int64)
+            self.rnti_ones = [sum(search.rnti_bit(rnti, m) << r for r, rnti in enumerate(dl.rntis))
+                              for m in range(search.RNTI_BITS)]
+            self.info_count = 0
+            self.check = False
+            self.stop_leaf = N - 1
+            self.early = False
+
     # Copy every slot's pending state from its parent
     def clone(self, parents):
         if np.array_equal(parents, np.arange(self.L)):
@@ -184,6 +227,9 @@ class _ListDecoder:
                 self.saved[level] = self.saved[level][parents]
         self.crc = self.crc[parents]
         self.parity = self.parity[parents]
+        if self.dl is not None:
+            self.syn = self.syn[parents]
+            self.rmask = self.rmask[parents]
 
     def walk(self, level, first):
         if level == 0:
@@ -246,6 +292,7 @@ class _ListDecoder:
                 None if taken is None else np.where(self.live, taken, -1),
                 0, index,
             ))
+        self.end_step(index)
         return bits.reshape(L, 1)
 
     def rotate_parity(self, count):
@@ -288,6 +335,7 @@ class _ListDecoder:
                 None if taken is None else np.where(self.live, taken, -1),
                 level, first, p0, p1,
             ))
+        self.end_step(first + (1 << level) - 1)
         return np.repeat(bits.reshape(L, 1), 1 << level, axis=1)
 
     def split_node(self, level, first, kind):
@@ -323,6 +371,7 @@ class _ListDecoder:
                 self.trace.append(StepRecord(
                     last, KIND_NAMES[kind], None, self.metric.copy(), self.norm, self.live.copy(),
                     None, None, level, first, penalty, None, 0, position))
+            self.end_step(last)
 
         for split in range(splits):
             live = self.live
@@ -363,6 +412,7 @@ class _ListDecoder:
                     last, KIND_NAMES[kind], None, self.metric.copy(), self.norm, self.live.copy(),
                     np.where(self.live, parents, -1), np.where(self.live, flips, -1), level, first,
                     keep, flip, split, np.where(live, position, -1)))
+            self.end_step(last)
 
         return self.commit_node(level, first, kind, entry, beta)
 
@@ -389,6 +439,7 @@ class _ListDecoder:
                 continue
             bits = u[:, j] * live
             self.shift_crc(bits)
+            self.check_bits(bits)
             self.parity = self.parity ^ bits
             parents = np.where(live, entry, np.arange(L)) if j == first_info else np.arange(L)
             self.rows.append((parents, bits.copy(), live.copy()))
@@ -397,6 +448,7 @@ class _ListDecoder:
             self.trace.append(StepRecord(
                 first + size - 1, COMMIT_NAMES[kind], None, self.metric.copy(), self.norm, live.copy(),
                 None, None, level, first, entry=np.where(live, entry, -1), codeword=beta.copy(), u=u.copy()))
+        self.end_step(first + size - 1)
         return beta
 
     def decide(self, metric0, metric1, hard, commit=True):
@@ -450,15 +502,55 @@ class _ListDecoder:
 
         # Shift the bits into the CRC and parity-check registers
         self.shift_crc(bits)
+        self.check_bits(bits)
         self.parity = self.parity ^ bits
         self.rows.append((parents.copy(), bits.copy(), live.copy()))
         return bits, parents
+
+    def check_bits(self, bits):
+        """Apply the syndrome and RNTI-mask rules of one information leaf to the live slots."""
+        if self.dl is None:
+            return
+        live = self.live
+        value = int(self.values[self.info_count])
+        self.info_count += 1
+
+        # Fold a payload bit into the syndrome
+        if value < search.PAYLOAD_VALUES:
+            self.syn = np.where(live & (bits != 0), self.syn ^ search.crc_column(value), self.syn)
+            return
+
+        # Compare a CRC bit with the syndrome and the RNTI bits
+        self.check = True
+        j = value - search.PAYLOAD_VALUES
+        differs = bits ^ ((self.syn >> j) & 1)
+        if j < search.RNTI_FIRST_BIT:
+            keep = np.where(differs != 0, 0, self.rmask)
+        else:
+            ones = self.rnti_ones[j - search.RNTI_FIRST_BIT]
+            keep = self.rmask & np.where(differs != 0, ones, ~ones)
+        self.rmask = np.where(live, keep, self.rmask)
+
+    def end_step(self, last):
+        """Note the downlink state of a step and stop when no live path can pass."""
+        if self.dl is None:
+            return
+        check = self.check
+        self.check = False
+        if self.trace is not None and self.trace:
+            self.trace[-1] = self.trace[-1]._replace(syn=self.syn.copy(), rmask=self.rmask.copy(), check=check)
+        if check and not self.dl.full and not np.any(self.live & (self.rmask != 0)):
+            self.stop_leaf = last
+            self.early = last != self.N - 1
+            raise _EarlyStop()
 
     def shift_crc(self, bits):
         feedback = bits ^ ((self.crc >> self.crc_top) & 1)
         self.crc = ((self.crc << 1) & self.crc_full) ^ np.where(feedback != 0, self.poly, 0)
 
     def run(self):
+        if self.dl is not None:
+            return self.run_downlink()
         self.walk(self.n, 0)
         live = self.live
         crc_ok = live & (self.crc == 0)
@@ -478,8 +570,47 @@ class _ListDecoder:
         return DecodeResult(bits, bool(crc_ok.any()), slot, self.metric.copy(), live.copy(),
                             self.norm, crc_ok, self.trace)
 
+    def traceback(self, slot):
+        bits = np.zeros(len(self.rows), dtype=np.uint8)
+        current = slot
+        for k in range(len(self.rows) - 1, -1, -1):
+            parents, row_bits, _ = self.rows[k]
+            bits[k] = row_bits[current]
+            current = parents[current]
+        return bits
 
-def decode(chan_llrs, N, K, mask, pc_pos, crc_len, L, trace=False, leaf=False):
+    def run_downlink(self):
+        try:
+            self.walk(self.n, 0)
+        except _EarlyStop:
+            pass
+        live = self.live.copy()
+        passing = live & (self.rmask != 0)
+        metrics = self.metric.copy()
+        result = DecodeResult(None, False, None, metrics, live, self.norm, passing, self.trace,
+                              dl_hit=False, dl_early=self.early, dl_stop_leaf=self.stop_leaf)
+        if not passing.any():
+            return result
+
+        # Take the passing path of smallest metric, the lowest slot on a tie
+        candidates = np.flatnonzero(passing)
+        slot = int(candidates[np.argmin(metrics[candidates])])
+        rmask = int(self.rmask[slot])
+        rnti = (rmask & -rmask).bit_length() - 1
+
+        # Trace back and pick the payload bits out of the pattern walk
+        bits = self.traceback(slot)
+        A = self.dl.A
+        payload = np.zeros(A, dtype=np.uint8)
+        for k in range(len(bits) - 1, -1, -1):
+            value = int(self.values[k])
+            if value < search.PAYLOAD_VALUES:
+                payload[value - search.PAYLOAD_VALUES + A] = bits[k]
+        return result._replace(bits=bits, crc_pass=True, slot=slot, dl_hit=True, dl_slot=slot, dl_rnti=rnti,
+                               dl_metric=int(metrics[slot]), dl_payload=payload)
+
+
+def decode(chan_llrs, N, K, mask, pc_pos, crc_len, L, trace=False, leaf=False, dl=None):
     """Decode one codeword with the fixed-point CA-SCL algorithm.
 
     ``chan_llrs`` are the N 6-bit channel LLRs in mother-code order, ``mask``
@@ -487,7 +618,10 @@ def decode(chan_llrs, N, K, mask, pc_pos, crc_len, L, trace=False, leaf=False):
     parity-check leaves and ``crc_len`` is 6 or 11 (24 is accepted for
     cross-checks). Rate-0 and repetition nodes are decided in one step, and
     rate-1 and SPC nodes in splits and a commit, unless ``leaf`` is set (the
-    descriptor's ``LEAF``), which walks every leaf. Returns a DecodeResult.
+    descriptor's ``LEAF``), which walks every leaf. With ``dl`` (a Downlink)
+    the decode is that of a search entry: the distributed CRC replaces the
+    CRC register and the verdict, and the decode stops early unless
+    ``dl.full`` is set. Returns a DecodeResult.
     """
     chan = np.asarray(chan_llrs, dtype=np.int64)
     if chan.size != N:
@@ -495,7 +629,12 @@ def decode(chan_llrs, N, K, mask, pc_pos, crc_len, L, trace=False, leaf=False):
     kinds = leaf_kinds(N, mask, pc_pos)
     if int((kinds == LEAF_INFO).sum()) != K:
         raise ValueError("mask does not hold K information leaves")
-    return _ListDecoder(chan, N, K, kinds, crc_len, L, True, trace, nodes=not leaf).run()
+    if dl is not None:
+        if crc_len != search.CRC_LEN or K != dl.A + search.CRC_LEN or len(pc_pos):
+            raise ValueError("a downlink decode takes K = A + 24, CRC24 and no parity-check leaves")
+        if not 1 <= len(dl.rntis) <= 4:
+            raise ValueError("a downlink decode takes one to four RNTIs")
+    return _ListDecoder(chan, N, K, kinds, crc_len, L, True, trace, nodes=not leaf, dl=dl).run()
 
 
 def decode_float(chan_llrs, N, K, mask, pc_pos, crc_len, L, trace=False):
