@@ -8,6 +8,7 @@ from .construct import construct, rate_match_mode, uci_params
 from .decoder import decode
 from .encoder import encode_bch, encode_dci
 from .ratematch import combine, channel_llrs, rate_recover_sums
+from . import search
 
 # Features the model expects the RTL to build
 COMB_BUILT = True
@@ -16,6 +17,7 @@ SEG_BUILT = True
 OP_DECODE = 1
 OP_ENC_DCI = 2
 OP_ENC_BCH = 3
+OP_SEARCH = search.OPCODE
 
 ST_OK = 0
 ST_CRC_FAIL = 1
@@ -48,10 +50,11 @@ DEFAULT_BUILD = Build("default", True, True, 8)
 SMALL_BUILD = Build("small", False, False, 4)
 BUILDS = {"default": DEFAULT_BUILD, "small": SMALL_BUILD}
 
-Descriptor = namedtuple("Descriptor", "opcode log2l ibil scale comb_op comb_ctx tag A E rnti adapt leaf",
-                        defaults=(0, 0))
+Descriptor = namedtuple("Descriptor", "opcode log2l ibil scale comb_op comb_ctx tag A E rnti adapt leaf full nent nrnti",
+                        defaults=(0, 0, 0, 0, 0))
 
-JobResult = namedtuple("JobResult", "status crc out codewords retry first", defaults=(0, ()))
+JobResult = namedtuple("JobResult", "status crc out codewords retry first hits early undefined",
+                       defaults=(0, (), 0, 0, ()))
 JobResult.__doc__ = """Expected completion of one job.
 
 ``status`` is the completion status code, ``crc`` the CRC0, CRC1 and SEG
@@ -60,12 +63,15 @@ bytes (empty when nothing is written) and ``codewords`` the DecodeResult of
 each decoded codeword, from its second pass where it had one. ``retry``
 holds RETRY0 and RETRY1 (word 1 bits 27 and 28 shifted down to bits 0 and
 1), and ``first`` the DecodeResult of the first pass of each codeword.
+``hits`` and ``early`` are the ``HITS`` and ``EARLY`` fields of a search
+(0 for other opcodes), and ``undefined`` lists the (offset, length) of
+output bytes that a failed hit-record write leaves undefined.
 """
 
 
 def record_key(result):
     """Return the fields of a result that its completion record and output show."""
-    return (result.status, result.crc, bytes(result.out), result.retry)
+    return (result.status, result.crc, bytes(result.out), result.retry, result.hits, result.early)
 
 
 def pack_bits(bits):
@@ -98,7 +104,14 @@ def parse_descriptor(words):
         rnti=w3 & 0xFFFF,
         adapt=(w0 >> 11) & 0x1,
         leaf=(w0 >> 7) & 0x1,
+        full=(w0 >> 14) & 0x1,
+        nent=(w0 >> 24) & 0xF,
+        nrnti=(w0 >> 28) & 0x7,
     )
+
+
+parse_search_descriptor = search.parse_descriptor
+make_search_descriptor = search.make_descriptor
 
 
 def make_descriptor(opcode, A=0, E=0, log2l=0, ibil=0, scale=0, comb_op=0, comb_ctx=0, tag=0, rnti=0, adapt=0,
@@ -292,14 +305,20 @@ def run_decode(desc, data, store, max_l=DEFAULT_BUILD.max_l):
     return JobResult(status, crc, pack_bits(payload), results, retry, first)
 
 
-def run_job(words, data, build=DEFAULT_BUILD, store=None):
+def run_job(words, data, build=DEFAULT_BUILD, store=None, read_error=None, write_error=None):
     """Return the expected JobResult of descriptor words 0 to 3 and input bytes.
 
     ``store`` holds the combining contexts across jobs and is only needed
     for combining descriptors. A descriptor that combines with no store
-    given is treated as an accumulate on an invalid context.
+    given is treated as an accumulate on an invalid context. A search
+    (opcode 4) takes descriptor words 0 to 15 and the CORESET bytes, and
+    ``read_error`` and ``write_error`` name the entry whose LLR read and
+    the hit whose record write answer with an error (see
+    ``search.run_search``).
     """
     desc = parse_descriptor(words)
+    if desc.opcode == OP_SEARCH:
+        return search.run_search(words, data, build.max_l, read_error, write_error)
     if desc.opcode == OP_DECODE:
         if decode_invalid(desc, build):
             return JobResult(ST_INVALID, 0, b"", [])
