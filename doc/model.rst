@@ -29,6 +29,8 @@ Modules
      - DCI, broadcast and UCI encoders (the UCI encoder only builds test inputs)
    * - ``job``
      - Descriptor fields, validation, build options, completion status, CRC and RETRY flags and output bytes
+   * - ``search``
+     - Distributed CRC of a search entry (pattern values, CRC columns, start syndrome, RNTI bits) and the search job: descriptor, validation, entries, hit records and completion
 
 ``job.run_job(words, data, build)`` takes descriptor words 0 to 3 and the
 input bytes and returns the status, the CRC0, CRC1 and SEG flags, the RETRY0
@@ -136,6 +138,89 @@ Soft combining and two-codeword segmentation are modelled in full. The
 switches ``COMB_BUILT`` and ``SEG_BUILT`` in ``ogcmodel/job.py`` are True.
 Setting one to False makes the model expect every combining or segmented
 decode to complete ``INVALID``, as a block without the feature would.
+
+Downlink search
+---------------
+
+``decoder.decode(..., dl=Downlink(A, rntis, full))`` decodes one search
+entry as the decoder algorithm specification (section "Downlink search")
+describes. The code is the caller's (K = A + 24, CRC length 24, no
+parity-check leaves), and ``LEAF`` works as for an uplink decode. Every path
+carries the syndrome S and the RNTI mask R with the rest of its state, so a
+clone copies them. An information leaf, a repetition node and each
+information leaf of a rate-1 or SPC commit take the next pattern value
+v_k from ``search.info_values(K)`` and apply the column, CRC-bit and
+RNTI-bit rules to the live slots. A step that decides a CRC bit is a check
+step. Unless ``full`` is set, the decode stops after a check step with no
+live path of R nonzero, and the result and the trace end there. The verdict
+takes the live path with R nonzero and the smallest metric, the lowest slot
+on a tie. A hit is traced back and its payload bits are picked out by
+walking the pattern values backwards. The uplink CRC register still shifts
+in a downlink decode, but nothing reads it.
+
+A downlink ``DecodeResult`` adds these fields (all None for an uplink
+decode):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``dl_hit``
+     - A live path with R nonzero was left after the last leaf
+   * - ``dl_slot``, ``dl_rnti``, ``dl_metric``, ``dl_payload``
+     - The chosen slot, the lowest set bit of its R, its metric after the
+       last leaf and its A payload bits, None on a miss
+   * - ``dl_early``
+     - The decode stopped after a check step that did not end at leaf N - 1
+   * - ``dl_stop_leaf``
+     - The last leaf of the step after which the decode stopped, or N - 1
+
+On a downlink decode ``crc_pass`` is ``dl_hit``, ``slot`` is ``dl_slot``,
+``crc_ok`` marks the live slots with R nonzero, and ``bits`` holds the K
+traced-back bits of a hit in information-leaf order (None on a miss). A
+trace record adds ``syn`` (S of every slot, bit j is S[j]), ``rmask`` (R of
+every slot) and ``check`` (the step decided a CRC bit). S and R are given
+after the step and are meaningful for the live slots only.
+
+``search.crc_column(v)`` gives col(v) for v below 140 and ``search.syn0(A)``
+the start syndrome, both with bit j the coefficient of x^(23 - j), so that
+bit j is CRC bit p_j. They are computed by polynomial division, not read
+from a table.
+
+``job.run_job`` hands opcode 4 to ``search.run_search``. It takes descriptor
+words 0 to 15 (``job.make_search_descriptor`` builds them from entries given
+as (CCE, ALC, SEL), the RNTIs and (A0, A1)) and the CORESET bytes from
+``IN_ADDR`` on. A descriptor that fails a rule of the interface
+specification (section "Downlink blind search") gives ``INVALID`` without
+reading any LLR. Otherwise each entry below ``NENT`` is built with the
+encoder's construction (n_max = 9, no parity-check bits), reads its 108 AL
+LLRs from byte 108 CCE, is recovered without the channel interleaver with
+the descriptor's ``SCALE``, and is decoded with L, ``LEAF``, ``FULL`` and the
+first ``NRNTI`` RNTIs. Every hit appends its 32-byte record to the output in
+entry order. The result's ``hits`` and ``early`` are ``HITS`` and ``EARLY``
+of the completion record, and ``codewords`` holds the ``DecodeResult`` of
+every entry decoded, from which you can count the entries, early stops and
+hits of ``CNT_SRCH_ENT``, ``CNT_SRCH_EARLY`` and ``CNT_SRCH_HIT``.
+``record_key`` includes ``hits`` and ``early``.
+
+``run_job(..., read_error=i)`` models an error on the LLR read of entry i
+(``READ_ERR``, with the records, ``HITS`` and ``EARLY`` of entries 0 to i -
+1), and ``write_error=h`` one on the record write of hit h (``WRITE_ERR``,
+every record written and counted, and the failed record's 32 bytes listed in
+the result's ``undefined``). A read error wins over a write error.
+``search.abort_outputs(result)`` lists the (``HITS``, output) pairs that an
+aborted search may report, the first h records for every h up to the hits of
+the whole job. ``search.parse_record`` reads a record back.
+
+The model leaves out ``CYCLES`` and ``LAST_DEC_CYCLES`` of a search, as it
+does for decodes, and it does not model the counters themselves, the order
+of record writes against other jobs, or which entries an abort lets reach a
+verdict (``EARLY`` of an aborted search). ``gen_jobs.py`` writes no search
+jobs yet. A search descriptor given with fewer than 16 words is accepted
+only when word 0 already makes it invalid, so the existing cases that use
+opcode 4 as an invalid opcode (with ``NENT`` = 0) stay ``INVALID``. Any
+other short search descriptor raises an error.
 
 Combining store
 ---------------
@@ -338,6 +423,36 @@ from TS 38.212 elsewhere.
    * - Combining store
      - Count, saturation at 15, mismatch on every key field leaving the sums
        unchanged, timeout with and without busy, tick wrap at 2^16
+   * - Distributed CRC order and tables
+     - Every CRC bit of K = 164 after every payload bit whose column has a 1
+       in its row, the pattern walk of every K from 36 to 164 against the
+       input interleaver, the 140 columns (at A = 140 and a random A),
+       ``syn0`` for A = 12 to 140 and the RNTI bit order on 200 random DCIs,
+       against py3gpp ``nrCRCEncode`` with the 24C polynomial and the RNTI
+       mask
+   * - Downlink decodes
+     - DCIs from the model's encoder at every aggregation level and three
+       sizes, and from py3gpp ``nrPolarEncode`` and ``nrRateMatchPolar`` at
+       AL 8 and 16 (the N = 512 repetition codes that py3gpp builds), with
+       one to four RNTIs, L = 1 to 8, with and without ``LEAF``: payload,
+       RNTI index and hit, and a miss without the sender's RNTI
+   * - Syndrome, mask and check flag in the trace
+     - Every live path of ten full traces replayed from the parents and
+       bits of the trace, against S and R recomputed from its bits and, at
+       the last leaf, against the plain CRC of its de-interleaved block
+   * - Early termination
+     - 240 random entries (120 noise-only, 120 DCIs at -4 to 4 dB, every L,
+       with and without ``LEAF``) decoded with and without ``FULL``: the
+       same verdict, slot, RNTI, metric and payload, a stop exactly after
+       the first check step with no live R nonzero, and the trace up to the
+       stop equal to the full trace. All 120 noise-only entries stopped
+       early, and 26 of the 120 DCI entries
+   * - Search jobs
+     - Descriptor fields and bit positions, every ``INVALID`` rule with its
+       boundary values on both builds, hit-record layout, records of a
+       12-entry job against the DCIs placed in the CORESET (overlapping and
+       repeated entries, a wrong size), ``FULL`` changing only ``EARLY``,
+       ``READ_ERR`` at every entry, ``WRITE_ERR`` and the abort outputs
 
 py3gpp leaves out N selection from E, puncturing, shortening, the channel
 interleaver, parity-check bits and list decoding. Its rate recovery keeps only
