@@ -488,6 +488,9 @@ module tb_top #(
   int          def_abort_full[$];
   int          def_retry[$];
   string       def_sum[$];
+  logic [255:0] def_hi[$];
+  logic [31:0] def_word3[$];
+  string       def_entries[$];
   byte unsigned in_pool[$];
   byte unsigned out_pool[$];
 
@@ -638,6 +641,9 @@ module tb_top #(
     bit in_job = 0;
     int ring;
     logic [31:0] w0, w1, w2, w3;
+    logic [31:0] hi[8];
+    logic [31:0] skip[4];
+    logic [31:0] word3;
     int nbytes;
     int value;
     longint big;
@@ -700,6 +706,9 @@ module tb_top #(
         def_abort_full.push_back(-1);
         def_retry.push_back(0);
         def_sum.push_back("");
+        def_hi.push_back('0);
+        def_word3.push_back(0);
+        def_entries.push_back("");
       end else if (!in_job && word inside {"sync", "tick", "timeout", "ctx", "wait_busy", "arm", "watch"}) begin
         parse_step(path, line_no, line, word, build_ok);
       end else if (!in_job) begin
@@ -709,8 +718,14 @@ module tb_top #(
           abort_test($sformatf("%s:%0d: bad ring", path, line_no));
         def_ring[def_name.size() - 1] = value;
       end else if (word == "desc") begin
-        if ($sscanf(line, "desc %h %h %h %h", w0, w1, w2, w3) != 4)
+        // Four words, or sixteen for a search, whose words 4 to 7 the testbench fills
+        value = $sscanf(line, "desc %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", w0, w1, w2, w3, skip[0],
+                        skip[1], skip[2], skip[3], hi[0], hi[1], hi[2], hi[3], hi[4], hi[5], hi[6], hi[7]);
+        if (value == 16) begin
+          for (int k = 0; k < loop_8; k++) def_hi[def_name.size() - 1][32*k+:32] = hi[k];
+        end else if (value != 4) begin
           abort_test($sformatf("%s:%0d: bad desc", path, line_no));
+        end
         def_w0[def_name.size() - 1] = w0;
         def_w1[def_name.size() - 1] = w1;
         def_w2[def_name.size() - 1] = w2;
@@ -748,6 +763,15 @@ module tb_top #(
         if ($sscanf(line, "expect_retry %d", value) != 1 || value < 0 || value > 3)
           abort_test($sformatf("%s:%0d: bad expect_retry", path, line_no));
         def_retry[def_name.size() - 1] = value;
+      end else if (word == "expect_word3") begin
+        if ($sscanf(line, "expect_word3 %h", word3) != 1)
+          abort_test($sformatf("%s:%0d: bad expect_word3", path, line_no));
+        def_word3[def_name.size() - 1] = word3;
+      end else if (word == "expect_entries") begin
+        void'($sscanf(line, "expect_entries %s", word));
+        foreach (word[k])
+          if (!(word[k] inside {"h", "m", "e"})) abort_test($sformatf("%s:%0d: bad expect_entries", path, line_no));
+        def_entries[def_name.size() - 1] = word;
       end else if (word == "expect_cycles_sum") begin
         if (line.len() <= 18) abort_test($sformatf("%s:%0d: expect_cycles_sum names no twin", path, line_no));
         def_sum[def_name.size() - 1] = line.substr(18, line.len() - 1);
@@ -781,6 +805,9 @@ module tb_top #(
           void'(def_abort_full.pop_back());
           void'(def_retry.pop_back());
           void'(def_sum.pop_back());
+          void'(def_hi.pop_back());
+          void'(def_word3.pop_back());
+          void'(def_entries.pop_back());
           while (in_pool.size() > in_start) void'(in_pool.pop_back());
           while (out_pool.size() > out_start) void'(out_pool.pop_back());
         end
@@ -801,9 +828,39 @@ module tb_top #(
     return int'(def_w0[d][13:12]);
   endfunction
 
+  // Search descriptor fields
+  function automatic bit def_search(int d);
+    return def_opcode(d) == 4;
+  endfunction
+
+  function automatic int def_nent(int d);
+    return int'(def_w0[d][`OGC_D0_NENT]);
+  endfunction
+
+  function automatic logic [15:0] def_entry(int d, int n);
+    return def_hi[d][16*n+:16];
+  endfunction
+
+  // Bytes of entry n in the CORESET buffer, first and count
+  function automatic int entry_first(int d, int n);
+    return `OGC_SRCH_CCE_LLRS * int'(def_entry(d, n)[`OGC_SE_CCE]);
+  endfunction
+
+  function automatic int entry_bytes(int d, int n);
+    return `OGC_SRCH_CCE_LLRS << int'(def_entry(d, n)[`OGC_SE_ALC]);
+  endfunction
+
+  // Hits and early stops of the model among entries 0 to n - 1
+  function automatic int entries_with(int d, int n, byte kind);
+    int count = 0;
+    for (int k = 0; k < n && k < def_entries[d].len(); k++) if (def_entries[d][k] == kind) count++;
+    return count;
+  endfunction
+
   // Bytes the job may write, for the guard check
   function automatic int def_out_span(int d);
     int span;
+    if (def_search(d)) return `OGC_SRCH_REC_BYTES * (def_nent(d) > 0 ? def_nent(d) : 1);
     if (def_out_len[d] > 0) return def_out_len[d];
     if (def_opcode(d) == 1) span = (int'(def_w2[d][10:0]) + 7) / 8;
     else span = (int'(def_w2[d][29:16]) + 7) / 8;
@@ -917,9 +974,9 @@ module tb_top #(
     inst_cycles.push_back(0);
     inst_status.push_back(-1);
     inst_in_region.push_back(add_region(in_addr, in_addr + (def_in_len[d] > 0 ? def_in_len[d] : 1),
-                                        op == 1 ? `OGC_CLIENT_RREC : `OGC_CLIENT_ENC, DIR_READ,
+                                        op inside {1, 4} ? `OGC_CLIENT_RREC : `OGC_CLIENT_ENC, DIR_READ,
                                         $sformatf("input of %s", def_name[d])));
-    inst_out_region.push_back(add_region(out_addr, out_addr + span, op == 1 ? `OGC_CLIENT_RES : `OGC_CLIENT_ENC,
+    inst_out_region.push_back(add_region(out_addr, out_addr + span, op inside {1, 4} ? `OGC_CLIENT_RES : `OGC_CLIENT_ENC,
                                          DIR_WRITE, $sformatf("output of %s", def_name[d])));
 
     // Touch nothing of an invalid job
@@ -1269,7 +1326,7 @@ module tb_top #(
     mem_write_word(at + 20, in_addr[63:32]);
     mem_write_word(at + 24, out_addr[31:0]);
     mem_write_word(at + 28, out_addr[63:32]);
-    for (int w = 8; w < 16; w++) mem_write_word(at + 4 * w, $urandom);
+    for (int w = 8; w < 16; w++) mem_write_word(at + 4 * w, def_search(d) ? def_hi[d][32*(w-8)+:32] : $urandom);
   endtask
 
   function automatic int ring_free(int r);
@@ -1310,10 +1367,58 @@ module tb_top #(
     if (posted > 0) axil_write(ring_reg(r, `OGC_RING_PROD), ring_prod[r]);
   endtask
 
+  // Search errors: the first entry whose LLR beats meet the read error, and the records whose write bursts
+  // meet the write error. The checks assume that an entry reads only the beats of its own LLRs and that a
+  // record is written by the beats of its own 32 bytes.
+  int srch_read_entry[int];
+  bit srch_write_free[int][int];
+
+  function automatic bit beats_meet(longint lo, int len, longint err_lo, longint err_hi);
+    longint first = lo & ~64'hF;
+    longint last = (lo + len + 15) & ~64'hF;
+    return first <= err_hi && last > err_lo;
+  endfunction
+
+  // Answer the LLRs of entry n of a search with an error
+  task automatic plan_search_read(int inst, int n);
+    int d = inst_def[inst];
+    longint lo = inst_in_addr[inst] + entry_first(d, n);
+    longint hi = lo + entry_bytes(d, n) - 1;
+    int first = n;
+    for (int k = 0; k < n; k++) begin
+      if (beats_meet(inst_in_addr[inst] + entry_first(d, k), entry_bytes(d, k), lo, hi)) begin
+        first = k;
+        break;
+      end
+    end
+    inst_force[inst] = ST_READ_ERR;
+    srch_read_entry[inst] = first;
+    add_error_range(lo, hi, 0, $urandom_range(1, 0) ? `OGC_RESP_SLVERR : `OGC_RESP_DECERR, inst);
+  endtask
+
+  // Answer the write of hit record h of a search with an error
+  task automatic plan_search_write(int inst, int h);
+    int d = inst_def[inst];
+    longint lo = inst_out_addr[inst] + `OGC_SRCH_REC_BYTES * h;
+    longint hi = lo + `OGC_SRCH_REC_BYTES - 1;
+    inst_force[inst] = ST_WRITE_ERR;
+    for (int r = 0; r < def_out_len[d] / `OGC_SRCH_REC_BYTES; r++)
+      if (beats_meet(inst_out_addr[inst] + `OGC_SRCH_REC_BYTES * r, `OGC_SRCH_REC_BYTES, lo, hi))
+        srch_write_free[inst][r] = 1;
+    add_error_range(lo, hi, 1, $urandom_range(1, 0) ? `OGC_RESP_SLVERR : `OGC_RESP_DECERR, inst);
+  endtask
+
   // Decide read and write errors for a job before it is posted
   task automatic plan_errors(int inst);
     int d = inst_def[inst];
     bit normal = (def_status[d] == ST_OK || def_status[d] == ST_CRC_FAIL) && def_comb_op(d) == 0;
+    if (normal && def_search(d)) begin
+      if (err_read_pct > 0 && $urandom_range(99, 0) < err_read_pct)
+        plan_search_read(inst, $urandom_range(def_nent(d) - 1, 0));
+      else if (def_out_len[d] > 0 && err_write_pct > 0 && $urandom_range(99, 0) < err_write_pct)
+        plan_search_write(inst, $urandom_range(def_out_len[d] / `OGC_SRCH_REC_BYTES - 1, 0));
+      return;
+    end
     if (normal && def_in_len[d] > 0 && err_read_pct > 0 && $urandom_range(99, 0) < err_read_pct) begin
       inst_force[inst] = ST_READ_ERR;
       rg_live[inst_out_region[inst]] = 1'b0;
@@ -1398,6 +1503,127 @@ module tb_top #(
     end
   endfunction
 
+  // Search counters that the records imply, and what aborted searches may add
+  longint srch_ent_seen = 0;
+  longint srch_early_seen = 0;
+  longint srch_hit_seen = 0;
+  longint srch_ent_unsure = 0;
+  longint srch_early_unsure = 0;
+  longint srch_hit_unsure = 0;
+  int     srch_records_checked = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      srch_ent_seen = 0;
+      srch_early_seen = 0;
+      srch_hit_seen = 0;
+      srch_ent_unsure = 0;
+      srch_early_unsure = 0;
+      srch_hit_unsure = 0;
+    end
+  end
+
+  // Word 3 and CYCLES of a search record. Gives the hit records that the output must hold.
+  task automatic check_search_record(int inst, int exp_status, logic [31:0] word2, logic [31:0] word3, string who,
+                                     output int hits);
+    int d = inst_def[inst];
+    int nent = def_nent(d);
+    int all_hits = entries_with(d, nent, "h");
+    int all_early = entries_with(d, nent, "e");
+    int seen_hits = int'(word3[`OGC_C3_HITS]);
+    int seen_early = int'(word3[`OGC_C3_EARLY]);
+    int decoded;
+    int last_entry;
+    check((word3 & ~32'h0000_0F0F) == 0, $sformatf("%s: reserved bits of word 3 set (0x%08h)", who, word3));
+    check(def_entries[d].len() == nent, $sformatf("%s: job file gives %0d entry outcomes for NENT %0d", who,
+                                                  def_entries[d].len(), nent));
+    check(def_word3[d] == {20'd0, 4'(all_early), 4'd0, 4'(all_hits)},
+          $sformatf("%s: job file word 3 0x%08h disagrees with its entry outcomes %s", who, def_word3[d],
+                    def_entries[d]));
+    hits = 0;
+    decoded = 0;
+    case (exp_status)
+      ST_OK, ST_CRC_FAIL, ST_WRITE_ERR: begin
+        decoded = nent;
+        hits = all_hits;
+        check(word3 == def_word3[d], $sformatf("%s: HITS %0d EARLY %0d, expected %0d and %0d", who, seen_hits,
+                                               seen_early, all_hits, all_early));
+      end
+      ST_READ_ERR: begin
+        decoded = srch_read_entry.exists(inst) ? srch_read_entry[inst] : 0;
+        hits = entries_with(d, decoded, "h");
+        check(seen_hits == hits && seen_early == entries_with(d, decoded, "e"),
+              $sformatf("%s: read error on entry %0d, HITS %0d EARLY %0d, expected %0d and %0d", who, decoded,
+                        seen_hits, seen_early, hits, entries_with(d, decoded, "e")));
+      end
+      ST_ABORTED: begin
+        // Whole records of the first HITS hits, and every entry before the last of them reached its verdict
+        hits = seen_hits <= all_hits ? seen_hits : all_hits;
+        check(seen_hits <= all_hits && seen_early <= all_early,
+              $sformatf("%s: aborted with HITS %0d EARLY %0d, the model finds %0d and %0d", who, seen_hits,
+                        seen_early, all_hits, all_early));
+        if (inst_early.exists(inst))
+          check(word3 == 0, $sformatf("%s: aborted before its fetch, word 3 0x%08h", who, word3));
+        if (hits > 0) begin
+          last_entry = int'(out_pool[def_out_off[d] + `OGC_SRCH_REC_BYTES * (hits - 1)][`OGC_HR0_ENTRY]);
+          check(seen_early >= entries_with(d, last_entry, "e"),
+                $sformatf("%s: aborted after the hit of entry %0d with EARLY %0d, expected at least %0d", who,
+                          last_entry, seen_early, entries_with(d, last_entry, "e")));
+        end
+        srch_ent_unsure += nent;
+        srch_early_unsure += all_early;
+        srch_hit_unsure += all_hits;
+      end
+      default: ;
+    endcase
+
+    // CYCLES sums the entries decoded
+    if (decoded == 0 && exp_status != ST_ABORTED) begin
+      check(word2 == 0, $sformatf("%s: CYCLES %0d with no entry decoded", who, word2));
+    end else if (exp_status != ST_ABORTED) begin
+      check(word2 != 0, $sformatf("%s: CYCLES 0 after %0d entries", who, decoded));
+      if (def_cycles_max[d] > 0)
+        check(word2 <= def_cycles_max[d], $sformatf("%s: CYCLES %0d above %0d", who, word2, def_cycles_max[d]));
+      if (word2 > max_dec_cycles) max_dec_cycles = word2;
+    end
+    srch_ent_seen += decoded;
+    srch_early_seen += entries_with(d, decoded, "e");
+    srch_hit_seen += exp_status == ST_ABORTED ? seen_hits : entries_with(d, decoded, "h");
+    srch_records_checked++;
+  endtask
+
+  // Hit records of a search: the expected records, whole, then the buffer as it was
+  function automatic void check_search_output(int inst, int status, int hits);
+    int d = inst_def[inst];
+    longint out_addr = inst_out_addr[inst];
+    longint a;
+    int rec;
+    byte unsigned seen;
+    byte unsigned expected;
+    int bad = 0;
+    string first_bad = "";
+    for (int b = 0; b < inst_guard_len[inst]; b++) begin
+      a = inst_guard_lo[inst] + b;
+      seen = u_mem.read_byte(a);
+      expected = guard_pool[inst_guard_off[inst]+b];
+      if (a >= out_addr && a < out_addr + `OGC_SRCH_REC_BYTES * hits) begin
+        rec = int'(a - out_addr) / `OGC_SRCH_REC_BYTES;
+        if (status == ST_WRITE_ERR && srch_write_free.exists(inst) && srch_write_free[inst].exists(rec)) continue;
+        expected = out_pool[def_out_off[d]+int'(a-out_addr)];
+      end
+      if (seen != expected) begin
+        if (bad == 0)
+          first_bad = $sformatf("byte %0d of the records (0x%0h, record %0d): 0x%02h, expected 0x%02h", a - out_addr,
+                                a, int'(a - out_addr) / `OGC_SRCH_REC_BYTES, seen, expected);
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf("search %s (ring %0d index %0d): %0d wrong bytes in or around %0d hit records, first %s",
+                              def_name[d], inst_ring[inst], inst_index[inst], bad, hits, first_bad));
+    if (status == ST_ABORTED && hits == 0) abort_left_unchanged++;
+    else if (status == ST_ABORTED) abort_left_full++;
+  endfunction
+
   // Check one completion record against its job
   task automatic check_record(int slot);
     longint at = cq_base + 16 * slot;
@@ -1416,14 +1642,15 @@ module tb_top #(
     bit never_decoded;
     bit kept_write_err;
     bit fetch_failed;
+    int srch_hits;
     string who;
 
     if (word1 == 32'hEEEE_EEEE) begin
       fail($sformatf("CQ_PROD passed slot %0d, but its record was not in memory", slot));
       return;
     end
-    check((word1 & ~32'h1F0F_03FF) == 0 && word3 == 0,
-          $sformatf("record %0d: reserved bits set (word1 0x%08h, word3 0x%08h)", slot, word1, word3));
+    check((word1 & ~32'h1F0F_03FF) == 0,
+          $sformatf("record %0d: reserved bits set (word1 0x%08h)", slot, word1));
     if (ring_open[ring].size() == 0) begin
       fail($sformatf("record %0d for ring %0d index %0d, which has no open job (status %0d tag 0x%08h)", slot,
                      ring, index, status, word0));
@@ -1469,9 +1696,19 @@ module tb_top #(
     else exp_status = def_status[d];
     if (fetch_failed) fetch_mark[ring][index] = 0;
     check(status == exp_status, $sformatf("%s: status %0d, expected %0d", who, status, exp_status));
+    if (!def_search(d) || fetch_failed || exp_status inside {ST_INVALID, ST_FETCH_ERR})
+      check(word3 == 0, $sformatf("%s: word 3 0x%08h, expected 0", who, word3));
     // A record of a failed descriptor read carries tag 0, aborted or not
     check(word0 == (fetch_failed ? 32'd0 : inst_tag[inst]),
           $sformatf("%s: tag 0x%08h, expected 0x%08h", who, word0, fetch_failed ? 0 : inst_tag[inst]));
+
+    // Search: CRC flags 0, HITS, EARLY and CYCLES by status
+    srch_hits = 0;
+    if (def_search(d) && !(fetch_failed || exp_status inside {ST_INVALID, ST_FETCH_ERR})) begin
+      check(crc == 0 && retry == 0, $sformatf("%s: CRC and RETRY flags 0x%0h, expected 0", who, word1[28:24]));
+      check_search_record(inst, exp_status, word2, word3, who, srch_hits);
+      never_decoded = 0;
+    end else begin
 
     // CRC flags, retry flags and cycles
     never_decoded = exp_status inside {ST_INVALID, ST_FETCH_ERR, ST_READ_ERR, ST_COMB_ERR} || def_opcode(d) != 1;
@@ -1505,11 +1742,13 @@ module tb_top #(
       if (word2 > max_dec_cycles) max_dec_cycles = word2;
       last_dec_cycles = word2;
     end
+    end
     inst_cycles[inst] = word2;
     inst_status[inst] = status;
 
     // Output bytes
-    check_output(inst, exp_status);
+    if (def_search(d)) check_search_output(inst, exp_status, srch_hits);
+    else check_output(inst, exp_status);
     inst_state[inst] = STATE_DONE;
     inst_done_cycle[inst] = cycle;
     last_done_cycle = cycle;
@@ -1842,12 +2081,33 @@ module tb_top #(
     max_dec_cycles = 0;
   endtask
 
+  // Search counters against the records
+  task automatic check_search_counters();
+    logic [31:0] data;
+    axil_read(`OGC_REG_CNT_SRCH_ENT, data);
+    check(data >= srch_ent_seen && data <= srch_ent_seen + srch_ent_unsure,
+          $sformatf("CNT_SRCH_ENT %0d, expected %0d from the records plus up to %0d", data, srch_ent_seen,
+                    srch_ent_unsure));
+    axil_read(`OGC_REG_CNT_SRCH_EARLY, data);
+    check(data >= srch_early_seen && data <= srch_early_seen + srch_early_unsure,
+          $sformatf("CNT_SRCH_EARLY %0d, expected %0d from the records plus up to %0d", data, srch_early_seen,
+                    srch_early_unsure));
+    axil_read(`OGC_REG_CNT_SRCH_HIT, data);
+    check(data >= srch_hit_seen && data <= srch_hit_seen + srch_hit_unsure,
+          $sformatf("CNT_SRCH_HIT %0d, expected %0d from the records plus up to %0d", data, srch_hit_seen,
+                    srch_hit_unsure));
+  endtask
+
   // Check that the counters agree with the records seen
   task automatic check_status_counters();
     logic [31:0] data;
     for (int s = 0; s < loop_8; s++)
       axil_expect(`OGC_REG_CNT_BASE + 16'(4 * s), status_count[s], 32'hFFFF_FFFF,
                   $sformatf("CNT_STATUS %0d", s));
+
+    // Search entries, early stops and hits, with what aborted searches may add. Runs without a search read
+    // them in the register test only.
+    if (srch_records_checked > 0) check_search_counters();
 
     // An aborted adaptive decode may have started a second pass that its record does not show
     axil_read(`OGC_REG_CNT_RETRY, data);
@@ -1958,6 +2218,9 @@ module tb_top #(
     table_add("CNT_RD_ERR", `OGC_REG_CNT_RD_ERR, 0, 0, 4'h0, 0, '1);
     table_add("CNT_WR_ERR", `OGC_REG_CNT_WR_ERR, 0, 0, 4'h0, 0, '1);
     table_add("CNT_RETRY", `OGC_REG_CNT_RETRY, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SRCH_ENT", `OGC_REG_CNT_SRCH_ENT, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SRCH_EARLY", `OGC_REG_CNT_SRCH_EARLY, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SRCH_HIT", `OGC_REG_CNT_SRCH_HIT, 0, 0, 4'h0, 0, '1);
     table_run();
     check(!irq, "irq high after reset");
 
@@ -2108,6 +2371,8 @@ module tb_top #(
     axil_write(`OGC_REG_CNT_WR_ERR, 32'h1234);
     axil_expect(`OGC_REG_CNT_WR_ERR, 0, '1, "CNT_WR_ERR after a write");
     axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY after jobs without ADAPT");
+    axil_expect(`OGC_REG_CNT_SRCH_ENT, 0, '1, "CNT_SRCH_ENT after jobs without a search");
+    axil_expect(`OGC_REG_CNT_SRCH_HIT, 0, '1, "CNT_SRCH_HIT after jobs without a search");
     axil_write(`OGC_REG_CNT_RETRY, 32'h1234);
     axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY after a write");
 
@@ -2241,6 +2506,9 @@ module tb_top #(
     for (int s = 0; s < loop_8; s++)
       table_add($sformatf("CNT_STATUS %0d after reset", s), `OGC_REG_CNT_BASE + 16'(4 * s), 0, 0, 4'h0, 0, '1);
     table_add("CNT_RETRY after reset", `OGC_REG_CNT_RETRY, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SRCH_ENT after reset", `OGC_REG_CNT_SRCH_ENT, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SRCH_EARLY after reset", `OGC_REG_CNT_SRCH_EARLY, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SRCH_HIT after reset", `OGC_REG_CNT_SRCH_HIT, 0, 0, 4'h0, 0, '1);
     table_run();
   endtask
 
