@@ -47,7 +47,16 @@ module ogc_cover_top #(
     input wire [`OGC_JOB_W-1:0] seq_be_job,
     input wire                  seq_retry_armed,
     input wire                  seq_second_pass,
-    input wire [31:0]           comb_busy
+    input wire [31:0]           comb_busy,
+    input wire                  dec_job_search,
+    input wire [3:0]            dec_job_nent,
+    input wire [2:0]            dec_job_nrnti,
+    input wire                  dec_start,
+    input wire                  dec_dl,
+    input wire                  verdict_valid,
+    input wire                  verdict_pass,
+    input wire                  verdict_early,
+    input wire [1:0]            verdict_rnti
 );
 
   default clocking cb @(posedge clk);
@@ -319,6 +328,30 @@ module ogc_cover_top #(
   wire [4:0] be_ctx = job_ctx_reg[seq_be_job];
   wire retry_stop_comb = seq_be_state == BE_STOP && job_comb_reg[seq_be_job];
   wire retry_stop_busy = retry_stop_comb && comb_busy[be_ctx];
+
+  // Search jobs dispatched with each RNTI count, and with fourteen entries
+  wire search_fire = dec_job_fire && dec_job_search;
+  cp_search_nrnti1: cover property (search_fire && dec_job_nrnti == 3'd1);
+  cp_search_nrnti2: cover property (search_fire && dec_job_nrnti == 3'd2);
+  cp_search_nrnti3: cover property (search_fire && dec_job_nrnti == 3'd3);
+  cp_search_nrnti4: cover property (search_fire && dec_job_nrnti == 3'd4);
+  cp_search_nent14: cover property (search_fire && dec_job_nent == 4'd14);
+
+  // Keep the mode of the decode in flight, because the verdict comes long after dec_start
+  reg downlink_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) downlink_reg <= 1'b0;
+    else if (dec_start) downlink_reg <= dec_dl;
+  end
+
+  // Search hits on each RNTI index, and an entry that stopped early
+  wire search_hit = verdict_valid && verdict_pass && downlink_reg;
+  cp_search_hit_rnti0: cover property (search_hit && verdict_rnti == 2'd0);
+  cp_search_hit_rnti1: cover property (search_hit && verdict_rnti == 2'd1);
+  cp_search_hit_rnti2: cover property (search_hit && verdict_rnti == 2'd2);
+  cp_search_hit_rnti3: cover property (search_hit && verdict_rnti == 2'd3);
+  cp_search_early: cover property (verdict_valid && verdict_early && downlink_reg);
 
   // Context registers read in each build
   wire ctx_read = ar_fire && (read_code == R_CTX_STATE || read_code == R_CTX_TICK);

@@ -491,6 +491,7 @@ module tb_top #(
   logic [255:0] def_hi[$];
   logic [31:0] def_word3[$];
   string       def_entries[$];
+  string       def_loop[$];
   byte unsigned in_pool[$];
   byte unsigned out_pool[$];
 
@@ -709,6 +710,7 @@ module tb_top #(
         def_hi.push_back('0);
         def_word3.push_back(0);
         def_entries.push_back("");
+        def_loop.push_back("");
       end else if (!in_job && word inside {"sync", "tick", "timeout", "ctx", "wait_busy", "arm", "watch"}) begin
         parse_step(path, line_no, line, word, build_ok);
       end else if (!in_job) begin
@@ -772,6 +774,11 @@ module tb_top #(
         foreach (word[k])
           if (!(word[k] inside {"h", "m", "e"})) abort_test($sformatf("%s:%0d: bad expect_entries", path, line_no));
         def_entries[def_name.size() - 1] = word;
+      end else if (word == "loop_from") begin
+        // Encode job whose output, turned into LLRs, replaces the CORESET LLRs from a CCE on
+        if ($sscanf(line, "loop_from %s %d", word, value) != 2 || value < 0 || value >= `OGC_SRCH_CCES)
+          abort_test($sformatf("%s:%0d: bad loop_from", path, line_no));
+        def_loop[def_name.size() - 1] = {def_loop[def_name.size() - 1], $sformatf("%s %0d ", word, value)};
       end else if (word == "expect_cycles_sum") begin
         if (line.len() <= 18) abort_test($sformatf("%s:%0d: expect_cycles_sum names no twin", path, line_no));
         def_sum[def_name.size() - 1] = line.substr(18, line.len() - 1);
@@ -808,6 +815,7 @@ module tb_top #(
           void'(def_hi.pop_back());
           void'(def_word3.pop_back());
           void'(def_entries.pop_back());
+          void'(def_loop.pop_back());
           while (in_pool.size() > in_start) void'(in_pool.pop_back());
           while (out_pool.size() > out_start) void'(out_pool.pop_back());
         end
@@ -1511,6 +1519,7 @@ module tb_top #(
   longint srch_early_unsure = 0;
   longint srch_hit_unsure = 0;
   int     srch_records_checked = 0;
+  int     srch_last_hits = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1534,6 +1543,7 @@ module tb_top #(
     int seen_early = int'(word3[`OGC_C3_EARLY]);
     int decoded;
     int last_entry;
+    srch_last_hits = seen_hits;
     check((word3 & ~32'h0000_0F0F) == 0, $sformatf("%s: reserved bits of word 3 set (0x%08h)", who, word3));
     check(def_entries[d].len() == nent, $sformatf("%s: job file gives %0d entry outcomes for NENT %0d", who,
                                                   def_entries[d].len(), nent));
@@ -2615,6 +2625,7 @@ module tb_top #(
   task automatic test_load_pass(string arrangement);
     int dec[$];
     int enc[$];
+    int srch[$];
     int inst;
     bit was_reset;
     bit adaptive = arrangement == "adaptive";
@@ -2624,6 +2635,7 @@ module tb_top #(
     for (int d = 0; d < def_name.size(); d++) begin
       if (def_opcode(d) == 1 && def_w0[d][11] == adaptive) dec.push_back(d);
       if (def_opcode(d) == 2) enc.push_back(d);
+      if (def_search(d) && !adaptive) srch.push_back(d);
     end
     if (dec.size() == 0 || enc.size() == 0) abort_test("the load job file needs decodes and DCI encodes");
     reset_counts();
@@ -2635,13 +2647,18 @@ module tb_top #(
       make_instance(dec[k%dec.size()], arrangement == "one ring" ? 0 : 1, inst);
       ring_todo[arrangement == "one ring" ? 0 : 1].push_back(inst);
     end
-    expected_total = 72;
+    // Search jobs of the slot on a ring of their own, or behind the others
+    for (int k = 0; k < srch.size(); k++) begin
+      make_instance(srch[k], arrangement == "one ring" ? 0 : 2, inst);
+      ring_todo[arrangement == "one ring" ? 0 : 2].push_back(inst);
+    end
+    expected_total = 72 + srch.size();
     slot_start = cycle;
-    for (int r = 0; r < loop_2; r++) post_jobs(r, 256);
+    for (int r = 0; r < loop_4; r++) post_jobs(r, 256);
     run_jobs(0, was_reset);
     print_summary({"load, ", arrangement});
-    $display("[tb] load (%s): last completion %0d cycles after the slot start (slot 160000)", arrangement,
-             last_done_cycle - slot_start);
+    $display("[tb] load (%s): last completion %0d cycles after the slot start (slot 160000), %0d search jobs of %0d entries",
+             arrangement, last_done_cycle - slot_start, srch.size(), srch.size() > 0 ? def_nent(srch[0]) : 0);
     if (adaptive) begin
       axil_read(`OGC_REG_CNT_RETRY, data);
       $display("[tb] load (adaptive): %0d of 24 decodes at L = 2 retried at MAX_L by the records, CNT_RETRY %0d",
@@ -3369,6 +3386,7 @@ module tb_top #(
 
   `include "dv/tb/tb_top_queue_tests.svh"
   `include "dv/tb/tb_top_abort_tests.svh"
+  `include "dv/tb/tb_top_search_tests.svh"
 
   function automatic string pad_name(string name, int width);
     string padded = name;
@@ -3578,6 +3596,17 @@ module tb_top #(
         else if (test_name == "queue_counters") test_queue_counters();
         else if (test_name == "queue_dma") test_queue_dma();
         else test_queue_fatal_next();
+      end
+
+      "search_errors", "search_abort", "search_loop", "search_cycles": begin
+        load_jobs(jobs_path);
+        configure_memory(mem_latency, mem_stall, mem_reorder);
+        setup_all(cq_log2_arg > 0 ? cq_log2_arg : 6, ring_log2_arg > 0 ? ring_log2_arg : 4);
+        if (test_name == "search_errors") test_search_errors();
+        else if (test_name == "search_abort") test_search_abort();
+        else if (test_name == "search_loop") test_search_loop();
+        else test_search_cycles();
+        check_status_counters();
       end
 
       "abort_fetch": begin

@@ -8,6 +8,8 @@ SOAK_TESTS   ?= top-abort top-abort-dec top-abort-sweep-enc top-abort-sweep-dec 
                 top-abort-sweep-spill top-abort-fetch top-abort-fetch-small top-errors top-errors-small top-reset top-reset-small top-load \
                 top-adapt top-adapt-small top-abort-adapt top-abort-adapt-small top-fatal-next top-fatal-next-small \
                 top-node-wide top-node-wide-small top-node-wide-pc top-reset-leaf top-abort-sweep-decleaf \
+                top-search-mix top-search-mix-small top-search-errmix top-search-abortmix top-search-reset \
+                top-search-reset-small top-search-errors top-search-abort top-search-abort-small \
                 top-abort-adapt-seg top-abort-adapt-seg-small top-abort-adapt-comb top-abort-seg top-abort-seg-small
 SOAK_RUNS    :=
 
