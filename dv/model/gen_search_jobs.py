@@ -172,11 +172,39 @@ def make_search(name, fields, entries):
     return words, np.clip(llrs, -127, 127).astype(np.int8).tobytes(), placed
 
 
+def spec_invalid(words, build):
+    """Return the INVALID rule of the interface specification that a search descriptor breaks, or None."""
+    nent = (words[0] >> 24) & 0xF
+    nrnti = (words[0] >> 28) & 0x7
+    sizes = (words[2] & 0x7FF, (words[2] >> 16) & 0x7FF)
+    if nent == 0 or nent > ENTRIES_MAX:
+        return f"NENT {nent}"
+    if nrnti == 0 or nrnti > 4:
+        return f"NRNTI {nrnti}"
+    if (1 << ((words[0] >> 4) & 3)) > build.max_l:
+        return "L above MAX_L"
+    for index in range(nent):
+        entry = (words[8 + index // 2] >> (16 * (index % 2))) & 0xFFFF
+        cce, alc, sel = entry & 0x7F, (entry >> 8) & 7, (entry >> 12) & 1
+        if alc > 4:
+            return f"entry {index} ALC {alc}"
+        if cce + (1 << alc) > CCES:
+            return f"entry {index} past CCE 127"
+        A = sizes[sel]
+        if A < 12 or A > 140 or A + 24 > CCE_LLRS << alc:
+            return f"entry {index} size {A} at AL {1 << alc}"
+    return None
+
+
 class SearchOutcome:
     """Expected completion of a search job from the reference model."""
 
     def __init__(self, words, data, build):
         result = run_job(list(words), data, build)
+        rule = spec_invalid(words, build)
+        if (result.status == jobmodel.ST_INVALID) != (rule is not None):
+            raise SystemExit(f"build {build.name}: the model gives status {jobmodel.STATUS_NAMES[result.status]} "
+                             f"and the specification's INVALID rules give {rule or 'a valid search'}")
         self.status = result.status
         self.out = bytes(result.out)
         self.crc = result.crc
@@ -291,7 +319,8 @@ def write_list(outdir, list_name):
         words, data, placed = make_search(name, fields, entries)
         loops = write_loop_encodes(writer, name, placed) if fields["loop"] else ()
         outcome = writer.write_search(name, words, data, fields["ring"], fields["cycles"], loops)
-        check_placed(name, entries[:ENTRIES_MAX], placed, rnti_list(fields), outcome)
+        nrnti = len(rnti_list(fields)) if fields["nrnti"] is None else fields["nrnti"]
+        check_placed(name, entries[:ENTRIES_MAX], placed, rnti_list(fields)[:nrnti], outcome)
         print(f"[gen_search_jobs] {stem}: {name} -> {describe(outcome)}", flush=True)
         if fields["twin_full"]:
             twin = list(words)
