@@ -22,8 +22,11 @@ module ogc_cover_regs (
     input wire                      rd_err_event,
     input wire                      wr_err_event,
     input wire                      retry_event,
-    input wire                      retry_pending_reg,
-    input wire                      retry_clear,
+    input wire                      srch_ent_event,
+    input wire                      srch_early_event,
+    input wire                      srch_hit_event,
+    input wire [               3:0] held_pending_reg,
+    input wire [               3:0] held_clear,
     input wire [`OGC_IRQ_W-1:0]     irq_status,
     input wire [`OGC_IRQ_W-1:0]     irq_set,
     input wire [`OGC_IRQ_W-1:0]     irq_clear
@@ -95,8 +98,16 @@ module ogc_cover_regs (
 
   // Retry held behind a completion, cleared in its own cycle, dropped by a clear
   cp_cnt_retry_beside_cpl: cover property (retry_event && cpl_event);
-  cp_cnt_retry_clear_same: cover property (retry_event && retry_clear);
-  cp_cnt_retry_held_clear: cover property (retry_pending_reg && retry_clear);
+  cp_cnt_retry_clear_same: cover property (retry_event && held_clear[0]);
+  cp_cnt_retry_held_clear: cover property (held_pending_reg[0] && held_clear[0]);
+
+  // Search verdicts held behind a completion, each counter cleared in the
+  // cycle of its event, and a held hit dropped by a clear
+  cp_cnt_srch_beside_cpl: cover property (srch_ent_event && srch_hit_event && cpl_event);
+  cp_cnt_srch_ent_clear_same: cover property (srch_ent_event && held_clear[1]);
+  cp_cnt_srch_early_clear_same: cover property (srch_early_event && held_clear[2]);
+  cp_cnt_srch_hit_clear_same: cover property (srch_hit_event && held_clear[3]);
+  cp_cnt_srch_hit_held_clear: cover property (held_pending_reg[3] && held_clear[3]);
 
 endmodule
 

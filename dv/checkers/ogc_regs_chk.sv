@@ -26,9 +26,12 @@ module ogc_regs_chk (
     input wire        count_sweep_reg,
     input wire        count_write_reg,
     input wire        count_clear,
-    input wire        retry_event,
-    input wire        retry_pending_reg,
-    input wire        retry_clear
+    input wire [ 3:0] held_event,
+    input wire [ 3:0] held_pending_reg,
+    input wire [ 3:0] held_clear,
+    input wire        srch_ent_event,
+    input wire        srch_early_event,
+    input wire        srch_hit_event
 );
 
   default clocking cb @(posedge clk);
@@ -83,14 +86,28 @@ module ogc_regs_chk (
   a_count_status_word :
   assert property (cpl_event |-> cpl_status < 4'd8);
 
-  // The held retry flag takes one count, so a new retry must not arrive before
-  // the held one is applied, unless a clear drops the held one in that cycle
-  a_retry_held_once :
-  assert property (retry_pending_reg && !retry_clear |-> !retry_event);
+  // A held flag (retry, search entry, early stop, hit) takes one count, so a
+  // new event must not arrive before the held one is applied, unless a clear
+  // drops the held one in that cycle
+  genvar held;
+  generate
+    for (held = 0; held < 4; held = held + 1) begin : g_held
+      a_held_once :
+      assert property (held_pending_reg[held] && !held_clear[held] |-> !held_event[held]);
+    end
+  endgenerate
 
-  // No read is taken while a retry count waits for the RAM
-  a_retry_read_waits :
-  assert property (retry_event || retry_pending_reg |-> !s_axil_arready);
+  // No read is taken while a held count waits for the RAM
+  a_held_read_waits :
+  assert property ((|held_event) || (|held_pending_reg) |-> !s_axil_arready);
+
+  // An early stop or a hit comes with its entry's verdict, never both
+  a_srch_early_with_entry :
+  assert property (srch_early_event |-> srch_ent_event);
+  a_srch_hit_with_entry :
+  assert property (srch_hit_event |-> srch_ent_event);
+  a_srch_early_or_hit :
+  assert property (!(srch_early_event && srch_hit_event));
 
   // The interrupt is the registered masked status
   a_irq_level :

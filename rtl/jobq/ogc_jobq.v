@@ -126,6 +126,8 @@ module ogc_jobq #(
   localparam RING_W = `OGC_RING_W;
   localparam IDX_W = `OGC_RING_IDX_W;
   localparam AW = ADDR_WIDTH;
+  localparam FIELD_W = 3 * 16 + 3 + `OGC_SRCH_ENT_W + 2;
+  localparam RESULT_W = 44;
 
   // Entry states. A job is active from its commit until its engine or the
   // release returns it.
@@ -236,25 +238,34 @@ module ogc_jobq #(
   wire desc_first = rd_fire && (beat_reg == 2'd0);
   wire desc_addr = rd_fire && (beat_reg == 2'd1);
   wire commit = rd_fire && (beat_reg == 2'd2);
-  wire command_end = rd_fire && (beat_reg == 2'd3) && rd_data_last;
+  wire desc_last = rd_fire && (beat_reg == 2'd3);
+  wire command_end = desc_last && rd_data_last;
   assign head_pop = command_end;
 
   // Check the descriptor as its first beat arrives
   wire check_valid;
   wire check_enc;
+  wire check_search;
+  wire [1:0] check_size_bad;
+  wire [1:0] check_size_long;
 
   ogc_jobq_check #(
       .ENABLE_ENC (ENABLE_ENC),
       .ENABLE_COMB(ENABLE_COMB),
       .MAX_L      (MAX_L)
   ) u_check (
-      .opcode    (rd_data[`OGC_D0_OPCODE]),
-      .log2l     (rd_data[`OGC_D0_LOG2L]),
-      .comb_op   (rd_data[`OGC_D0_COMB_OP]),
-      .a         (rd_data[64+:`OGC_A_W]),
-      .e         (rd_data[64+16+:`OGC_E_W]),
-      .desc_valid(check_valid),
-      .desc_enc  (check_enc)
+      .opcode     (rd_data[`OGC_D0_OPCODE]),
+      .log2l      (rd_data[`OGC_D0_LOG2L]),
+      .comb_op    (rd_data[`OGC_D0_COMB_OP]),
+      .a          (rd_data[64+:`OGC_A_W]),
+      .e          (rd_data[64+16+:`OGC_E_W]),
+      .nent       (rd_data[`OGC_D0_NENT]),
+      .nrnti      (rd_data[`OGC_D0_NRNTI]),
+      .desc_valid (check_valid),
+      .desc_enc   (check_enc),
+      .desc_search(check_search),
+      .size_bad   (check_size_bad),
+      .size_long  (check_size_long)
   );
 
   // Pick the lowest free entry
@@ -307,12 +318,14 @@ module ogc_jobq #(
   always @(posedge clk) begin
     if (desc_first) begin
       desc_id_reg <= free_pick;
+      // A search ignores ADAPT, IBIL and the combining fields, so it never
+      // waits on a context
       desc_flags_reg <= {
         rd_data[`OGC_D0_LEAF],
-        rd_data[`OGC_D0_ADAPT],
+        rd_data[`OGC_D0_ADAPT] && !check_search,
         rd_data[`OGC_D0_COMB_CTX],
-        rd_data[`OGC_D0_COMB_OP],
-        rd_data[`OGC_D0_IBIL],
+        rd_data[`OGC_D0_COMB_OP] & {2{!check_search}},
+        rd_data[`OGC_D0_IBIL] && !check_search,
         rd_data[`OGC_D0_OPCODE] == `OGC_OP_ENC_BCH
       };
       check_valid_reg <= check_valid;
@@ -344,6 +357,34 @@ module ogc_jobq #(
   wire release_dec = release_run && !entry_enc_reg[release_id];
   wire release_enc = release_run && entry_enc_reg[release_id];
 
+  // Search entries and fields
+  wire                   search_bad;
+  wire                   field_wr_en;
+  wire [      JOB_W-1:0] field_wr_id;
+  wire [FIELD_W-1:0] field_wr_data;
+
+  ogc_jobq_search #(
+      .FIELD_W(FIELD_W)
+  ) u_search (
+      .clk            (clk),
+      .beat_data      (rd_data),
+      .beat_first     (desc_first),
+      .beat_low       (commit),
+      .beat_high      (desc_last),
+      .beat_id        (desc_id_reg),
+      .first_search   (check_search),
+      .first_size_bad (check_size_bad),
+      .first_size_long(check_size_long),
+      .entries_bad    (search_bad),
+      .field_wr_en    (field_wr_en),
+      .field_wr_id    (field_wr_id),
+      .field_wr_data  (field_wr_data),
+      .srch_rd_en     (srch_rd_en),
+      .srch_rd_id     (srch_rd_id),
+      .srch_rd_ent    (srch_rd_ent),
+      .srch_rd_data   (srch_rd_data)
+  );
+
   // Dispatch
   wire dec_drop;
   wire [JOB_W-1:0] dec_drop_id;
@@ -356,7 +397,8 @@ module ogc_jobq #(
 
   ogc_jobq_dispatch #(
       .ADDR_WIDTH (ADDR_WIDTH),
-      .ENABLE_COMB(ENABLE_COMB)
+      .ENABLE_COMB(ENABLE_COMB),
+      .FIELD_W    (FIELD_W)
   ) u_dispatch (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -366,6 +408,9 @@ module ogc_jobq #(
       .high_wr_en      (desc_addr),
       .high_wr_id      (desc_id_reg),
       .high_wr_data    (desc_high),
+      .field_wr_en     (field_wr_en),
+      .field_wr_id     (field_wr_id),
+      .field_wr_data   (field_wr_data),
       .release_dec     (release_dec),
       .release_enc     (release_enc),
       .release_ring    (release_ring),
@@ -397,6 +442,12 @@ module ogc_jobq #(
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
       .dec_job_out_addr(dec_job_out_addr),
+      .dec_job_search  (dec_job_search),
+      .dec_job_full    (dec_job_full),
+      .dec_job_a1      (dec_job_a1),
+      .dec_job_nent    (dec_job_nent),
+      .dec_job_nrnti   (dec_job_nrnti),
+      .dec_job_rnti    (dec_job_rnti),
       .enc_job_valid   (enc_job_valid),
       .enc_job_ready   (enc_job_ready),
       .enc_job_id      (enc_job_id),
@@ -416,9 +467,12 @@ module ogc_jobq #(
   wire dec_done_fire = dec_done_valid && dec_done_ready;
   wire enc_done_fire = enc_done_valid && enc_done_ready;
   wire [JOB_W-1:0] done_id = dec_done_fire ? dec_done_id : enc_done_id;
-  wire [40:0] done_result = dec_done_fire ?
-      {dec_done_retry, dec_done_seg, dec_done_crc, dec_done_status, dec_done_cycles} :
-      {5'd0, enc_done_status, 32'd0};
+  // A decode gives no search counts and a search no decode flags, so the two
+  // share their bits of the result store
+  wire [7:0] done_flags = {3'd0, dec_done_retry, dec_done_seg, dec_done_crc} |
+      {dec_done_early, dec_done_hits};
+  wire [RESULT_W-1:0] done_result = dec_done_fire ?
+      {done_flags, dec_done_status, dec_done_cycles} : {8'd0, enc_done_status, 32'd0};
 
   // Completion writer
   wire [2*JOBS-1:0] entry_state_flat;
@@ -454,7 +508,7 @@ module ogc_jobq #(
       .ring_log2size (ring_log2size),
       .tag_wr_en     (desc_first),
       .tag_wr_id     (free_pick),
-      .tag_wr_data   (rd_data[63:32]),
+      .tag_wr_data   ({check_search, rd_data[63:32]}),
       .result_wr_en  (dec_done_fire || enc_done_fire),
       .result_wr_id  (done_id),
       .result_wr_data(done_result),
@@ -563,9 +617,12 @@ module ogc_jobq #(
         entry_ring_reg[desc_id_reg]    <= head_ring;
         entry_index_reg[desc_id_reg]   <= commit_index[JOB_W-1:0];
         entry_enc_reg[desc_id_reg]     <= check_enc_reg;
-        entry_invalid_reg[desc_id_reg] <= !check_valid_reg;
+        entry_invalid_reg[desc_id_reg] <= !check_valid_reg || search_bad;
         entry_abort_reg[desc_id_reg]   <= 1'b0;
         entry_ran_reg[desc_id_reg]     <= 1'b0;
+      end
+      if (desc_last && search_bad) begin
+        entry_invalid_reg[desc_id_reg] <= 1'b1;
       end
       if (release_drop) begin
         entry_state_reg[release_id] <= ST_DONE;
@@ -635,15 +692,5 @@ module ogc_jobq #(
   assign ring_halted     = halted_reg;
   assign ring_fatal      = fatal;
   assign fetch_err_event = command_end && rd_data_err;
-
-  // Search jobs: interface in place, not yet built
-  assign dec_job_search = 1'b0;
-  assign dec_job_full   = 1'b0;
-  assign dec_job_a1     = {`OGC_A_W{1'b0}};
-  assign dec_job_nent   = {`OGC_SRCH_ENT_W{1'b0}};
-  assign dec_job_nrnti  = 3'd0;
-  assign dec_job_rnti   = 64'd0;
-  assign srch_rd_data   = {`OGC_SENT_W{1'b0}};
-  wire unused_srch = &{1'b0, srch_rd_en, srch_rd_id, srch_rd_ent, dec_done_hits, dec_done_early};
 
 endmodule

@@ -7,22 +7,30 @@ module ogc_jobq_check #(
     parameter ENABLE_COMB = 1,
     parameter MAX_L       = 8
 ) (
-    input  wire [`OGC_OP_W-1:0] opcode,
-    input  wire [          1:0] log2l,
-    input  wire [          1:0] comb_op,
-    input  wire [ `OGC_A_W-1:0] a,
-    input  wire [ `OGC_E_W-1:0] e,
-    output wire                 desc_valid,
-    output wire                 desc_enc
+    input  wire [      `OGC_OP_W-1:0] opcode,
+    input  wire [                1:0] log2l,
+    input  wire [                1:0] comb_op,
+    input  wire [       `OGC_A_W-1:0] a,
+    input  wire [       `OGC_E_W-1:0] e,
+    input  wire [`OGC_SRCH_ENT_W-1:0] nent,
+    input  wire [                2:0] nrnti,
+    output wire                       desc_valid,
+    output wire                       desc_enc,
+    output wire                       desc_search,
+    // Search sizes A0 and A1: outside 12 to 140, and too long for AL 1
+    output wire [                1:0] size_bad,
+    output wire [                1:0] size_long
 );
 
   wire is_decode = (opcode == `OGC_OP_DECODE);
   wire is_dci = (opcode == `OGC_OP_ENC_DCI);
   wire is_bch = (opcode == `OGC_OP_ENC_BCH);
+  wire is_search = (opcode == `OGC_OP_SEARCH);
 
   // Check ranges common to every opcode
   wire e_over = (e > `OGC_E_MAX);
   wire e_zero = (e == {`OGC_E_W{1'b0}});
+  wire l_over = (MAX_L < 8) && (log2l == 2'd3);
 
   // Decode checks, per codeword
   wire segmented;
@@ -42,7 +50,7 @@ module ogc_jobq_check #(
   wire k_over_e = (k_npc > e_code);
   wire comb_bad = (comb_op == 2'd3) || (comb_op != `OGC_COMB_NONE && ENABLE_COMB == 0);
   wire decode_ok = (a >= `OGC_DEC_A_MIN) && (a <= `OGC_DEC_A_MAX) && !e_zero && !e_over &&
-      (MAX_L >= 8 || log2l != 2'd3) && !comb_bad && !k_over_e;
+      !l_over && !comb_bad && !k_over_e;
 
   // Encode checks
   wire [`OGC_E_W:0] dci_e_min = {4'd0, a} + 15'd24;
@@ -50,7 +58,23 @@ module ogc_jobq_check #(
   wire bch_ok = (a == `OGC_BCH_A) && (e >= 56) && !e_over;
   wire enc_ok = (ENABLE_ENC != 0) && ((is_dci && dci_ok) || (is_bch && bch_ok));
 
-  assign desc_valid = (is_decode && decode_ok) || enc_ok;
-  assign desc_enc   = is_dci || is_bch;
+  // Search checks of word 0. The entries follow two beats later.
+  wire nent_ok = (nent != {`OGC_SRCH_ENT_W{1'b0}}) && (nent <= `OGC_SRCH_ENT_MAX);
+  wire nrnti_ok = (nrnti != 3'd0) && (nrnti <= `OGC_SRCH_RNTI_MAX);
+  wire search_ok = nent_ok && nrnti_ok && !l_over;
+
+  // Rate the two DCI sizes for the entry checks. A size within 12 to 140
+  // fits E = 108 AL from AL 2 on, so only AL 1 has a length limit.
+  wire [`OGC_A_W-1:0] size_a1 = e[`OGC_A_W-1:0];
+  localparam [`OGC_A_W-1:0] AL1_A_MAX = `OGC_SRCH_CCE_LLRS - `OGC_CRC24_W;
+
+  assign size_bad[0] = (a < `OGC_DCI_A_MIN) || (a > `OGC_DCI_A_MAX);
+  assign size_bad[1] = (size_a1 < `OGC_DCI_A_MIN) || (size_a1 > `OGC_DCI_A_MAX);
+  assign size_long[0] = (a > AL1_A_MAX);
+  assign size_long[1] = (size_a1 > AL1_A_MAX);
+
+  assign desc_valid = (is_decode && decode_ok) || enc_ok || (is_search && search_ok);
+  assign desc_enc = is_dci || is_bch;
+  assign desc_search = is_search;
 
 endmodule

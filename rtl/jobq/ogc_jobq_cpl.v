@@ -19,10 +19,11 @@ module ogc_jobq_cpl #(
     // Tag and engine result stores
     input  wire                             tag_wr_en,
     input  wire [           `OGC_JOB_W-1:0] tag_wr_id,
-    input  wire [                     31:0] tag_wr_data,
+    // The tag, and above it whether the job is a search
+    input  wire [                     32:0] tag_wr_data,
     input  wire                             result_wr_en,
     input  wire [           `OGC_JOB_W-1:0] result_wr_id,
-    input  wire [                     40:0] result_wr_data,
+    input  wire [                     43:0] result_wr_data,
     // Completion ring
     input  wire [           ADDR_WIDTH-1:0] cq_base,
     input  wire [                      3:0] cq_log2size,
@@ -58,7 +59,7 @@ module ogc_jobq_cpl #(
   localparam RINGS = `OGC_NUM_RINGS;
   localparam IDX_W = `OGC_RING_IDX_W;
   localparam CQ_W = `OGC_CQ_IDX_W;
-  localparam RESULT_W = 41;
+  localparam RESULT_W = 44;
 
   reg     [        IDX_W-1:0] next_index_reg      [0:RINGS-1];
   reg     [        IDX_W-1:0] cons_index_reg      [0:RINGS-1];
@@ -174,12 +175,12 @@ module ogc_jobq_cpl #(
   assign take_id    = pick_id;
 
   // Tag and engine result stores, whose read data holds until the next issue
-  wire [        31:0] tag_rd_data;
+  wire [        32:0] tag_rd_data;
   wire [RESULT_W-1:0] result_rd_data;
 
   ogc_ram_1r1w #(
       .DEPTH(JOBS),
-      .WIDTH(32)
+      .WIDTH(33)
   ) u_tag_ram (
       .clk    (clk),
       .wr_en  (tag_wr_en),
@@ -260,14 +261,19 @@ module ogc_jobq_cpl #(
   wire [`OGC_STATUS_W-1:0] stage_status = stage_abort_reg ? `OGC_ST_ABORTED :
       stage_fetch_err_reg ? `OGC_ST_FETCH_ERR : stage_invalid_reg ? `OGC_ST_INVALID : result_status;
 
-  // Only a job that reached its verdict keeps its CRC, segment and retry flags
+  // Only a decode that reached its verdict keeps its CRC, segment and retry
+  // flags. A search that ran keeps its counts with every status.
+  wire stage_search = tag_rd_data[32];
   wire result_flags = (result_status == `OGC_ST_OK) || (result_status == `OGC_ST_CRC_FAIL) ||
                       (result_status == `OGC_ST_WRITE_ERR);
-  wire keep_flags = stage_ran_reg && !stage_abort_reg && result_flags;
+  wire keep_flags = stage_ran_reg && !stage_abort_reg && result_flags && !stage_search;
+  wire keep_counts = stage_ran_reg && stage_search;
   wire [1:0] stage_crc = keep_flags ? result_rd_data[36+:2] : 2'd0;
   wire stage_seg = keep_flags && result_rd_data[38];
   wire [1:0] stage_retry = keep_flags ? result_rd_data[39+:2] : 2'd0;
-  wire [31:0] record_word0 = stage_fetch_err_reg ? 32'd0 : tag_rd_data;
+  wire [3:0] stage_hits = keep_counts ? result_rd_data[36+:4] : 4'd0;
+  wire [3:0] stage_early = keep_counts ? result_rd_data[40+:4] : 4'd0;
+  wire [31:0] record_word0 = stage_fetch_err_reg ? 32'd0 : tag_rd_data[31:0];
   wire [31:0] record_word2 = stage_ran_reg ? result_rd_data[31:0] : 32'd0;
 
   reg [31:0] record_word1;
@@ -283,6 +289,13 @@ module ogc_jobq_cpl #(
     record_word1[`OGC_C1_RETRY1] = stage_retry[1];
   end
 
+  reg [31:0] record_word3;
+  always @(*) begin
+    record_word3                = 32'd0;
+    record_word3[`OGC_C3_HITS]  = stage_hits;
+    record_word3[`OGC_C3_EARLY] = stage_early;
+  end
+
   // Offer a command only with no record write unanswered, and none after a
   // failed one. A staged record then stays unwritten, which leaves CQ_PROD at
   // the failed record.
@@ -292,7 +305,7 @@ module ogc_jobq_cpl #(
   assign wr_cmd_len = `OGC_CPL_BYTES;
   // Offer the record beat only once its command is taken, so no beat goes out unowed
   assign wr_data_valid = rst_n && stage_valid_reg && cmd_sent_reg && !data_sent_reg;
-  assign wr_data = {32'd0, record_word2, record_word1, record_word0};
+  assign wr_data = {record_word3, record_word2, record_word1, record_word0};
   assign wr_data_last = 1'b1;
 
   // Wait for the response of the record whose command was taken

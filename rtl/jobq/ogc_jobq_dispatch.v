@@ -4,7 +4,8 @@
 
 module ogc_jobq_dispatch #(
     parameter ADDR_WIDTH  = 40,
-    parameter ENABLE_COMB = 1
+    parameter ENABLE_COMB = 1,
+    parameter FIELD_W     = 3 * 16 + 3 + `OGC_SRCH_ENT_W + 2
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -15,6 +16,9 @@ module ogc_jobq_dispatch #(
     input  wire                       high_wr_en,
     input  wire [     `OGC_JOB_W-1:0] high_wr_id,
     input  wire [  2*ADDR_WIDTH+10:0] high_wr_data,
+    input  wire                       field_wr_en,
+    input  wire [     `OGC_JOB_W-1:0] field_wr_id,
+    input  wire [        FIELD_W-1:0] field_wr_data,
     // Released jobs
     input  wire                       release_dec,
     input  wire                       release_enc,
@@ -49,6 +53,12 @@ module ogc_jobq_dispatch #(
     output wire [`OGC_COMB_CTX_W-1:0] dec_job_comb_ctx,
     output wire [     ADDR_WIDTH-1:0] dec_job_in_addr,
     output wire [     ADDR_WIDTH-1:0] dec_job_out_addr,
+    output wire                       dec_job_search,
+    output wire                       dec_job_full,
+    output wire [       `OGC_A_W-1:0] dec_job_a1,
+    output wire [`OGC_SRCH_ENT_W-1:0] dec_job_nent,
+    output wire [                2:0] dec_job_nrnti,
+    output wire [               63:0] dec_job_rnti,
     // Encode jobs
     output wire                       enc_job_valid,
     input  wire                       enc_job_ready,
@@ -119,6 +129,26 @@ module ogc_jobq_dispatch #(
       .rd_en  (read_en),
       .rd_addr(read_id),
       .rd_data(high_rd_data)
+  );
+
+  wire dec_take;
+  wire [JOB_W-1:0] dec_head;
+
+  // Search fields, read only for decodes. Their read data holds from one
+  // decode read to the next, which covers the offer and its handshake.
+  wire [FIELD_W-1:0] field_rd_data;
+
+  ogc_ram_1r1w #(
+      .DEPTH(`OGC_JOBS),
+      .WIDTH(FIELD_W)
+  ) u_field_ram (
+      .clk    (clk),
+      .wr_en  (field_wr_en),
+      .wr_addr(field_wr_id),
+      .wr_data(field_wr_data),
+      .rd_en  (dec_take),
+      .rd_addr(dec_head),
+      .rd_data(field_rd_data)
   );
 
   // Waiting queues per ring and engine
@@ -222,11 +252,11 @@ module ogc_jobq_dispatch #(
   wire dec_idle = !dec_read_reg && !dec_valid_reg;
   wire dec_any = |dec_ready_ring;
   wire enc_any = |enc_queue_valid;
-  wire [JOB_W-1:0] dec_head = dec_queue_head[dec_ring];
+  assign dec_head = dec_queue_head[dec_ring];
   wire [JOB_W-1:0] enc_head = enc_queue_head[enc_ring];
   wire dec_skip = dec_idle && dec_any && entry_abort[dec_head];
   wire enc_skip = enc_any && entry_abort[enc_head];
-  wire dec_take = dec_idle && dec_any && !entry_abort[dec_head];
+  assign dec_take = dec_idle && dec_any && !entry_abort[dec_head];
   wire enc_take = enc_any && !entry_abort[enc_head] && !enc_read_reg && !enc_valid_reg && !dec_take;
 
   // Check the context in the cycle the descriptor is read out. A context
@@ -319,14 +349,30 @@ module ogc_jobq_dispatch #(
   assign dec_job_in_addr  = dec_high_reg[HIGH_IN+:AW];
   assign dec_job_out_addr = dec_high_reg[HIGH_OUT+:AW];
 
-  // Derive the code of the dispatched decode
+  // Derive the code of the dispatched decode. A search never segments,
+  // even with an unchecked A0 that no entry selects.
+  wire dec_code_seg;
+
   ogc_uci_code u_dec_code (
       .a  (dec_job_a),
       .e  (dec_job_e),
-      .seg(dec_job_seg),
+      .seg(dec_code_seg),
       .k  (dec_job_k),
       .npc(dec_job_npc)
   );
+
+  assign dec_job_seg    = dec_code_seg && !dec_job_search;
+
+  // Search fields. A1 is the low part of the stored E field, and RNTI0 the
+  // stored RNTI.
+  assign dec_job_search = field_rd_data[0];
+  assign dec_job_full   = field_rd_data[1];
+  assign dec_job_nent   = field_rd_data[2+:`OGC_SRCH_ENT_W];
+  assign dec_job_nrnti  = field_rd_data[2+`OGC_SRCH_ENT_W+:3];
+  assign dec_job_rnti = {
+    field_rd_data[FIELD_W-1-:48], dec_low_reg[LOW_RNTI+:16] & {16{dec_job_search}}
+  };
+  assign dec_job_a1     = dec_low_reg[LOW_E+:`OGC_A_W];
 
   assign enc_job_valid    = rst_n && enc_valid_reg;
   assign enc_job_id       = enc_id_reg;

@@ -79,7 +79,10 @@ module ogc_regs #(
   localparam CNT_RD = 1;
   localparam CNT_WR = 2;
   localparam COUNT_AW = 4;
-  localparam [COUNT_AW-1:0] COUNT_RETRY_WORD = 4'd11;
+  // RAM words: completions by status, then retries and search verdicts
+  localparam [COUNT_AW-1:0] COUNT_HELD_FIRST = 4'd11;
+  localparam HELD_EVENTS = 4;
+  localparam [COUNT_AW-1:0] COUNT_LAST_WORD = COUNT_HELD_FIRST + HELD_EVENTS - 1;
   // Keep the high base bits below ADDR_WIDTH
   localparam [31:0] HIGH_MASK = (ADDR_WIDTH >= 64) ? 32'hFFFF_FFFF : (ADDR_WIDTH <= 32) ? 32'd0 :
       ~(32'hFFFF_FFFF << (ADDR_WIDTH - 32));
@@ -131,8 +134,11 @@ module ogc_regs #(
   reg                            count_cleared_reg;
   reg                            count_read_reg;
   reg                            count_read_zero_reg;
-  reg                            retry_pending_reg;
+  reg     [     HELD_EVENTS-1:0] held_pending_reg;
   wire    [                31:0] count_rd_data;
+  wire    [     HELD_EVENTS-1:0] held_event = {
+    srch_hit_event, srch_early_event, srch_ent_event, retry_event
+  };
 
   // Drive the handshakes, all low in reset
   assign s_axil_bvalid = rst_n && b_valid_reg;
@@ -140,7 +146,7 @@ module ogc_regs #(
   // A read waits while a RAM counter is updated or a retry count is held, so that it returns
   // the counter as it stands
   assign s_axil_arready = rst_n && !r_valid_reg && !stat_rd_reg && !stat_wait_reg && !count_read_reg &&
-      !cpl_event && !retry_event && !retry_pending_reg && !count_write_reg;
+      !cpl_event && !(|held_event) && !(|held_pending_reg) && !count_write_reg;
   assign s_axil_rvalid = rst_n && r_valid_reg;
   assign s_axil_rresp = r_resp_reg;
   assign s_axil_rdata = r_data_reg;
@@ -217,7 +223,7 @@ module ogc_regs #(
         default: begin
           if (word[15:7] == 9'h002 && word[4:0] <= `OGC_RING_STATUS) begin
             decode_select = SEL_RING;
-          end else if (word >= `OGC_REG_CNT_BASE && word <= `OGC_REG_CNT_RETRY) begin
+          end else if (word >= `OGC_REG_CNT_BASE && word <= `OGC_REG_CNT_SRCH_HIT) begin
             decode_select = SEL_COUNTER;
           end else if (word >= `OGC_REG_COMB_CTX_BASE && word <= `OGC_REG_COMB_CTX_END) begin
             decode_select = SEL_COMB_CTX;
@@ -237,7 +243,7 @@ module ogc_regs #(
   // RAM counter waits while the counter RAM writes an increment.
   wire [3:0] write_counter = write_addr[5:2];
   wire write_ram_counter = (write_select == SEL_COUNTER) &&
-      (!write_counter[3] || write_counter == COUNT_RETRY_WORD);
+      (!write_counter[3] || write_counter >= COUNT_HELD_FIRST);
   wire write_go = rst_n && s_axil_awvalid && s_axil_wvalid && !b_valid_reg &&
       (write_select != SEL_ABORT_REQ || abort_req_ready) && !(write_ram_counter && count_write_reg);
 
@@ -314,7 +320,7 @@ module ogc_regs #(
 
   // RAM counters answer a cycle later
   wire count_read = ar_fire && (read_select == SEL_COUNTER) &&
-      (!read_counter[3] || read_counter == COUNT_RETRY_WORD);
+      (!read_counter[3] || read_counter >= COUNT_HELD_FIRST);
 
   // Context reads go to the combining store and answer two cycles later
   wire stat_read = (ENABLE_COMB != 0) && ar_fire && (read_select == SEL_COMB_CTX);
@@ -538,46 +544,76 @@ module ogc_regs #(
     end
   endgenerate
 
-  // Count completions and retries in the counter RAM
+  // Count completions, retries and search verdicts in the counter RAM
   // An increment reads its word and writes it back a cycle later through one
   // incrementer. A read issued while the same word is written returns the word
   // before that write, so the sum then adds 2, and after a clear the result is 1.
   wire count_clear = wr_counter && write_ram_counter && !count_sweep_reg;
 
-  // Hold each retry for a cycle, then give it the RAM when no completion takes it
-  // A clear of CNT_RETRY drops a held count, whose event came before the clear.
-  // An event in the cycle of the clear is held after it, so it leaves 1.
-  wire retry_clear = wr_counter && write_counter == COUNT_RETRY_WORD;
-  wire retry_live = retry_event || (retry_pending_reg && !retry_clear);
-  wire retry_issue = retry_live && !cpl_event && !count_sweep_reg;
-  wire count_issue = cpl_event || retry_issue;
-  wire [COUNT_AW-1:0] count_issue_addr = cpl_event ? cpl_status : COUNT_RETRY_WORD;
+  // Hold each retry and search event, then give it the RAM when no completion
+  // takes it, in the order of the list. A clear drops a held count of its
+  // word, whose event came before the clear. An event in the cycle of the
+  // clear is held after it, so it leaves 1. The three search events of one
+  // verdict come together, and verdicts are far apart, so each is written
+  // before its next event.
+  wire [HELD_EVENTS-1:0] held_clear;
+  wire [HELD_EVENTS-1:0] held_live;
+  wire [HELD_EVENTS-1:0] held_issue;
+  reg [COUNT_AW-1:0] held_issue_addr;
+
+  generate
+    for (counter = 0; counter < HELD_EVENTS; counter = counter + 1) begin : g_held
+      localparam [COUNT_AW-1:0] HELD_WORD = COUNT_HELD_FIRST + counter;
+      assign held_clear[counter] = wr_counter && write_counter == HELD_WORD;
+      assign held_live[counter] = held_event[counter] ||
+          (held_pending_reg[counter] && !held_clear[counter]);
+      if (counter == 0) begin : g_first
+        assign held_issue[counter] = held_live[counter] && !cpl_event && !count_sweep_reg;
+      end else begin : g_next
+        assign held_issue[counter] = held_live[counter] && !cpl_event && !count_sweep_reg &&
+            !(|held_live[counter-1:0]);
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    held_issue_addr = COUNT_HELD_FIRST;
+    for (index = HELD_EVENTS - 1; index >= 0; index = index - 1) begin
+      if (held_live[index]) begin
+        held_issue_addr = COUNT_HELD_FIRST + index[COUNT_AW-1:0];
+      end
+    end
+  end
+
+  wire held_any = |held_issue;
+  wire count_issue = cpl_event || held_any;
+  wire [COUNT_AW-1:0] count_issue_addr = cpl_event ? cpl_status : held_issue_addr;
 
   wire count_missed = count_write_reg && count_write_addr_reg == count_issue_addr;
   wire count_cleared = count_clear && write_counter == count_issue_addr;
   wire [32:0] count_sum = {1'b0, count_rd_data} + (count_missed_reg ? 33'd2 : 33'd1);
   wire [31:0] count_next = count_cleared_reg ? 32'd1 : count_sum[32] ? 32'hFFFF_FFFF : count_sum[31:0];
 
-  // Sweep the counter RAM after reset up to the retry word, walking the write address
+  // Sweep the counter RAM after reset up to the last word, walking the write address
   always @(posedge clk) begin
     if (!rst_n) begin
       count_sweep_reg      <= 1'b1;
       count_write_addr_reg <= {COUNT_AW{1'b0}};
       count_write_reg      <= 1'b0;
       count_read_reg       <= 1'b0;
-      retry_pending_reg    <= 1'b0;
+      held_pending_reg     <= {HELD_EVENTS{1'b0}};
     end else begin
       if (count_sweep_reg) begin
         count_write_addr_reg <= count_write_addr_reg + 1'b1;
-        if (count_write_addr_reg == COUNT_RETRY_WORD) begin
+        if (count_write_addr_reg == COUNT_LAST_WORD) begin
           count_sweep_reg <= 1'b0;
         end
       end else if (count_issue) begin
         count_write_addr_reg <= count_issue_addr;
       end
-      count_write_reg   <= count_issue;
-      count_read_reg    <= count_read;
-      retry_pending_reg <= retry_live && !retry_issue;
+      count_write_reg  <= count_issue;
+      count_read_reg   <= count_read;
+      held_pending_reg <= held_live & ~held_issue;
     end
   end
 
@@ -632,8 +668,5 @@ module ogc_regs #(
   assign stat_rd_ctx     = stat_ctx_reg;
   assign stat_rd_word    = stat_word_reg;
   assign irq             = irq_reg;
-
-  // Search counters: interface in place, not yet built
-  wire unused_srch = &{1'b0, srch_ent_event, srch_early_event, srch_hit_event};
 
 endmodule

@@ -25,10 +25,10 @@ deep: abc bmc3
 cover: btor btormc
 
 [script]
-bmc: read_slang -I . -D OGC_FORMAL_WIDE --top ogc_jobq_formal ogc_fifo.v ogc_arb_fixed.v ogc_arb_rr.v ogc_ram_sp.v ogc_ram_1r1w.v ogc_uci_code.v ogc_jobq_check.v ogc_jobq_abort_bits.v ogc_jobq_abort.v ogc_jobq_fetch.v ogc_jobq_cpl.v ogc_jobq_dispatch.v ogc_jobq.v ogc_macro_models.v ogc_jobq_formal.sv
-found: read_slang -I . -D OGC_FORMAL_FOUND_ABORTED --top ogc_jobq_formal ogc_fifo.v ogc_arb_fixed.v ogc_arb_rr.v ogc_ram_sp.v ogc_ram_1r1w.v ogc_uci_code.v ogc_jobq_check.v ogc_jobq_abort_bits.v ogc_jobq_abort.v ogc_jobq_fetch.v ogc_jobq_cpl.v ogc_jobq_dispatch.v ogc_jobq.v ogc_macro_models.v ogc_jobq_formal.sv
-deep: read_slang -I . -D OGC_FORMAL_BOUNDED_ENV -D OGC_FORMAL_WIDE -D OGC_FORMAL_FOUND_ABORTED --top ogc_jobq_formal ogc_fifo.v ogc_arb_fixed.v ogc_arb_rr.v ogc_ram_sp.v ogc_ram_1r1w.v ogc_uci_code.v ogc_jobq_check.v ogc_jobq_abort_bits.v ogc_jobq_abort.v ogc_jobq_fetch.v ogc_jobq_cpl.v ogc_jobq_dispatch.v ogc_jobq.v ogc_macro_models.v ogc_jobq_formal.sv
-cover: read_slang -I . -D OGC_FORMAL_BOUNDED_ENV -D OGC_FORMAL_COVER --top ogc_jobq_formal ogc_fifo.v ogc_arb_fixed.v ogc_arb_rr.v ogc_ram_sp.v ogc_ram_1r1w.v ogc_uci_code.v ogc_jobq_check.v ogc_jobq_abort_bits.v ogc_jobq_abort.v ogc_jobq_fetch.v ogc_jobq_cpl.v ogc_jobq_dispatch.v ogc_jobq.v ogc_macro_models.v ogc_jobq_formal.sv
+bmc: read_slang -I . -D OGC_FORMAL_WIDE --top ogc_jobq_formal ogc_fifo.v ogc_arb_fixed.v ogc_arb_rr.v ogc_ram_sp.v ogc_ram_1r1w.v ogc_uci_code.v ogc_jobq_check.v ogc_jobq_abort_bits.v ogc_jobq_abort.v ogc_jobq_fetch.v ogc_jobq_cpl.v ogc_jobq_search.v ogc_jobq_dispatch.v ogc_jobq.v ogc_macro_models.v ogc_jobq_formal.sv
+found: read_slang -I . -D OGC_FORMAL_FOUND_ABORTED --top ogc_jobq_formal ogc_fifo.v ogc_arb_fixed.v ogc_arb_rr.v ogc_ram_sp.v ogc_ram_1r1w.v ogc_uci_code.v ogc_jobq_check.v ogc_jobq_abort_bits.v ogc_jobq_abort.v ogc_jobq_fetch.v ogc_jobq_cpl.v ogc_jobq_search.v ogc_jobq_dispatch.v ogc_jobq.v ogc_macro_models.v ogc_jobq_formal.sv
+deep: read_slang -I . -D OGC_FORMAL_BOUNDED_ENV -D OGC_FORMAL_WIDE -D OGC_FORMAL_FOUND_ABORTED --top ogc_jobq_formal ogc_fifo.v ogc_arb_fixed.v ogc_arb_rr.v ogc_ram_sp.v ogc_ram_1r1w.v ogc_uci_code.v ogc_jobq_check.v ogc_jobq_abort_bits.v ogc_jobq_abort.v ogc_jobq_fetch.v ogc_jobq_cpl.v ogc_jobq_search.v ogc_jobq_dispatch.v ogc_jobq.v ogc_macro_models.v ogc_jobq_formal.sv
+cover: read_slang -I . -D OGC_FORMAL_BOUNDED_ENV -D OGC_FORMAL_COVER --top ogc_jobq_formal ogc_fifo.v ogc_arb_fixed.v ogc_arb_rr.v ogc_ram_sp.v ogc_ram_1r1w.v ogc_uci_code.v ogc_jobq_check.v ogc_jobq_abort_bits.v ogc_jobq_abort.v ogc_jobq_fetch.v ogc_jobq_cpl.v ogc_jobq_search.v ogc_jobq_dispatch.v ogc_jobq.v ogc_macro_models.v ogc_jobq_formal.sv
 prep -top ogc_jobq_formal
 flatten
 techmap
@@ -50,6 +50,7 @@ rtl/jobq/ogc_jobq_abort_bits.v
 rtl/jobq/ogc_jobq_abort.v
 rtl/jobq/ogc_jobq_fetch.v
 rtl/jobq/ogc_jobq_cpl.v
+rtl/jobq/ogc_jobq_search.v
 rtl/jobq/ogc_jobq_dispatch.v
 rtl/jobq/ogc_jobq.v
 dv/models/ogc_macro_models.v

@@ -11,6 +11,7 @@ module jobq_engine_model #(
     input  logic [   3:0] job_id,
     input  logic [AW-1:0] job_in_addr,
     input  logic          job_adapt,
+    input  logic          job_search,
     output logic          done_valid,
     input  logic          done_ready,
     output logic [   3:0] done_id,
@@ -19,6 +20,8 @@ module jobq_engine_model #(
     output logic          done_seg,
     output logic [   1:0] done_retry,
     output logic [  31:0] done_cycles,
+    output logic [   3:0] done_hits,
+    output logic [   3:0] done_early,
     input  logic          abort_valid,
     input  logic [   3:0] abort_id
 );
@@ -41,6 +44,7 @@ module jobq_engine_model #(
     longint unsigned addr;
     longint unsigned due;
     bit              adapt;
+    bit              search;
     bit              aborted;
   } run_t;
 
@@ -63,6 +67,16 @@ module jobq_engine_model #(
     return adapt ? addr[7:6] : 2'd0;
   endfunction
 
+  // Search counts, from address bits 19:12, which any 4-bit value may take
+  // because the job queues only carry them
+  function automatic logic [3:0] hits_of(longint unsigned addr);
+    return addr[15:12];
+  endfunction
+
+  function automatic logic [3:0] early_of(longint unsigned addr);
+    return addr[19:16];
+  endfunction
+
   function automatic logic [31:0] cycles_of(longint unsigned addr);
     return addr[31:0] ^ 32'h0000_5A5A;
   endfunction
@@ -77,6 +91,8 @@ module jobq_engine_model #(
       done_seg    <= 1'b0;
       done_retry  <= '0;
       done_cycles <= '0;
+      done_hits   <= '0;
+      done_early  <= '0;
       running.delete();
       cycle <= 0;
     end else begin
@@ -88,6 +104,7 @@ module jobq_engine_model #(
         job.addr    = job_in_addr;
         job.due     = cycle + $urandom_range(run_max, run_min);
         job.adapt   = job_adapt;
+        job.search  = job_search;
         job.aborted = 1'b0;
         foreach (running[i]) begin
           if (running[i].id == job_id)
@@ -133,6 +150,18 @@ module jobq_engine_model #(
           // Odd-numbered jobs report two codewords
           done_seg <= !running[pick].aborted && running[pick].addr[12];
           done_cycles <= running[pick].aborted ? 32'd0 : cycles_of(running[pick].addr);
+          // A search gives no decode flags, and its counts with every status,
+          // an abort included
+          if (running[pick].search) begin
+            done_crc   <= 2'd0;
+            done_seg   <= 1'b0;
+            done_retry <= 2'd0;
+            done_hits  <= hits_of(running[pick].addr);
+            done_early <= early_of(running[pick].addr);
+          end else begin
+            done_hits  <= 4'd0;
+            done_early <= 4'd0;
+          end
           running.delete(pick);
         end
       end

@@ -34,7 +34,10 @@ module tb_jobq;
   localparam logic [15:0] R_CNT_RD_ERR = 16'h0224;
   localparam logic [15:0] R_CNT_WR_ERR = 16'h0228;
   localparam logic [15:0] R_CNT_RETRY = 16'h022C;
-  localparam logic [15:0] MAP_VERSION = 16'd2;
+  localparam logic [15:0] R_CNT_SRCH_ENT = 16'h0230;
+  localparam logic [15:0] R_CNT_SRCH_EARLY = 16'h0234;
+  localparam logic [15:0] R_CNT_SRCH_HIT = 16'h0238;
+  localparam logic [15:0] MAP_VERSION = 16'd3;
 
   function automatic logic [15:0] ring_reg(int ring, int offset);
     return 16'h0100 + 16'(ring * 32 + offset);
@@ -167,6 +170,17 @@ module tb_jobq;
   logic [31:0] dec_done_cycles;
   logic dec_abort_valid;
   logic [3:0] dec_abort_id;
+  logic dec_job_search, dec_job_full;
+  logic [10:0] dec_job_a1;
+  logic [3:0] dec_job_nent;
+  logic [2:0] dec_job_nrnti;
+  logic [63:0] dec_job_rnti;
+  logic srch_rd_en = 1'b0;
+  logic [3:0] srch_rd_id = '0;
+  logic [3:0] srch_rd_ent = '0;
+  logic [10:0] srch_rd_data;
+  logic [3:0] dec_done_hits, dec_done_early;
+  logic [3:0] enc_done_hits_unused, enc_done_early_unused;
 
   logic enc_job_valid, enc_job_ready, enc_job_bch;
   logic [ 3:0] enc_job_id;
@@ -236,6 +250,9 @@ module tb_jobq;
       .dec_cycles_valid(dec_cycles_valid),
       .dec_cycles      (dec_cycles),
       .retry_event     (1'b0),
+      .srch_ent_event  (1'b0),
+      .srch_early_event(1'b0),
+      .srch_hit_event  (1'b0),
       .rd_err_event    (1'b0),
       .wr_err_event    (1'b0),
       .comb_base       (comb_base),
@@ -315,6 +332,16 @@ module tb_jobq;
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
       .dec_job_out_addr(dec_job_out_addr),
+      .dec_job_search  (dec_job_search),
+      .dec_job_full    (dec_job_full),
+      .dec_job_a1      (dec_job_a1),
+      .dec_job_nent    (dec_job_nent),
+      .dec_job_nrnti   (dec_job_nrnti),
+      .dec_job_rnti    (dec_job_rnti),
+      .srch_rd_en      (srch_rd_en),
+      .srch_rd_id      (srch_rd_id),
+      .srch_rd_ent     (srch_rd_ent),
+      .srch_rd_data    (srch_rd_data),
       .dec_done_valid  (dec_done_valid),
       .dec_done_ready  (dec_done_ready),
       .dec_done_id     (dec_done_id),
@@ -323,6 +350,8 @@ module tb_jobq;
       .dec_done_seg    (dec_done_seg),
       .dec_done_retry  (dec_done_retry),
       .dec_done_cycles (dec_done_cycles),
+      .dec_done_hits   (dec_done_hits),
+      .dec_done_early  (dec_done_early),
       .dec_abort_valid (dec_abort_valid),
       .dec_abort_id    (dec_abort_id),
       .comb_busy       (comb_busy),
@@ -380,6 +409,7 @@ module tb_jobq;
       .job_id     (dec_job_id),
       .job_in_addr(dec_job_in_addr),
       .job_adapt  (dec_job_adapt),
+      .job_search (dec_job_search),
       .done_valid (dec_done_valid),
       .done_ready (dec_done_ready),
       .done_id    (dec_done_id),
@@ -388,6 +418,8 @@ module tb_jobq;
       .done_seg   (dec_done_seg),
       .done_retry (dec_done_retry),
       .done_cycles(dec_done_cycles),
+      .done_hits  (dec_done_hits),
+      .done_early (dec_done_early),
       .abort_valid(dec_abort_valid),
       .abort_id   (dec_abort_id)
   );
@@ -403,6 +435,7 @@ module tb_jobq;
       .job_id     (enc_job_id),
       .job_in_addr(enc_job_in_addr),
       .job_adapt  (1'b0),
+      .job_search (1'b0),
       .done_valid (enc_done_valid),
       .done_ready (enc_done_ready),
       .done_id    (enc_done_id),
@@ -411,6 +444,8 @@ module tb_jobq;
       .done_seg   (enc_done_seg_unused),
       .done_retry (enc_done_retry_unused),
       .done_cycles(enc_done_cycles_unused),
+      .done_hits  (enc_done_hits_unused),
+      .done_early (enc_done_early_unused),
       .abort_valid(enc_abort_valid),
       .abort_id   (enc_abort_id)
   );
@@ -449,6 +484,9 @@ module tb_jobq;
   logic a_rd_err_event = 1'b0;
   logic a_wr_err_event = 1'b0;
   logic a_retry_event = 1'b0;
+  logic a_srch_ent_event = 1'b0;
+  logic a_srch_early_event = 1'b0;
+  logic a_srch_hit_event = 1'b0;
   logic [4*AW-1:0] a_ring_base;
   logic [15:0] a_ring_log2size;
   logic [31:0] a_ring_prod;
@@ -520,6 +558,9 @@ module tb_jobq;
       .dec_cycles_valid(a_dec_cycles_valid),
       .dec_cycles      (a_dec_cycles),
       .retry_event     (a_retry_event),
+      .srch_ent_event  (a_srch_ent_event),
+      .srch_early_event(a_srch_early_event),
+      .srch_hit_event  (a_srch_hit_event),
       .rd_err_event    (a_rd_err_event),
       .wr_err_event    (a_wr_err_event),
       .comb_base       (a_comb_base),
@@ -700,6 +741,13 @@ module tb_jobq;
     bit              dispatched;
     longint unsigned dispatch_cycle;
     bit              completed;
+    // Search fields
+    int              nent;
+    int              nrnti;
+    int              a1;
+    bit              full;
+    int              entry[16];
+    int              rntis[4];
   } job_t;
 
   job_t jobs[$];
@@ -708,6 +756,9 @@ module tb_jobq;
   // whether the record kept them, and ABORTED records that carry cycles
   int retry_records[8][2];
   int aborted_after_verdict = 0;
+  // Search records that carried their counts, after an abort or not
+  int aborted_search_counts = 0;
+  int search_records = 0;
   int ring_prod_sw[4];
   int ring_size[4];
   int cq_size;
@@ -747,6 +798,22 @@ module tb_jobq;
       3: begin
         if (!ENABLE_ENC) return 0;
         return job.a == 32 && job.e >= 56 && job.e <= 8192;
+      end
+      4: begin
+        if (job.nent < 1 || job.nent > 14) return 0;
+        if (job.nrnti < 1 || job.nrnti > 4) return 0;
+        if ((1 << job.log2l) > MAX_L) return 0;
+        for (int i = 0; i < job.nent; i++) begin
+          int cce, alc, size;
+          cce = job.entry[i] & 16'h7F;
+          alc = (job.entry[i] >> 8) & 7;
+          size = ((job.entry[i] >> 12) & 1) ? job.a1 : job.a;
+          if (alc > 4) return 0;
+          if (cce + (1 << alc) > 128) return 0;
+          if (size < 12 || size > 140) return 0;
+          if (size + 24 > 108 * (1 << alc)) return 0;
+        end
+        return 1;
       end
       default: return 0;
     endcase
@@ -888,6 +955,7 @@ module tb_jobq;
   // Check one completion record against the job it must belong to
   task automatic check_record(input int slot);
     logic [31:0] w0, w1, w2, w3;
+    logic [31:0] search_w3;
     int ring, index, number, status;
     job_t job;
     longint unsigned addr;
@@ -916,10 +984,17 @@ module tb_jobq;
     check_eq($sformatf("ring %0d index %0d status", ring, index), status, job.expect_status);
     check_eq($sformatf("ring %0d index %0d tag", ring, index), w0,
              (job.expect_status == S_FETCH_ERR || job.fetch_failed) ? 0 : job.tag);
+    // A search that ran carries the engine's counts in word 3, with any status
+    search_w3 = (job.opcode == 4) ? {20'd0, 4'(job.in_addr >> 16), 4'd0, 4'(job.in_addr >> 12)} : 0;
     if (job.expect_status == S_ABORTED) begin
       // An aborted decode may have finished its decode before the abort took effect
-      if (w2 != 0 && !(job.opcode == 1 && w2 == (job.in_addr[31:0] ^ 32'h5A5A)))
+      if (w2 != 0 && !((job.opcode == 1 || job.opcode == 4) && w2 == (job.in_addr[31:0] ^ 32'h5A5A)))
         fail($sformatf("ring %0d index %0d aborted with cycles 0x%0h", ring, index, w2));
+      // An aborted search has its counts when it ran, and 0 when it never did
+      if (w3 != 0 && w3 != search_w3)
+        fail($sformatf("ring %0d index %0d aborted with word 3 0x%0h, expected 0 or 0x%0h", ring, index,
+                       w3, search_w3));
+      if (job.opcode == 4 && w3 != 0) aborted_search_counts++;
       check_eq($sformatf("ring %0d index %0d crc0", ring, index), w1[24], 0);
       check_eq($sformatf("ring %0d index %0d seg", ring, index), w1[26], 0);
       check_eq($sformatf("ring %0d index %0d retry", ring, index), w1[28:27], 0);
@@ -934,6 +1009,12 @@ module tb_jobq;
       check_eq($sformatf("ring %0d index %0d retry", ring, index), w1[28:27],
                (job.adapt && flags_kept(job.expect_status)) ? job.retry : 0);
       if (job.adapt && job.retry != 0) retry_records[job.expect_status][w1[28:27] != 0]++;
+    end else if (job.opcode == 4 && job.expect_run) begin
+      check_eq($sformatf("ring %0d index %0d search cycles", ring, index), w2,
+               job.in_addr[31:0] ^ 32'h5A5A);
+      check_eq($sformatf("ring %0d index %0d search flags", ring, index), w1[28:24], 0);
+      check_eq($sformatf("ring %0d index %0d search HITS and EARLY", ring, index), w3, search_w3);
+      search_records++;
     end else begin
       check_eq($sformatf("ring %0d index %0d cycles", ring, index), w2, 0);
       check_eq($sformatf("ring %0d index %0d crc0", ring, index), w1[24], 0);
@@ -941,7 +1022,8 @@ module tb_jobq;
       check_eq($sformatf("ring %0d index %0d retry", ring, index), w1[28:27], 0);
     end
     check_eq("record word 1 reserved bits", w1 & 32'hE0F0_FC00, 0);
-    check_eq("record word 3", w3, 0);
+    if (job.expect_status != S_ABORTED && !(job.opcode == 4 && job.expect_run))
+      check_eq($sformatf("ring %0d index %0d record word 3", ring, index), w3, 0);
     if ((job.expect_status == S_INVALID || job.expect_status == S_FETCH_ERR) && job.dispatched)
       fail($sformatf(
            "ring %0d index %0d completed %0d but was dispatched", ring, index, job.expect_status));
@@ -989,9 +1071,11 @@ module tb_jobq;
       if (number >= jobs.size()) fail("decode dispatch of an unknown job");
       else begin
         if (jobs[number].dispatched) fail($sformatf("job %0d dispatched twice", number));
-        if (jobs[number].opcode != 1 || !jobs[number].expect_run)
-          fail($sformatf("job %0d is not a valid decode", number));
-        if (dec_job_a != jobs[number].a || dec_job_e != jobs[number].e || dec_job_log2l != jobs[number].log2l ||
+        if ((jobs[number].opcode != 1 && jobs[number].opcode != 4) || !jobs[number].expect_run)
+          fail($sformatf("job %0d is not a valid decode or search", number));
+        if (jobs[number].opcode == 4) check_search_dispatch(number);
+        else if (dec_job_search) fail($sformatf("decode job %0d dispatched as a search", number));
+        else if (dec_job_a != jobs[number].a || dec_job_e != jobs[number].e || dec_job_log2l != jobs[number].log2l ||
             dec_job_ibil != jobs[number].ibil || dec_job_scale != jobs[number].scale ||
             dec_job_adapt != jobs[number].adapt || dec_job_leaf != jobs[number].leaf ||
             dec_job_comb_op != jobs[number].comb_op || dec_job_comb_ctx != jobs[number].comb_ctx ||
@@ -1019,6 +1103,156 @@ module tb_jobq;
       end
     end
   end
+
+  // Search jobs: descriptor, dispatch fields and entry reads
+
+  // Entries that the engine may read, by job-table id, from dispatch to the
+  // engine's answer
+  bit srch_live[16];
+  int srch_live_job[16];
+  int srch_reads_checked = 0;
+  bit srch_reader_on = 1'b0;
+
+  // Pack an entry as the read port gives it
+  function automatic logic [10:0] packed_entry(input int entry);
+    return {1'(entry >> 12), 3'(entry >> 8), 7'(entry)};
+  endfunction
+
+  // RNTI r as the dispatch gives it: 0 at and above NRNTI
+  function automatic logic [63:0] expected_rnti(input job_t job);
+    logic [63:0] value = '0;
+    for (int r = 0; r < 4; r++) if (r < job.nrnti) value[16*r+:16] = 16'(job.rntis[r]);
+    return value;
+  endfunction
+
+  function automatic void check_search_dispatch(input int number);
+    job_t job = jobs[number];
+    if (!dec_job_search) fail($sformatf("search job %0d dispatched without dec_job_search", number));
+    if (dec_job_a != job.a || dec_job_a1 != job.a1 || dec_job_log2l != job.log2l ||
+        dec_job_scale != job.scale || dec_job_leaf != job.leaf || dec_job_full != job.full ||
+        dec_job_nent != job.nent || dec_job_nrnti != job.nrnti || dec_job_rnti != expected_rnti(job) ||
+        dec_job_in_addr != job.in_addr[AW-1:0] || dec_job_out_addr != job.out_addr[AW-1:0])
+      fail($sformatf("search job %0d fields differ from its descriptor", number));
+    if (dec_job_seg || dec_job_adapt || dec_job_ibil || dec_job_comb_op != 0)
+      fail($sformatf("search job %0d dispatched with seg %0d adapt %0d ibil %0d comb_op %0d", number,
+                     dec_job_seg, dec_job_adapt, dec_job_ibil, dec_job_comb_op));
+  endfunction
+
+  // Track the jobs whose entries are readable
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 16; i++) srch_live[i] <= 1'b0;
+    end else begin
+      if (dec_done_valid && dec_done_ready) srch_live[dec_done_id] <= 1'b0;
+      if (dec_job_valid && dec_job_ready && dec_job_search) begin
+        srch_live[dec_job_id] <= 1'b1;
+        srch_live_job[dec_job_id] <= (dec_job_in_addr >> 12) & 16'hFFFF;
+      end
+    end
+  end
+
+  // Read random entries of running searches in random cycles, back to back
+  // included, and compare each with its descriptor a cycle later
+  initial begin
+    int pending_job;
+    int pending_entry;
+    pending_job = -1;
+    forever begin
+      @(negedge clk);
+      if (pending_job >= 0) begin
+        if (srch_rd_data !== packed_entry(jobs[pending_job].entry[pending_entry]))
+          fail($sformatf("search job %0d entry %0d read 0x%0h, expected 0x%0h", pending_job, pending_entry,
+                         srch_rd_data, packed_entry(jobs[pending_job].entry[pending_entry])));
+        else srch_reads_checked++;
+      end
+      pending_job = -1;
+      srch_rd_en = 1'b0;
+      if (srch_reader_on && rst_n && $urandom_range(99) < 60) begin
+        int id;
+        id = $urandom_range(15);
+        srch_rd_en = 1'b1;
+        srch_rd_id = 4'(id);
+        srch_rd_ent = 4'($urandom_range(15));
+        if (srch_live[id]) begin
+          pending_job = srch_live_job[id];
+          pending_entry = $urandom_range(jobs[pending_job].nent - 1);
+          srch_rd_ent = 4'(pending_entry);
+        end
+      end
+    end
+  end
+
+  // Place one search descriptor. Fields a search ignores are filled with
+  // nonzero values, and entries at and above NENT with random bits.
+  task automatic post_search(input int ring, input int nent, input int nrnti, input int a0,
+                             input int a1, input int entries[16], input int log2l = 1,
+                             input bit full = 0, input int outcome = 0, output int number);
+    job_t job;
+    longint unsigned desc;
+    number = jobs.size();
+    job.ring = ring;
+    job.index = ring_prod_sw[ring];
+    job.tag = 32'h5E00_0000 | number;
+    job.opcode = 4;
+    job.a = a0;
+    job.a1 = a1;
+    job.e = 0;
+    job.nent = nent;
+    job.nrnti = nrnti;
+    job.full = full;
+    job.log2l = log2l;
+    job.ibil = 1;
+    job.scale = number % 8;
+    job.comb_op = 1 + number % 3;
+    job.comb_ctx = number % 32;
+    job.adapt = 1;
+    job.leaf = number % 2;
+    job.retry = 0;
+    job.rnti = 0;
+    for (int i = 0; i < 16; i++) job.entry[i] = (i < nent) ? entries[i] : $urandom_range(16'hFFFF);
+    for (int r = 0; r < 4; r++) job.rntis[r] = $urandom_range(16'hFFFF);
+    job.in_addr = 64'h00_8000_0000 | (longint'(number) << 12) | (longint'(outcome) << 8) | 64'h3;
+    job.out_addr = 64'h00_C000_0000 | (longint'(number) << 12) | 64'h5;
+    job.expect_run = spec_valid(job);
+    job.expect_status = job.expect_run ? engine_status(job.in_addr) : S_INVALID;
+    job.fetch_failed = 0;
+    job.dispatched = 0;
+    job.completed = 0;
+    jobs.push_back(job);
+    ring_order[ring].push_back(number);
+    desc = RING_BASE0 + RING_STRIDE * ring + 64 * job.index;
+    u_mem.write_word(desc + 0,
+                     32'd4 | (32'(log2l) << 4) | (32'(job.ibil) << 6) | (32'(job.leaf) << 7) |
+                     (32'(job.scale) << 8) | (32'(job.adapt) << 11) | (32'(job.comb_op) << 12) |
+                     (32'(full) << 14) | (32'(job.comb_ctx) << 16) | (32'(nent & 15) << 24) |
+                     (32'(nrnti & 7) << 28) | 32'h8020_8000);
+    u_mem.write_word(desc + 4, job.tag);
+    u_mem.write_word(desc + 8, 32'(a0 & 16'h7FF) | (32'(a1 & 16'h7FF) << 16) | 32'hF800_F800);
+    u_mem.write_word(desc + 12, 32'(job.rntis[0]) | (32'(job.rntis[1]) << 16));
+    u_mem.write_word(desc + 16, job.in_addr[31:0]);
+    u_mem.write_word(desc + 20, job.in_addr[63:32]);
+    u_mem.write_word(desc + 24, job.out_addr[31:0]);
+    u_mem.write_word(desc + 28, job.out_addr[63:32]);
+    for (int w = 8; w < 15; w++)
+      u_mem.write_word(desc + 4 * w, 32'(job.entry[2*(w-8)] & 16'hFFFF) |
+                       (32'(job.entry[2*(w-8)+1] & 16'hFFFF) << 16));
+    u_mem.write_word(desc + 60, 32'(job.rntis[2]) | (32'(job.rntis[3]) << 16));
+    ring_prod_sw[ring] = (ring_prod_sw[ring] + 1) % ring_size[ring];
+  endtask
+
+  // Build an entry from its fields, with nonzero reserved bits
+  function automatic int entry_of(input int cce, input int alc, input int sel);
+    return (cce & 127) | ((alc & 7) << 8) | ((sel & 1) << 12) | 16'hA880;
+  endfunction
+
+  // A list of valid entries at AL 2 and above for both sizes
+  function automatic void fill_entries(output int entries[16], input int seed);
+    for (int i = 0; i < 16; i++) begin
+      int alc;
+      alc = 1 + (seed + i) % 4;
+      entries[i] = entry_of(((seed * 7 + i * 13) % 128) & ~((1 << alc) - 1), alc, (seed + i) % 2);
+    end
+  endfunction
 
   // Combining store stand-in: context reads answer one cycle after the
   // request with the context, word and cycle packed in
@@ -1290,7 +1524,9 @@ module tb_jobq;
     check_eq("SLVERR read data", value, 0);
     alone_read(16'h0180, value, 2'b10);
     alone_read(16'h011C, value, 2'b10);
-    alone_read(16'h0230, value, 2'b10);
+    alone_read(16'h023C, value, 2'b10);
+    alone_write(16'h023C, 32'h1, 4'hF, 2'b10);
+    alone_read(16'h0240, value, 2'b10);
     alone_read(16'h1000, value, 2'b10);
     alone_read(16'hFFFC, value, 2'b10);
     alone_write(16'h1014, 32'h7F, 4'hF, 2'b10);
@@ -2545,6 +2781,298 @@ module tb_jobq;
     test_four_rings();
   endtask
 
+  // Search descriptors against every INVALID rule of opcode 4, at their
+  // boundary values
+  task automatic test_search_validation();
+    int number;
+    int base[16];
+    int entries[16];
+    int start;
+    $display("[tb] search validation: NENT, NRNTI, L, ALC, CCE + AL, the selected sizes, entries at and beyond NENT");
+    system_reset();
+    srch_reader_on = 1'b1;
+    fill_entries(base, 3);
+    start = jobs.size();
+    // 0 to 7: NENT and NRNTI
+    post_search(0, 1, 1, 40, 100, base, 1, 0, 0, number);
+    post_search(0, 0, 1, 40, 100, base, 1, 0, 0, number);
+    post_search(0, 14, 2, 40, 100, base, 1, 1, 0, number);
+    post_search(0, 15, 2, 40, 100, base, 1, 0, 0, number);
+    post_search(0, 3, 0, 40, 100, base, 1, 0, 0, number);
+    post_search(0, 3, 4, 40, 100, base, 1, 0, 0, number);
+    post_search(0, 3, 5, 40, 100, base, 1, 0, 0, number);
+    post_search(0, 3, 7, 40, 100, base, 1, 0, 0, number);
+    // 8: L = 8
+    post_search(0, 3, 3, 40, 100, base, 3, 0, 0, number);
+    // 9 to 11: ALC 4, 5 and 7
+    entries = base;
+    entries[1] = entry_of(16, 4, 0);
+    post_search(0, 3, 1, 40, 100, entries, 1, 0, 0, number);
+    entries[1] = entry_of(16, 5, 0);
+    post_search(0, 3, 1, 40, 100, entries, 1, 0, 0, number);
+    entries[1] = entry_of(0, 7, 1);
+    post_search(0, 3, 1, 40, 100, entries, 1, 0, 0, number);
+    // 12 to 16: CCE 127 at AL 1 and 2, 126 at AL 2, 112 and 113 at AL 16
+    entries = base;
+    entries[2] = entry_of(127, 0, 0);
+    post_search(0, 3, 1, 40, 100, entries, 1, 0, 0, number);
+    entries[2] = entry_of(127, 1, 0);
+    post_search(0, 3, 1, 40, 100, entries, 1, 0, 0, number);
+    entries[2] = entry_of(126, 1, 0);
+    post_search(0, 3, 1, 40, 100, entries, 1, 0, 0, number);
+    entries[2] = entry_of(112, 4, 1);
+    post_search(0, 3, 1, 40, 100, entries, 1, 0, 0, number);
+    entries[2] = entry_of(113, 4, 1);
+    post_search(0, 3, 1, 40, 100, entries, 1, 0, 0, number);
+    doorbell(0);
+    // 17 to 19: A 84 and 85 at AL 1, 85 at AL 2
+    entries = base;
+    entries[0] = entry_of(5, 0, 0);
+    post_search(1, 2, 1, 84, 100, entries, 1, 0, 0, number);
+    post_search(1, 2, 1, 85, 100, entries, 1, 0, 0, number);
+    entries[0] = entry_of(6, 1, 0);
+    post_search(1, 2, 1, 85, 100, entries, 1, 0, 0, number);
+    // 20 to 23: A 12 and 11 at AL 1, 140 and 141 at AL 2, through A1
+    entries[0] = entry_of(9, 0, 1);
+    post_search(1, 2, 1, 40, 12, entries, 1, 0, 0, number);
+    post_search(1, 2, 1, 40, 11, entries, 1, 0, 0, number);
+    entries[0] = entry_of(10, 1, 1);
+    post_search(1, 2, 1, 40, 140, entries, 1, 0, 0, number);
+    post_search(1, 2, 1, 40, 141, entries, 1, 0, 0, number);
+    // 24 to 26: sizes that no entry selects are not checked
+    for (int i = 0; i < 16; i++) entries[i] = entry_of(4 * i, 2, 0);
+    post_search(1, 14, 2, 60, 2047, entries, 1, 0, 0, number);
+    for (int i = 0; i < 16; i++) entries[i] = entry_of(4 * i, 2, 1);
+    post_search(1, 14, 2, 5, 120, entries, 1, 0, 0, number);
+    post_search(1, 14, 2, 120, 5, entries, 1, 0, 0, number);
+    doorbell(1);
+    // 27 to 32: a bad entry at NENT - 1 and at NENT, in both beats
+    entries = base;
+    entries[4] = entry_of(127, 2, 0);
+    post_search(2, 5, 1, 40, 100, entries, 1, 0, 0, number);
+    post_search(2, 4, 1, 40, 100, entries, 1, 0, 0, number);
+    entries = base;
+    entries[13] = entry_of(0, 6, 0);
+    post_search(2, 13, 4, 40, 100, entries, 1, 0, 0, number);
+    post_search(2, 14, 4, 40, 100, entries, 1, 0, 0, number);
+    entries = base;
+    entries[8] = entry_of(3, 0, 1);
+    post_search(2, 9, 1, 40, 100, entries, 1, 0, 0, number);
+    post_search(2, 8, 1, 40, 100, entries, 1, 0, 0, number);
+    // 33 to 35: valid searches completing with each engine status
+    post_search(2, 6, 3, 70, 130, base, 0, 1, 5, number);
+    post_search(2, 7, 2, 70, 130, base, 2, 0, 10, number);
+    post_search(2, 14, 4, 12, 140, base, 2, 1, 0, number);
+    doorbell(2);
+    // Expected statuses written out from the specification
+    begin
+      int expected_invalid[$] = '{1, 3, 4, 6, 7, 10, 11, 13, 16, 18, 21, 23, 26, 27, 30, 31};
+      if (MAX_L < 8) expected_invalid.push_back(8);
+      for (int j = start; j < jobs.size(); j++) begin
+        bit invalid = 0;
+        foreach (expected_invalid[i]) if (expected_invalid[i] == j - start) invalid = 1;
+        if (invalid != (jobs[j].expect_status == S_INVALID))
+          fail($sformatf("search validation table and spec function disagree on case %0d", j - start));
+      end
+    end
+    run_until_complete(jobs.size(), 40000, "search validation");
+    check_counters("search validation");
+    for (int j = start; j < jobs.size(); j++)
+      if (jobs[j].expect_run != jobs[j].dispatched)
+        fail($sformatf("search case %0d: dispatched %0d, expected %0d", j - start, jobs[j].dispatched,
+                       jobs[j].expect_run));
+    srch_reader_on = 1'b0;
+  endtask
+
+  // Searches mixed with decodes and encodes on four rings, every combining
+  // context busy, entries read in random cycles, aborts of waiting and
+  // running searches
+  task automatic test_search_run();
+    int number;
+    int entries[16];
+    int searches = 0;
+    int running_job;
+    int reads_before;
+    $display("[tb] search run: searches beside decodes and encodes, entry reads, busy contexts, aborts");
+    system_reset();
+    srch_reader_on = 1'b1;
+    reads_before = srch_reads_checked;
+    busy_hold = '1;
+    for (int r = 0; r < 4; r++) begin
+      for (int n = 0; n < 12; n++) begin
+        int kind;
+        kind = $urandom_range(9);
+        if (kind < 6) begin
+          int outcome;
+          outcome = $urandom_range(9);
+          fill_entries(entries, $urandom_range(1000));
+          post_search(r, $urandom_range(14, 1), $urandom_range(4, 1), $urandom_range(140, 12),
+                      $urandom_range(140, 12), entries, $urandom_range((MAX_L == 8) ? 3 : 2),
+                      $urandom_range(1), (outcome == 0) ? 5 : (outcome == 1) ? 10 : 0, number);
+          searches++;
+        end else if (kind < 8)
+          post_job(r, 1, $urandom_range(200, 20), $urandom_range(900, 300), $urandom_range(2), 0, 0,
+                   number);
+        else post_job(r, 2, $urandom_range(140, 12), $urandom_range(800, 200), 0, 0, 0, number);
+      end
+      doorbell(r);
+    end
+    run_until_complete(48, 80000, "search run");
+    busy_hold = '0;
+    check_counters("search run");
+
+    // Abort a waiting search and a running one
+    u_dec.hold = 1;
+    fill_entries(entries, 77);
+    post_search(0, 9, 2, 50, 60, entries, 1, 0, 0, number);
+    post_search(0, 9, 2, 50, 60, entries, 1, 0, 0, number);
+    doorbell(0);
+    repeat (300) @(posedge clk);
+    abort_and_wait(0, jobs[number].index, 2);
+    jobs[number].expect_status = S_ABORTED;
+    u_dec.hold = 0;
+    run_until_complete(50, 20000, "search abort waiting");
+    if (jobs[number].dispatched) fail("aborted waiting search was dispatched");
+    u_dec.run_min = 3000;
+    u_dec.run_max = 3000;
+    post_search(0, 11, 3, 50, 60, entries, 1, 0, 0, running_job);
+    doorbell(0);
+    while (!jobs[running_job].dispatched) @(posedge clk);
+    repeat (20) @(posedge clk);
+    abort_and_wait(0, jobs[running_job].index, 2);
+    jobs[running_job].expect_status = S_ABORTED;
+    run_until_complete(51, 20000, "search abort running");
+    check_counters("search aborts");
+    srch_reader_on = 1'b0;
+    $display("[tb] search run: %0d searches, %0d entry reads checked, %0d search records with counts, %0d aborted with counts",
+             searches, srch_reads_checked - reads_before, search_records, aborted_search_counts);
+    if (srch_reads_checked == reads_before) fail("no entry read was checked");
+    if (aborted_search_counts == 0) fail("the aborted running search gave no counts");
+  endtask
+
+  // Search counters in the counter RAM: verdicts alone, beside completions and
+  // retries, clears in the cycle of an event, saturation, and the sweep
+  task automatic srch_verdict(input bit early, input bit hit, input bit with_cpl = 0,
+                              input bit with_retry = 0);
+    @(negedge clk);
+    a_srch_ent_event = 1'b1;
+    a_srch_early_event = early;
+    a_srch_hit_event = hit;
+    a_cpl_event = with_cpl;
+    a_cpl_status = 4'd0;
+    a_retry_event = with_retry;
+    @(negedge clk);
+    a_srch_ent_event = 1'b0;
+    a_srch_early_event = 1'b0;
+    a_srch_hit_event = 1'b0;
+    a_cpl_event = 1'b0;
+    a_retry_event = 1'b0;
+    repeat (6) @(negedge clk);
+  endtask
+
+  task automatic srch_counter_clear_with(input logic [15:0] addr, input bit early, input bit hit);
+    @(negedge clk);
+    a_awaddr  = addr;
+    a_awvalid = 1'b1;
+    a_wdata   = 32'hFFFF_FFFF;
+    a_wstrb   = 4'hF;
+    a_wvalid  = 1'b1;
+    a_bready  = 1'b1;
+    a_srch_ent_event = 1'b1;
+    a_srch_early_event = early;
+    a_srch_hit_event = hit;
+    #1;
+    if (!(a_awready && a_wready)) fail("search counter clear: channels were not ready");
+    @(negedge clk);
+    a_awvalid = 1'b0;
+    a_wvalid = 1'b0;
+    a_srch_ent_event = 1'b0;
+    a_srch_early_event = 1'b0;
+    a_srch_hit_event = 1'b0;
+    @(negedge clk);
+    a_bready = 1'b0;
+    repeat (6) @(negedge clk);
+  endtask
+
+  task automatic test_regs_search_counters();
+    int ent = 0, early = 0, hit = 0, retry = 0, cpl = 0;
+    logic [31:0] before_retry, before_cpl;
+    $display("[tb] register file: CNT_SRCH_ENT, CNT_SRCH_EARLY and CNT_SRCH_HIT");
+    alone_expect(R_BUILD, {MAP_VERSION, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)},
+                 "BUILD register map version 3");
+    alone_write(R_CNT_SRCH_ENT, 32'h0);
+    alone_write(R_CNT_SRCH_EARLY, 32'h0);
+    alone_write(R_CNT_SRCH_HIT, 32'h0);
+    alone_read(R_CNT_RETRY, before_retry);
+    alone_read(R_CNT_STATUS, before_cpl);
+    // Verdicts of each kind, alone and beside a completion and a retry
+    for (int n = 0; n < 12; n++) begin
+      bit e, h;
+      e = (n % 3 == 1);
+      h = (n % 3 == 2);
+      srch_verdict(e, h, n % 4 == 1, n % 5 == 2);
+      ent++;
+      early += e;
+      hit += h;
+      cpl += (n % 4 == 1);
+      retry += (n % 5 == 2);
+    end
+    alone_expect(R_CNT_SRCH_ENT, ent, "CNT_SRCH_ENT after 12 verdicts");
+    alone_expect(R_CNT_SRCH_EARLY, early, "CNT_SRCH_EARLY after 12 verdicts");
+    alone_expect(R_CNT_SRCH_HIT, hit, "CNT_SRCH_HIT after 12 verdicts");
+    alone_expect(R_CNT_RETRY, before_retry + retry, "CNT_RETRY beside search verdicts");
+    alone_expect(R_CNT_STATUS, before_cpl + cpl, "CNT_STATUS 0 beside search verdicts");
+    // A verdict held behind completions on three cycles in a row
+    @(negedge clk);
+    a_cpl_event = 1'b1;
+    a_srch_ent_event = 1'b1;
+    a_srch_hit_event = 1'b1;
+    @(negedge clk);
+    a_srch_ent_event = 1'b0;
+    a_srch_hit_event = 1'b0;
+    repeat (2) @(negedge clk);
+    a_cpl_event = 1'b0;
+    repeat (8) @(negedge clk);
+    alone_expect(R_CNT_SRCH_ENT, ent + 1, "CNT_SRCH_ENT after a verdict held behind completions");
+    alone_expect(R_CNT_SRCH_HIT, hit + 1, "CNT_SRCH_HIT after a verdict held behind completions");
+    alone_expect(R_CNT_STATUS, before_cpl + cpl + 3, "CNT_STATUS 0 after three completions");
+    // A write clears, and an event in the cycle of the clear leaves 1
+    srch_counter_clear_with(R_CNT_SRCH_ENT, 1'b0, 1'b1);
+    alone_expect(R_CNT_SRCH_ENT, 1, "CNT_SRCH_ENT clear with a verdict in its cycle reads 1");
+    alone_expect(R_CNT_SRCH_HIT, hit + 2, "CNT_SRCH_HIT untouched by the CNT_SRCH_ENT clear");
+    srch_counter_clear_with(R_CNT_SRCH_EARLY, 1'b1, 1'b0);
+    alone_expect(R_CNT_SRCH_EARLY, 1, "CNT_SRCH_EARLY clear with an early stop in its cycle reads 1");
+    srch_counter_clear_with(R_CNT_SRCH_HIT, 1'b0, 1'b1);
+    alone_expect(R_CNT_SRCH_HIT, 1, "CNT_SRCH_HIT clear with a hit in its cycle reads 1");
+    alone_expect(R_CNT_SRCH_ENT, 3, "CNT_SRCH_ENT after the clears");
+    alone_write(R_CNT_SRCH_HIT, 32'h0);
+    alone_expect(R_CNT_SRCH_HIT, 0, "a write clears CNT_SRCH_HIT");
+    // Preset the counters near their limit rather than run 2^32 verdicts
+    @(negedge clk);
+    u_regs_alone.u_count_ram.g_macro.g_row[0].g_col[0].g_m.u_ram.u_model.mem[12] = 46'hFFFF_FFFE;
+    u_regs_alone.u_count_ram.g_macro.g_row[0].g_col[0].g_m.u_ram.u_model.mem[13] = 46'hFFFF_FFFE;
+    u_regs_alone.u_count_ram.g_macro.g_row[0].g_col[0].g_m.u_ram.u_model.mem[14] = 46'hFFFF_FFFE;
+    srch_verdict(1'b1, 1'b0);
+    srch_verdict(1'b0, 1'b1);
+    srch_verdict(1'b1, 1'b0);
+    srch_verdict(1'b0, 1'b1);
+    alone_expect(R_CNT_SRCH_ENT, 32'hFFFF_FFFF, "CNT_SRCH_ENT saturates");
+    alone_expect(R_CNT_SRCH_EARLY, 32'hFFFF_FFFF, "CNT_SRCH_EARLY saturates");
+    alone_expect(R_CNT_SRCH_HIT, 32'hFFFF_FFFF, "CNT_SRCH_HIT saturates");
+    // A verdict in the first cycle after reset waits for the sweep
+    alone_rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    alone_rst_n = 1'b1;
+    a_srch_ent_event = 1'b1;
+    a_srch_early_event = 1'b1;
+    @(negedge clk);
+    a_srch_ent_event = 1'b0;
+    a_srch_early_event = 1'b0;
+    alone_expect(R_CNT_SRCH_ENT, 1, "verdict in the first cycle after reset, CNT_SRCH_ENT");
+    alone_expect(R_CNT_SRCH_EARLY, 1, "verdict in the first cycle after reset, CNT_SRCH_EARLY");
+    alone_expect(R_CNT_SRCH_HIT, 0, "CNT_SRCH_HIT after reset");
+  endtask
+
   initial begin
     string which;
     $display("[tb] jobq testbench: ENABLE_ENC=%0d ENABLE_COMB=%0d MAX_L=%0d", ENABLE_ENC,
@@ -2570,6 +3098,9 @@ module tb_jobq;
     test_fetch_error_abort();
     test_adapt();
     test_leaf();
+    test_search_validation();
+    test_search_run();
+    test_regs_search_counters();
     if (errors == 0) $display("PASS: tb_jobq, every check passed");
     else $display("FAIL: tb_jobq, %0d errors", errors);
     $finish;
