@@ -235,8 +235,9 @@ Tests
        registers ignoring writes, ``SLVERR`` and zero data on unmapped
        addresses (including aliases above 0x0FFF), a read beside a write,
        abort of an unposted index, W1C and mask of ``IRQ_STATUS``, status and
-       error counters and their clearing (``CNT_RETRY`` included, which reads
-       0 after reset and after a write), map version 2 in ``BUILD``, a
+       error counters and their clearing (``CNT_RETRY`` and the three search
+       counters included, which read 0 after reset and after a write), map
+       version 3 in ``BUILD``, a
        descriptor fetch error halting a
        ring until it is re-enabled, and a sweep of a W1C of bit 0 across the
        cycle of a completion (set wins)
@@ -1286,8 +1287,29 @@ other abort waits for its answer: a job reported found must complete
        records are ready (no further record command, ``CQ_PROD`` at the
        failed record), and ``CNT_RETRY`` counting retries that meet a completion,
        runs of completions and a clear in the same cycle, and saturating.
+       Search jobs: every ``INVALID`` rule of opcode 4 at its boundary
+       (``NENT`` 14 and 15, ``NRNTI`` 0, 4 and 5, ``ALC`` 4, 5 and 7,
+       ``CCE`` 127 at AL 1 and 2 and 112 and 113 at AL 16, A 84 and 85 at AL
+       1, A 12, 11, 140 and 141 through ``A1``, a bad entry at ``NENT`` - 1
+       and at ``NENT`` in both entry beats, sizes that no entry selects),
+       each expected status also written out from the specification, the
+       search fields of every dispatch, entries read back in random cycles
+       and checked against the descriptor, ``HITS`` and ``EARLY`` in word 3
+       with every engine status and after aborts of a waiting and a running
+       search, searches never held behind busy contexts, and the three
+       search counters beside completions and retries, cleared in the cycle
+       of an event, saturating and in the sweep after reset. L above
+       ``MAX_L`` has its cover point ``cp_val_srch_list`` only in a build
+       with ``MAX_L`` below 8, which ``test-jobq-small`` runs and ``make
+       coverage`` does not.
      - ``cp_cnt_retry_beside_cpl``, ``cp_cnt_retry_clear_same``,
-       ``cp_cnt_retry_held_clear``
+       ``cp_cnt_retry_held_clear``, ``cp_val_srch_nent_zero``,
+       ``cp_val_srch_nent_over``, ``cp_val_srch_nrnti_zero``,
+       ``cp_val_srch_nrnti_over``, ``cp_val_srch_alc``, ``cp_val_srch_cce``,
+       ``cp_val_srch_size``, ``cp_val_srch_al1``, ``cp_val_srch_beyond_nent``,
+       ``cp_val_srch_size_unselected``, ``cp_cnt_srch_beside_cpl``,
+       ``cp_cnt_srch_ent_clear_same``, ``cp_cnt_srch_early_clear_same``,
+       ``cp_cnt_srch_hit_clear_same``, ``cp_cnt_srch_hit_held_clear``
    * - ``test-regs-header``
      - Compiles ``sw/ogc_regs.h`` with the C compiler into a program that
        prints every value, every helper at every ring, counter and context

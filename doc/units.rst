@@ -276,28 +276,32 @@ early or hit),
 ``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and gives
 ``comb_base``, ``comb_timeout`` and ``slot_tick`` to ``ogc_comb``.
 
-The eight completion counters (``CNT_STATUS``) and ``CNT_RETRY`` sit in a
-16 × 32 RAM, at the words of their register offsets (0 to 7 and 11). A sweep
-of 12 cycles after reset clears words 0 to 11, and a counter read in that
-time returns 0. An increment reads its word and writes it back incremented in
-the next cycle, so all nine counters share one incrementer. A ``cpl_event``
-takes the RAM in its own cycle, which is safe because a completion has only
-one status. A ``retry_event`` is held in a
-one-count flag and takes the RAM in the first cycle without a ``cpl_event``
-after the sweep. A register read waits while a RAM counter is updated or a
-retry is held, and a clear of a RAM counter waits while an increment is
-written.
+The eight completion counters (``CNT_STATUS``), ``CNT_RETRY`` and the three
+search counters sit in a 16 × 32 RAM, at the words of their register offsets
+(0 to 7, 11, and 12 to 14 for ``CNT_SRCH_ENT``, ``CNT_SRCH_EARLY`` and
+``CNT_SRCH_HIT``). A sweep of 15 cycles after reset clears words 0 to 14, and
+a counter read in that time returns 0. An increment reads its word and
+writes it back incremented in the next cycle, so all twelve counters share
+one incrementer. A ``cpl_event`` takes the RAM in its own cycle, which is
+safe because a completion has only one status. ``retry_event`` and the three
+search pulses are each held in a one-count flag. In every cycle without a
+``cpl_event`` after the sweep, the first held flag in the order retry,
+entry, early stop, hit takes the RAM. A register read waits while a RAM
+counter is updated or a flag is held, and a clear of a RAM counter waits
+while an increment is written.
 
-The held retry keeps the clear-first rule of the register map. A clear taken
-in the cycle of ``retry_event`` leaves 1, and a clear taken while an earlier
-retry is still held drops it, because that retry came first. A retry that
-arrives after the sweep is held only behind a ``cpl_event``, whose increment
-holds a clear back, so only a retry that arrives during the sweep can be
-dropped this way. The flag holds one count, so a second ``retry_event``
-while it is set would be lost. That needs a ``cpl_event`` on every cycle from
-one retry to the next, whereas retries are a decode pass apart and only one
-completion-record write is open at a time. ``ogc_regs_chk`` asserts that it
-never happens.
+The held flags keep the clear-first rule of the register map. A clear taken
+in the cycle of an event leaves 1, and a clear taken while an earlier event
+of that counter is still held drops it, because that event came first. An
+event that arrives after the sweep is held only behind a ``cpl_event`` or
+another held flag, so one search verdict, whose pulses come together, takes
+three RAM cycles. A flag holds one count, so a second event of the same
+counter while it is set would be lost. That needs a RAM write on every
+cycle from one event to the next, whereas retries are a decode pass apart,
+search verdicts an entry decode apart, and only one completion-record write
+is open at a time. ``ogc_regs_chk`` asserts that it never happens, and that
+``srch_early_event`` and ``srch_hit_event`` come only with
+``srch_ent_event`` and never together.
 
 The three error counters sit in flops. Their events can fall in one cycle, so
 each has its own incrementer, and a clear in the cycle of an increment leaves 1.
@@ -386,12 +390,55 @@ beside the others: ``dec_job_a`` carries ``A0``, ``dec_job_log2l``,
 The entries are stored at fetch and stay readable from dispatch until the
 job's completion is taken. ``ogc_jobq`` accepts ``srch_rd_en`` in any cycle.
 
+Search entries
+~~~~~~~~~~~~~~
+
+Every descriptor is fetched whole, so the entries of a search arrive in
+beats 2 and 3 of its fetch without a read of their own. ``ogc_jobq_search``
+stores them there in a RAM beside the job table, which was chosen over a
+second read of the ring slot when the job starts. That read would need a
+read command per job, a flop buffer of 154 entry bits for every search that
+``ogc_seq`` holds, and a ``READ_ERR`` path after dispatch. The RAM takes
+two ``fakeregfile_32x46`` macros, and ``ogc_jobq_search`` with its entry
+checks measured 475 cells in the default build (``make synth-default``). The entry RAM has 32 rows of 88 bits (one read and one write
+port). Row 2 id holds entries 0 to 7 of job id and row 2 id + 1 entries 8
+to 13, each packed as on ``srch_rd_data``. A read fetches the row of
+``srch_rd_ent`` and picks the entry from it in the next cycle by a
+registered lane number. Nothing else reads the RAM, and a job's rows are
+written only when its table entry is fetched into again, after its
+completion, so a read is taken in any cycle.
+
+The fields that dispatch needs beyond those of a decode (``FULL``,
+``NENT``, ``NRNTI`` and RNTIs 1 to 3, 57 bits with the search flag) go into
+a third store of ``ogc_jobq_dispatch``, 16 rows of 57 bits, written with the
+last beat. The RNTIs at and above ``NRNTI`` are written as 0, and a decode
+writes every field 0. At 57 bits or more the RAM wrapper places 16 rows in
+two macros, where 56 bits would be flops. The store is read only when a
+decode is taken for dispatch, so its read data holds through the offer and
+drives the search fields directly. ``A1`` is the low part of the stored
+``E`` field and RNTI0 the stored RNTI. A search stores ``ADAPT``, ``IBIL``
+and ``COMB_OP`` as 0, so it never waits on a combining context, and
+``dec_job_seg`` is 0 for it even when an unselected ``A0`` would segment.
+
+``ogc_jobq_check`` checks ``NENT``, ``NRNTI`` and L with the first beat and
+rates both sizes: outside 12 to 140, and above 84 (the AL 1 limit, since
+any size up to 140 fits from AL 2). ``ogc_jobq_search`` checks the eight
+entries of beats 2 and 3 in parallel, each only if its index is below
+``NENT``: ``ALC`` above 4, ``CCE`` + AL above 128, and the selected size's
+two ratings. A failing entry marks the job invalid at the commit (beat 2) or
+the last beat (beat 3). The jobs of a burst are released after its last beat,
+so no search is released before all of its entries are checked.
+
+Parts and stores
+~~~~~~~~~~~~~~~~
+
 ``ogc_jobq`` holds the job table and the ring counters. Its parts are
 ``ogc_jobq_fetch`` (descriptor reads), ``ogc_jobq_check`` (validation),
-``ogc_jobq_dispatch`` (descriptor store, waiting queues per ring and engine,
-and the offers to the engines), ``ogc_jobq_abort`` with
-``ogc_jobq_abort_bits``, and ``ogc_jobq_cpl`` (completion records, with the
-tag and engine-result stores).
+``ogc_jobq_search`` (search entries and their checks),
+``ogc_jobq_dispatch`` (descriptor and search-field stores, waiting queues
+per ring and engine, and the offers to the engines), ``ogc_jobq_abort``
+with ``ogc_jobq_abort_bits``, and ``ogc_jobq_cpl`` (completion records,
+with the tag and engine-result stores).
 
 ``ogc_jobq`` keeps the abort bits of jobs still in the rings (one per ring
 index, 1,024 in all) in a 32 × 32 RAM. Because the RAM has no reset, the
@@ -450,11 +497,20 @@ behind a busy context is tried again every 16 cycles.
 ``ADAPT`` is kept in the descriptor store beside ``LOG2L`` and ``SCALE`` and
 is offered as ``dec_job_adapt`` with the other fields. It plays no part in
 validation. ``ogc_jobq_cpl`` keeps each engine result in a store of 16 words
-of 41 bits (cycles, status, the two CRC flags, ``SEG`` and the two retry
-bits), written on the ``dec_done`` or ``enc_done`` handshake. An encode
-result stores 0 in every flag. The record takes the CRC, ``SEG`` and retry
-flags from the store only when its status is ``OK``, ``CRC_FAIL`` or
-``WRITE_ERR``, and writes them 0 otherwise.
+of 44 bits (cycles, status and eight flag bits), written on the ``dec_done``
+or ``enc_done`` handshake. The flag bits hold the two CRC flags, ``SEG`` and
+the two retry bits of a decode, or ``HITS`` and ``EARLY`` of a search, OR-ed
+together, because a decode gives 0 counts and a search 0 decode flags
+(``ogc_jobq_search_chk`` asserts both). This keeps the store in one
+``fakeregfile_32x46``. An encode result stores 0 in every flag. The tag store
+keeps a search bit beside the tag, which selects what the record shows. The
+record of a decode takes the CRC, ``SEG`` and retry flags from the store
+only when its status is ``OK``, ``CRC_FAIL`` or ``WRITE_ERR``, and writes
+them 0 otherwise. The record of a search writes them 0 and takes ``HITS``
+and ``EARLY`` into word 3 with every status that its engine returned,
+``ABORTED`` included. A job that the job queues complete themselves
+(``INVALID``, ``FETCH_ERR``, aborted before dispatch) has word 3 0, as has
+every record of another opcode.
 
 ``ogc_jobq_cpl`` has one record write open at a time. While a record's write
 waits for its response, the next finished job is read out of the stores and
@@ -1439,6 +1495,16 @@ of the block:
      - 16 x 32 and 32 x 32, one read and one write port
      - 230.4 and 460.8
      - 102.1, one ``fakeregfile_32x46``
+     - Macros
+   * - Search entries of ``ogc_jobq``
+     - 32 x 88, one read and one write port
+     - 1,267.2
+     - 204.3, two ``fakeregfile_32x46``
+     - Macros
+   * - Search fields of ``ogc_jobq``
+     - 16 x 57, one read and one write port
+     - 410.4
+     - 204.3, two ``fakeregfile_32x46``
      - Macros
    * - Transform staging of ``ogc_enc_core``
      - 8 x 64, one read and one write port

@@ -66,6 +66,9 @@
 #define OGC_REG_CNT_RD_ERR          0x0224u
 #define OGC_REG_CNT_WR_ERR          0x0228u
 #define OGC_REG_CNT_RETRY           0x022Cu
+#define OGC_REG_CNT_SRCH_ENT        0x0230u
+#define OGC_REG_CNT_SRCH_EARLY      0x0234u
+#define OGC_REG_CNT_SRCH_HIT        0x0238u
 #define OGC_CNT_MAX                 0xFFFFFFFFu
 
 /* ID and BUILD */
@@ -78,7 +81,7 @@
 #define OGC_BUILD_MAX_L_MASK        0x000000F0u
 #define OGC_BUILD_VERSION_SHIFT     16u
 #define OGC_BUILD_VERSION_MASK      0xFFFF0000u
-#define OGC_MAP_VERSION             2u
+#define OGC_MAP_VERSION             3u
 
 /* Interrupt sources in IRQ_STATUS and IRQ_MASK */
 #define OGC_IRQ_CPL                 (1u << 0)
@@ -162,10 +165,53 @@
 #define OGC_DESC_W_OUT_ADDR_LO      6u
 #define OGC_DESC_W_OUT_ADDR_HI      7u
 
+/* Search descriptor (opcode 4): fields beside LOG2L, LEAF and SCALE */
+#define OGC_DESC_W0_FULL            (1u << 14)
+#define OGC_DESC_W0_NENT_SHIFT      24u
+#define OGC_DESC_W0_NENT_MASK       0x0F000000u
+#define OGC_DESC_W0_NRNTI_SHIFT     28u
+#define OGC_DESC_W0_NRNTI_MASK      0x70000000u
+#define OGC_DESC_W2_A1_SHIFT        16u
+#define OGC_DESC_W2_A1_MASK         0x07FF0000u
+#define OGC_DESC_W3_RNTI1_SHIFT     16u
+#define OGC_DESC_W3_RNTI1_MASK      0xFFFF0000u
+#define OGC_DESC_W_ENTRIES          8u
+#define OGC_DESC_W_RNTI23           15u
+#define OGC_DESC_W15_RNTI2_SHIFT    0u
+#define OGC_DESC_W15_RNTI2_MASK     0x0000FFFFu
+#define OGC_DESC_W15_RNTI3_SHIFT    16u
+#define OGC_DESC_W15_RNTI3_MASK     0xFFFF0000u
+
+/* Search entry, 16 bits: entry n in half n % 2 of word 8 + n / 2 */
+#define OGC_SRCH_ENTRY_BITS         16u
+#define OGC_SRCH_ENTRY_CCE_SHIFT    0u
+#define OGC_SRCH_ENTRY_CCE_MASK     0x0000007Fu
+#define OGC_SRCH_ENTRY_ALC_SHIFT    8u
+#define OGC_SRCH_ENTRY_ALC_MASK     0x00000700u
+#define OGC_SRCH_ENTRY_SEL          (1u << 12)
+#define OGC_SRCH_ENTRIES_MAX        14u
+#define OGC_SRCH_RNTIS_MAX          4u
+#define OGC_SRCH_CCES               128u
+#define OGC_SRCH_CCE_LLRS           108u
+#define OGC_SRCH_ALC_MAX            4u
+
+/* Search hit record, 32 bytes at OUT_ADDR + 32 h */
+#define OGC_SRCH_REC_BYTES          32u
+#define OGC_SRCH_REC_W0_ENTRY_SHIFT 0u
+#define OGC_SRCH_REC_W0_ENTRY_MASK  0x0000000Fu
+#define OGC_SRCH_REC_W0_RNTI_SHIFT  8u
+#define OGC_SRCH_REC_W0_RNTI_MASK   0x00000300u
+#define OGC_SRCH_REC_W0_A_SHIFT     16u
+#define OGC_SRCH_REC_W0_A_MASK      0x00FF0000u
+#define OGC_SRCH_REC_W1_METRIC_SHIFT 0u
+#define OGC_SRCH_REC_W1_METRIC_MASK 0x00000FFFu
+#define OGC_SRCH_REC_PAYLOAD_BYTE   8u
+
 /* Opcodes */
 #define OGC_OP_DECODE               1u
 #define OGC_OP_ENC_DCI              2u
 #define OGC_OP_ENC_BCH              3u
+#define OGC_OP_SEARCH               4u
 
 /* Combining operations */
 #define OGC_COMB_NONE               0u
@@ -191,6 +237,11 @@
 #define OGC_CPL_W1_RETRY0           (1u << 27)
 #define OGC_CPL_W1_RETRY1           (1u << 28)
 #define OGC_CPL_W2_CYCLES           2u
+#define OGC_CPL_W3                  3u
+#define OGC_CPL_W3_HITS_SHIFT       0u
+#define OGC_CPL_W3_HITS_MASK        0x0000000Fu
+#define OGC_CPL_W3_EARLY_SHIFT      8u
+#define OGC_CPL_W3_EARLY_MASK       0x00000F00u
 
 /* Field helpers */
 #define OGC_FIELD_GET(value, field) (((uint32_t)(value) & field##_MASK) >> field##_SHIFT)
@@ -205,7 +256,13 @@ struct ogc_cpl {
   uint32_t tag;
   uint32_t info;
   uint32_t cycles;
-  uint32_t reserved;
+  uint32_t search;
+};
+
+struct ogc_srch_rec {
+  uint32_t info;
+  uint32_t metric;
+  uint8_t payload[OGC_SRCH_REC_BYTES - OGC_SRCH_REC_PAYLOAD_BYTE];
 };
 
 #endif /* OGC_REGS_H */

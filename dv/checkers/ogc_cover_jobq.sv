@@ -49,7 +49,18 @@ module ogc_cover_jobq #(
     input wire                     bits_set_en,
     input wire [              9:0] bits_set_addr,
     input wire                     bits_clear_en,
-    input wire [              9:0] bits_clear_addr
+    input wire [              9:0] bits_clear_addr,
+    // Search checks: word 0 with the first beat, entries with beats 2 and 3
+    input wire                     srch_first,
+    input wire                     srch_entries,
+    input wire                     srch_last,
+    input wire [              7:0] srch_used,
+    input wire [              7:0] srch_alc_over,
+    input wire [              7:0] srch_cce_over,
+    input wire [              7:0] srch_size_bad,
+    input wire [              7:0] srch_size_long,
+    input wire [              1:0] srch_sizes_bad,
+    input wire                     srch_job_invalid
 );
 
   default clocking cb @(posedge clk);
@@ -247,6 +258,31 @@ module ogc_cover_jobq #(
 
   cp_queue_ring_wrap: cover property (|cons_wrap);
 
+  // Each INVALID rule of a search descriptor, and entries beyond NENT and
+  // sizes that no entry selects, which pass
+  wire [`OGC_SRCH_ENT_W-1:0] first_nent = rd_data[`OGC_D0_NENT];
+  wire [2:0] first_nrnti = rd_data[`OGC_D0_NRNTI];
+  wire [7:0] srch_fails = srch_alc_over | srch_cce_over | srch_size_bad | srch_size_long;
+
+  cp_val_srch_nent_zero: cover property (srch_first && first_nent == 4'd0);
+  cp_val_srch_nent_over: cover property (srch_first && first_nent > `OGC_SRCH_ENT_MAX);
+  cp_val_srch_nrnti_zero: cover property (srch_first && first_nrnti == 3'd0);
+  cp_val_srch_nrnti_over: cover property (srch_first && first_nrnti > `OGC_SRCH_RNTI_MAX);
+  cp_val_srch_alc: cover property (srch_entries && |(srch_used & srch_alc_over));
+  cp_val_srch_cce: cover property (srch_entries && |(srch_used & srch_cce_over & ~srch_alc_over));
+  cp_val_srch_size: cover property (srch_entries && |(srch_used & srch_size_bad));
+  cp_val_srch_al1: cover property (srch_entries && |(srch_used & srch_size_long & ~srch_size_bad));
+  cp_val_srch_beyond_nent: cover property (srch_entries && |(~srch_used & srch_fails) &&
+                                           !(|(srch_used & srch_fails)));
+  cp_val_srch_size_unselected: cover property (srch_last && |srch_sizes_bad && !srch_job_invalid);
+
+  // L above MAX_L exists only in a build with MAX_L below 8
+  generate
+    if (MAX_L < 8) begin : g_srch_list
+      cp_val_srch_list: cover property (srch_first && rd_data[`OGC_D0_LOG2L] == 2'd3);
+    end
+  endgenerate
+
 endmodule
 
 bind ogc_jobq ogc_cover_jobq #(
@@ -266,5 +302,15 @@ bind ogc_jobq ogc_cover_jobq #(
     .bits_set_addr  ({u_abort.u_abort_bits.set_ring, u_abort.u_abort_bits.set_index}),
     .bits_clear_en  (u_abort.u_abort_bits.clear_en),
     .bits_clear_addr({u_abort.u_abort_bits.clear_ring, u_abort.u_abort_bits.clear_index}),
+    .srch_first     (desc_first && u_check.desc_search),
+    .srch_entries   (u_search.search_reg && (commit || desc_last)),
+    .srch_last      (u_search.search_reg && desc_last),
+    .srch_used      (u_search.lane_used),
+    .srch_alc_over  (u_search.lane_alc_over),
+    .srch_cce_over  (u_search.lane_cce_over),
+    .srch_size_bad  (u_search.lane_size_bad),
+    .srch_size_long (u_search.lane_size_long),
+    .srch_sizes_bad (u_search.size_bad_reg),
+    .srch_job_invalid(entry_invalid_reg[desc_id_reg] || u_search.entries_bad),
     .*
 );

@@ -17,3 +17,5 @@ bind ogc_jobq ogc_jobq_chk #(
 bind ogc_regs ogc_regs_chk u_regs_chk (.*);
 
 bind ogc_jobq ogc_jobq_retry_chk u_jobq_retry_chk (.*);
+
+bind ogc_jobq ogc_jobq_search_chk u_jobq_search_chk (.*);

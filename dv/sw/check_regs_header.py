@@ -33,7 +33,8 @@ MACRO_ARGS = {
 # Structures and their members, read with sizeof and offsetof
 STRUCTS = {
     "ogc_desc": ["word"],
-    "ogc_cpl": ["tag", "info", "cycles", "reserved"],
+    "ogc_cpl": ["tag", "info", "cycles", "search"],
+    "ogc_srch_rec": ["info", "metric", "payload"],
 }
 
 
@@ -53,7 +54,7 @@ def width(value):
 
 
 # Register map version of BUILD bits 31:16
-SPEC_MAP_VERSION = 2
+SPEC_MAP_VERSION = 3
 
 # Header names with no define, each with its reason, and the value that doc/interface.rst gives
 SPEC_ONLY = {
@@ -95,6 +96,14 @@ SPEC_ONLY = {
     "OGC_CPL_W0_TAG": ("completion record word 0, TAG", 0),
     "OGC_CPL_W1": ("completion record word 1", 1),
     "OGC_CPL_W2_CYCLES": ("completion record word 2, CYCLES", 2),
+    "OGC_CPL_W3": ("completion record word 3, HITS and EARLY", 3),
+    "OGC_DESC_W_ENTRIES": ("search descriptor words 8 to 14, entries", 8),
+    "OGC_DESC_W_RNTI23": ("search descriptor word 15, RNTI2 and RNTI3", 15),
+    "OGC_DESC_W15_RNTI2_SHIFT": ("search descriptor word 15 bits 15:0, RNTI2", 0),
+    "OGC_DESC_W15_RNTI2_MASK": ("search descriptor word 15 bits 15:0, RNTI2", mask(15, 0)),
+    "OGC_DESC_W15_RNTI3_SHIFT": ("search descriptor word 15 bits 31:16, RNTI3", 16),
+    "OGC_DESC_W15_RNTI3_MASK": ("search descriptor word 15 bits 31:16, RNTI3", mask(31, 16)),
+    "OGC_SRCH_ENTRY_BITS": ("search entry of 16 bits", 16),
     "OGC_FIELD_GET": ("field helper, checked on sample fields", None),
     "OGC_FIELD_PUT": ("field helper, checked on sample fields", None),
 }
@@ -122,6 +131,9 @@ for _name in ("OGC_LLR_IN_W", "OGC_LLR_CH_W", "OGC_LLR_CH_MAX", "OGC_LLR_W", "OG
               "OGC_MASK_FLAG_ZERO", "OGC_MASK_FLAG_LAST", "OGC_MASK_FLAGS_W"):
     RTL_ONLY[_name] = "decoder datapath format or internal RAM geometry"
 RTL_ONLY["OGC_OP_NOP"] = "opcode 0 is invalid and has no header name"
+for _name in ("OGC_SENT_W", "OGC_SENT_CCE", "OGC_SENT_ALC", "OGC_SENT_SEL", "OGC_SRCH_ENT_W"):
+    RTL_ONLY[_name] = "search entry as the job queues give it to the sequencer, not a memory layout"
+RTL_ONLY["OGC_CRC24_W"] = "code parameter of the DCI CRC, not a register or memory layout"
 
 
 def log(message):
@@ -267,6 +279,8 @@ def compare(header, defines):
     check.same("OGC_REG_LAST_DEC_CYCLES", "OGC_REG_LAST_DEC_CYC")
     check.same("OGC_REG_CNT_FETCH_ERR", "OGC_REG_CNT_DESC_ERR")
     check.same("OGC_REG_CNT_RETRY")
+    for name in ("OGC_REG_CNT_SRCH_ENT", "OGC_REG_CNT_SRCH_EARLY", "OGC_REG_CNT_SRCH_HIT"):
+        check.same(name)
 
     # Map version, in both files and as the specification gives it
     check.same("OGC_MAP_VERSION", "OGC_REG_MAP_VERSION")
@@ -365,8 +379,28 @@ def compare(header, defines):
     check.field_width("OGC_DESC_W2_E_MASK", "OGC_E_W")
     check.field_width("OGC_DESC_W0_COMB_CTX_MASK", "OGC_COMB_CTX_W")
 
+    # Search descriptor, entries and hit records
+    check.bit("OGC_DESC_W0_FULL", "OGC_D0_FULL")
+    check.field("OGC_DESC_W0_NENT", "OGC_D0_NENT")
+    check.field("OGC_DESC_W0_NRNTI", "OGC_D0_NRNTI")
+    check.field("OGC_DESC_W2_A1", "OGC_D2_A1")
+    check.field("OGC_DESC_W3_RNTI1", "OGC_D3_RNTI1")
+    check.field_width("OGC_DESC_W2_A1_MASK", "OGC_A_W")
+    check.field("OGC_SRCH_ENTRY_CCE", "OGC_SE_CCE")
+    check.field("OGC_SRCH_ENTRY_ALC", "OGC_SE_ALC")
+    check.bit("OGC_SRCH_ENTRY_SEL", "OGC_SE_SEL")
+    check.same("OGC_SRCH_ENTRIES_MAX", "OGC_SRCH_ENT_MAX")
+    check.same("OGC_SRCH_RNTIS_MAX", "OGC_SRCH_RNTI_MAX")
+    for name in ("OGC_SRCH_CCES", "OGC_SRCH_CCE_LLRS", "OGC_SRCH_ALC_MAX", "OGC_SRCH_REC_BYTES"):
+        check.same(name)
+    check.field("OGC_SRCH_REC_W0_ENTRY", "OGC_HR0_ENTRY")
+    check.field("OGC_SRCH_REC_W0_RNTI", "OGC_HR0_RNTI")
+    check.field("OGC_SRCH_REC_W0_A", "OGC_HR0_A")
+    check.field("OGC_SRCH_REC_W1_METRIC", "OGC_HR1_METRIC")
+    check.same("OGC_SRCH_REC_PAYLOAD_BYTE", "OGC_HR_PAYLOAD_BYTE")
+
     # Codes
-    for name in ("OGC_OP_DECODE", "OGC_OP_ENC_DCI", "OGC_OP_ENC_BCH", "OGC_COMB_NONE", "OGC_COMB_FIRST",
+    for name in ("OGC_OP_DECODE", "OGC_OP_ENC_DCI", "OGC_OP_ENC_BCH", "OGC_OP_SEARCH", "OGC_COMB_NONE", "OGC_COMB_FIRST",
                  "OGC_COMB_ACC", "OGC_ST_OK", "OGC_ST_CRC_FAIL", "OGC_ST_INVALID", "OGC_ST_FETCH_ERR",
                  "OGC_ST_READ_ERR", "OGC_ST_WRITE_ERR", "OGC_ST_ABORTED", "OGC_ST_COMB_ERR", "OGC_NUM_STATUS"):
         check.same(name)
@@ -381,6 +415,8 @@ def compare(header, defines):
     check.field("OGC_CPL_W1_STATUS", "OGC_C1_STATUS")
     for name in ("CRC0", "CRC1", "SEG", "RETRY0", "RETRY1"):
         check.bit(f"OGC_CPL_W1_{name}", f"OGC_C1_{name}")
+    check.field("OGC_CPL_W3_HITS", "OGC_C3_HITS")
+    check.field("OGC_CPL_W3_EARLY", "OGC_C3_EARLY")
 
     # Header names with no define, against the specification
     for name, (_, value) in SPEC_ONLY.items():
@@ -407,6 +443,11 @@ def compare(header, defines):
         check.expect("sizeof(struct ogc_cpl)", check.h("sizeof(ogc_cpl)"), check.d("OGC_CPL_BYTES"))
         for word, member in enumerate(STRUCTS["ogc_cpl"]):
             check.expect(f"offset of ogc_cpl.{member}", check.h(f"offsetof(ogc_cpl.{member})"), 4 * word)
+        check.expect("sizeof(struct ogc_srch_rec)", check.h("sizeof(ogc_srch_rec)"), check.d("OGC_SRCH_REC_BYTES"))
+        check.expect("offset of ogc_srch_rec.info", check.h("offsetof(ogc_srch_rec.info)"), 0)
+        check.expect("offset of ogc_srch_rec.metric", check.h("offsetof(ogc_srch_rec.metric)"), 4)
+        check.expect("offset of ogc_srch_rec.payload", check.h("offsetof(ogc_srch_rec.payload)"),
+                     check.d("OGC_HR_PAYLOAD_BYTE"))
     check.run("layouts", layout_body)
     return check
 

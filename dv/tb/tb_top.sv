@@ -1922,7 +1922,7 @@ module tb_top #(
     bit was_reset;
 
     high_mask = ADDR_WIDTH >= 64 ? 64'hFFFF_FFFF : ((64'd1 << (ADDR_WIDTH - 32)) - 1);
-    build_value = {16'd2, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
+    build_value = {16'd3, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
 
     // Reset values
     $display("[tb] reset values");
@@ -1958,6 +1958,9 @@ module tb_top #(
     table_add("CNT_RD_ERR", `OGC_REG_CNT_RD_ERR, 0, 0, 4'h0, 0, '1);
     table_add("CNT_WR_ERR", `OGC_REG_CNT_WR_ERR, 0, 0, 4'h0, 0, '1);
     table_add("CNT_RETRY", `OGC_REG_CNT_RETRY, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SRCH_ENT", `OGC_REG_CNT_SRCH_ENT, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SRCH_EARLY", `OGC_REG_CNT_SRCH_EARLY, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SRCH_HIT", `OGC_REG_CNT_SRCH_HIT, 0, 0, 4'h0, 0, '1);
     table_run();
     check(!irq, "irq high after reset");
 
@@ -2022,7 +2025,7 @@ module tb_top #(
     // Unmapped addresses answer SLVERR and change nothing
     $display("[tb] unmapped addresses");
     unmapped = '{16'h0008, 16'h000C, 16'h001C, 16'h0034, 16'h003C, 16'h0048, 16'h004C, 16'h0064, 16'h00FC,
-                 16'h011C, 16'h0180, 16'h01FC, 16'h0230, 16'h0234, 16'h0FFC, 16'h1000, 16'h1014, 16'h1100,
+                 16'h011C, 16'h0180, 16'h01FC, 16'h023C, 16'h0240, 16'h0FFC, 16'h1000, 16'h1014, 16'h1100,
                  16'h8014, 16'hFFFC};
     foreach (unmapped[i]) begin
       axil_read_resp(unmapped[i], data, resp);
@@ -2110,6 +2113,13 @@ module tb_top #(
     axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY after jobs without ADAPT");
     axil_write(`OGC_REG_CNT_RETRY, 32'h1234);
     axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY after a write");
+    axil_expect(`OGC_REG_CNT_SRCH_ENT, 0, '1, "CNT_SRCH_ENT after jobs without a search");
+    axil_write(`OGC_REG_CNT_SRCH_ENT, 32'h1234);
+    axil_write(`OGC_REG_CNT_SRCH_EARLY, 32'hFFFF_FFFF);
+    axil_write(`OGC_REG_CNT_SRCH_HIT, 32'h1);
+    axil_expect(`OGC_REG_CNT_SRCH_ENT, 0, '1, "CNT_SRCH_ENT after a write");
+    axil_expect(`OGC_REG_CNT_SRCH_EARLY, 0, '1, "CNT_SRCH_EARLY after a write");
+    axil_expect(`OGC_REG_CNT_SRCH_HIT, 0, '1, "CNT_SRCH_HIT after a write");
 
     // The ring runs again after the halt was cleared
     reset_counts();
@@ -2194,7 +2204,7 @@ module tb_top #(
 
   // Combining registers of either build, and a context that times out with no job
   task automatic test_comb_regs();
-    logic [31:0] build_value = {16'd2, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
+    logic [31:0] build_value = {16'd3, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
     logic [1:0] resp;
     $display("[tb] combining registers, ENABLE_COMB = %0d", ENABLE_COMB);
     table_clear();
@@ -2241,6 +2251,9 @@ module tb_top #(
     for (int s = 0; s < loop_8; s++)
       table_add($sformatf("CNT_STATUS %0d after reset", s), `OGC_REG_CNT_BASE + 16'(4 * s), 0, 0, 4'h0, 0, '1);
     table_add("CNT_RETRY after reset", `OGC_REG_CNT_RETRY, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SRCH_ENT after reset", `OGC_REG_CNT_SRCH_ENT, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SRCH_EARLY after reset", `OGC_REG_CNT_SRCH_EARLY, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SRCH_HIT after reset", `OGC_REG_CNT_SRCH_HIT, 0, 0, 4'h0, 0, '1);
     table_run();
   endtask
 

@@ -61,7 +61,11 @@ module ogc_jobq_search #(
   end
 
   // Check and pack the eight entries of a beat
-  wire [ LANES-1:0] lane_bad;
+  wire [LANES-1:0] lane_used;
+  wire [LANES-1:0] lane_alc_over;
+  wire [LANES-1:0] lane_cce_over;
+  wire [LANES-1:0] lane_size_bad;
+  wire [LANES-1:0] lane_size_long;
   wire [ROW_W-1:0] row_data;
 
   genvar lane;
@@ -72,18 +76,19 @@ module ogc_jobq_search #(
       wire [2:0] alc = beat_data[16*lane+8+:3];
       wire sel = beat_data[16*lane+12];
       wire [ENT_W-1:0] index = {beat_high, lane[2:0]};
-      wire in_use = (index < nent_reg);
-
       wire [7:0] cce_end = {1'b0, cce} + (8'd1 << alc);
-      wire alc_over = (alc > `OGC_SRCH_ALC_MAX);
-      wire cce_over = (cce_end > `OGC_SRCH_CCES);
-      wire size_over = size_bad_reg[sel] || (alc == 3'd0 && size_long_reg[sel]);
 
-      assign lane_bad[lane] = in_use && (alc_over || cce_over || size_over);
+      assign lane_used[lane] = (index < nent_reg);
+      assign lane_alc_over[lane] = (alc > `OGC_SRCH_ALC_MAX);
+      assign lane_cce_over[lane] = (cce_end > `OGC_SRCH_CCES);
+      assign lane_size_bad[lane] = size_bad_reg[sel];
+      assign lane_size_long[lane] = (alc == 3'd0) && size_long_reg[sel];
       assign row_data[lane*SENT_W+:SENT_W] = {sel, alc, cce};
     end
   endgenerate
 
+  wire [LANES-1:0] lane_bad = lane_used &
+      (lane_alc_over | lane_cce_over | lane_size_bad | lane_size_long);
   assign entries_bad = search_reg && (|lane_bad);
 
   // Entry store: entries 0 to 7 in row 2 id, entries 8 to 13 in row 2 id + 1

@@ -20,7 +20,7 @@ module ogc_jobq_formal #(
     // Memory
     input wire       rd_cmd_ready,
     input wire       rd_data_valid,
-    input wire [1:0] desc_opcode,
+    input wire [2:0] desc_opcode,
     input wire [1:0] desc_log2l,
     input wire [1:0] desc_comb_op,
     input wire       desc_comb_ctx,
@@ -40,6 +40,10 @@ module ogc_jobq_formal #(
     input wire [    `OGC_JOB_W-1:0] dec_done_id,
     input wire [ `OGC_STATUS_W-1:0] dec_done_status,
     input wire [                1:0] dec_done_retry,
+    input wire [                3:0] dec_done_hits,
+    input wire                      srch_rd_en,
+    input wire [    `OGC_JOB_W-1:0] srch_rd_id,
+    input wire [`OGC_SRCH_ENT_W-1:0] srch_rd_ent,
     input wire [`OGC_COMB_CTXS-1:0] comb_busy,
     input wire                      enc_job_ready,
     input wire                      enc_done_valid,
@@ -103,13 +107,18 @@ module ogc_jobq_formal #(
 
   // Descriptor beats from a few free fields. A = 32 and E = 200 pass every
   // opcode's checks, E = 0 fails them all. A long descriptor (A = 360,
-  // E = 1,088) is a valid segmented decode and an invalid encode. The tag and
-  // the input address carry the slot, so records and dispatched jobs name
-  // their descriptor.
+  // E = 1,088) is a valid segmented decode and an invalid encode. A search
+  // has one RNTI and one entry (CCE 0 at AL 1 with A0) when it is not bad,
+  // so the long one fails its size check. The tag and the input address
+  // carry the slot, so records and dispatched jobs name their descriptor.
   wire [`OGC_A_W-1:0] desc_a = desc_long ? `OGC_A_W'd360 : `OGC_A_W'd32;
   wire [`OGC_E_W-1:0] desc_e = desc_bad ? `OGC_E_W'd0 : desc_long ? `OGC_E_W'd1088 : `OGC_E_W'd200;
   wire [31:0] desc_word0 = {
-    11'd0,
+    1'b0,
+    3'd1,
+    3'd0,
+    !desc_bad,
+    3'd0,
     4'd0,
     desc_comb_ctx,
     2'd0,
@@ -117,7 +126,7 @@ module ogc_jobq_formal #(
     desc_adapt,
     5'd0,
     desc_log2l,
-    2'd0,
+    1'd0,
     desc_opcode
   };
   wire [31:0] desc_tag = {28'd0, 1'b1, beat_slot};
@@ -148,6 +157,7 @@ module ogc_jobq_formal #(
   wire dec_job_valid;
   wire [JOB_W-1:0] dec_job_id;
   wire dec_job_seg;
+  wire dec_job_search;
   wire dec_job_adapt;
   wire [1:0] dec_job_comb_op;
   wire [4:0] dec_job_comb_ctx;
@@ -231,6 +241,16 @@ module ogc_jobq_formal #(
       .dec_job_comb_ctx(dec_job_comb_ctx),
       .dec_job_in_addr (dec_job_in_addr),
       .dec_job_out_addr(),
+      .dec_job_search  (dec_job_search),
+      .dec_job_full    (),
+      .dec_job_a1      (),
+      .dec_job_nent    (),
+      .dec_job_nrnti   (),
+      .dec_job_rnti    (),
+      .srch_rd_en      (srch_rd_en),
+      .srch_rd_id      (srch_rd_id),
+      .srch_rd_ent     (srch_rd_ent),
+      .srch_rd_data    (),
       .dec_done_valid  (dec_done_valid),
       .dec_done_ready  (dec_done_ready),
       .dec_done_id     (dec_done_id),
@@ -239,6 +259,8 @@ module ogc_jobq_formal #(
       .dec_done_seg    (1'b0),
       .dec_done_retry  (dec_done_retry),
       .dec_done_cycles (32'd0),
+      .dec_done_hits   (dec_done_hits),
+      .dec_done_early  (4'd0),
       .dec_abort_valid (dec_abort_valid),
       .dec_abort_id    (dec_abort_id),
       .comb_busy       (comb_busy),
@@ -355,6 +377,8 @@ module ogc_jobq_formal #(
   reg [SLOTS-1:0] job_adapt_reg;
   reg [SLOTS-1:0] job_seg_reg;
   reg [1:0] answer_retry_reg[0:SLOTS-1];
+  // Slots whose descriptor is a search
+  reg [SLOTS-1:0] search_reg;
 
   // Abort bookkeeping
   reg abort_pending_reg;
@@ -454,6 +478,8 @@ module ogc_jobq_formal #(
     // codeword only of a segmented one. Its flags are free otherwise, with
     // every status.
     if (dec_done_valid && dec_done_retry[0]) assume (job_adapt_reg[dec_done_slot]);
+    // Only a search has hits, and a decode's result shares their bits
+    if (dec_done_valid && !search_reg[dec_done_slot]) assume (dec_done_hits == 4'd0);
     if (dec_done_valid && dec_done_retry[1]) begin
       assume (job_adapt_reg[dec_done_slot] && job_seg_reg[dec_done_slot]);
     end
@@ -623,12 +649,14 @@ module ogc_jobq_formal #(
   always @(posedge clk) begin
     if (!rst_n) begin
       adaptive_reg  <= {SLOTS{1'b0}};
+      search_reg    <= {SLOTS{1'b0}};
       job_adapt_reg <= {SLOTS{1'b0}};
       job_seg_reg   <= {SLOTS{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) answer_retry_reg[i] <= 2'd0;
     end else begin
       if (read_beat && beat_in_desc == 2'd0) begin
-        adaptive_reg[beat_slot] <= desc_adapt && {2'd0, desc_opcode} == `OGC_OP_DECODE;
+        adaptive_reg[beat_slot] <= desc_adapt && {1'b0, desc_opcode} == `OGC_OP_DECODE;
+        search_reg[beat_slot]   <= {1'b0, desc_opcode} == `OGC_OP_SEARCH;
       end
       if (dec_accept) begin
         job_adapt_reg[dec_job_slot] <= dec_job_adapt;
@@ -823,9 +851,14 @@ module ogc_jobq_formal #(
         assert (!(abort_hits_record && record_aborted && !found_reg[record_slot]));
       end
 
-      // Decodes get the ADAPT bit of their own descriptor
+      // Decodes get the ADAPT bit of their own descriptor, and a search is
+      // offered as one, with no combining context to wait for
       if (dec_accept) begin
         a_dec_adapt : assert (dec_job_adapt == adaptive_reg[dec_job_slot]);
+        a_dec_search : assert (dec_job_search == search_reg[dec_job_slot]);
+      end
+      if (dec_job_valid && dec_job_search) begin
+        a_search_no_context : assert (dec_job_comb_op == 2'd0 && !dec_job_seg);
       end
 
       // A record whose status keeps flags carries the retry flags of its own

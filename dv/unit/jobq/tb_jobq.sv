@@ -1125,7 +1125,7 @@ module tb_jobq;
     return value;
   endfunction
 
-  function automatic void check_search_dispatch(input int number);
+  task automatic check_search_dispatch(input int number);
     job_t job = jobs[number];
     if (!dec_job_search) fail($sformatf("search job %0d dispatched without dec_job_search", number));
     if (dec_job_a != job.a || dec_job_a1 != job.a1 || dec_job_log2l != job.log2l ||
@@ -1136,7 +1136,7 @@ module tb_jobq;
     if (dec_job_seg || dec_job_adapt || dec_job_ibil || dec_job_comb_op != 0)
       fail($sformatf("search job %0d dispatched with seg %0d adapt %0d ibil %0d comb_op %0d", number,
                      dec_job_seg, dec_job_adapt, dec_job_ibil, dec_job_comb_op));
-  endfunction
+  endtask
 
   // Track the jobs whose entries are readable
   always @(posedge clk) begin
@@ -3071,6 +3071,18 @@ module tb_jobq;
     alone_expect(R_CNT_SRCH_ENT, 1, "verdict in the first cycle after reset, CNT_SRCH_ENT");
     alone_expect(R_CNT_SRCH_EARLY, 1, "verdict in the first cycle after reset, CNT_SRCH_EARLY");
     alone_expect(R_CNT_SRCH_HIT, 0, "CNT_SRCH_HIT after reset");
+    // A clear in the sweep drops a hit that came before it
+    alone_rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    alone_rst_n = 1'b1;
+    a_srch_ent_event = 1'b1;
+    a_srch_hit_event = 1'b1;
+    @(negedge clk);
+    a_srch_ent_event = 1'b0;
+    a_srch_hit_event = 1'b0;
+    alone_write(R_CNT_SRCH_HIT, 32'h0);
+    alone_expect(R_CNT_SRCH_HIT, 0, "hit in the first cycle after reset, then a clear");
+    alone_expect(R_CNT_SRCH_ENT, 1, "CNT_SRCH_ENT of that verdict");
   endtask
 
   initial begin
