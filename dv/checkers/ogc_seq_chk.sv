@@ -11,6 +11,7 @@ module ogc_seq_chk #(
     input wire pend_in_valid,
     input wire pend_in_ready,
     input wire pend_out_valid,
+    input wire record_open,
     input wire wr_done_valid,
     input wire done_in_valid,
     input wire done_in_ready,
@@ -21,7 +22,7 @@ module ogc_seq_chk #(
     input wire [28:0] done_out_data,
     input wire tb_valid,
     input wire join_ready,
-    input wire [2:0] join_state,
+    input wire [3:0] join_state,
     input wire join_cancel,
     input wire start_second,
     input wire [4:0] push_sources,
@@ -117,9 +118,9 @@ module ogc_seq_chk #(
   localparam [2:0] BE_ABORT = 3'd3;
   localparam [2:0] BE_STOP = 3'd4;
   localparam [1:0] MAX_LOG2L = (MAX_L >= 8) ? 2'd3 : (MAX_L >= 4) ? 2'd2 : (MAX_L >= 2) ? 2'd1 : 2'd0;
-  localparam [2:0] JOIN_FILL = 3'd1;
-  localparam [2:0] JOIN_HOLD = 3'd2;
-  localparam [2:0] JOIN_DATA = 3'd7;
+  localparam [3:0] JOIN_FILL = 4'd1;
+  localparam [3:0] JOIN_HOLD = 4'd2;
+  localparam [3:0] JOIN_DATA = 4'd7;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -127,7 +128,7 @@ module ogc_seq_chk #(
 
   // Queues never overflow or underflow
   a_pending_room: assert property (pend_in_valid |-> pend_in_ready);
-  a_pending_match: assert property (wr_done_valid |-> pend_out_valid);
+  a_pending_match: assert property (wr_done_valid && !record_open |-> pend_out_valid);
   a_done_room: assert property (done_in_valid |-> done_in_ready);
   a_one_push: assert property ($onehot0(push_sources));
 
@@ -141,7 +142,7 @@ module ogc_seq_chk #(
   a_tb_buffer: assert property (tb_valid |-> !join_ready);
 
   // A second codeword decodes only onto its first codeword's held payload
-  a_second_held: assert property (start_new && start_second |-> join_state == 3'd2);
+  a_second_held: assert property (start_new && start_second |-> join_state == JOIN_HOLD);
   a_cancel_idle: assert property (join_cancel |-> join_ready);
 
   // Completion held until taken
@@ -379,6 +380,7 @@ bind ogc_seq ogc_seq_chk #(
     .pend_in_valid (u_back.pend_in_valid),
     .pend_in_ready (u_back.pend_in_ready),
     .pend_out_valid(u_back.pend_out_valid),
+    .record_open   (u_back.record_open_reg),
     .wr_done_valid (wr_done_valid),
     .done_in_valid (u_back.done_in_valid),
     .done_in_ready (u_back.done_in_ready),
@@ -386,7 +388,7 @@ bind ogc_seq ogc_seq_chk #(
     .dec_busy      (dec_busy),
     .dec_done_valid(dec_done_valid),
     .dec_done_ready(dec_done_ready),
-    .done_out_data (u_back.done_out_data),
+    .done_out_data (u_back.done_out_data[28:0]),
     .tb_valid      (tb_valid),
     .join_ready    (u_back.join_ready),
     .join_state    (u_back.u_join.state_reg),

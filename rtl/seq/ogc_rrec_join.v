@@ -14,8 +14,15 @@ module ogc_rrec_join #(
     input  wire                  load_seg,
     input  wire                  load_cw,
     input  wire [ADDR_WIDTH-1:0] load_addr,
+    input  wire                  load_search,
+    input  wire [           3:0] load_entry,
+    input  wire [           1:0] load_rnti,
+    input  wire [ `OGC_PM_W-1:0] load_metric,
     input  wire                  cancel,
     input  wire                  drop,
+    input  wire                  cmd_allow,
+    output wire                  search,
+    output wire                  record_start,
     output wire                  ready,
     output wire                  held,
     output wire                  assembling,
@@ -44,16 +51,23 @@ module ogc_rrec_join #(
   localparam WORD_W = `OGC_AXI_DATA_W;
   localparam BIT_INDEX_W = 7;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_FILL = 3'd1;
-  localparam [2:0] ST_HOLD = 3'd2;
-  localparam [2:0] ST_PAD = 3'd3;
-  localparam [2:0] ST_MERGE_RD = 3'd4;
-  localparam [2:0] ST_MERGE_WR = 3'd5;
-  localparam [2:0] ST_CMD = 3'd6;
-  localparam [2:0] ST_DATA = 3'd7;
+  // Hit record: 32 bytes in two beats, the payload from bit 64 on
+  localparam RECORD_BITS = 140;
+  localparam EXTRA_W = RECORD_BITS - WORD_W;
+  localparam HALF_W = WORD_W / 2;
+  localparam [`OGC_DMA_LEN_W-1:0] RECORD_LEN = `OGC_SRCH_REC_BYTES;
 
-  reg  [               2:0] state_reg;
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_FILL = 4'd1;
+  localparam [3:0] ST_HOLD = 4'd2;
+  localparam [3:0] ST_PAD = 4'd3;
+  localparam [3:0] ST_MERGE_RD = 4'd4;
+  localparam [3:0] ST_MERGE_WR = 4'd5;
+  localparam [3:0] ST_CMD = 4'd6;
+  localparam [3:0] ST_DATA = 4'd7;
+  localparam [3:0] ST_RECORD = 4'd8;
+
+  reg  [               3:0] state_reg;
   reg  [      `OGC_A_W-1:0] a_reg;
   reg  [      `OGC_A_W-1:0] dest_reg;
   reg                       cw_reg;
@@ -62,6 +76,11 @@ module ogc_rrec_join #(
   reg  [   WORD_ADDR_W-1:0] beat_reg;
   reg  [        WORD_W-1:0] word_reg;
   reg                       drop_reg;
+  reg                       search_reg;
+  reg  [               3:0] entry_reg;
+  reg  [               1:0] rnti_reg;
+  reg  [     `OGC_PM_W-1:0] metric_reg;
+  reg  [       EXTRA_W-1:0] extra_reg;
 
   // Bits of the codeword, and the filler bit of an odd first half
   wire [      `OGC_A_W-1:0] half_a = {1'b0, a_reg[`OGC_A_W-1:1]} + {{(`OGC_A_W - 1) {1'b0}}, a_reg[0]};
@@ -71,7 +90,12 @@ module ogc_rrec_join #(
   // Shift in payload bits, highest first
   wire [      `OGC_A_W-1:0] index_wide = {{(`OGC_A_W - `OGC_POS_W) {1'b0}}, tb_index};
   wire                      payload_bit = (state_reg == ST_FILL) && tb_valid && (index_wide < bits) &&
-                                          !(skip && tb_index == {`OGC_POS_W{1'b0}});
+                                          !(skip && tb_index == {`OGC_POS_W{1'b0}}) && !search_reg;
+
+  // Place a record bit at its own index, because a search traceback is not
+  // in index order
+  wire                      record_bit = (state_reg == ST_FILL) && tb_valid && (index_wide < a_reg) && search_reg;
+  wire                      record_low = !tb_index[BIT_INDEX_W];
   wire                      pad_bit = (state_reg == ST_PAD);
   wire                      shift = payload_bit || pad_bit;
   wire                      word_end = payload_bit && (dest_reg[BIT_INDEX_W-1:0] == {BIT_INDEX_W{1'b0}});
@@ -113,17 +137,36 @@ module ogc_rrec_join #(
       .rdata(ram_rdata)
   );
 
+  // Record beats: header and payload bits 0 to 63, then bits 64 to 139
+  wire [        HALF_W-1:0] header = {
+    {(HALF_W - 32 - `OGC_PM_W) {1'b0}},
+    metric_reg,
+    8'd0,
+    a_reg[7:0],
+    6'd0,
+    rnti_reg,
+    4'd0,
+    entry_reg
+  };
+  wire [        WORD_W-1:0] record_beat0 = {word_reg[HALF_W-1:0], header};
+  wire [        WORD_W-1:0] record_beat1 = {
+    {(WORD_W - HALF_W - EXTRA_W) {1'b0}}, extra_reg, word_reg[WORD_W-1:HALF_W]
+  };
+  wire [        WORD_W-1:0] record_beat = beat_reg[0] ? record_beat1 : record_beat0;
+
   assign ready         = (state_reg == ST_IDLE) || (state_reg == ST_HOLD);
   assign held          = (state_reg == ST_HOLD);
   assign assembling    = (state_reg == ST_FILL) || (state_reg == ST_PAD) ||
-                         (state_reg == ST_MERGE_RD) || (state_reg == ST_MERGE_WR);
+                         (state_reg == ST_MERGE_RD) || (state_reg == ST_MERGE_WR) || (state_reg == ST_RECORD);
   assign sent          = beat_done && wr_data_last;
+  assign search        = search_reg;
+  assign record_start  = cmd_done && search_reg;
   assign wr_cmd_valid  = (state_reg == ST_CMD);
   assign wr_cmd_addr   = addr_reg;
-  assign wr_cmd_len    = {{(`OGC_DMA_LEN_W - `OGC_A_W) {1'b0}}, payload_bytes};
+  assign wr_cmd_len    = search_reg ? RECORD_LEN : {{(`OGC_DMA_LEN_W - `OGC_A_W) {1'b0}}, payload_bytes};
   assign wr_data_valid = (state_reg == ST_DATA);
-  assign wr_data       = ram_rdata;
-  assign wr_data_last  = (beat_reg == last_beat);
+  assign wr_data       = search_reg ? record_beat : ram_rdata;
+  assign wr_data_last  = search_reg ? beat_reg[0] : (beat_reg == last_beat);
 
   // Abort before the write command
   //
@@ -133,9 +176,9 @@ module ogc_rrec_join #(
   // is held as usual, and the abort of its second codeword cancels it.
   wire load_take = load_valid && ((state_reg == ST_IDLE) || (state_reg == ST_HOLD));
   wire dropping = drop_reg || drop;
-  wire [2:0] write_or_drop = dropping ? ST_IDLE : ST_CMD;
-  wire to_write = ((state_reg == ST_FILL) && tb_done && (!load_seg_reg || (cw_reg && aligned))) ||
-                  (state_reg == ST_MERGE_WR);
+  wire [3:0] write_or_drop = dropping ? ST_IDLE : ST_CMD;
+  wire to_write = ((state_reg == ST_FILL) && tb_done && (!load_seg_reg || (cw_reg && aligned)) && !search_reg) ||
+                  (state_reg == ST_MERGE_WR) || ((state_reg == ST_RECORD) && (cmd_allow || dropping));
 
   assign dropped = to_write && dropping;
 
@@ -170,8 +213,16 @@ module ogc_rrec_join #(
         end
         ST_FILL: begin
           if (tb_done) begin
-            state_reg <= (!load_seg_reg || (cw_reg && aligned)) ? write_or_drop :
+            state_reg <= search_reg ? ST_RECORD :
+                         (!load_seg_reg || (cw_reg && aligned)) ? write_or_drop :
                          (cw_reg ? ST_PAD : ST_HOLD);
+          end
+        end
+
+        // Hold a record until the write before it is answered
+        ST_RECORD: begin
+          if (dropping || cmd_allow) begin
+            state_reg <= write_or_drop;
           end
         end
         ST_PAD: begin
@@ -203,6 +254,14 @@ module ogc_rrec_join #(
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      search_reg <= 1'b0;
+    end else if (load_take) begin
+      search_reg <= load_search;
+    end
+  end
+
   // Capture the codeword and top bit place
   wire [`OGC_A_W-1:0] half_low = {1'b0, load_a[`OGC_A_W-1:1]};
 
@@ -212,6 +271,9 @@ module ogc_rrec_join #(
       load_seg_reg <= load_seg;
       cw_reg       <= load_cw;
       addr_reg     <= load_addr;
+      entry_reg    <= load_entry;
+      rnti_reg     <= load_rnti;
+      metric_reg   <= load_metric;
     end
   end
 
@@ -230,6 +292,16 @@ module ogc_rrec_join #(
       word_reg <= {WORD_W{1'b0}};
     end else if (shift) begin
       word_reg <= word_next;
+    end else if (record_bit && record_low) begin
+      word_reg[tb_index[BIT_INDEX_W-1:0]] <= tb_bit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_take) begin
+      extra_reg <= {EXTRA_W{1'b0}};
+    end else if (record_bit && !record_low) begin
+      extra_reg[tb_index[3:0]] <= tb_bit;
     end
   end
 

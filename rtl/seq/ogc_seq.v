@@ -205,6 +205,19 @@ module ogc_seq #(
   reg slot_comb_reg[0:SLOTS-1];
   reg [4:0] slot_ctx_reg[0:SLOTS-1];
   reg slot_spill_err_reg[0:SLOTS-1];
+  reg slot_search_reg[0:SLOTS-1];
+  reg [3:0] slot_ent_reg[0:SLOTS-1];
+  reg slot_last_reg[0:SLOTS-1];
+
+  // Fields of the search whose entries are in the front end or wait for the
+  // decoder. One search at a time holds them, and the decoder latches them at
+  // each start.
+  reg [`OGC_A_W-1:0] srch_a0_reg;
+  reg [`OGC_A_W-1:0] srch_a1_reg;
+  reg [3:0] srch_nent_reg;
+  reg [63:0] srch_rnti_reg;
+  reg [3:0] srch_rmask_reg;
+  reg srch_full_reg;
 
   // Front-end events
   wire accept;
@@ -222,6 +235,14 @@ module ogc_seq #(
   wire report_comb;
   wire [4:0] report_ctx;
   wire report_touched;
+  wire ent_load;
+  wire [`OGC_A_W-1:0] ent_a;
+  wire [`OGC_K_W-1:0] ent_k;
+  wire [3:0] ent_index;
+  wire ent_last;
+  wire fe_search;
+  wire syn_we;
+  wire [`OGC_CRC24_W-1:0] syn_data;
 
   // Back-end events
   wire pick_slot;
@@ -251,6 +272,32 @@ module ogc_seq #(
 
   wire [3*`OGC_POS_W-1:0] pc_pos_wide = cc_done_pc_pos;
 
+  // A search entry that waits for the decoder still needs the search fields
+  wire srch_waiting = (slot_search_reg[0] && (slot_state_reg[0] == SL_FULL)) ||
+                      (slot_search_reg[1] && (slot_state_reg[1] == SL_FULL));
+
+  // Start mask with one bit per RNTI
+  reg [3:0] rmask_from_count;
+  always @(*) begin
+    case (dec_job_nrnti)
+      3'd1:    rmask_from_count = 4'b0001;
+      3'd2:    rmask_from_count = 4'b0011;
+      3'd3:    rmask_from_count = 4'b0111;
+      default: rmask_from_count = 4'b1111;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (accept && dec_job_search) begin
+      srch_a0_reg    <= dec_job_a;
+      srch_a1_reg    <= dec_job_a1;
+      srch_nent_reg  <= dec_job_nent;
+      srch_rnti_reg  <= dec_job_rnti;
+      srch_rmask_reg <= rmask_from_count;
+      srch_full_reg  <= dec_job_full;
+    end
+  end
+
   // Record the job and its code construction
   always @(posedge clk) begin
     if (accept) begin
@@ -261,11 +308,12 @@ module ogc_seq #(
       slot_leaf_reg[free_slot]     <= dec_job_leaf;
       slot_out_addr_reg[free_slot] <= dec_job_out_addr;
       slot_k_reg[free_slot]        <= dec_job_k;
-      slot_npc_reg[free_slot]      <= dec_job_npc;
+      slot_npc_reg[free_slot]      <= dec_job_search ? 2'd0 : dec_job_npc;
       slot_seg_reg[free_slot]      <= dec_job_seg;
       slot_cw_reg[free_slot]       <= 1'b0;
       slot_comb_reg[free_slot]     <= (dec_job_comb_op != `OGC_COMB_NONE);
       slot_ctx_reg[free_slot]      <= dec_job_comb_ctx;
+      slot_search_reg[free_slot]   <= dec_job_search;
     end
 
     // Copy the job into the second codeword's slot. The first codeword holds
@@ -280,14 +328,25 @@ module ogc_seq #(
       slot_out_addr_reg[free_slot] <= slot_out_addr_reg[other_slot];
       slot_k_reg[free_slot]        <= slot_k_reg[other_slot];
       slot_npc_reg[free_slot]      <= slot_npc_reg[other_slot];
-      slot_seg_reg[free_slot]      <= 1'b1;
-      slot_cw_reg[free_slot]       <= 1'b1;
+      slot_seg_reg[free_slot]      <= !fe_search;
+      slot_cw_reg[free_slot]       <= !fe_search;
       slot_comb_reg[free_slot]     <= slot_comb_reg[other_slot];
       slot_ctx_reg[free_slot]      <= slot_ctx_reg[other_slot];
+      slot_search_reg[free_slot]   <= slot_search_reg[other_slot];
+    end
+
+    // Entry size, its place in the job, and its syndrome start value
+    if (ent_load) begin
+      slot_a_reg[fe_slot]    <= ent_a;
+      slot_k_reg[fe_slot]    <= ent_k;
+      slot_ent_reg[fe_slot]  <= ent_index;
+      slot_last_reg[fe_slot] <= ent_last;
     end
 
     if (fe_cc_done) begin
       slot_log2n_reg[fe_slot] <= cc_done_log2n;
+    end
+    if (fe_cc_done && !fe_search) begin
       slot_pc_pos_reg[fe_slot] <= {
         pc_pos_wide[2*`OGC_POS_W+:PC_POS_W],
         pc_pos_wide[`OGC_POS_W+:PC_POS_W],
@@ -299,9 +358,17 @@ module ogc_seq #(
       slot_spill_err_reg[fe_slot] <= fe_spill_err;
     end
 
-    // Keep the end status of a skipped slot, over a code length answered in the same cycle
+    // A search keeps s0(A) where a decode keeps its parity-check positions
+    if (syn_we) begin
+      slot_pc_pos_reg[fe_slot] <= syn_data;
+    end
+
+    // Keep the end status of a skipped slot, over a code length answered in
+    // the same cycle. A search entry that ends in the front end is the last
+    // one of its job that reaches the back end.
     if (fe_skip) begin
       slot_log2n_reg[fe_slot] <= fe_end_status;
+      slot_last_reg[fe_slot]  <= 1'b1;
     end
     if (abort_full0) begin
       slot_log2n_reg[0] <= `OGC_ST_ABORTED;
@@ -359,14 +426,15 @@ module ogc_seq #(
   end
 
   // Slot being started or decoded, at MAX_L in a second pass
+  wire read_search = slot_search_reg[read_slot];
   assign dec_start = start || restart;
   assign dec_log2n = slot_log2n_reg[read_slot];
   assign dec_log2l = restart ? MAX_LOG2L : slot_log2l_reg[read_slot];
   assign dec_leaf = slot_leaf_reg[read_slot];
   assign dec_k = slot_k_reg[read_slot];
-  assign dec_crc11 = (slot_npc_reg[read_slot] == 2'd0);
+  assign dec_crc11 = (slot_npc_reg[read_slot] == 2'd0) && !read_search;
   assign dec_npc = slot_npc_reg[read_slot];
-  assign dec_pc_pos = {
+  assign dec_pc_pos = read_search ? {(3 * `OGC_POS_W) {1'b0}} : {
     {PC_PAD_W{1'b0}},
     slot_pc_pos_reg[read_slot][2*PC_POS_W+:PC_POS_W],
     {PC_PAD_W{1'b0}},
@@ -374,6 +442,21 @@ module ogc_seq #(
     {PC_PAD_W{1'b0}},
     slot_pc_pos_reg[read_slot][0+:PC_POS_W]
   };
+
+  // Search entry: s0(A) with bit j the coefficient of x^(23 - j), reversed
+  // from the register
+  wire [`OGC_CRC24_W-1:0] read_syn = slot_pc_pos_reg[read_slot];
+  genvar syn_bit;
+  generate
+    for (syn_bit = 0; syn_bit < `OGC_CRC24_W; syn_bit = syn_bit + 1) begin : g_syn0
+      assign dec_syn0[syn_bit] = read_syn[`OGC_CRC24_W-1-syn_bit];
+    end
+  endgenerate
+
+  assign dec_dl    = read_search;
+  assign dec_full  = srch_full_reg;
+  assign dec_rnti  = srch_rnti_reg;
+  assign dec_rmask = srch_rmask_reg;
 
   // Channel buffer, both slots
   ogc_ram_1r1w #(
@@ -433,7 +516,24 @@ module ogc_seq #(
       .dec_job_scale   (dec_job_scale),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_in_addr (dec_job_in_addr),
+      .dec_job_search  (dec_job_search),
       .dec_abort_valid (dec_abort_valid),
+      .srch_waiting    (srch_waiting),
+      .srch_a0         (srch_a0_reg),
+      .srch_a1         (srch_a1_reg),
+      .srch_nent       (srch_nent_reg),
+      .srch_rd_en      (srch_rd_en),
+      .srch_rd_ent     (srch_rd_ent),
+      .srch_rd_data    (srch_rd_data),
+      .ent_load        (ent_load),
+      .ent_a           (ent_a),
+      .ent_k           (ent_k),
+      .ent_index       (ent_index),
+      .ent_last        (ent_last),
+      .fe_search       (fe_search),
+      .slot_syn        (slot_pc_pos_reg[fe_slot]),
+      .syn_we          (syn_we),
+      .syn_data        (syn_data),
       .slot_free       ({free1, free0}),
       .slot_named      (slot_named[fe_slot]),
       .slot_id         (slot_id_reg[fe_slot]),
@@ -527,6 +627,9 @@ module ogc_seq #(
       .read_cw         (slot_cw_reg[read_slot]),
       .read_comb       (slot_comb_reg[read_slot]),
       .read_ctx        (slot_ctx_reg[read_slot]),
+      .read_search     (read_search),
+      .read_last       (slot_last_reg[read_slot]),
+      .read_ent        (slot_ent_reg[read_slot]),
       .verdict_taken   (verdict_taken),
       .be_release      (be_release),
       .report_valid    (report_valid),
@@ -544,6 +647,8 @@ module ogc_seq #(
       .dec_done_seg    (dec_done_seg),
       .dec_done_retry  (dec_done_retry),
       .dec_done_cycles (dec_done_cycles),
+      .dec_done_hits   (dec_done_hits),
+      .dec_done_early  (dec_done_early),
       .comb_end_valid  (comb_end_valid),
       .comb_end_ctx    (comb_end_ctx),
       .comb_end_code   (comb_end_code),
@@ -551,6 +656,9 @@ module ogc_seq #(
       .dec_busy        (dec_busy),
       .verdict_valid   (verdict_valid),
       .verdict_pass    (verdict_pass),
+      .verdict_rnti    (verdict_rnti),
+      .verdict_metric  (verdict_metric),
+      .verdict_early   (verdict_early),
       .tb_valid        (tb_valid),
       .tb_index        (tb_index),
       .tb_bit          (tb_bit),
@@ -566,26 +674,14 @@ module ogc_seq #(
       .wr_done_valid   (wr_done_valid),
       .wr_done_err     (wr_done_err),
       .dec_cycles_valid(dec_cycles_valid),
-      .dec_cycles      (dec_cycles)
+      .dec_cycles      (dec_cycles),
+      .srch_ent_event  (srch_ent_event),
+      .srch_early_event(srch_early_event),
+      .srch_hit_event  (srch_hit_event)
   );
 
   assign retry_event = restart;
 
-  // Search jobs: interface in place, not yet built
-  assign srch_rd_en       = 1'b0;
-  assign srch_rd_id       = {`OGC_JOB_W{1'b0}};
-  assign srch_rd_ent      = 4'd0;
-  assign dec_done_hits    = 4'd0;
-  assign dec_done_early   = 4'd0;
-  assign dec_dl           = 1'b0;
-  assign dec_full         = 1'b0;
-  assign dec_syn0         = {`OGC_CRC24_W{1'b0}};
-  assign dec_rnti         = 64'd0;
-  assign dec_rmask        = 4'd0;
-  assign srch_ent_event   = 1'b0;
-  assign srch_early_event = 1'b0;
-  assign srch_hit_event   = 1'b0;
-  wire unused_srch = &{1'b0, dec_job_search, dec_job_full, dec_job_a1, dec_job_nent, dec_job_nrnti,
-                       dec_job_rnti, srch_rd_data, verdict_rnti, verdict_metric, verdict_early};
+  assign srch_rd_id = slot_id_reg[fe_slot];
 
 endmodule

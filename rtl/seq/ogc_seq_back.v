@@ -40,6 +40,9 @@ module ogc_seq_back #(
     input wire                     read_cw,
     input wire                     read_comb,
     input wire [              4:0] read_ctx,
+    input wire                     read_search,
+    input wire                     read_last,
+    input wire [              3:0] read_ent,
 
     // Job that ended in the front end
     input  wire                     report_valid,
@@ -59,6 +62,8 @@ module ogc_seq_back #(
     output wire                     dec_done_seg,
     output wire [              1:0] dec_done_retry,
     output wire [             31:0] dec_done_cycles,
+    output wire [              3:0] dec_done_hits,
+    output wire [              3:0] dec_done_early,
 
     // Context release with the completion
     output wire       comb_end_valid,
@@ -70,6 +75,9 @@ module ogc_seq_back #(
     input  wire                  dec_busy,
     input  wire                  verdict_valid,
     input  wire                  verdict_pass,
+    input  wire [           1:0] verdict_rnti,
+    input  wire [ `OGC_PM_W-1:0] verdict_metric,
+    input  wire                  verdict_early,
     input  wire                  tb_valid,
     input  wire [`OGC_POS_W-1:0] tb_index,
     input  wire                  tb_bit,
@@ -89,7 +97,12 @@ module ogc_seq_back #(
 
     // Decode cycle count to the registers
     output wire        dec_cycles_valid,
-    output wire [31:0] dec_cycles
+    output wire [31:0] dec_cycles,
+
+    // Search entry verdicts to the registers
+    output wire srch_ent_event,
+    output wire srch_early_event,
+    output wire srch_hit_event
 );
 
   // Back-end states
@@ -105,7 +118,8 @@ module ogc_seq_back #(
   // both codewords decoded twice four times that, so cycles are counted in 16
   // bits and reported zero-extended.
   localparam CYCLE_W = 16;
-  localparam DONE_W = `OGC_JOB_W + `OGC_STATUS_W + 5 + CYCLE_W;
+  localparam RESULT_W = `OGC_JOB_W + `OGC_STATUS_W + 5 + CYCLE_W;
+  localparam DONE_W = 8 + RESULT_W;
 
   // A pending write keeps its spill error instead of its status, because the
   // status follows from that flag and the CRC flags
@@ -133,6 +147,17 @@ module ogc_seq_back #(
   reg  [`OGC_STATUS_W-1:0] be_fail_status_reg;
   reg                      drop_pending_reg;
 
+  // Search in the back end: its end, counts, and the one record write open
+  reg                      srch_end_reg;
+  reg  [`OGC_STATUS_W-1:0] srch_status_reg;
+  reg  [   `OGC_JOB_W-1:0] srch_id_reg;
+  reg  [              3:0] srch_hits_reg;
+  reg  [              3:0] srch_early_reg;
+  reg                      srch_summed_reg;
+  reg                      srch_wr_err_reg;
+  reg                      record_open_reg;
+  reg                      be_last_reg;
+
   wire [      CYCLE_W-1:0] cycles_now = cycle_count_reg + 1'b1;
 
   // Done and pending-write queues
@@ -153,6 +178,8 @@ module ogc_seq_back #(
   wire                     join_assembling;
   wire                     join_dropped;
   wire                     join_sent;
+  wire                     join_search;
+  wire                     join_record_start;
 
   // Oldest ready slot, and what the back end does with it
   assign pick_slot = slot_ready[1] && (!slot_ready[0] || slot0_younger);
@@ -172,10 +199,14 @@ module ogc_seq_back #(
   wire be_cw = read_cw;
   wire be_comb = read_comb;
   wire [4:0] be_ctx = read_ctx;
+  wire pick_search = read_search;
+  wire be_search = read_search;
+  wire be_last = read_last;
 
   wire pick_skip = pick_skipped || (pick_seg && pick_cw && be_fail_reg);
   wire pick_first_half = pick_seg && !pick_cw;
-  wire be_pick = (be_state_reg == BE_IDLE) && !dec_busy && (slot_ready != 2'b00) && !dec_abort_valid;
+  wire be_pick = (be_state_reg == BE_IDLE) && !dec_busy && (slot_ready != 2'b00) && !dec_abort_valid &&
+                 !srch_end_reg;
   wire be_first_half = be_seg && !be_cw;
 
   // Abort of the codeword in decode
@@ -188,7 +219,7 @@ module ogc_seq_back #(
   wire be_decoding = (be_state_reg == BE_DEC) || (be_state_reg == BE_STOP);
   wire abort_be = dec_abort_valid && be_decoding && read_named;
   wire be_stopped = (be_state_reg == BE_ABORT) && !dec_busy && !be_abort_pulse_reg;
-  wire be_report = be_stopped && !be_first_half;
+  wire be_report = be_stopped && !be_first_half && !be_search;
 
   // Second pass at MAX_L
   //
@@ -210,8 +241,16 @@ module ogc_seq_back #(
   // that comes once the command is raised lets the write run to its end.
   wire join_drop = dec_abort_valid && join_assembling && (be_id_reg == dec_abort_id);
 
+  // Search end events
+  wire srch_verdict = verdict_taken && be_search;
+  wire srch_skip_end = be_pick && pick_skip && pick_search && read_last;
+  wire srch_stop_end = be_stopped && be_search && be_last;
+  wire srch_record_drop = join_dropped && join_search && be_last_reg;
+  wire srch_quiet = !record_open_reg && join_ready && !join_held && (be_state_reg != BE_TB);
+  wire record_answer = wr_done_valid && record_open_reg;
+
   // Completion sources, one push a cycle, written result first
-  wire skip_report = be_pick && pick_skip && !pick_first_half;
+  wire skip_report = be_pick && pick_skip && !pick_first_half && !pick_search;
   wire [1:0] pend_crc = pend_out_data[CYCLE_W+7:CYCLE_W+6];
   wire pend_seg = pend_out_data[CYCLE_W+8];
   wire pend_pass = pend_crc[0] && (pend_crc[1] || !pend_seg);
@@ -222,17 +261,19 @@ module ogc_seq_back #(
   // and a decode starts only when its own result write will find a place
   wire [3:0] queued = {1'b0, done_count} + {2'b00, pend_count};
   wire room_for_other = (queued + 4'd1) < DONE_DEPTH;
-  wire push_wr = wr_done_valid;
+  wire push_wr = wr_done_valid && !record_open_reg;
   wire push_drop = drop_pending_reg && !push_wr && room_for_other;
-  wire push_fe = report_valid && !push_wr && !push_drop && room_for_other;
+  wire push_srch = srch_end_reg && srch_quiet && !push_wr && !push_drop && room_for_other;
+  wire push_fe = report_valid && !push_wr && !push_drop && !push_srch && room_for_other;
   wire push_be = be_report && !push_wr && !push_drop && !push_fe && room_for_other;
   wire push_skip = skip_report && !push_wr && !push_drop && !push_fe && !push_be && room_for_other;
 
   assign report_take = push_fe;
-  assign be_release = push_be || (be_stopped && be_first_half);
+  assign be_release = push_be || (be_stopped && (be_first_half || be_search));
 
-  // Skip a failed codeword, or the second codeword of a failed job
-  assign skip_go = be_pick && pick_skip && (pick_first_half || push_skip);
+  // Skip a failed codeword, or the second codeword of a failed job. A search
+  // entry is skipped at once, and the last one ends the search.
+  assign skip_go = be_pick && pick_skip && (pick_first_half || pick_search || push_skip);
 
   // Failure pushes report the cycles of a first codeword that did decode, and
   // their retry, CRC and segmented flags read 0
@@ -240,21 +281,30 @@ module ogc_seq_back #(
   wire [CYCLE_W-1:0] skip_cycles = (pick_seg && !be_fail_reg) ? be_cycles_reg : {CYCLE_W{1'b0}};
   wire [CYCLE_W-1:0] stop_cycles = be_seg ? be_cycles_reg : {CYCLE_W{1'b0}};
 
-  assign done_in_valid = push_wr || push_drop || push_fe || push_be || push_skip;
-  assign done_in_data  = push_wr ? {pend_out_data[PEND_W-1 -: `OGC_JOB_W], wr_status,
+  // A search completes OK, WRITE_ERR after a record write error, or the
+  // READ_ERR or ABORTED that stopped it
+  wire [`OGC_STATUS_W-1:0] srch_status = (srch_status_reg == `OGC_ST_OK) && srch_wr_err_reg ?
+                                         `OGC_ST_WRITE_ERR : srch_status_reg;
+  wire [CYCLE_W-1:0] srch_cycles = srch_summed_reg ? be_cycles_reg : {CYCLE_W{1'b0}};
+
+  assign done_in_valid = push_wr || push_drop || push_srch || push_fe || push_be || push_skip;
+  assign done_in_data  = push_wr ? {8'd0, pend_out_data[PEND_W-1 -: `OGC_JOB_W], wr_status,
                                     pend_out_data[PEND_SPILL-1:6]} :
-                         push_drop ? {be_id_reg, `OGC_ST_ABORTED, 5'b00000, be_cycles_reg} :
-                         push_fe ? {report_id, report_status, 5'b00000, {CYCLE_W{1'b0}}} :
-                         push_be ? {be_id, `OGC_ST_ABORTED, 5'b00000, stop_cycles} :
-                                   {pick_id, skip_status, 5'b00000, skip_cycles};
+                         push_drop ? {8'd0, be_id_reg, `OGC_ST_ABORTED, 5'b00000, be_cycles_reg} :
+                         push_srch ? {srch_hits_reg, srch_early_reg, srch_id_reg, srch_status, 5'b00000,
+                                      srch_cycles} :
+                         push_fe ? {8'd0, report_id, report_status, 5'b00000, {CYCLE_W{1'b0}}} :
+                         push_be ? {8'd0, be_id, `OGC_ST_ABORTED, 5'b00000, stop_cycles} :
+                                   {8'd0, pick_id, skip_status, 5'b00000, skip_cycles};
 
   // Release the combining context with the completion
   wire push_comb = push_wr ? pend_out_data[5] :
                    push_drop ? be_comb_reg :
+                   push_srch ? 1'b0 :
                    push_fe ? report_comb :
                    push_be ? be_comb : pick_comb;
   wire push_touched = push_fe ? report_touched : 1'b1;
-  wire [`OGC_STATUS_W-1:0] push_status = done_in_data[DONE_W-`OGC_JOB_W-1-:`OGC_STATUS_W];
+  wire [`OGC_STATUS_W-1:0] push_status = done_in_data[RESULT_W-`OGC_JOB_W-1-:`OGC_STATUS_W];
 
   assign comb_end_valid = done_in_valid && push_comb;
   assign comb_end_ctx   = push_wr ? pend_out_data[4:0] :
@@ -280,7 +330,7 @@ module ogc_seq_back #(
       retry_armed_reg    <= 1'b0;
       second_pass_reg    <= 1'b0;
     end else begin
-      if (join_dropped) begin
+      if (join_dropped && !join_search) begin
         drop_pending_reg <= 1'b1;
       end else if (push_drop) begin
         drop_pending_reg <= 1'b0;
@@ -306,7 +356,7 @@ module ogc_seq_back #(
             be_abort_pulse_reg <= 1'b1;
             be_state_reg       <= BE_STOP;
           end else if (verdict_valid) begin
-            be_state_reg <= BE_TB;
+            be_state_reg <= (be_search && !verdict_pass) ? BE_IDLE : BE_TB;
           end
         end
         BE_STOP: begin
@@ -356,7 +406,8 @@ module ogc_seq_back #(
 
   always @(posedge clk) begin
     if (verdict_taken) begin
-      be_cycles_reg <= (be_seg && !be_first_half) ? be_cycles_reg + cycles_now : cycles_now;
+      be_cycles_reg <= ((be_seg && !be_first_half) || (be_search && srch_summed_reg)) ?
+                       be_cycles_reg + cycles_now : cycles_now;
     end
   end
 
@@ -372,6 +423,74 @@ module ogc_seq_back #(
       be_seg_reg <= be_seg;
       be_comb_reg <= be_comb;
       be_ctx_reg <= be_ctx;
+      be_last_reg <= be_last;
+    end
+  end
+
+  // Search entries
+  //
+  // Entries of one search decode back to back. The search ends at the
+  // verdict of its last entry, at the skip of an entry that ended in the
+  // front end, or when an abort stops its last entry. Its completion waits
+  // until traceback, the record and the record's answer are done, and no
+  // other decode starts before it.
+
+  assign srch_ent_event   = srch_verdict;
+  assign srch_early_event = srch_verdict && verdict_early;
+  assign srch_hit_event   = srch_verdict && verdict_pass;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      srch_end_reg    <= 1'b0;
+      srch_hits_reg   <= 4'd0;
+      srch_early_reg  <= 4'd0;
+      srch_summed_reg <= 1'b0;
+      srch_wr_err_reg <= 1'b0;
+      record_open_reg <= 1'b0;
+    end else begin
+      if (push_srch) begin
+        srch_end_reg    <= 1'b0;
+        srch_hits_reg   <= 4'd0;
+        srch_early_reg  <= 4'd0;
+        srch_summed_reg <= 1'b0;
+        srch_wr_err_reg <= 1'b0;
+      end else begin
+        if ((srch_verdict && be_last) || srch_skip_end || srch_stop_end) begin
+          srch_end_reg <= 1'b1;
+        end
+        if (join_record_start) begin
+          srch_hits_reg <= srch_hits_reg + 4'd1;
+        end
+        if (srch_verdict) begin
+          srch_summed_reg <= 1'b1;
+          srch_early_reg  <= srch_early_reg + {3'd0, verdict_early};
+        end
+        if (record_answer && wr_done_err) begin
+          srch_wr_err_reg <= 1'b1;
+        end
+      end
+
+      if (join_record_start) begin
+        record_open_reg <= 1'b1;
+      end else if (record_answer) begin
+        record_open_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Status and job of the search's end, ABORTED when its last record is dropped
+  always @(posedge clk) begin
+    if (srch_verdict && be_last) begin
+      srch_status_reg <= `OGC_ST_OK;
+      srch_id_reg     <= be_id;
+    end else if (srch_skip_end) begin
+      srch_status_reg <= pick_status;
+      srch_id_reg     <= pick_id;
+    end else if (srch_stop_end) begin
+      srch_status_reg <= `OGC_ST_ABORTED;
+      srch_id_reg     <= be_id;
+    end else if (srch_record_drop) begin
+      srch_status_reg <= `OGC_ST_ABORTED;
     end
   end
 
@@ -394,19 +513,33 @@ module ogc_seq_back #(
   wire join_tb_valid = tb_valid && tb_live;
   wire join_tb_done = tb_done && tb_live;
 
+  // A hit loads its record at OUT_ADDR + 32 h, a miss loads nothing. The
+  // record waits for the answer to every write before it, so its own answer
+  // is the next one.
+  wire join_load = verdict_taken && (!be_search || verdict_pass);
+  wire [ADDR_WIDTH-1:0] join_addr = be_out_addr + {{(ADDR_WIDTH - 9) {1'b0}}, srch_hits_reg, 5'd0};
+  wire record_allow = !record_open_reg && (pend_count == 2'd0);
+
   // Payload buffer and result write
   ogc_rrec_join #(
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_join (
       .clk          (clk),
       .rst_n        (rst_n),
-      .load_valid   (verdict_taken),
+      .load_valid   (join_load),
       .load_a       (be_a),
       .load_seg     (be_seg),
       .load_cw      (be_cw),
-      .load_addr    (be_out_addr),
+      .load_addr    (join_addr),
+      .load_search  (be_search),
+      .load_entry   (read_ent),
+      .load_rnti    (verdict_rnti),
+      .load_metric  (verdict_metric),
       .cancel       (join_cancel),
       .drop         (join_drop),
+      .cmd_allow    (record_allow),
+      .search       (join_search),
+      .record_start (join_record_start),
       .ready        (join_ready),
       .held         (join_held),
       .assembling   (join_assembling),
@@ -427,7 +560,7 @@ module ogc_seq_back #(
   );
 
   // Jobs whose result write awaits its response
-  assign pend_in_valid = join_sent;
+  assign pend_in_valid = join_sent && !join_search;
   assign pend_in_data = {
     be_id_reg,
     be_spill_err_reg,
@@ -449,7 +582,7 @@ module ogc_seq_back #(
       .in_ready (pend_in_ready),
       .in_data  (pend_in_data),
       .out_valid(pend_out_valid),
-      .out_ready(wr_done_valid),
+      .out_ready(push_wr),
       .out_data (pend_out_data),
       .count    (pend_count)
   );
@@ -470,8 +603,10 @@ module ogc_seq_back #(
       .count    (done_count)
   );
 
-  assign dec_done_id     = done_out_data[DONE_W-1-:`OGC_JOB_W];
-  assign dec_done_status = done_out_data[DONE_W-`OGC_JOB_W-1-:`OGC_STATUS_W];
+  assign dec_done_hits   = done_out_data[DONE_W-1-:4];
+  assign dec_done_early  = done_out_data[DONE_W-5-:4];
+  assign dec_done_id     = done_out_data[RESULT_W-1-:`OGC_JOB_W];
+  assign dec_done_status = done_out_data[RESULT_W-`OGC_JOB_W-1-:`OGC_STATUS_W];
   assign dec_done_crc    = done_out_data[CYCLE_W+1:CYCLE_W];
   assign dec_done_seg    = done_out_data[CYCLE_W+2];
   assign dec_done_retry  = done_out_data[CYCLE_W+4:CYCLE_W+3];
