@@ -30,7 +30,9 @@ module ogc_cover_node #(
     input wire                             info_done,
     input wire [              3*MAX_L-1:0] info_parent,
     input wire [                MAX_L-1:0] info_live,
-    input wire                             rows_pending
+    input wire                             rows_pending,
+    input wire                             dl_reg,
+    input wire                             walk_check
 );
 
   // Hold the disable one cycle past an abort, whose effect shows a cycle later
@@ -271,10 +273,32 @@ module ogc_cover_node #(
   // A decode with LEAF
   cp_node_leaf_job: cover property (dec_start && dec_leaf);
 
+  // Downlink CRC bits decided inside a node, from its commit to the end of its drain
+  reg rep_open_reg;
+  reg wide_bits_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dec_start) rep_open_reg <= 1'b0;
+    else if (rep_step) rep_open_reg <= 1'b1;
+    else if (info_done) rep_open_reg <= 1'b0;
+    if (!rst_n || dec_start) wide_bits_reg <= 1'b0;
+    else if (nc_valid) wide_bits_reg <= 1'b1;
+    else if (!rows_pending) wide_bits_reg <= 1'b0;
+  end
+
+  wire wide_bits = nc_valid || (wide_bits_reg && rows_pending);
+  cp_dl_crc_rep: cover property (dl_reg && rep_open_reg && info_done && walk_check);
+  cp_dl_crc_rate1: cover property (dl_reg && wide_bits && !nc_spc && walk_check);
+  cp_dl_crc_spc: cover property (dl_reg && wide_bits && nc_spc && walk_check);
+
+  // A downlink slot assignment in the cycle right after a drain, held until it ended
+  cp_dl_drain_hold: cover property (dl_reg && info_done && !rows_pending && $past(rows_pending));
+
 endmodule
 
 bind ogc_dec ogc_cover_node #(
     .MAX_L(MAX_L)
 ) u_cover_node (
+    .walk_check(u_psum.walk_check),
     .*
 );

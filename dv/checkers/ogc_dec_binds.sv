@@ -19,3 +19,13 @@ bind ogc_dec_ptr ogc_dec_ptr_chk #(
 ) u_ptr_chk (.*);
 
 bind ogc_psum_store ogc_psum_store_chk #(.MAX_L(MAX_L)) u_store_chk (.*);
+
+bind ogc_psum ogc_dl_chk #(
+    .MAX_L (MAX_L),
+    .SLOT_W(SLOT_W)
+) u_dl_chk (.*);
+
+bind ogc_dl_walk ogc_dl_walk_chk #(
+    .DEPTH(DEPTH),
+    .AW   (AW)
+) u_walk_chk (.*);

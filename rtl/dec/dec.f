@@ -5,6 +5,8 @@ rtl/dec/ogc_llr.v
 rtl/dec/ogc_dec_node.v
 rtl/dec/ogc_dec_split.v
 rtl/dec/ogc_psum_level.v
+rtl/dec/ogc_dl_walk.v
+rtl/dec/ogc_dl_syn.v
 rtl/dec/ogc_psum_trace.v
 rtl/dec/ogc_psum_store.v
 rtl/dec/ogc_psum.v

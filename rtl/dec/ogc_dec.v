@@ -53,6 +53,13 @@ module ogc_dec #(
   reg  [                    1:0] npc_reg;
   reg  [            3*POS_W-1:0] pc_pos_reg;
   reg                            leaf_mode_reg;
+  reg                            dl_reg;
+  reg                            full_reg;
+  reg  [       `OGC_CRC24_W-1:0] syn0_reg;
+  reg  [                   63:0] rnti_reg;
+  reg  [                    3:0] rmask_reg;
+  wire                           walk_ready;
+  wire                           dl_stop;
   reg                            go_reg;
   reg                            busy_reg;
 
@@ -113,8 +120,11 @@ module ogc_dec #(
 
   wire                           accept = dec_start && !busy_reg;
 
+  // Stop the walk when a downlink entry ends early, as on an abort
+  wire                           halt = dec_abort || dl_stop;
+
   // Cancel an information leaf in flight on abort too, so no row lands after it
-  wire                           prune_init = go_reg || dec_abort;
+  wire                           prune_init = go_reg || halt;
   wire                           leaf_valid = ex_valid && ex_leaf;
 
   // Latch the codeword configuration
@@ -127,7 +137,17 @@ module ogc_dec #(
       npc_reg       <= dec_npc;
       pc_pos_reg    <= dec_pc_pos;
       leaf_mode_reg <= dec_leaf;
+      syn0_reg      <= dec_syn0;
+      rnti_reg      <= dec_rnti;
+      rmask_reg     <= dec_rmask;
+      full_reg      <= dec_full;
     end
+  end
+
+  // Latch the mode, reset so that an idle decoder reads as uplink
+  always @(posedge clk) begin
+    if (!rst_n) dl_reg <= 1'b0;
+    else if (accept) dl_reg <= dec_dl;
   end
 
   // Start the walk one cycle after the configuration settles
@@ -138,7 +158,7 @@ module ogc_dec #(
     end else begin
       go_reg <= accept;
       if (accept) busy_reg <= 1'b1;
-      else if (tb_done) busy_reg <= 1'b0;
+      else if (tb_done || (dl_reg && verdict_valid && !verdict_pass)) busy_reg <= 1'b0;
     end
   end
 
@@ -148,12 +168,13 @@ module ogc_dec #(
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (go_reg),
-      .abort        (dec_abort),
+      .abort        (halt),
       .log2n        (log2n_reg),
       .log2l        (log2l_reg),
       .npc          (npc_reg),
       .pc_pos       (pc_pos_reg),
       .leaf_mode    (leaf_mode_reg),
+      .walk_hold    (dl_reg && !walk_ready),
       .mask_flags   (mask_flags),
       .mask_rd_en   (mask_rd_en),
       .mask_rd_addr (mask_rd_addr),
@@ -308,6 +329,13 @@ module ogc_dec #(
       .abort        (dec_abort),
       .crc11        (crc11_reg),
       .k            (k_reg),
+      .dl           (dl_reg),
+      .dl_full      (full_reg),
+      .dl_syn0      (syn0_reg),
+      .dl_rnti      (rnti_reg),
+      .dl_rmask     (rmask_reg),
+      .walk_ready   (walk_ready),
+      .dl_stop      (dl_stop),
       .ex_valid     (ex_valid),
       .ex_leaf      (ex_leaf),
       .ex_level     (ex_level),
@@ -340,16 +368,13 @@ module ogc_dec #(
       .live         (live),
       .verdict_valid(verdict_valid),
       .verdict_pass (verdict_pass),
+      .verdict_rnti (verdict_rnti),
+      .verdict_metric(verdict_metric),
+      .verdict_early(verdict_early),
       .tb_valid     (tb_valid),
       .tb_index     (tb_index),
       .tb_bit       (tb_bit),
       .tb_done      (tb_done)
   );
-
-  // Downlink search: interface in place, not yet built
-  assign verdict_rnti   = 2'd0;
-  assign verdict_metric = {`OGC_PM_W{1'b0}};
-  assign verdict_early  = 1'b0;
-  wire unused_dl = &{1'b0, dec_dl, dec_full, dec_syn0, dec_rnti, dec_rmask};
 
 endmodule

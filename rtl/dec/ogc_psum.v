@@ -12,6 +12,13 @@ module ogc_psum #(
     input  wire                       abort,
     input  wire                       crc11,
     input  wire [       `OGC_K_W-1:0] k,
+    input  wire                       dl,
+    input  wire                       dl_full,
+    input  wire [  `OGC_CRC24_W-1:0] dl_syn0,
+    input  wire [               63:0] dl_rnti,
+    input  wire [                3:0] dl_rmask,
+    output wire                       walk_ready,
+    output wire                       dl_stop,
     input  wire                       ex_valid,
     input  wire                       ex_leaf,
     input  wire [   `OGC_LOG2N_W-1:0] ex_level,
@@ -44,6 +51,9 @@ module ogc_psum #(
     input  wire [          MAX_L-1:0] live,
     output wire                       verdict_valid,
     output wire                       verdict_pass,
+    output wire [                1:0] verdict_rnti,
+    output wire [      `OGC_PM_W-1:0] verdict_metric,
+    output wire                       verdict_early,
     output wire                       tb_valid,
     output wire [     `OGC_POS_W-1:0] tb_index,
     output wire                       tb_bit,
@@ -57,16 +67,18 @@ module ogc_psum #(
   localparam [CRC_W-1:0] POLY11 = 11'h621;
   localparam [CRC_W-1:0] POLY6 = 11'h021;
   localparam MASK_W = 16;
+  localparam SYN_W = `OGC_CRC24_W;
+  localparam STATE_W = SYN_W + 4;
 
   reg [POS_W-1:0] info_index_reg;
   reg info_node_reg;
   reg [LOG2N_W-1:0] info_level_reg;
   reg [5*MAX_L-1:0] pc_reg;
-  reg [CRC_W*MAX_L-1:0] crc_reg;
+  reg [STATE_W*MAX_L-1:0] crc_reg;
 
   reg [MAX_L*MAX_L-1:0] copy_sel;
   reg [5*MAX_L-1:0] pc_parent;
-  reg [CRC_W*MAX_L-1:0] crc_parent;
+  reg [STATE_W*MAX_L-1:0] crc_parent;
   reg [MAX_L-1:0] update_bits;
   reg [MASK_W-1:0] mask;
   reg [MAX_L-1:0] crc_ok;
@@ -223,12 +235,62 @@ module ogc_psum #(
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       crc_in = nc_valid ? info_bits[slot*16+:2] : drain_bits[2*slot+:2];
-      crc_commit[slot*CRC_W+:CRC_W] = crc_step(crc_reg[slot*CRC_W+:CRC_W], crc_in[0], crc11);
+      crc_commit[slot*CRC_W+:CRC_W] = crc_step(crc_reg[slot*STATE_W+:CRC_W], crc_in[0], crc11);
       if (nc_valid || drain_two) begin
         crc_commit[slot*CRC_W+:CRC_W] = crc_step(crc_commit[slot*CRC_W+:CRC_W], crc_in[1], crc11);
       end
     end
   end
+
+  // Walk the pattern ahead of the decisions, one value for every survivor row
+  wire [       1:0] walk_pop;
+  wire [       7:0] walk_head0;
+  wire [       7:0] walk_head1;
+  wire [      24:0] walk_entry0;
+  wire [      24:0] walk_entry1;
+
+  ogc_dl_walk u_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (init && dl),
+      .k          (k[7:0]),
+      .pop        (walk_pop),
+      .head0      (walk_head0),
+      .head1      (walk_head1),
+      .head0_entry(walk_entry0),
+      .head1_entry(walk_entry1),
+      .ready      (walk_ready)
+  );
+
+  // Step the syndrome and RNTI mask of every path with one or two decided bits
+  reg  [STATE_W*MAX_L-1:0] syn_base;
+  reg  [        MAX_L-1:0] syn_bit0;
+  reg  [        MAX_L-1:0] syn_bit1;
+  wire [STATE_W*MAX_L-1:0] syn_next;
+  wire                     syn_two = !info_done && (nc_valid || drain_two);
+
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      syn_base[slot*STATE_W+:STATE_W] = info_done ? crc_parent[slot*STATE_W+:STATE_W] :
+                                                    crc_reg[slot*STATE_W+:STATE_W];
+      syn_bit0[slot] = info_done ? info_bit[slot] : nc_valid ? info_bits[slot*16] : drain_bits[2*slot];
+      syn_bit1[slot] = nc_valid ? info_bits[slot*16+1] : drain_bits[2*slot+1];
+    end
+  end
+
+  ogc_dl_syn #(
+      .MAX_L  (MAX_L),
+      .STATE_W(STATE_W)
+  ) u_syn (
+      .base  (syn_base),
+      .bit0  (syn_bit0),
+      .bit1  (syn_bit1),
+      .two   (syn_two),
+      .entry0(walk_entry0),
+      .entry1(walk_entry1),
+      .rnti  (dl_rnti),
+      .next  (syn_next)
+  );
 
   // Mark the sums that take the bit
   // Column c takes the bit when every set bit of c is also set in the leaf index, as in
@@ -359,11 +421,11 @@ module ogc_psum #(
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       pc_parent[slot*5+:5] = 5'd0;
-      crc_parent[slot*CRC_W+:CRC_W] = {CRC_W{1'b0}};
+      crc_parent[slot*STATE_W+:STATE_W] = {STATE_W{1'b0}};
       for (src = 0; src < MAX_L; src = src + 1) begin
         pc_parent[slot*5+:5] = pc_parent[slot*5+:5] | ({5{copy_sel[slot*MAX_L+src]}} & pc_reg[src*5+:5]);
-        crc_parent[slot*CRC_W+:CRC_W] = crc_parent[slot*CRC_W+:CRC_W] |
-            ({CRC_W{copy_sel[slot*MAX_L+src]}} & crc_reg[src*CRC_W+:CRC_W]);
+        crc_parent[slot*STATE_W+:STATE_W] = crc_parent[slot*STATE_W+:STATE_W] |
+            ({STATE_W{copy_sel[slot*MAX_L+src]}} & crc_reg[src*STATE_W+:STATE_W]);
       end
     end
   end
@@ -394,17 +456,24 @@ module ogc_psum #(
   end
 
   // Shift the CRC at every information leaf and node bit
+  // In downlink mode the register widens to the syndrome and the RNTI mask of the path.
   always @(posedge clk) begin
-    if (!rst_n || init) begin
-      crc_reg <= {(CRC_W * MAX_L) {1'b0}};
+    if (!rst_n || (init && !dl)) begin
+      crc_reg <= {(STATE_W * MAX_L) {1'b0}};
+    end else if (init) begin
+      crc_reg <= {MAX_L{dl_rmask, dl_syn0}};
     end else if (split_done) begin
       crc_reg <= crc_parent;
+    end else if (dl && (nc_valid || drain_valid || info_done)) begin
+      crc_reg <= syn_next;
     end else if (nc_valid || drain_valid) begin
-      crc_reg <= crc_commit;
+      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+        crc_reg[slot*STATE_W+:CRC_W] <= crc_commit[slot*CRC_W+:CRC_W];
+      end
     end else if (info_done) begin
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-        crc_reg[slot*CRC_W+:CRC_W] <= crc_step(
-            crc_parent[slot*CRC_W+:CRC_W], info_bit[slot], crc11
+        crc_reg[slot*STATE_W+:CRC_W] <= crc_step(
+            crc_parent[slot*STATE_W+:CRC_W], info_bit[slot], crc11
         );
       end
     end
@@ -448,13 +517,20 @@ module ogc_psum #(
     end
   endfunction
 
-  // Check the CRC remainder of every path
+  // Check the CRC remainder of every path, or keep a path with an RNTI left
+  reg [4*MAX_L-1:0] rmask;
+
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      crc_ok[slot] = crc11 ? (crc_reg[slot*CRC_W+:CRC_W] == {CRC_W{1'b0}}) :
-                             (crc_reg[slot*CRC_W+:6] == 6'd0);
+      rmask[slot*4+:4] = crc_reg[slot*STATE_W+SYN_W+:4];
+      if (dl) crc_ok[slot] = (rmask[slot*4+:4] != 4'd0);
+      else if (crc11) crc_ok[slot] = (crc_reg[slot*STATE_W+:CRC_W] == {CRC_W{1'b0}});
+      else crc_ok[slot] = (crc_reg[slot*STATE_W+:6] == 6'd0);
     end
   end
+
+  // Count a step as a check step when it takes a CRC bit off the walk
+  wire walk_check = (walk_pop != 2'd0 && walk_entry0[24]) || (walk_pop == 2'd2 && walk_entry1[24]);
 
   genvar gs;
   generate
@@ -473,6 +549,14 @@ module ogc_psum #(
       .init         (init),
       .abort        (abort),
       .k            (k),
+      .dl           (dl),
+      .dl_full      (dl_full),
+      .walk_head0   (walk_head0),
+      .walk_head1   (walk_head1),
+      .walk_check   (walk_check),
+      .walk_pop     (walk_pop),
+      .rmask        (rmask),
+      .dl_stop      (dl_stop),
       .info_done    (info_done && !split_node_reg),
       .info_parent  (info_parent),
       .info_bit     (info_bit),
@@ -493,6 +577,9 @@ module ogc_psum #(
       .crc_ok       (crc_ok),
       .verdict_valid(verdict_valid),
       .verdict_pass (verdict_pass),
+      .verdict_rnti (verdict_rnti),
+      .verdict_metric(verdict_metric),
+      .verdict_early(verdict_early),
       .tb_valid     (tb_valid),
       .tb_index     (tb_index),
       .tb_bit       (tb_bit),

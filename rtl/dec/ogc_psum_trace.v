@@ -11,6 +11,14 @@ module ogc_psum_trace #(
     input  wire                       init,
     input  wire                       abort,
     input  wire [       `OGC_K_W-1:0] k,
+    input  wire                       dl,
+    input  wire                       dl_full,
+    input  wire [                7:0] walk_head0,
+    input  wire [                7:0] walk_head1,
+    input  wire                       walk_check,
+    output wire [                1:0] walk_pop,
+    input  wire [        4*MAX_L-1:0] rmask,
+    output wire                       dl_stop,
     input  wire                       info_done,
     input  wire [   SLOT_W*MAX_L-1:0] info_parent,
     input  wire [          MAX_L-1:0] info_bit,
@@ -31,6 +39,9 @@ module ogc_psum_trace #(
     input  wire [          MAX_L-1:0] crc_ok,
     output reg                        verdict_valid,
     output reg                        verdict_pass,
+    output reg  [                1:0] verdict_rnti,
+    output reg  [      `OGC_PM_W-1:0] verdict_metric,
+    output reg                        verdict_early,
     output reg                        tb_valid,
     output reg  [     `OGC_POS_W-1:0] tb_index,
     output reg                        tb_bit,
@@ -41,6 +52,9 @@ module ogc_psum_trace #(
   localparam POS_W = `OGC_POS_W;
   localparam ENTRY_W = SLOT_W + 1;
   localparam ROW_W = ENTRY_W * MAX_L;
+  localparam VALUE_W = 8;
+  localparam RAM_W = ROW_W + VALUE_W;
+  localparam [POS_W-1:0] PATTERN_LEN = 164;
   localparam KEY_W = PM_W + 1;
   localparam SCAN_W = $clog2(MAX_L);
   localparam [31:0] SCAN_LAST = MAX_L - 1;
@@ -62,8 +76,8 @@ module ogc_psum_trace #(
   reg     [   POS_W-1:0] data_row_reg;
   reg     [  SLOT_W-1:0] cur_slot_reg;
 
-  wire    [   ROW_W-1:0] even_rdata;
-  wire    [   ROW_W-1:0] odd_rdata;
+  wire    [   RAM_W-1:0] even_rdata;
+  wire    [   RAM_W-1:0] odd_rdata;
   reg     [   ROW_W-1:0] first_wdata;
   reg     [   ROW_W-1:0] second_wdata;
 
@@ -140,31 +154,66 @@ module ogc_psum_trace #(
   wire even_read = ram_read && !read_row_reg[0];
   wire odd_read = ram_read && read_row_reg[0];
 
+  // Keep the pattern value of the row beside it for the downlink traceback
+  wire [RAM_W-1:0] first_row = {walk_head0, first_wdata};
+  wire [RAM_W-1:0] second_row = {walk_head1, second_wdata};
+
   ogc_ram_sp #(
       .DEPTH(1 << (POS_W - 1)),
-      .WIDTH(ROW_W)
+      .WIDTH(RAM_W)
   ) u_survivor_even (
       .clk  (clk),
       .en   (even_write || even_read),
       .we   (even_write),
       .addr (even_write ? even_write_addr : read_row_reg[POS_W-1:1]),
-      .wdata(first_odd ? second_wdata : first_wdata),
+      .wdata(first_odd ? second_row : first_row),
       .rdata(even_rdata)
   );
 
   ogc_ram_sp #(
       .DEPTH(1 << (POS_W - 1)),
-      .WIDTH(ROW_W)
+      .WIDTH(RAM_W)
   ) u_survivor_odd (
       .clk  (clk),
       .en   (odd_write || odd_read),
       .we   (odd_write),
       .addr (odd_write ? odd_write_addr : read_row_reg[POS_W-1:1]),
-      .wdata(first_odd ? first_wdata : second_wdata),
+      .wdata(first_odd ? first_row : second_row),
       .rdata(odd_rdata)
   );
 
-  wire [ROW_W-1:0] ram_rdata = data_row_reg[0] ? odd_rdata : even_rdata;
+  wire [RAM_W-1:0] ram_rdata = data_row_reg[0] ? odd_rdata : even_rdata;
+
+  // Take one pattern value off the walk for every row written
+  assign walk_pop = (dl && row_write) ? (row_second ? 2'd2 : 2'd1) : 2'd0;
+
+  // Give a downlink bit its payload position v - (164 - K)
+  wire [POS_W-1:0] row_value = {{(POS_W - VALUE_W) {1'b0}}, ram_rdata[ROW_W+:VALUE_W]};
+  wire [POS_W-1:0] dl_position = row_value + k[POS_W-1:0] - PATTERN_LEN;
+
+  // Find the end of every decision step and whether it checked a CRC bit
+  // A step ends with its last row: a leaf or repetition node at once, a rate-1 or SPC
+  // node with the last two rows of its drain.
+  wire step_end = row_write && !(nc_valid && node_rows > 5'd2) && !(row_drain && rows_left_reg > 4'd2);
+  reg check_reg;
+  reg judge_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || init || abort) begin
+      check_reg <= 1'b0;
+      judge_reg <= 1'b0;
+    end else begin
+      judge_reg <= dl && step_end && (check_reg || walk_check);
+      if (step_end) check_reg <= 1'b0;
+      else if (walk_check) check_reg <= 1'b1;
+    end
+  end
+
+  // Stop after a check step that leaves no live path with an RNTI, unless it wrote the
+  // last row, where the scan reaches the same miss
+  wire [`OGC_K_W-1:0] rows_wide = {{(`OGC_K_W - POS_W) {1'b0}}, row_count_reg};
+  wire any_rnti = |(live & crc_ok);
+  wire stop = judge_reg && !dl_full && !any_rnti && (rows_wide != k) && (state_reg == ST_IDLE);
 
   // Rank the scanned slot
   // A passing CRC ranks ahead of a smaller metric.
@@ -176,6 +225,14 @@ module ogc_psum_trace #(
   wire [SLOT_W+SCAN_W-1:0] cur_slot_wide = {{SCAN_W{1'b0}}, cur_slot_reg};
   wire [SCAN_W-1:0] cur_entry = cur_slot_wide[SCAN_W-1:0];
   wire [ENTRY_W-1:0] trace_entry = ram_rdata[cur_entry*ENTRY_W+:ENTRY_W];
+
+  // Name the lowest RNTI left on the scanned slot
+  // Only the three lower bits decide, since a mask of 8 names RNTI 3 like none at all.
+  wire [2:0] scan_rmask = rmask[scan_slot_reg*4+:3];
+  wire [1:0] scan_rnti = scan_rmask[0] ? 2'd0 : scan_rmask[1] ? 2'd1 : scan_rmask[2] ? 2'd2 : 2'd3;
+  reg [1:0] best_rnti_reg;
+  wire scan_pass = scan_take ? !scan_key[KEY_W-1] : !best_key_reg[KEY_W-1];
+  wire [PM_W-1:0] scan_metric = scan_take ? scan_key[PM_W-1:0] : best_key_reg[PM_W-1:0];
   wire [`OGC_K_W-1:0] last_wide = k - 1'b1;
   wire [POS_W-1:0] last_row = last_wide[POS_W-1:0];
 
@@ -197,7 +254,21 @@ module ogc_psum_trace #(
       tb_done        <= 1'b0;
       data_valid_reg <= 1'b0;
       read_more_reg  <= 1'b0;
+      verdict_early  <= 1'b0;
+      verdict_rnti   <= 2'd0;
+      verdict_metric <= {PM_W{1'b0}};
+    end else if (stop) begin
+      verdict_valid  <= 1'b1;
+      verdict_pass   <= 1'b0;
+      verdict_early  <= 1'b1;
+      verdict_rnti   <= 2'd0;
+      verdict_metric <= {PM_W{1'b0}};
+      tb_valid       <= 1'b0;
+      tb_done        <= 1'b0;
+      data_valid_reg <= 1'b0;
+      read_more_reg  <= 1'b0;
     end else begin
+      verdict_early  <= 1'b0;
       verdict_valid  <= 1'b0;
       tb_valid       <= 1'b0;
       tb_done        <= 1'b0;
@@ -216,15 +287,24 @@ module ogc_psum_trace #(
             best_found_reg <= 1'b1;
             best_key_reg   <= scan_key;
             best_slot_reg  <= scan_slot;
+            best_rnti_reg  <= scan_rnti;
           end
           scan_slot_reg <= scan_slot_reg + 1'b1;
           if (scan_last) begin
-            state_reg     <= ST_TRACE;
-            verdict_valid <= 1'b1;
-            verdict_pass  <= scan_take ? !scan_key[KEY_W-1] : !best_key_reg[KEY_W-1];
-            cur_slot_reg  <= scan_take ? scan_slot : best_slot_reg;
-            read_row_reg  <= last_row;
-            read_more_reg <= 1'b1;
+            state_reg      <= ST_TRACE;
+            verdict_valid  <= 1'b1;
+            verdict_pass   <= scan_pass;
+            verdict_rnti   <= (dl && scan_pass) ? (scan_take ? scan_rnti : best_rnti_reg) : 2'd0;
+            verdict_metric <= (dl && scan_pass) ? scan_metric : {PM_W{1'b0}};
+            cur_slot_reg   <= scan_take ? scan_slot : best_slot_reg;
+            read_row_reg   <= last_row;
+            read_more_reg  <= 1'b1;
+
+            // A downlink miss is not traced back
+            if (dl && !scan_pass) begin
+              state_reg     <= ST_IDLE;
+              read_more_reg <= 1'b0;
+            end
           end
         end
         ST_TRACE: begin
@@ -234,7 +314,7 @@ module ogc_psum_trace #(
           end
           if (data_valid_reg) begin
             tb_valid     <= 1'b1;
-            tb_index     <= data_row_reg;
+            tb_index     <= dl ? dl_position : data_row_reg;
             tb_bit       <= trace_entry[0];
             cur_slot_reg <= trace_entry[ENTRY_W-1:1];
             if (data_row_reg == {POS_W{1'b0}}) state_reg <= ST_DONE;
@@ -247,5 +327,7 @@ module ogc_psum_trace #(
       endcase
     end
   end
+
+  assign dl_stop = verdict_early;
 
 endmodule

@@ -25,6 +25,14 @@ module tb_dec;
   reg                         dec_leaf = 1'b1;
   reg  [`OGC_MASK_FLAGS_W-1:0] mask_flags = {`OGC_MASK_FLAGS_W{1'b0}};
   reg                         dec_abort = 1'b0;
+  reg                         dec_dl = 1'b0;
+  reg                         dec_full = 1'b0;
+  reg  [    `OGC_CRC24_W-1:0] dec_syn0 = {`OGC_CRC24_W{1'b0}};
+  reg  [                63:0] dec_rnti = 64'd0;
+  reg  [                 3:0] dec_rmask = 4'd0;
+  wire [                 1:0] verdict_rnti;
+  wire [           PM_W-1:0] verdict_metric;
+  wire                        verdict_early;
   wire                        chan_rd_en;
   wire [`OGC_CHAN_ROW_AW-1:0] chan_rd_row;
   reg  [ `OGC_CHAN_ROW_W-1:0] chan_rd_data;
@@ -54,6 +62,14 @@ module tb_dec;
       .dec_leaf     (dec_leaf),
       .mask_flags   (mask_flags),
       .dec_abort    (dec_abort),
+      .dec_dl       (dec_dl),
+      .dec_full     (dec_full),
+      .dec_syn0     (dec_syn0),
+      .dec_rnti     (dec_rnti),
+      .dec_rmask    (dec_rmask),
+      .verdict_rnti (verdict_rnti),
+      .verdict_metric(verdict_metric),
+      .verdict_early(verdict_early),
       .chan_rd_en   (chan_rd_en),
       .chan_rd_row  (chan_rd_row),
       .chan_rd_data (chan_rd_data),

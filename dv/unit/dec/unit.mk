@@ -5,6 +5,7 @@ DEC_FILES := -Irtl -f rtl/common/common.f -f rtl/dec/dec.f $(MODELS_V) \
 	dv/checkers/ogc_prune_chk.sv dv/checkers/ogc_prune_binds.sv \
 	dv/checkers/ogc_dec_chk.sv dv/checkers/ogc_llr_chk.sv dv/checkers/ogc_psum_chk.sv \
 	dv/checkers/ogc_dec_ptr_chk.sv dv/checkers/ogc_psum_store_chk.sv \
+	dv/checkers/ogc_dl_chk.sv dv/checkers/ogc_dl_walk_chk.sv \
 	dv/checkers/ogc_dec_binds.sv dv/unit/dec/tb_dec.sv
 
 UNIT_TESTS += test-dec-fg test-dec-l8 test-dec-l4 test-dec-nodes-l8 test-dec-nodes-l4 test-dec-split-l8 test-dec-split-l4

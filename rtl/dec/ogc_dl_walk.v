@@ -1,0 +1,87 @@
+// Downlink pattern walk
+
+`include "ogc_defines.vh"
+
+module ogc_dl_walk #(
+    parameter DEPTH = 16
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                start,
+    input  wire [         7:0] k,
+    input  wire [         1:0] pop,
+    output wire [         7:0] head0,
+    output wire [         7:0] head1,
+    output wire [        24:0] head0_entry,
+    output wire [        24:0] head1_entry,
+    output wire                ready
+);
+
+  localparam AW = $clog2(DEPTH);
+  localparam [7:0] PATTERN_LEN = 8'd164;
+  localparam [AW:0] FULL_MARK = DEPTH - 1;
+  localparam [AW:0] ROOM_MARK = DEPTH - 2;
+
+  `include "froz/ogc_ilv_table.vh"
+  `include "dec/ogc_dl_crc_table.vh"
+
+  reg  [     7:0] mem_reg    [0:DEPTH-1];
+  reg  [  AW-1:0] wr_ptr_reg;
+  reg  [  AW-1:0] rd_ptr_reg;
+  reg  [    AW:0] count_reg;
+  reg  [     7:0] pos_reg;
+  reg  [     7:0] low_reg;
+  reg             walking_reg;
+
+  // Read two pattern entries a cycle while two places are free
+  wire [     7:0] pos_next = pos_reg + 8'd1;
+  wire [     7:0] value0 = ogc_ilv_pattern(pos_reg);
+  wire [     7:0] value1 = ogc_ilv_pattern(pos_next);
+  wire            read = walking_reg && (count_reg <= ROOM_MARK);
+  wire            keep0 = read && (value0 >= low_reg);
+  wire            keep1 = read && (pos_next != PATTERN_LEN) && (value1 >= low_reg);
+  wire [     1:0] push = {1'b0, keep0} + {1'b0, keep1};
+  wire [AW-1:0] wr_next = wr_ptr_reg + 1'b1;
+
+  // Keep the values at or above 164 - K, in pattern order
+  always @(posedge clk) begin
+    if (keep0) mem_reg[wr_ptr_reg] <= value0;
+    if (keep1) mem_reg[keep0 ? wr_next : wr_ptr_reg] <= value1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walking_reg <= 1'b0;
+      count_reg   <= {(AW + 1) {1'b0}};
+      wr_ptr_reg  <= {AW{1'b0}};
+      rd_ptr_reg  <= {AW{1'b0}};
+    end else if (start) begin
+      walking_reg <= 1'b1;
+      count_reg   <= {(AW + 1) {1'b0}};
+      wr_ptr_reg  <= {AW{1'b0}};
+      rd_ptr_reg  <= {AW{1'b0}};
+      pos_reg     <= 8'd0;
+      low_reg     <= PATTERN_LEN - k;
+    end else begin
+      count_reg  <= count_reg + {{(AW - 1) {1'b0}}, push} - {{(AW - 1) {1'b0}}, pop};
+      wr_ptr_reg <= wr_ptr_reg + {{(AW - 2) {1'b0}}, push};
+      rd_ptr_reg <= rd_ptr_reg + {{(AW - 2) {1'b0}}, pop};
+      if (read) begin
+        pos_reg <= pos_reg + 8'd2;
+        if (pos_reg >= PATTERN_LEN - 8'd2) walking_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Look up the two values at the head
+  wire [AW-1:0] rd_second = rd_ptr_reg + 1'b1;
+
+  assign head0       = mem_reg[rd_ptr_reg];
+  assign head1       = mem_reg[rd_second];
+  assign head0_entry = ogc_dl_crc_entry(head0);
+  assign head1_entry = ogc_dl_crc_entry(head1);
+
+  // Hold a step with decisions until the walk is far enough ahead
+  assign ready       = !walking_reg || (count_reg >= FULL_MARK);
+
+endmodule
