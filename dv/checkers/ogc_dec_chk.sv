@@ -38,6 +38,9 @@ module ogc_dec_chk #(
     input wire [`OGC_NODE_PEN_W*MAX_L-1:0] nd_p0,
     input wire [`OGC_NODE_PEN_W*MAX_L-1:0] nd_p1,
     input wire                             verdict_valid,
+    input wire                             verdict_pass,
+    input wire                             dl_reg,
+    input wire [             `OGC_K_W-1:0] k_reg,
     input wire                             tb_valid,
     input wire [           `OGC_POS_W-1:0] tb_index,
     input wire                             tb_done,
@@ -206,9 +209,24 @@ module ogc_dec_chk #(
   a_tb_busy :
   assert property (tb_valid |-> dec_busy);
   a_tb_step :
-  assert property (tb_valid && tb_index != 0 |=> tb_valid && tb_index == $past(tb_index) - 1);
+  assert property (!dl_reg && tb_valid && tb_index != 0 |=> tb_valid && tb_index == $past(tb_index) - 1);
   a_tb_last :
-  assert property (tb_valid && tb_index == 0 |=> tb_done && !tb_valid);
+  assert property (!dl_reg && tb_valid && tb_index == 0 |=> tb_done && !tb_valid);
+
+  // A downlink hit gives K beats back to back, in pattern order, and a miss none
+  integer beats;
+
+  always @(posedge clk) begin
+    if (!rst_n || verdict_valid) beats <= 0;
+    else if (tb_valid) beats <= beats + 1;
+  end
+
+  a_dl_tb_count :
+  assert property (dl_reg && tb_done |-> beats == k_reg);
+  a_dl_tb_run :
+  assert property (dl_reg && tb_valid && beats + 1 < k_reg |=> tb_valid);
+  a_dl_miss_idle :
+  assert property (dl_reg && verdict_valid && !verdict_pass |=> !dec_busy && !tb_valid);
   a_done_idle :
   assert property (tb_done |=> !dec_busy);
   a_abort_idle :

@@ -9,10 +9,11 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from ogcmodel import decoder, formats  # noqa: E402
+from ogcmodel import decoder, formats, search  # noqa: E402
 from ogcmodel.construct import construct, uci_params  # noqa: E402
 from ogcmodel.crc import attach_crc  # noqa: E402
-from ogcmodel.encoder import place_bits, polar_transform  # noqa: E402
+from ogcmodel.crc import attach_crc_dci  # noqa: E402
+from ogcmodel.encoder import encode_dci, place_bits, polar_transform  # noqa: E402
 from ogcmodel.ratematch import rate_match, rate_recover  # noqa: E402
 
 def make_case(rng, a, e, log2l, snr_db, scale=0, corrupt=False):
@@ -74,8 +75,28 @@ def saturation_case(log2l):
 
 def run_model(case, leaf):
     code = case["code"]
+    dl = case.get("dl")
+    if dl is not None:
+        leaf = dl["leaf"]
+        dl = decoder.Downlink(case["a"], dl["rntis"], dl["full"])
     return decoder.decode(case["chan"], code.N, case["k"], code.mask, code.pc_pos, case["crc_len"],
-                          1 << case["log2l"], trace=True, leaf=leaf)
+                          1 << case["log2l"], trace=True, leaf=leaf, dl=dl)
+
+
+def dl_case(rng, a, al, log2l, snr_db, rntis, sent, full=False, leaf=False):
+    """Encode a random DCI for RNTI index sent (None: another RNTI) and recover its LLRs."""
+    e = 108 * al
+    k = a + 24
+    code = construct(k, e, 0, False)
+    payload = rng.integers(0, 2, a).astype(np.uint8)
+    rnti = rntis[sent] if sent is not None else int(rng.integers(0, 1 << 16))
+    sent_bits = encode_dci(payload, e, rnti)
+    sigma = 10 ** (-snr_db / 20)
+    received = 1.0 - 2.0 * sent_bits + rng.normal(0, sigma, e)
+    llrs = np.clip(np.round(received * 2 / sigma ** 2 * 4), -127, 127).astype(np.int64)
+    chan = rate_recover(llrs, e, code.N, k, False, 0)
+    return dict(a=a, e=e, code=code, chan=np.asarray(chan), log2l=log2l, crc_len=24, k=k,
+                dl=dict(rntis=list(rntis), full=full, leaf=leaf, sent=sent, payload=payload))
 
 
 def node_code(n, nodes):
@@ -129,6 +150,17 @@ def write_case(out, number, case, result, extra, leaf):
            extra.get("max_cycles", 0), extra.get("abort_at", 0), int(leaf), len(result.trace)] + counts[:5]
     cfg.append(0 if leaf else extra.get("abort_after_verdict", 0))
     cfg += counts[5:]
+
+    # Downlink fields: mode, FULL, s0(A), RNTIs, start mask and the expected verdict
+    dl = case.get("dl")
+    if dl is not None:
+        rntis = dl["rntis"] + [0] * (4 - len(dl["rntis"]))
+        verdict = int(result.dl_hit) | (result.dl_rnti or 0) << 1 | int(result.dl_early) << 3
+        verdict |= (result.dl_metric or 0) << 4
+        cfg += [1, int(dl["full"]), search.syn0(case["a"]), rntis[0] | rntis[1] << 16,
+                rntis[2] | rntis[3] << 16, (1 << len(dl["rntis"])) - 1, verdict]
+    else:
+        cfg += [0] * 7
     with open(name + ".cfg", "w") as f:
         f.write("".join("%x\n" % v for v in cfg))
     rows = formats.chan_rows(case["chan"])
@@ -137,8 +169,25 @@ def write_case(out, number, case, result, extra, leaf):
     words = formats.mask_words(code.mask)
     with open(name + ".mask", "w") as f:
         f.write("".join("%08x\n" % (words[w] if w < len(words) else 0) for w in range(32)))
+    bits = result.bits if result.bits is not None else np.zeros(case["k"], dtype=np.uint8)
     with open(name + ".bits", "w") as f:
-        f.write("".join("%x\n" % int(b) for b in result.bits))
+        f.write("".join("%x\n" % int(b) for b in bits))
+
+    # Traceback index of every information leaf: the leaf itself, or v - (164 - K) downlink
+    order = np.arange(case["k"])
+    if dl is not None:
+        order = search.info_values(case["k"]) - (len(search.PATTERN) - case["k"])
+    with open(name + ".order", "w") as f:
+        f.write("".join("%x\n" % int(i) for i in order))
+
+    # Syndrome and RNTI mask of every slot after every step, 28 bits a slot
+    with open(name + ".syn", "w") as f:
+        for record in result.trace:
+            word = 0
+            if record.syn is not None:
+                for slot in range(len(record.syn)):
+                    word |= (int(record.syn[slot]) | int(record.rmask[slot]) << 24) << (28 * slot)
+            f.write("%056x\n" % word)
     with open(name + ".pm", "w") as f:
         for record in result.trace:
             word = 0
@@ -252,6 +301,87 @@ def suite(rng, max_l):
     # Latency of N = 1024, K = 512, L = 8
     if max_l == 8:
         cases.append((make_case(rng, 501, 1024, 3, 3.0), {"max_cycles": 4600}))
+    return cases
+
+
+def dl_suite(rng, max_l):
+    """Search entries: CRC bits inside nodes, sibling nodes, early stops and every RNTI."""
+    lists = [0, 1, 2, 3] if max_l == 8 else [0, 1, 2]
+    top = lists[-1]
+    rntis = [0x4a3f, 0xffff, 0x0001, 0xc35a]
+    cases = []
+
+    def find(want, tries, **kwargs):
+        for _ in range(tries):
+            case = dl_case(rng, **kwargs)
+            result = run_model(case, False)
+            if want(case, result):
+                return case
+        raise RuntimeError("no search case found for %r" % (kwargs,))
+
+    def checked_in(kind):
+        return lambda case, result: any(r.kind == kind and r.check for r in result.trace)
+
+    # CRC bits inside rate-1, SPC and repetition nodes, at the largest L, on the first sizes
+    # whose codes place one there
+    for kind in ("rate1_commit", "spc_commit", "rep"):
+        for a, al in ((a, al) for al in (1, 2, 4) for a in range(12, 141, 3) if a + 32 <= 108 * al):
+            case = dl_case(rng, a, al, top, 4.0, rntis[:2], 1)
+            result = run_model(case, False)
+            if checked_in(kind)(case, result) and result.dl_hit:
+                cases.append((case, {}))
+                break
+        else:
+            raise RuntimeError("no code places a CRC bit in a %s node" % kind)
+
+    # Sibling rate-1 and SPC nodes at N = 512 (A = 140, AL 8), hits with and without FULL
+    for full in (False, True):
+        for _ in range(2):
+            case = find(lambda case, result: result.dl_hit, 20, a=140, al=8, log2l=top, snr_db=1.0 + rng.uniform(0, 2),
+                        rntis=rntis, sent=int(rng.integers(0, 4)), full=full)
+            cases.append((case, {}))
+
+    # A hit on every RNTI index, LEAF and nodes, at every L
+    for sent in range(4):
+        for leaf in (False, True):
+            log2l = lists[(sent + int(leaf)) % len(lists)]
+            a = int(rng.integers(12, 141))
+            al = int(rng.choice([al for al in (1, 2, 4, 8) if 108 * al >= a + 24 + 8]))
+            cases.append((dl_case(rng, a, al, log2l, 4.0, rntis, sent, leaf=leaf), {}))
+
+    # Early stops in a leaf (LEAF) and at a node commit, and the same entries with FULL
+    stop_leaf = find(lambda case, result: result.dl_early, 50, a=40, al=2, log2l=top, snr_db=0.0,
+                     rntis=rntis[:1], sent=None, leaf=True)
+    cases.append((stop_leaf, {}))
+    for a, al, log2l in ((a, al, log2l) for log2l in (1, 0) for al in (1, 2) for a in range(12, 141, 4)
+                         if a + 32 <= 108 * al):
+        stop_commit = dl_case(rng, a, al, log2l, -2.0, rntis[:1], None)
+        result = run_model(stop_commit, False)
+        if result.dl_early and result.trace[-1].kind in COMMITS:
+            break
+    else:
+        raise RuntimeError("no search entry stops at a node commit")
+    cases.append((stop_commit, {}))
+    for case in (stop_leaf, stop_commit):
+        again = dict(case, dl=dict(case["dl"], full=True))
+        cases.append((again, {}))
+
+    # Noise-only and other-RNTI entries at every L, both modes
+    for log2l in lists:
+        for leaf in (False, True):
+            a = int(rng.integers(12, 141))
+            al = int(rng.choice([al for al in (2, 4, 8) if 108 * al >= a + 24 + 8]))
+            cases.append((dl_case(rng, a, al, log2l, float(rng.uniform(-3.0, 1.0)), rntis[:1 + log2l], None,
+                                  leaf=leaf), {}))
+
+    # Random sizes, levels, list sizes and noise
+    for _ in range(12):
+        a = int(rng.integers(12, 141))
+        al = int(rng.choice([al for al in (1, 2, 4, 8) if 108 * al >= a + 24 + 8]))
+        count = int(rng.integers(1, 5))
+        sent = int(rng.integers(0, count)) if rng.uniform() < 0.7 else None
+        cases.append((dl_case(rng, a, al, int(rng.choice(lists)), float(rng.uniform(-1.0, 4.0)), rntis[:count],
+                              sent, full=bool(rng.uniform() < 0.3), leaf=bool(rng.uniform() < 0.4)), {}))
     return cases
 
 
@@ -502,13 +632,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--max-l", type=int, default=8)
-    parser.add_argument("--mode", choices=["leaf", "nodes", "split"], default="leaf",
+    parser.add_argument("--mode", choices=["leaf", "nodes", "split", "dl"], default="leaf",
                         help="leaf: every core case with LEAF set; nodes: rate-0 and repetition nodes on codes "
                              "without rate-1 or SPC nodes; split: every core case without LEAF and the rate-1 "
-                             "and SPC cases")
+                             "and SPC cases; dl: search entries, each with its own LEAF")
     parser.add_argument("--seed", default="dec_core_cases")
     parser.add_argument("--node-seed", default="dec_node_cases")
     parser.add_argument("--split-seed", default="dec_split_cases")
+    parser.add_argument("--dl-seed", default="dec_search_cases")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     leaf = args.mode == "leaf"
@@ -519,6 +650,8 @@ def main():
 
     if args.mode == "nodes":
         cases = node_suite(named_rng(args.node_seed), args.max_l)
+    elif args.mode == "dl":
+        cases = dl_suite(named_rng(args.dl_seed), args.max_l)
     else:
         cases = suite(named_rng(args.seed), args.max_l)
         if args.mode == "split":
@@ -528,18 +661,26 @@ def main():
     points = set()
     specials = set()
     for number, (case, extra) in enumerate(cases):
-        result = run_model(case, leaf)
-        write_case(args.out, number, case, result, extra, leaf)
+        case_leaf = case["dl"]["leaf"] if "dl" in case else leaf
+        result = run_model(case, case_leaf)
+        write_case(args.out, number, case, result, extra, case_leaf)
         points |= node_points(result, case["log2l"])
-        if not leaf:
+        if not case_leaf:
             specials |= special_points(result)
         kinds = " ".join("%s %d" % (kind, sum(step_kind(r) == kind for r in result.trace)) for kind in STEP_KINDS)
-        print("case %d: A %d E %d N %d K %d L %d %s: pass %d, %d slots pass, peak metric %d, %s" % (
+        search_note = ""
+        if "dl" in case:
+            search_note = ", search %s%s: hit %d rnti %s early %d stop leaf %d" % (
+                "leaf" if case_leaf else "nodes", " full" if case["dl"]["full"] else "", int(result.dl_hit),
+                result.dl_rnti, int(result.dl_early), result.dl_stop_leaf)
+        print("case %d: A %d E %d N %d K %d L %d %s: pass %d, %d slots pass, peak metric %d, %s%s" % (
             number, case["a"], case["e"], case["code"].N, case["k"], 1 << case["log2l"],
-            args.mode, int(result.crc_pass), int(result.crc_ok.sum()), peak_metric(result), kinds), flush=True)
+            args.mode, int(result.crc_pass), int(result.crc_ok.sum()), peak_metric(result), kinds, search_note),
+            flush=True)
 
     # Require the node cover points of the suite before handing them to the testbench
     required = set()
+    missing = set()
     if args.mode == "nodes":
         wanted = {(kind, level, log2l) for kind in (0, 1) for level in range(1, 10) for log2l in lists}
         missing = wanted - {point[:3] for point in points}

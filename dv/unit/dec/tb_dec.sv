@@ -133,6 +133,8 @@ module tb_dec;
   reg     [     255:0] pen_mem             [0:1023];
   reg     [     151:0] code_mem            [0:1023];
   reg     [       0:0] points_mem          [ 0:319];
+  reg     [       9:0] order_mem           [0:1023];
+  reg     [     223:0] syn_mem             [0:1023];
   reg     [      31:0] require_mem         [   0:0];
 
   string               dir;
@@ -193,6 +195,48 @@ module tb_dec;
   integer     leaf_run = 0;
   integer     node_run = 0;
 
+  // Downlink cases: expected verdict, the step count of the model's trace, and a syndrome
+  // check held back while a node's bits still drain in
+  reg         dl_case = 1'b0;
+  reg         dl_hit;
+  reg [1:0]   dl_rnti;
+  reg         dl_early;
+  reg [PM_W-1:0] dl_metric;
+  integer     step_total = 0;
+  integer     syn_defer = -1;
+  integer     dl_runs = 0;
+  integer     dl_hits = 0;
+  integer     dl_stops = 0;
+  integer     syn_checks = 0;
+
+  // Compare syndrome and RNTI mask of every live slot with the model's state after a step
+  task automatic compare_syn(input integer step);
+    integer s;
+    begin
+      for (s = 0; s < MAX_L; s = s + 1) begin
+        if (live_mem[step][s] && dut.u_psum.crc_reg[s*28+:28] !== syn_mem[step][s*28+:28]) begin
+          if (case_errors < 8) begin
+            $display("ERROR: step %0d (leaf %0d) slot %0d: syndrome %h mask %h, expected syndrome %h mask %h", step,
+                     step_mem[step][9:0], s, dut.u_psum.crc_reg[s*28+:24], dut.u_psum.crc_reg[s*28+24+:4],
+                     syn_mem[step][s*28+:24], syn_mem[step][s*28+24+:4]);
+          end
+          case_errors = case_errors + 1;
+        end
+      end
+      syn_checks = syn_checks + 1;
+    end
+  endtask
+
+  // Check now, or once the drain of the last commit has ended
+  task automatic check_syn(input integer step);
+    begin
+      if (dl_case && step < step_total) begin
+        if (dut.u_psum.drain_valid) syn_defer = step;
+        else compare_syn(step);
+      end
+    end
+  endtask
+
   initial begin
     for (kind = 0; kind < STEP_KINDS; kind = kind + 1) kind_total[kind] = 0;
     for (kind = 0; kind < 320; kind = kind + 1) point_seen[kind] = 1'b0;
@@ -202,7 +246,13 @@ module tb_dec;
 
   // Compare kind, metrics and live slots after every step
   always @(negedge clk) begin
-    if (leaf_pending && leaf_dump != 0) begin
+    if (syn_defer >= 0 && !dut.u_psum.drain_valid) begin
+      compare_syn(syn_defer);
+      syn_defer = -1;
+    end
+    if (leaf_pending && leaf_dump != 0 && leaf_no < step_total) begin
+      // The single step of a node without splits lands with its commit, which is checked next
+      if (!commit_pending) check_syn(leaf_no);
       if (pending_kind != step_mem[leaf_no][16:14]) begin
         if (case_errors < 8) begin
           $display("ERROR: step %0d is of kind %0d, expected kind %0d at leaf %0d", leaf_no,
@@ -231,11 +281,12 @@ module tb_dec;
       end
       checks = checks + 1;
     end
-    if (leaf_pending && !aborting) kind_count[pending_kind] = kind_count[pending_kind] + 1;
+    if (leaf_pending && !aborting && leaf_no < step_total) kind_count[pending_kind] = kind_count[pending_kind] + 1;
     if (leaf_pending) leaf_no = leaf_no + 1;
 
     // Check a commit: codeword and entry slot of every live slot, metrics unchanged
-    if (commit_pending && leaf_dump != 0) begin
+    if (commit_pending && leaf_dump != 0 && leaf_no < step_total) begin
+      check_syn(leaf_no);
       if (step_mem[leaf_no] !== {3'd7, commit_step_seen}) begin
         if (case_errors < 8) begin
           $display("ERROR: step %0d is a commit at level %0d leaf %0d, expected kind %0d level %0d leaf %0d",
@@ -265,12 +316,12 @@ module tb_dec;
       end
       checks = checks + 1;
     end
-    if (commit_pending && !aborting) kind_count[STEP_COMMIT] = kind_count[STEP_COMMIT] + 1;
+    if (commit_pending && !aborting && leaf_no < step_total) kind_count[STEP_COMMIT] = kind_count[STEP_COMMIT] + 1;
     if (commit_pending) leaf_no = leaf_no + 1;
     commit_pending = 1'b0;
 
     // Check a split or the single step of a node without splits, with its keep and flip penalties
-    if ((split_valid || split_zero) && !aborting && leaf_dump != 0) begin
+    if ((split_valid || split_zero) && !aborting && leaf_dump != 0 && leaf_no < step_total) begin
       if (step_mem[leaf_no][16:14] != split_kind) begin
         if (case_errors < 8) begin
           $display("ERROR: step %0d is a split of kind %0d, expected kind %0d at leaf %0d", leaf_no, split_kind,
@@ -305,7 +356,7 @@ module tb_dec;
         $display("ERROR: node and leaf in one cycle at leaf %0d", dut.nd_index);
         case_errors = case_errors + 1;
       end
-      if (leaf_dump != 0) begin
+      if (leaf_dump != 0 && leaf_no < step_total) begin
         if (step_mem[leaf_no] !== {3'd3 + {1'b0, node_kind}, dut.nd_level, dut.nd_index}) begin
           if (case_errors < 8) begin
             $display("ERROR: step %0d: node kind %0d level %0d last leaf %0d, expected kind %0d level %0d last leaf %0d",
@@ -484,13 +535,15 @@ module tb_dec;
   // Check the decoded bits as they stream out
   always @(negedge clk) begin
     if (tb_valid && !aborting) begin
-      if (tb_index !== expect_index[POS_W-1:0]) begin
-        $display("ERROR: traceback index %0d, expected %0d", tb_index, expect_index);
+      if (expect_index < 0 || tb_index !== order_mem[expect_index]) begin
+        $display("ERROR: traceback index %0d, expected %0d", tb_index,
+                 expect_index < 0 ? -1 : order_mem[expect_index]);
         case_errors = case_errors + 1;
       end else if (tb_bit !== bits_mem[expect_index][0]) begin
         if (case_errors < 8)
           $display(
-              "ERROR: bit %0d is %b, expected %b", tb_index, tb_bit, bits_mem[expect_index][0]
+              "ERROR: bit %0d (row %0d) is %b, expected %b", tb_index, expect_index, tb_bit,
+              bits_mem[expect_index][0]
           );
         case_errors = case_errors + 1;
       end
@@ -509,7 +562,21 @@ module tb_dec;
       $readmemh({name, ".chan"}, chan_mem);
       $readmemh({name, ".mask"}, mask_mem);
       $readmemh({name, ".bits"}, bits_mem);
+      $readmemh({name, ".order"}, order_mem);
       leaf_dump = cfg_mem[9];
+      dl_case   = cfg_mem[23][0];
+      dl_hit    = cfg_mem[29][0];
+      dl_rnti   = cfg_mem[29][2:1];
+      dl_early  = cfg_mem[29][3];
+      dl_metric = cfg_mem[29][4+:PM_W];
+      step_total = cfg_mem[13];
+      syn_defer = -1;
+      if (dl_case) begin
+        dl_runs = dl_runs + 1;
+        if (dl_hit) dl_hits = dl_hits + 1;
+        if (dl_early) dl_stops = dl_stops + 1;
+        $readmemh({name, ".syn"}, syn_mem);
+      end
       if (leaf_dump != 0) begin
         $readmemh({name, ".pm"}, pm_mem);
         $readmemh({name, ".live"}, live_mem);
@@ -517,8 +584,11 @@ module tb_dec;
         $readmemh({name, ".pen"}, pen_mem);
         $readmemh({name, ".code"}, code_mem);
       end
-      if (cfg_mem[12] != 0) leaf_run = leaf_run + 1;
-      else node_run = node_run + 1;
+      // Search entries are not part of the uplink suites' corner-case counts
+      if (cfg_mem[23][0] == 1'b0) begin
+        if (cfg_mem[12] != 0) leaf_run = leaf_run + 1;
+        else node_run = node_run + 1;
+      end
       k_value    = cfg_mem[2];
       max_cycles = cfg_mem[10];
       abort_at   = cfg_mem[11];
@@ -582,6 +652,16 @@ module tb_dec;
           $display("ERROR: case %0d: verdict %b, expected %b", number, verdict_pass, cfg_mem[8][0]);
           case_errors = case_errors + 1;
         end
+        if (dl_case && (verdict_early !== dl_early || (dl_hit && (verdict_rnti !== dl_rnti ||
+                                                                 verdict_metric !== dl_metric)))) begin
+          $display("ERROR: case %0d: early %b RNTI %0d metric %0d, expected early %b RNTI %0d metric %0d", number,
+                   verdict_early, verdict_rnti, verdict_metric, dl_early, dl_rnti, dl_metric);
+          case_errors = case_errors + 1;
+        end
+        if (!dl_case && (verdict_early !== 1'b0 || verdict_rnti !== 2'd0 || verdict_metric !== {PM_W{1'b0}})) begin
+          $display("ERROR: case %0d: downlink outputs set on an uplink verdict", number);
+          case_errors = case_errors + 1;
+        end
         checks = checks + 1;
       end
       if (max_cycles != 0 && cycles > max_cycles) begin
@@ -591,18 +671,41 @@ module tb_dec;
       end
       if (cycles > worst_cycles) worst_cycles = cycles;
       wait_cycles = 0;
-      while (!tb_done && wait_cycles < 2000) begin
+      if (dl_case && !dl_hit) begin
+        // A downlink miss has no traceback, and the decoder is idle the cycle after
         @(posedge clk);
         #0.1;
-        wait_cycles = wait_cycles + 1;
+        if (dec_busy !== 1'b0) begin
+          $display("ERROR: case %0d: busy the cycle after a downlink miss", number);
+          case_errors = case_errors + 1;
+        end
+        repeat (40) begin
+          @(posedge clk);
+          #0.1;
+          if (tb_valid !== 1'b0 || tb_done !== 1'b0 || verdict_valid !== 1'b0) begin
+            $display("ERROR: case %0d: output after a downlink miss", number);
+            case_errors = case_errors + 1;
+          end
+        end
+      end else begin
+        while (!tb_done && wait_cycles < 2000) begin
+          @(posedge clk);
+          #0.1;
+          wait_cycles = wait_cycles + 1;
+        end
+        if (!tb_done) begin
+          $display("ERROR: case %0d: traceback did not finish", number);
+          case_errors = case_errors + 1;
+        end
+        @(posedge clk);
+        #0.1;
       end
-      if (!tb_done) begin
-        $display("ERROR: case %0d: traceback did not finish", number);
+      if (syn_defer >= 0) begin
+        $display("ERROR: case %0d: a syndrome check was never made", number);
         case_errors = case_errors + 1;
       end
-      @(posedge clk);
-      #0.1;
-      if (dec_busy !== 1'b0 || got_bits != k_value || leaf_no != cfg_mem[13]) begin
+      if (dec_busy !== 1'b0 || got_bits != ((dl_case && !dl_hit) ? 0 : k_value) ||
+          (dl_case && dl_early ? leaf_no < cfg_mem[13] : leaf_no != cfg_mem[13])) begin
         $display("ERROR: case %0d: busy %b, %0d bits, %0d steps, expected %0d", number, dec_busy,
                  got_bits, leaf_no, cfg_mem[13]);
         case_errors = case_errors + 1;
@@ -619,8 +722,9 @@ module tb_dec;
         end
         kind_total[kind] = kind_total[kind] + kind_count[kind];
       end
-      $display("case %0d: N %0d L %0d K %0d %s pass %b: %0d cycles to verdict, steps %0d frozen %0d info %0d pc %0d rate-0 %0d rep %0d rate-1 %0d SPC %0d commits, %0d errors",
+      $display("case %0d: N %0d L %0d K %0d %s%s pass %b: %0d cycles to verdict, steps %0d frozen %0d info %0d pc %0d rate-0 %0d rep %0d rate-1 %0d SPC %0d commits, %0d errors",
                number, 1 << cfg_mem[0], 1 << cfg_mem[1], k_value, cfg_mem[12] != 0 ? "leaf" : "nodes",
+               dl_case ? (cfg_mem[24][0] ? " search full" : (verdict_early ? " search early" : " search")) : "",
                cfg_mem[8][0], cycles, kind_count[STEP_FROZEN], kind_count[STEP_INFO], kind_count[STEP_PC],
                kind_count[STEP_RATE0], kind_count[STEP_REP], kind_count[STEP_RATE1], kind_count[STEP_SPC],
                kind_count[STEP_COMMIT], case_errors);
@@ -655,6 +759,11 @@ module tb_dec;
       dec_pc_pos <= {cfg_mem[7][9:0], cfg_mem[6][9:0], cfg_mem[5][9:0]};
       dec_leaf   <= cfg_mem[12][0];
       mask_flags <= flags_of_mask(cfg_mem[0]);
+      dec_dl     <= cfg_mem[23][0];
+      dec_full   <= cfg_mem[24][0];
+      dec_syn0   <= cfg_mem[25][`OGC_CRC24_W-1:0];
+      dec_rnti   <= {cfg_mem[27], cfg_mem[26]};
+      dec_rmask  <= cfg_mem[28][3:0];
       @(posedge clk);
       dec_start <= 1'b0;
     end
@@ -676,6 +785,14 @@ module tb_dec;
     end
     $display("%0d cases, %0d checks, %0d errors, longest verdict %0d cycles", count_mem[0], checks,
              errors, worst_cycles);
+    if (dl_runs != 0) begin
+      $display("search entries: %0d, %0d hits, %0d early stops, %0d syndrome checks", dl_runs, dl_hits, dl_stops,
+               syn_checks);
+      if (syn_checks == 0) begin
+        $display("ERROR: no syndrome was checked");
+        errors = errors + 1;
+      end
+    end
 
     $display("steps: %0d frozen, %0d information, %0d parity-check, %0d rate-0, %0d repetition, %0d rate-1, %0d SPC, %0d commits",
              kind_total[STEP_FROZEN], kind_total[STEP_INFO], kind_total[STEP_PC], kind_total[STEP_RATE0],

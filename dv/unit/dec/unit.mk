@@ -8,7 +8,8 @@ DEC_FILES := -Irtl -f rtl/common/common.f -f rtl/dec/dec.f $(MODELS_V) \
 	dv/checkers/ogc_dl_chk.sv dv/checkers/ogc_dl_walk_chk.sv \
 	dv/checkers/ogc_dec_binds.sv dv/unit/dec/tb_dec.sv
 
-UNIT_TESTS += test-dec-fg test-dec-l8 test-dec-l4 test-dec-nodes-l8 test-dec-nodes-l4 test-dec-split-l8 test-dec-split-l4
+UNIT_TESTS += test-dec-fg test-dec-l8 test-dec-l4 test-dec-nodes-l8 test-dec-nodes-l4 test-dec-split-l8 test-dec-split-l4 \
+              test-dec-dl-l8 test-dec-dl-l4
 
 # Compare rate-1 and SPC steps through their signals once the decoder has them
 DEC_SPLIT_SIGNALS ?= $(if $(shell grep -l ogc_dec_split rtl/dec/dec.f 2>/dev/null),1,0)
@@ -36,6 +37,13 @@ test-dec-split-l8:
 
 test-dec-split-l4:
 	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/split4 --max-l 4 --mode split && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=4 +dir=$(DEC_BUILD)/split4,tb_dec,1)'
+
+# Search entries in downlink mode, LEAF and nodes, syndromes and masks after every step
+test-dec-dl-l8:
+	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/dl8 --max-l 8 --mode dl && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=8 +dir=$(DEC_BUILD)/dl8,tb_dec,1)'
+
+test-dec-dl-l4:
+	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/dl4 --max-l 4 --mode dl && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=4 +dir=$(DEC_BUILD)/dl4,tb_dec,1)'
 
 # Pointer-table and partial-sum store proofs at MAX_L = 4
 FORMAL_TARGETS += formal-ptr-llr formal-ptr-psum formal-ptr-llr-node formal-psum-store \
