@@ -1097,6 +1097,77 @@ row, four cycles after its issue for an information leaf and at least six
 for the others. It raises ``tree_done`` only once the node has committed and
 every row is written.
 
+In downlink mode the decoder runs the same walk with the rules of the decoder
+specification, section "Downlink search". ``ogc_dl_walk`` reads the input
+interleaver pattern (``rtl/froz/ogc_ilv_table.vh``) two entries a cycle from
+``dec_start`` on, keeps the values v >= 164 - K in a 16-entry FIFO, and looks
+up the two values at its head in a constant table of CRC columns
+(``rtl/dec/ogc_dl_crc_table.vh``, written by ``rtl/dec/gen_dl_crc.py`` from
+py3gpp's CRC24C and checked against a polynomial division). An entry of the
+table holds col(v) for v < 140, or a CRC flag and j = v - 140. Every survivor
+row takes one value off the FIFO, so a leaf takes one and a commit or a
+buffered pair two. ``ogc_dec_sched`` holds a step that writes survivor rows
+until the FIFO holds 15 values or the pattern is read to its end, because the
+values below 164 - K leave gaps in the walk that a node commit could
+otherwise outrun.
+
+The CRC register of every slot widens to 28 bits, S in bits 0 to 23 and R in
+bits 24 to 27, and is copied on clone through the same parent select. S and R
+are loaded from ``dec_syn0`` and ``dec_rmask`` in the ``dec_start`` cycle. At
+an information leaf or repetition node, ``ogc_dl_syn`` steps the parent's S
+and R by the slot's bit. The syndrome bit S[j] that a CRC bit meets is read
+from every slot before the parent select and steered with it, which keeps the
+select off the longest path. A commit and every buffered pair step S and R by
+two bits of the slot's own state, in leaf order, like the uplink CRC. The
+survivor rows carry the pattern value of their bit (8 bits a row), and the
+traceback gives ``tb_index`` = v + K - 164.
+
+The next slot assignment after a commit waits until the drain has ended.
+The row hold above does this already: a step that writes rows issues only
+when the rows left take no more cycles than the step needs to reach its own
+slot assignment, so no clone copies S or R while bits of the node still
+drain in. The hold delays the issue, so its cycles are part of ``CYCLES``.
+``ogc_dl_chk`` asserts that no slot assignment meets a drain.
+
+``ogc_psum_trace`` marks the end of every step with its last row (a leaf or
+repetition node at once, a commit with its last buffered pair) and whether
+any of its values was a CRC bit. In the next cycle, without ``FULL``, when no
+live slot has R nonzero and fewer than K rows are written, it gives
+``verdict_valid`` with ``verdict_early`` and no traceback, and the pulse
+stops the walk as an abort does. A step that writes the last row is left to
+the scan, which gives the same miss. The scan takes R nonzero in place of a
+passing CRC, and gives the chosen slot's lowest R bit and metric on
+``verdict_rnti`` and ``verdict_metric``. A miss ends at the verdict, and
+``dec_busy`` falls in the next cycle.
+
+.. list-table:: Downlink signals inside ogc_dec
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Width
+     - Meaning
+   * - ``walk_ready``
+     - psum to sched
+     - 1
+     - The walk FIFO holds 15 values or the pattern is read to its end
+   * - ``walk_pop``
+     - trace to walk
+     - 2
+     - Survivor rows written in the cycle, one value each
+   * - ``walk_head0``, ``walk_head1``
+     - walk to trace
+     - 8, 8
+     - Pattern values of the first and second row of the cycle
+   * - ``walk_entry0``, ``walk_entry1``
+     - walk to psum
+     - 25, 25
+     - Table entries of the two values: column, or CRC flag (bit 24) and j
+   * - ``dl_stop``
+     - psum to sched, prune, split
+     - 1
+     - The early verdict; stops the walk and cancels a step in flight
+
 The LLR and partial-sum pointer tables are both instances of ``ogc_dec_ptr``,
 with 9 and 4 levels respectively. A clone and a write never come in the same
 cycle.

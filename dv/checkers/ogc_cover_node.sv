@@ -31,8 +31,11 @@ module ogc_cover_node #(
     input wire [              3*MAX_L-1:0] info_parent,
     input wire [                MAX_L-1:0] info_live,
     input wire                             rows_pending,
+    input wire                             rows_many,
     input wire                             dl_reg,
-    input wire                             walk_check
+    input wire                             walk_check,
+    input wire                             row_hold,
+    input wire                             walk_hold
 );
 
   // Hold the disable one cycle past an abort, whose effect shows a cycle later
@@ -291,8 +294,9 @@ module ogc_cover_node #(
   cp_dl_crc_rate1: cover property (dl_reg && wide_bits && !nc_spc && walk_check);
   cp_dl_crc_spc: cover property (dl_reg && wide_bits && nc_spc && walk_check);
 
-  // A downlink slot assignment in the cycle right after a drain, held until it ended
-  cp_dl_drain_hold: cover property (dl_reg && info_done && !rows_pending && $past(rows_pending));
+  // A downlink step held while a node's rows and syndrome bits drain, or while the walk fills
+  cp_dl_drain_hold: cover property (dl_reg && row_hold && rows_many);
+  cp_dl_walk_hold: cover property (dl_reg && row_hold && walk_hold);
 
 endmodule
 
@@ -300,5 +304,7 @@ bind ogc_dec ogc_cover_node #(
     .MAX_L(MAX_L)
 ) u_cover_node (
     .walk_check(u_psum.walk_check),
+    .row_hold  (u_sched.row_hold),
+    .walk_hold (u_sched.walk_hold),
     .*
 );

@@ -53,7 +53,7 @@ COV_UNIT_FILES_jobq  := $(JOBQ_SRCS)
 # The decoder units also carry the cover points of the path metrics and the verdict
 COV_UNIT_COVER       := dv/checkers/ogc_cover_prune.sv dv/checkers/ogc_cover_verdict.sv
 COV_UNIT_FILES_prune := $(PRUNE_SIM_FILES) $(COV_UNIT_COVER) -GMAX_L=8
-COV_UNIT_FILES_dec   := $(DEC_FILES) $(COV_UNIT_COVER) -GMAX_L=8
+COV_UNIT_FILES_dec   := $(DEC_FILES) $(COV_UNIT_COVER) dv/checkers/ogc_cover_node.sv -GMAX_L=8
 
 $(COV_DIR)/unit-%/Vtb: dv/coverage/cov_stop.cpp $(wildcard dv/unit/*/*.sv dv/unit/*/*.f) $(TB_CHECKERS) $(wildcard rtl/*/*.v rtl/*/*.vh rtl/*.vh rtl/*/*.f)
 	@echo "[coverage] building the $* unit testbench"
@@ -66,6 +66,11 @@ $(COV_DIR)/dec-cases8/count.hex: dv/unit/dec/gen_cases.py $(wildcard dv/model/og
 	@echo "[coverage] writing the decoder unit cases"
 	@$(PYTHON) dv/unit/dec/gen_cases.py --out $(COV_DIR)/dec-cases8 --max-l 8 >$(COV_DIR)/dec-cases8.log 2>&1 \
 	  || (tail -5 $(COV_DIR)/dec-cases8.log; false)
+
+$(COV_DIR)/dec-dl8/count.hex: dv/unit/dec/gen_cases.py $(wildcard dv/model/ogcmodel/*.py)
+	@echo "[coverage] writing the decoder search cases"
+	@$(PYTHON) dv/unit/dec/gen_cases.py --out $(COV_DIR)/dec-dl8 --max-l 8 --mode dl >$(COV_DIR)/dec-dl8.log 2>&1 \
+	  || (tail -5 $(COV_DIR)/dec-dl8.log; false)
 
 # Run one unit test: $(1) test, $(2) unit, $(3) seed, $(4) plusargs, $(5) inputs
 define cov_unit_test
@@ -84,6 +89,7 @@ $(eval $(call cov_unit_test,jobq,jobq,1,))
 $(eval $(call cov_unit_test,jobq-random-state,jobq,7,))
 $(eval $(call cov_unit_test,prune-l8,prune,1,))
 $(eval $(call cov_unit_test,dec-l8,dec,1,+dir=$(COV_DIR)/dec-cases8,$(COV_DIR)/dec-cases8/count.hex))
+$(eval $(call cov_unit_test,dec-dl-l8,dec,1,+dir=$(COV_DIR)/dec-dl8,$(COV_DIR)/dec-dl8/count.hex))
 
 COV_BINARIES := $(addprefix $(COV_DIR)/,$(addsuffix /Vtb_top,$(COV_BUILDS)) $(addsuffix /Vtb,$(addprefix unit-,$(COV_UNITS))))
 

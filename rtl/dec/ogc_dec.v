@@ -55,9 +55,7 @@ module ogc_dec #(
   reg                            leaf_mode_reg;
   reg                            dl_reg;
   reg                            full_reg;
-  reg  [       `OGC_CRC24_W-1:0] syn0_reg;
   reg  [                   63:0] rnti_reg;
-  reg  [                    3:0] rmask_reg;
   wire                           walk_ready;
   wire                           dl_stop;
   reg                            go_reg;
@@ -137,9 +135,7 @@ module ogc_dec #(
       npc_reg       <= dec_npc;
       pc_pos_reg    <= dec_pc_pos;
       leaf_mode_reg <= dec_leaf;
-      syn0_reg      <= dec_syn0;
       rnti_reg      <= dec_rnti;
-      rmask_reg     <= dec_rmask;
       full_reg      <= dec_full;
     end
   end
@@ -331,9 +327,10 @@ module ogc_dec #(
       .k            (k_reg),
       .dl           (dl_reg),
       .dl_full      (full_reg),
-      .dl_syn0      (syn0_reg),
+      .dl_load      (accept && dec_dl),
+      .dl_syn0      (dec_syn0),
       .dl_rnti      (rnti_reg),
-      .dl_rmask     (rmask_reg),
+      .dl_rmask     (dec_rmask),
       .walk_ready   (walk_ready),
       .dl_stop      (dl_stop),
       .ex_valid     (ex_valid),

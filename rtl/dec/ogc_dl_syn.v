@@ -6,7 +6,11 @@ module ogc_dl_syn #(
     parameter MAX_L   = 8,
     parameter STATE_W = 28
 ) (
-    input  wire [STATE_W*MAX_L-1:0] base,
+    input  wire [STATE_W*MAX_L-1:0] state,
+    output reg  [        MAX_L-1:0] parity0,
+    input  wire                     leaf,
+    input  wire [STATE_W*MAX_L-1:0] parent_state,
+    input  wire [        MAX_L-1:0] parent_parity0,
     input  wire [        MAX_L-1:0] bit0,
     input  wire [        MAX_L-1:0] bit1,
     input  wire                     two,
@@ -36,37 +40,67 @@ module ogc_dl_syn #(
   wire [3:0] x0 = rnti_bits(rnti, entry0[3:0]);
   wire [3:0] x1 = rnti_bits(rnti, entry1[3:0]);
 
-  // Apply one decided bit: fold a payload column in, or check a CRC bit
-  function [STATE_W-1:0] step;
-    input [STATE_W-1:0] state;
+  // Keep the RNTIs that a decided CRC bit agrees with, given the syndrome bit it meets
+  function [3:0] mask_step;
+    input [3:0] mask;
+    input b;
+    input parity;
+    input crc;
+    input [4:0] index;
+    input [3:0] x;
+    begin
+      if (!crc) mask_step = mask;
+      else if (index < FIRST_RNTI_BIT) mask_step = (b != parity) ? 4'd0 : mask;
+      else mask_step = mask & ~({4{b ^ parity}} ^ x);
+    end
+  endfunction
+
+  // Fold a decided payload bit into the syndrome
+  function [SYN_W-1:0] syn_step;
+    input [SYN_W-1:0] syn;
     input b;
     input [24:0] entry;
-    input [3:0] x;
-    reg [SYN_W-1:0] syn;
-    reg [3:0] mask;
-    reg parity;
     begin
-      syn = state[SYN_W-1:0];
-      mask = state[SYN_W+:4];
-      parity = syn[entry[4:0]];
-      if (!entry[24]) begin
-        if (b) syn = syn ^ entry[SYN_W-1:0];
-      end else if (entry[4:0] < FIRST_RNTI_BIT) begin
-        if (b != parity) mask = 4'd0;
-      end else begin
-        mask = mask & ~({4{b ^ parity}} ^ x);
-      end
-      step = {mask, syn};
+      syn_step = (b && !entry[24]) ? syn ^ entry[SYN_W-1:0] : syn;
     end
   endfunction
 
   integer slot;
-  reg [STATE_W-1:0] first;
+  reg [SYN_W-1:0] syn;
+  reg [3:0] mask;
+  reg parity1;
 
+  // Read the syndrome bit of the first CRC bit ahead of the parent select, so that a leaf
+  // only steers it with the rest of the path state
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      first = step(base[slot*STATE_W+:STATE_W], bit0[slot], entry0, x0);
-      next[slot*STATE_W+:STATE_W] = two ? step(first, bit1[slot], entry1, x1) : first;
+      parity0[slot] = state[slot*STATE_W+{27'd0, entry0[4:0]}];
+    end
+  end
+
+  // Step a leaf from its parent's state, a commit from its own by one or two bits
+  always @* begin
+    for (slot = 0; slot < MAX_L; slot = slot + 1) begin
+      parity1 = 1'b0;
+      if (leaf) begin
+        syn  = parent_state[slot*STATE_W+:SYN_W];
+        mask = parent_state[slot*STATE_W+SYN_W+:4];
+        next[slot*STATE_W+:STATE_W] = {
+          mask_step(mask, bit0[slot], parent_parity0[slot], entry0[24], entry0[4:0], x0),
+          syn_step(syn, bit0[slot], entry0)
+        };
+      end else begin
+        syn  = state[slot*STATE_W+:SYN_W];
+        mask = mask_step(state[slot*STATE_W+SYN_W+:4], bit0[slot], parity0[slot], entry0[24], entry0[4:0], x0);
+        parity1 = state[slot*STATE_W+{27'd0, entry1[4:0]}] ^
+            (bit0[slot] && !entry0[24] && entry0[entry1[4:0]]);
+        syn = syn_step(syn, bit0[slot], entry0);
+        if (two) begin
+          mask = mask_step(mask, bit1[slot], parity1, entry1[24], entry1[4:0], x1);
+          syn  = syn_step(syn, bit1[slot], entry1);
+        end
+        next[slot*STATE_W+:STATE_W] = {mask, syn};
+      end
     end
   end
 

@@ -19,6 +19,7 @@ module ogc_dl_walk #(
 
   localparam AW = $clog2(DEPTH);
   localparam [7:0] PATTERN_LEN = 8'd164;
+  localparam [6:0] LAST_PAIR = 7'd81;
   localparam [AW:0] FULL_MARK = DEPTH - 1;
   localparam [AW:0] ROOM_MARK = DEPTH - 2;
 
@@ -29,17 +30,16 @@ module ogc_dl_walk #(
   reg  [  AW-1:0] wr_ptr_reg;
   reg  [  AW-1:0] rd_ptr_reg;
   reg  [    AW:0] count_reg;
-  reg  [     7:0] pos_reg;
+  reg  [     6:0] pair_reg;
   reg  [     7:0] low_reg;
   reg             walking_reg;
 
-  // Read two pattern entries a cycle while two places are free
-  wire [     7:0] pos_next = pos_reg + 8'd1;
-  wire [     7:0] value0 = ogc_ilv_pattern(pos_reg);
-  wire [     7:0] value1 = ogc_ilv_pattern(pos_next);
+  // Read one pair of pattern entries a cycle while two places are free
+  wire [     7:0] value0 = ogc_ilv_pattern({pair_reg, 1'b0});
+  wire [     7:0] value1 = ogc_ilv_pattern({pair_reg, 1'b1});
   wire            read = walking_reg && (count_reg <= ROOM_MARK);
   wire            keep0 = read && (value0 >= low_reg);
-  wire            keep1 = read && (pos_next != PATTERN_LEN) && (value1 >= low_reg);
+  wire            keep1 = read && (value1 >= low_reg);
   wire [     1:0] push = {1'b0, keep0} + {1'b0, keep1};
   wire [AW-1:0] wr_next = wr_ptr_reg + 1'b1;
 
@@ -60,15 +60,15 @@ module ogc_dl_walk #(
       count_reg   <= {(AW + 1) {1'b0}};
       wr_ptr_reg  <= {AW{1'b0}};
       rd_ptr_reg  <= {AW{1'b0}};
-      pos_reg     <= 8'd0;
+      pair_reg    <= 7'd0;
       low_reg     <= PATTERN_LEN - k;
     end else begin
       count_reg  <= count_reg + {{(AW - 1) {1'b0}}, push} - {{(AW - 1) {1'b0}}, pop};
       wr_ptr_reg <= wr_ptr_reg + {{(AW - 2) {1'b0}}, push};
       rd_ptr_reg <= rd_ptr_reg + {{(AW - 2) {1'b0}}, pop};
       if (read) begin
-        pos_reg <= pos_reg + 8'd2;
-        if (pos_reg >= PATTERN_LEN - 8'd2) walking_reg <= 1'b0;
+        pair_reg <= pair_reg + 7'd1;
+        if (pair_reg == LAST_PAIR) walking_reg <= 1'b0;
       end
     end
   end

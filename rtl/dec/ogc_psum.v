@@ -14,6 +14,7 @@ module ogc_psum #(
     input  wire [       `OGC_K_W-1:0] k,
     input  wire                       dl,
     input  wire                       dl_full,
+    input  wire                       dl_load,
     input  wire [  `OGC_CRC24_W-1:0] dl_syn0,
     input  wire [               63:0] dl_rnti,
     input  wire [                3:0] dl_rmask,
@@ -79,6 +80,7 @@ module ogc_psum #(
   reg [MAX_L*MAX_L-1:0] copy_sel;
   reg [5*MAX_L-1:0] pc_parent;
   reg [STATE_W*MAX_L-1:0] crc_parent;
+  reg [MAX_L-1:0] parity_parent;
   reg [MAX_L-1:0] update_bits;
   reg [MASK_W-1:0] mask;
   reg [MAX_L-1:0] crc_ok;
@@ -263,16 +265,14 @@ module ogc_psum #(
   );
 
   // Step the syndrome and RNTI mask of every path with one or two decided bits
-  reg  [STATE_W*MAX_L-1:0] syn_base;
   reg  [        MAX_L-1:0] syn_bit0;
   reg  [        MAX_L-1:0] syn_bit1;
+  wire [        MAX_L-1:0] syn_parity0;
   wire [STATE_W*MAX_L-1:0] syn_next;
-  wire                     syn_two = !info_done && (nc_valid || drain_two);
+  wire                     syn_two = nc_valid || drain_two;
 
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      syn_base[slot*STATE_W+:STATE_W] = info_done ? crc_parent[slot*STATE_W+:STATE_W] :
-                                                    crc_reg[slot*STATE_W+:STATE_W];
       syn_bit0[slot] = info_done ? info_bit[slot] : nc_valid ? info_bits[slot*16] : drain_bits[2*slot];
       syn_bit1[slot] = nc_valid ? info_bits[slot*16+1] : drain_bits[2*slot+1];
     end
@@ -282,14 +282,18 @@ module ogc_psum #(
       .MAX_L  (MAX_L),
       .STATE_W(STATE_W)
   ) u_syn (
-      .base  (syn_base),
-      .bit0  (syn_bit0),
-      .bit1  (syn_bit1),
-      .two   (syn_two),
-      .entry0(walk_entry0),
-      .entry1(walk_entry1),
-      .rnti  (dl_rnti),
-      .next  (syn_next)
+      .state         (crc_reg),
+      .parity0       (syn_parity0),
+      .leaf          (info_done),
+      .parent_state  (crc_parent),
+      .parent_parity0(parity_parent),
+      .bit0          (syn_bit0),
+      .bit1          (syn_bit1),
+      .two           (syn_two),
+      .entry0        (walk_entry0),
+      .entry1        (walk_entry1),
+      .rnti          (dl_rnti),
+      .next          (syn_next)
   );
 
   // Mark the sums that take the bit
@@ -422,10 +426,12 @@ module ogc_psum #(
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       pc_parent[slot*5+:5] = 5'd0;
       crc_parent[slot*STATE_W+:STATE_W] = {STATE_W{1'b0}};
+      parity_parent[slot] = 1'b0;
       for (src = 0; src < MAX_L; src = src + 1) begin
         pc_parent[slot*5+:5] = pc_parent[slot*5+:5] | ({5{copy_sel[slot*MAX_L+src]}} & pc_reg[src*5+:5]);
         crc_parent[slot*STATE_W+:STATE_W] = crc_parent[slot*STATE_W+:STATE_W] |
             ({STATE_W{copy_sel[slot*MAX_L+src]}} & crc_reg[src*STATE_W+:STATE_W]);
+        parity_parent[slot] = parity_parent[slot] | (copy_sel[slot*MAX_L+src] && syn_parity0[src]);
       end
     end
   end
@@ -460,7 +466,7 @@ module ogc_psum #(
   always @(posedge clk) begin
     if (!rst_n || (init && !dl)) begin
       crc_reg <= {(STATE_W * MAX_L) {1'b0}};
-    end else if (init) begin
+    end else if (dl_load) begin
       crc_reg <= {MAX_L{dl_rmask, dl_syn0}};
     end else if (split_done) begin
       crc_reg <= crc_parent;

@@ -209,6 +209,17 @@ module tb_dec;
   integer     dl_stops = 0;
   integer     syn_checks = 0;
 
+  // Count downlink cycles in which a step waits for a node's drain, and for the walk
+  integer drain_holds = 0;
+  integer walk_holds = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && !aborting && dut.dl_reg && dut.u_sched.row_hold) begin
+      if (dut.rows_many) drain_holds = drain_holds + 1;
+      if (dut.u_sched.walk_hold) walk_holds = walk_holds + 1;
+    end
+  end
+
   // Compare syndrome and RNTI mask of every live slot with the model's state after a step
   task automatic compare_syn(input integer step);
     integer s;
@@ -786,10 +797,10 @@ module tb_dec;
     $display("%0d cases, %0d checks, %0d errors, longest verdict %0d cycles", count_mem[0], checks,
              errors, worst_cycles);
     if (dl_runs != 0) begin
-      $display("search entries: %0d, %0d hits, %0d early stops, %0d syndrome checks", dl_runs, dl_hits, dl_stops,
-               syn_checks);
-      if (syn_checks == 0) begin
-        $display("ERROR: no syndrome was checked");
+      $display("search entries: %0d, %0d hits, %0d early stops, %0d syndrome checks, %0d cycles held for a drain, %0d for the walk",
+               dl_runs, dl_hits, dl_stops, syn_checks, drain_holds, walk_holds);
+      if (syn_checks == 0 || drain_holds == 0) begin
+        $display("ERROR: no syndrome was checked, or no step waited for a drain");
         errors = errors + 1;
       end
     end

@@ -38,12 +38,15 @@ test-dec-split-l8:
 test-dec-split-l4:
 	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/split4 --max-l 4 --mode split && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=4 +dir=$(DEC_BUILD)/split4,tb_dec,1)'
 
-# Search entries in downlink mode, LEAF and nodes, syndromes and masks after every step
+# Search entries in downlink mode, LEAF and nodes, syndromes and masks after every step,
+# with the node and verdict cover points bound as in the top-level testbench
+DEC_DL_FILES := $(DEC_FILES) dv/checkers/ogc_cover_node.sv dv/checkers/ogc_cover_verdict.sv
+
 test-dec-dl-l8:
-	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/dl8 --max-l 8 --mode dl && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=8 +dir=$(DEC_BUILD)/dl8,tb_dec,1)'
+	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/dl8 --max-l 8 --mode dl && $(call sim_run,$(DEC_DL_FILES) $(DEC_TB_DEFINES) -GMAX_L=8 +dir=$(DEC_BUILD)/dl8,tb_dec,1)'
 
 test-dec-dl-l4:
-	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/dl4 --max-l 4 --mode dl && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=4 +dir=$(DEC_BUILD)/dl4,tb_dec,1)'
+	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/dl4 --max-l 4 --mode dl && $(call sim_run,$(DEC_DL_FILES) $(DEC_TB_DEFINES) -GMAX_L=4 +dir=$(DEC_BUILD)/dl4,tb_dec,1)'
 
 # Pointer-table and partial-sum store proofs at MAX_L = 4
 FORMAL_TARGETS += formal-ptr-llr formal-ptr-psum formal-ptr-llr-node formal-psum-store \
