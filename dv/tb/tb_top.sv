@@ -2381,8 +2381,6 @@ module tb_top #(
     axil_write(`OGC_REG_CNT_WR_ERR, 32'h1234);
     axil_expect(`OGC_REG_CNT_WR_ERR, 0, '1, "CNT_WR_ERR after a write");
     axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY after jobs without ADAPT");
-    axil_expect(`OGC_REG_CNT_SRCH_ENT, 0, '1, "CNT_SRCH_ENT after jobs without a search");
-    axil_expect(`OGC_REG_CNT_SRCH_HIT, 0, '1, "CNT_SRCH_HIT after jobs without a search");
     axil_write(`OGC_REG_CNT_RETRY, 32'h1234);
     axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY after a write");
     axil_expect(`OGC_REG_CNT_SRCH_ENT, 0, '1, "CNT_SRCH_ENT after jobs without a search");
