@@ -55,6 +55,43 @@ synthesis and after layout, lay out with no DRC violation and pass sign-off
 decodes in 2,232 cycles with simplified nodes and 4,009 with ``LEAF``
 (``make test-top-latency``, targets 2,300 and 4,600).
 
+Failing search tests
+--------------------
+
+Every search test of ``dv/tb/top_search.mk`` and ``test-top-load`` fail on
+assertions of the bound checkers, while every check of the testbench passes
+(records, ``HITS``, ``EARLY``, ``CYCLES``, the search counters, the
+read-error, write-error and abort rules, and the load slot):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Case
+   * - ``ogc_seq_chk`` ``a_claim_source``
+     - Fires at the start of every search entry after the first. The
+       smallest case is ``fig_noise_l2`` of ``search_figures.srch`` alone
+       (L = 2, 14 noise-only entries, one RNTI): 13 failures, the first in
+       cycle 318, and the job completes ``OK`` with the model's ``EARLY`` of 14.
+       A one-entry search (``fig_k64``) passes. The rule expects the claim of
+       a segmented job's second codeword, which a search entry is not.
+   * - ``ogc_node_mon`` ``a_commit_before_next``
+     - A verdict while the monitor holds a rate-1 or SPC node open, on some
+       noise-only entries that stop early: in ``fig_noise_l2`` alone at the
+       monitor's verdicts 4, 11 and 13 (cycles 1,123, 4,165 and 4,927).
+       ``EARLY`` and the early-stop count per entry agree with the model, so
+       the stop is at the right check step. The decoder specification lets
+       an early stop follow the commit of a node whose leaves hold a CRC bit,
+       which the rule, written before downlink mode, does not allow.
+   * - ``ogc_psum_chk`` ``a_row_bound``
+     - Once in ``test-top-search`` (seed 601, cycle 40,266) and once in
+       ``test-top-search-small``: a survivor row written at or past row K.
+       The hit records of both runs match the model.
+
+The first two are in every failing run. The lists name the tests in
+``dv/known_failures.txt``.
+
 Soak runs
 ---------
 
@@ -125,6 +162,26 @@ Weaknesses
        the walk holds the next decision step while more than 8 or 12 rows
        are left. The cycles of ``make test-top-latency`` include these
        holds, but no target counts them on their own.
+   * - Search errors planned on beats
+     - The search error tests take the failing entry as the first whose
+       16-byte beats meet the error range, and the failed records as those
+       whose beats meet it. This holds only while an entry reads the beats of
+       its own LLRs and a record writes the beats of its own 32 bytes. A
+       design that reads or writes wider would fail these checks without
+       breaking the specification.
+   * - py3gpp and the search levels
+     - py3gpp's rate matching only repeats, so the search lists take
+       py3gpp's DCI bits at AL 8 and 16 only. At AL 1, 2 and 4 the DCIs come
+       from the model's encoder, and only ``test-top-search-loop`` checks
+       them against an encoder of its own, the block's.
+   * - Search abort sweep
+     - ``test-top-search-abort`` aborts at 25 points evenly spread over each
+       list, not at every cycle, and ``ABORTED`` records are checked for
+       whole records and bounds on ``HITS`` and ``EARLY``, not for the
+       exact count that the abort cycle implies.
+   * - Search cycles
+     - The model predicts no cycle counts. Search ``CYCLES`` are checked to
+       be nonzero, and only printed by ``test-top-search-cycles``.
    * - Verilator runs of the tests
      - The testbenches compile and run under Verilator for ``make coverage``,
        but ``make test`` runs them in one simulator only.

@@ -1110,15 +1110,48 @@ Measured figures
      - ``test-top-latency-nodes``
    * - Last completion after the slot start, encodes and decodes on separate rings
      - 160,000
-     - 67,897
+     - 67,894
      - ``test-top-load``
    * - Last completion after the slot start, 48 encodes ahead of 24 decodes on one ring
      - 160,000
-     - 105,287
+     - 105,285
      - ``test-top-load``
    * - Last completion after the slot start, 24 adaptive decodes at L = 2 (6 retried) and 48 encodes
      - none set
-     - 58,587
+     - 58,654
+     - ``test-top-load``
+
+   * - ``CYCLES`` of one search entry, N = 512 (AL 8), K = 164, L = 8, with and without ``FULL``
+     - none set
+     - 959 and 959
+     - ``test-top-search-cycles``
+   * - ``CYCLES`` of one search entry, N = 512 (AL 8), K = 64, L = 8, with and without ``FULL``
+     - none set
+     - 594 and 594
+     - ``test-top-search-cycles``
+   * - Mean ``CYCLES`` of a noise-only entry (AL 1 to 16, A 40 and 100), early termination and ``FULL``, L = 1
+     - none set
+     - 289.1 and 340.8
+     - ``test-top-search-cycles``
+   * - The same at L = 2
+     - none set
+     - 340.1 and 408.5
+     - ``test-top-search-cycles``
+   * - The same at L = 4
+     - none set
+     - 445.3 and 505.9
+     - ``test-top-search-cycles``
+   * - The same at L = 8
+     - none set
+     - 535.5 and 598.8
+     - ``test-top-search-cycles``
+   * - Last completion after the slot start, with three 12-entry searches at L = 8 on a ring of their own
+     - 160,000
+     - 92,020
+     - ``test-top-load``
+   * - Last completion after the slot start, with the three searches behind the encodes and decodes on one ring
+     - 160,000
+     - 129,456
      - ``test-top-load``
 
 The load test simulates its three slots in well under a minute, so it runs
@@ -1179,6 +1212,145 @@ per context. The byte layout of the stored sums in memory is not checked,
 because the interface specification does not give it. An input (LLR) read error
 on a combining job is not injected, because whether it frees the context
 depends on whether the prefetch had started.
+
+Search job tests
+----------------
+
+These tests run search jobs (opcode 4) through the whole block, in both
+builds. Their procedures are in ``dv/tb/tb_top_search_tests.svh`` and their
+make targets in ``dv/tb/top_search.mk``. The writer
+``dv/model/gen_search_jobs.py`` reads the case lists
+``dv/tests/cases/search_*.srch`` and writes ``build/tb/jobs/search_*.jobs``.
+A case line gives the list size, the sizes ``A0`` and ``A1``, the RNTIs and
+the entries, each as ``CCE:AL:SEL``, optionally followed by a DCI label and
+the index of the RNTI it is sent with (``x`` for an RNTI outside the list).
+A labelled entry places that DCI, with its own level and size, in the CORESET
+buffer at its first CCE, over noise LLRs of standard deviation 40. A case
+with ``twin_full=1`` is written a second time with ``FULL`` set, and the
+model's records of the two must be the same.
+
+py3gpp's rate matching only repeats, so it can encode a DCI only where E is
+at least N = 512, at AL 8 and 16. There the writer takes py3gpp's bits and
+fails when the model's encoder gives other bits. At AL 1, 2 and 4 the model's
+encoder gives the bits, and ``test-top-search-loop`` checks those levels
+against the block's own encoder. The writer also fails when the model's
+``INVALID`` verdict of a search descriptor disagrees with the rules of the
+interface specification, which it applies itself, and when a noiseless DCI
+sent with one of the job's RNTIs is not a hit in the model with its payload.
+
+A search job file gives all 16 descriptor words (the testbench fills words 4
+to 7), the hit records as the expected output, ``expect_word3`` (``HITS`` and
+``EARLY``) and ``expect_entries``, one letter per entry: ``h`` a hit, ``e``
+a miss that stopped early and ``m`` a miss at the last leaf. For every record
+of a search the testbench checks:
+
+* the status, the tag, ``CRC0``, ``CRC1``, ``SEG``, ``RETRY0`` and ``RETRY1``
+  0, and the reserved bits of words 1 and 3;
+* ``HITS`` and ``EARLY`` by status: those of the model after ``OK`` and
+  ``WRITE_ERR``, those of the entries before the failing one after
+  ``READ_ERR``, and after ``ABORTED`` at most those of the model, with
+  ``EARLY`` at least the early stops before the entry of the last record;
+* ``CYCLES`` nonzero when an entry was decoded, 0 when none was, and at most
+  ``expect_cycles_max`` where the job file gives it;
+* the first ``HITS`` records byte for byte at ``OUT_ADDR + 32 h``, and the 16
+  guard bytes below and every byte above them as they were, up to 32
+  ``NENT`` + 16 bytes. After a write error the bytes of the records whose
+  beats meet the failing range are not compared;
+* in runs that hold a search, ``CNT_SRCH_ENT``, ``CNT_SRCH_EARLY`` and
+  ``CNT_SRCH_HIT`` against the sums of the records, with up to the model's
+  counts of each aborted search on top.
+
+A read error is planned on the bytes of one entry, and the testbench takes
+the first entry whose 16-byte beats meet that range as the failing one. A
+write error is planned on the 32 bytes of one record. Both rules assume that
+an entry reads only the beats of its own LLRs and a record writes only the
+beats of its own bytes. The LLR reads are checked as ID 1 bursts and the
+record writes as ID 3 bursts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+     - Cover points
+   * - ``test-top-search``, ``test-top-search-small``
+     - ``search_loopback.srch``: noiseless and noisy DCIs at every level with
+       A from 12 to 140, one to four RNTIs with hits on each index, an RNTI
+       given twice, and DCIs sent with an RNTI outside the list (misses), at
+       L = 1, 2, 4 and 8 and with ``LEAF``. ``search_nested.srch``: a DCI at
+       AL 16 read by AL 16 and AL 8 at CCE 0 (both hit), AL 8 at CCE 8 and
+       smaller levels inside it, and one AL 8 DCI read by four repeated
+       entries. ``search_noise.srch``: noise-only entries at every L.
+       ``search_invalid.srch``: every ``INVALID`` rule of opcode 4 (``NENT``
+       0 and 15, ``NRNTI`` 0, 5 and 7, ``ALC`` 5 and 7 on entry 0 and 1, CCE
+       + AL past 128, A0 11 and 0, A1 141, A + 24 > 108 at AL 1, L = 8 on
+       the small build) and the valid boundaries beside them (an unselected
+       size of 0, entries past ``NENT``, A = 84 at AL 1, CCE 127 at AL 1,
+       ``NRNTI`` 1 of four given). Every list with and without ``FULL``
+     - ``cp_search_hit_rnti0``, ``cp_search_hit_rnti1``,
+       ``cp_search_hit_rnti2``, ``cp_search_hit_rnti3``,
+       ``cp_search_nrnti1``, ``cp_search_nrnti2``, ``cp_search_nrnti3``,
+       ``cp_search_nrnti4``, ``cp_search_nent14``, ``cp_search_early``
+   * - ``test-top-search-mixed``, ``test-top-search-mixed-small``
+     - 14 entries of both sizes at every level, half of them holding DCIs,
+       at L = 1, 2, 4 and 8, with and without ``LEAF`` and ``FULL``, and A =
+       140 at AL 8 and 16 with L = 8 (the case of design-review finding 27)
+     - ``cp_search_nent14``
+   * - ``test-top-search-loop``
+     - Default build. Each DCI of ``search_loop.srch`` is first encoded by a
+       DCI encode job of the block (checked against the model), and the
+       testbench writes that job's output bits into the CORESET buffer as
+       LLRs of magnitude 100, then runs the search: every level, A from 12
+       to 140, one, two and four RNTIs, a wrong RNTI, and L = 1 with
+       ``LEAF``
+     -
+   * - ``test-top-search-errors``, ``test-top-search-errors-small``
+     - For each list of ``search_errors.srch`` (four to six entries, hits
+       and misses, a CCE apart), one run with a read error on each entry in
+       turn, which must complete ``READ_ERR`` with the records of the
+       entries before it and nothing else (design-review finding 30), and
+       one run with a write error on each hit record, which must complete
+       ``WRITE_ERR`` with every other record written and ``HITS`` counting
+       all of them
+     -
+   * - ``test-top-search-abort``, ``test-top-search-abort-small``
+     - Each list of ``search_errors.srch`` is run once to measure it, then
+       aborted at 25 points spread from its doorbell to past its record.
+       Each abort found must leave only whole records of the first ``HITS``
+       hits, and each job exactly one record. The run fails unless some
+       aborts find the job and some come too late
+     -
+   * - ``test-top-search-reset``, ``test-top-search-reset-small``
+     - The reset test of ``test-top-reset`` on 16 random searches, so the
+       resets land in the middle of searches
+     -
+   * - ``test-top-search-mix``, ``test-top-search-mix-small``
+     - 16 random searches (1 to 14 entries, one to four RNTIs, random
+       levels, sizes, L, ``LEAF`` and ``FULL``, 40% of the entries holding
+       DCIs at Es/N0 of 2 to 8 dB) beside the random decodes and (default
+       build) encodes, spread over the rings with memory stalls
+     -
+   * - ``test-top-search-errmix``
+     - The random searches and encodes with random read, write and
+       descriptor errors
+     -
+   * - ``test-top-search-abortmix``
+     - The random searches and decodes with random aborts and ring toggles
+     -
+   * - ``test-top-search-cycles``
+     - Figures: the searches of ``search_figures.srch`` one at a time. Prints
+       ``CYCLES`` of one entry at N = 512 (AL 8) with K = 164 and K = 64,
+       with and without ``FULL``, and the mean ``CYCLES`` per entry of 14
+       noise-only entries at AL 1 to 16 at L = 1, 2, 4 and 8, with and
+       without ``FULL``. Every record is checked as above
+     -
+
+``test-top-load`` also runs three random searches of 12 entries at L = 8
+(``search_load.jobs``: mixed levels, both sizes, some entries holding DCIs)
+in two more timed slots after the two slots of decodes and encodes alone: on
+a ring of their own beside the decodes and the encodes, and behind them on
+one ring. The soak list takes the search mixes,
+the error, abort and reset tests.
 
 Job queue, counter and DMA tests
 --------------------------------

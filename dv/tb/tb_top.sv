@@ -2634,13 +2634,15 @@ module tb_top #(
     int inst;
     bit was_reset;
     bit adaptive = arrangement == "adaptive";
+    bit searches = arrangement inside {"separate, searches", "one ring, searches"};
+    bit one_ring = arrangement inside {"one ring", "one ring, searches"};
     longint slot_start;
     longint retries_before = retries_seen;
     logic [31:0] data;
     for (int d = 0; d < def_name.size(); d++) begin
       if (def_opcode(d) == 1 && def_w0[d][11] == adaptive) dec.push_back(d);
       if (def_opcode(d) == 2) enc.push_back(d);
-      if (def_search(d) && !adaptive) srch.push_back(d);
+      if (def_search(d) && searches) srch.push_back(d);
     end
     if (dec.size() == 0 || enc.size() == 0) abort_test("the load job file needs decodes and DCI encodes");
     reset_counts();
@@ -2649,14 +2651,15 @@ module tb_top #(
       ring_todo[0].push_back(inst);
     end
     for (int k = 0; k < loop_24; k++) begin
-      make_instance(dec[k%dec.size()], arrangement == "one ring" ? 0 : 1, inst);
-      ring_todo[arrangement == "one ring" ? 0 : 1].push_back(inst);
+      make_instance(dec[k%dec.size()], one_ring ? 0 : 1, inst);
+      ring_todo[one_ring ? 0 : 1].push_back(inst);
     end
     // Search jobs of the slot on a ring of their own, or behind the others
     for (int k = 0; k < srch.size(); k++) begin
-      make_instance(srch[k], arrangement == "one ring" ? 0 : 2, inst);
-      ring_todo[arrangement == "one ring" ? 0 : 2].push_back(inst);
+      make_instance(srch[k], one_ring ? 0 : 2, inst);
+      ring_todo[one_ring ? 0 : 2].push_back(inst);
     end
+    if (searches && srch.size() == 0) abort_test("the load job file needs search jobs");
     expected_total = 72 + srch.size();
     slot_start = cycle;
     for (int r = 0; r < loop_4; r++) post_jobs(r, 256);
@@ -3580,6 +3583,17 @@ module tb_top #(
         @(posedge clk);
         setup_all(10, 7);
         test_load_pass("one ring");
+
+        // The same two slots with three search jobs beside the decodes and encodes, and behind them
+        for (int pass = 0; pass < loop_2; pass++) begin
+          assert_reset(4);
+          retire_all();
+          for (int s = 0; s < loop_8; s++) status_count[s] = 0;
+          rst_n <= 1'b1;
+          @(posedge clk);
+          setup_all(10, 7);
+          test_load_pass(pass == 0 ? "separate, searches" : "one ring, searches");
+        end
 
         // Run the adaptive decodes after a reset. Their time is reported and not checked, because the
         // slot target is stated for L = 8.
