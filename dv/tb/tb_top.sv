@@ -1683,8 +1683,9 @@ module tb_top #(
     end else begin
       void'(ring_open[ring].pop_front());
     end
-    who = $sformatf("job %s (ring %0d index %0d, A %0d E %0d%s)", def_name[d], ring, index, def_w2[d][10:0],
-                    def_w2[d][29:16], def_comb_op(d) == 0 ? "" :
+    who = $sformatf("job %s (ring %0d index %0d, A%s %0d %s %0d%s)", def_name[d], ring, index, def_search(d) ? "0" : "",
+                    def_w2[d][10:0], def_search(d) ? "A1" : "E", def_search(d) ? def_w2[d][26:16] : def_w2[d][29:16],
+                    def_comb_op(d) == 0 ? "" :
                     $sformatf(" COMB_OP %0d context %0d", def_comb_op(d), def_w0[d][20:16]));
 
     // A failed read belongs to the job last posted on its slot, which may be a later job than this one
