@@ -1695,20 +1695,25 @@ run to run. Before the retry flags were freed, the same targets took 51 to
        ``ABORTED`` record to no job. Every abort request ends with one
        report. A decode is dispatched on a combining context only while the
        context is not busy. A decode is offered with the ``ADAPT`` bit of
-       its own descriptor. A record whose status is ``OK``, ``CRC_FAIL`` or
-       ``WRITE_ERR`` carries the retry flags of its own job's engine answer,
-       any other record carries ``RETRY0`` and ``RETRY1`` 0, and only the
-       record of a decode with ``ADAPT`` has one set.
+       its own descriptor. A search (opcode 4, drawn with the other
+       opcodes, with one RNTI and one entry) is offered as a search, and
+       never with a combining context or as segmented. A record whose
+       status is ``OK``, ``CRC_FAIL`` or ``WRITE_ERR`` carries the retry
+       flags of its own job's engine answer, any other record carries
+       ``RETRY0`` and ``RETRY1`` 0, and only the record of a decode with
+       ``ADAPT`` has one set.
      - ``ogc_jobq`` with its 16-entry table, rings 0 and 1 of 4 entries,
        a completion ring of 4 records, ``ABORT_INDEX_W`` = 2; abc ``bmc3``
-     - Bounded, 20 cycles from reset. 82 s
+     - Bounded, 20 cycles from reset. 97 s in a run of its own after
+       search jobs joined the harness
    * - ``formal-jobq-found``
      - A job whose abort was reported found leaves one record, and it is
        ``ABORTED``, also when its descriptor read then fails. It runs as a
        separate check, so that a failure of it leaves the other properties
        checked.
      - As ``formal-jobq``
-     - Bounded, 20 cycles from reset. 31 s
+     - Bounded, 20 cycles from reset. 24 s in a run of its own after
+       search jobs joined the harness
    * - ``formal-jobq-deep``
      - Every property of ``formal-jobq`` and ``formal-jobq-found``, and
        with record writes answered within the bounds below, the record of

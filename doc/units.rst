@@ -400,8 +400,10 @@ second read of the ring slot when the job starts. That read would need a
 read command per job, a flop buffer of 154 entry bits for every search that
 ``ogc_seq`` holds, and a ``READ_ERR`` path after dispatch. The RAM takes
 two ``fakeregfile_32x46`` macros, and ``ogc_jobq_search`` with its entry
-checks measured 475 cells in the default build (``make synth-default``). The entry RAM has 32 rows of 88 bits (one read and one write
-port). Row 2 id holds entries 0 to 7 of job id and row 2 id + 1 entries 8
+checks measured 475 cells in the default build and 488 in the small build
+(``make synth-default``, ``make synth-small``).
+The entry RAM has 32 rows of 88 bits (one read and one write port). Row 2 id
+holds entries 0 to 7 of job id and row 2 id + 1 entries 8
 to 13, each packed as on ``srch_rd_data``. A read fetches the row of
 ``srch_rd_ent`` and picks the entry from it in the next cycle by a
 registered lane number. Nothing else reads the RAM, and a job's rows are
