@@ -1719,7 +1719,8 @@ run to run. Before the retry flags were freed, the same targets took 51 to
        with record writes answered within the bounds below, the record of
        an answered oldest job leaves within 20 cycles.
      - As ``formal-jobq``, in the narrowed environment below; abc ``bmc3``
-     - Bounded, 40 cycles from reset. 566 s and 594 s in two runs
+     - Bounded, 40 cycles from reset. 566 s and 594 s in two runs, 561 s
+       in a run of its own after search jobs joined the harness
    * - ``formal-jobq-cover``
      - One trace that holds two records on each ring, an ``ABORTED``
        record of a job whose abort was found while it waited and that no

@@ -358,9 +358,9 @@ module ogc_jobq #(
   wire release_enc = release_run && entry_enc_reg[release_id];
 
   // Search entries and fields
-  wire                   search_bad;
-  wire                   field_wr_en;
-  wire [      JOB_W-1:0] field_wr_id;
+  wire search_bad;
+  wire field_wr_en;
+  wire [JOB_W-1:0] field_wr_id;
   wire [FIELD_W-1:0] field_wr_data;
 
   ogc_jobq_search #(

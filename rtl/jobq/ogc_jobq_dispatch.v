@@ -361,18 +361,18 @@ module ogc_jobq_dispatch #(
       .npc(dec_job_npc)
   );
 
-  assign dec_job_seg    = dec_code_seg && !dec_job_search;
+  assign dec_job_seg = dec_code_seg && !dec_job_search;
 
   // Search fields. A1 is the low part of the stored E field, and RNTI0 the
   // stored RNTI.
-  assign dec_job_search = field_rd_data[0];
-  assign dec_job_full   = field_rd_data[1];
-  assign dec_job_nent   = field_rd_data[2+:`OGC_SRCH_ENT_W];
-  assign dec_job_nrnti  = field_rd_data[2+`OGC_SRCH_ENT_W+:3];
-  assign dec_job_rnti = {
-    field_rd_data[FIELD_W-1-:48], dec_low_reg[LOW_RNTI+:16] & {16{dec_job_search}}
-  };
-  assign dec_job_a1     = dec_low_reg[LOW_E+:`OGC_A_W];
+  wire [15:0] dec_rnti0 = dec_low_reg[LOW_RNTI+:16] & {16{dec_job_search}};
+
+  assign dec_job_search   = field_rd_data[0];
+  assign dec_job_full     = field_rd_data[1];
+  assign dec_job_nent     = field_rd_data[2+:`OGC_SRCH_ENT_W];
+  assign dec_job_nrnti    = field_rd_data[2+`OGC_SRCH_ENT_W+:3];
+  assign dec_job_rnti     = {field_rd_data[FIELD_W-1-:48], dec_rnti0};
+  assign dec_job_a1       = dec_low_reg[LOW_E+:`OGC_A_W];
 
   assign enc_job_valid    = rst_n && enc_valid_reg;
   assign enc_job_id       = enc_id_reg;

@@ -126,7 +126,7 @@ module ogc_regs #(
   reg     [  `OGC_NUM_RINGS-1:0] ring_enable_reg;
   reg     [                31:0] event_count_reg      [0:NUM_EVENT_COUNTERS-1];
 
-  // Completion and retry counters, one RAM word each
+  // Completion, retry and search counters, one RAM word each
   reg                            count_sweep_reg;
   reg                            count_write_reg;
   reg     [        COUNT_AW-1:0] count_write_addr_reg;
@@ -136,15 +136,16 @@ module ogc_regs #(
   reg                            count_read_zero_reg;
   reg     [     HELD_EVENTS-1:0] held_pending_reg;
   wire    [                31:0] count_rd_data;
-  wire    [     HELD_EVENTS-1:0] held_event = {
-    srch_hit_event, srch_early_event, srch_ent_event, retry_event
-  };
+  wire    [     HELD_EVENTS-1:0] held_event;
+
+  // Hold these events for the counter RAM, in the order they take it
+  assign held_event = {srch_hit_event, srch_early_event, srch_ent_event, retry_event};
 
   // Drive the handshakes, all low in reset
   assign s_axil_bvalid = rst_n && b_valid_reg;
   assign s_axil_bresp = b_resp_reg;
-  // A read waits while a RAM counter is updated or a retry count is held, so that it returns
-  // the counter as it stands
+  // A read waits while a RAM counter is updated or a count is held, so that it returns the
+  // counter as it stands
   assign s_axil_arready = rst_n && !r_valid_reg && !stat_rd_reg && !stat_wait_reg && !count_read_reg &&
       !cpl_event && !(|held_event) && !(|held_pending_reg) && !count_write_reg;
   assign s_axil_rvalid = rst_n && r_valid_reg;

@@ -744,6 +744,8 @@ module ogc_jobq_formal #(
   reg aborted_running_reg;
   reg retry_both_reg;
   reg retry_aborted_reg;
+  reg search_ok_reg;
+  reg search_invalid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -752,7 +754,15 @@ module ogc_jobq_formal #(
       aborted_running_reg <= 1'b0;
       retry_both_reg <= 1'b0;
       retry_aborted_reg <= 1'b0;
+      search_ok_reg <= 1'b0;
+      search_invalid_reg <= 1'b0;
     end else begin
+      if (record && search_reg[record_slot] && record_status == `OGC_ST_OK) begin
+        search_ok_reg <= 1'b1;
+      end
+      if (record && search_reg[record_slot] && record_status == `OGC_ST_INVALID) begin
+        search_invalid_reg <= 1'b1;
+      end
       if (record && record_ring < USED_RINGS && records_reg[record_ring[0]] != 2'd3) begin
         records_reg[record_ring[0]] <= records_reg[record_ring[0]] + 1'b1;
       end
@@ -779,6 +789,7 @@ module ogc_jobq_formal #(
       cover (two_per_ring && aborted_waiting_reg && aborted_running_reg);
       c_retry_both : cover (retry_both_reg);
       c_retry_aborted : cover (retry_aborted_reg);
+      c_search_ok_and_invalid : cover (search_ok_reg && search_invalid_reg);
     end
   end
 `endif

@@ -15,7 +15,7 @@ case $task in
   deep) name=formal-jobq-deep
     what="bounded progress of answered jobs, with memory bounded and without" ;;
   cover) name=formal-jobq-cover
-    what="two records per ring and ABORTED records of a waiting and a running job in one trace, a record with both retry flags, and retry flags cleared by an abort" ;;
+    what="two records per ring and ABORTED records of a waiting and a running job in one trace, a record with both retry flags, retry flags cleared by an abort, and an OK and an INVALID search record in one trace" ;;
   *) echo "FAIL formal-jobq: unknown task '$task'"; exit 1 ;;
 esac
 depth=$(sed -n "s/^$task: depth *//p" "$here/jobq.sby")
