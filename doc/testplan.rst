@@ -1729,13 +1729,16 @@ run to run. Before the retry flags were freed, the same targets took 51 to
        reach a record with ``RETRY0`` and ``RETRY1`` set (``c_retry_both``)
        and an ``ABORTED`` record, with both flags 0, of a job that the
        decoder answered ``OK`` with a retry flag set (``c_retry_aborted``).
-       Each must be reached
+       A fourth reaches an ``OK`` and an ``INVALID`` search record in one
+       trace (``c_search_ok_and_invalid``). Each must be reached
        within 40 cycles, which shows that the depth of ``formal-jobq-deep``
        holds these sequences.
      - As ``formal-jobq-deep``, further narrowed; cover mode with btor
        ``btormc``, searched at step 39 only
-     - Each reached at step 39 of 40. 353 s, about 110 s per cover,
-       because the solver searches for each cover alone
+     - Each reached at step 39 of 40. 353 s for the first three, about
+       110 s per cover, because the solver searches for each cover alone,
+       and 248 s for all four in a run of its own after search jobs joined
+       the harness
    * - ``formal-comb-owner``
      - A context is busy exactly while one job holds it, from the cycle
        after its claim until its end is applied, and an end is applied
