@@ -1130,7 +1130,8 @@ Sequencer
 
 ``ogc_seq`` keeps the two channel-buffer slots with their records (job
 entry, A, K, n_PC, code length, parity-check positions, L, ``ADAPT``,
-``LEAF``, output address, segmented flag, codeword index and context), the
+``LEAF``, output address, segmented flag, codeword index, context, and the
+search flag, entry index and last-entry flag), the
 channel buffer, and the mask RAM and mask-word flags of both slots. Two
 parts work on the slots. The front end ``ogc_seq_front`` takes a job into a
 free slot and runs code construction, the context check and rate recovery
@@ -1153,8 +1154,9 @@ The ports of ``ogc_seq`` are those of the tables above.
      - The decoder runs on the slot, in one pass or, for an adaptive
        codeword, in two. The slot is freed at the final verdict.
    * - ``SL_SKIP``
-     - A second codeword that failed in the front end, or a full codeword
-       that was aborted. The back end reports it in order without decoding.
+     - A second codeword or a later search entry that failed in the front
+       end, or a full codeword or entry that was aborted. The back end
+       reports it in order without decoding.
 
 A slot that turns full or skipped while the other slot is already full or
 skipped is marked younger, and the back end takes the older one first. A
@@ -1233,8 +1235,8 @@ The back end steps through these states:
 
 The back end pushes at most one completion a cycle into a four-entry queue,
 in this order: a result write that was answered, a payload dropped after an
-abort, a job ended in the front end, a decode stopped by an abort, and a
-skipped slot. A decode starts only when the queue and the pending result
+abort, the end of a search, a job ended in the front end, a decode stopped
+by an abort, and a skipped slot. A decode starts only when the queue and the pending result
 writes leave a place for its own completion. A pending result write keeps
 its spill error flag instead of its status, and the status is formed again
 from that flag, the CRC flags and the segmented flag when the write is
@@ -1299,6 +1301,83 @@ its buffer, and then sends ceil(len / 16) beats with ``wr_data_last`` on the
 last. It has one command open at a time and never cancels one. The job
 completes when ``wr_done_valid`` answers the command. ``ogc_seq_chk``
 asserts the beats owed on the command.
+
+Search jobs
+~~~~~~~~~~~
+
+A search job takes a slot like a decode, and each of its entries then goes
+through the slots like the codewords of a segmented job. The front end reads
+entry n from ``ogc_jobq`` (``srch_rd_en`` in ``FE_ENT_RD``, the entry in
+``FE_ENT_DATA``), writes A, K = A + 24, the entry index and a last-entry
+flag into the slot record, and runs code construction with ``cc_req_dec`` 0
+and rate recovery from ``IN_ADDR + 108 CCE`` with E = 108 << ``ALC``. Once
+the slot is full, entry n + 1 claims the next free slot ahead of any new job,
+so its construction, fetch and rate recovery overlap the decode of entry n.
+The offset 108 CCE is formed as 64 CCE + 32 CCE + 8 CCE + 4 CCE, and the
+address adder sits before the register that ``ogc_rrec`` loads at its start.
+
+The start value s0(A) is formed in the slot record's parity-check field,
+which a search does not use. The front end loads the CRC24C register value
+after 24 leading ones (0x32E241, bit i the coefficient of x^i) when it reads
+the entry, and then shifts in one zero a cycle, A cycles in all, beside code
+construction. The slot is not marked full before the A steps are done. The
+decoder gets the register reversed, so that bit j of ``dec_syn0`` is the
+coefficient of x^(23 - j).
+
+The fields that are the same for every entry (A0, A1, ``NENT``, the RNTIs,
+the start mask and ``FULL``) are kept once, in flops of ``ogc_seq``, from the
+dispatch of the search until its last entry starts to decode. A second
+search is not taken while an entry of the first one is full and waits for
+the decoder (``srch_waiting``). The entries themselves stay in ``ogc_jobq``
+and are read one at a time.
+
+The back end starts an entry with ``dec_dl`` 1, ``dec_crc11``, ``dec_npc`` and
+``dec_pc_pos`` 0, and the search fields above. A miss returns to
+``BE_IDLE`` at its verdict. A hit goes to ``BE_TB`` and loads the join with
+the entry index, ``verdict_rnti``, ``verdict_metric`` and the address
+``OUT_ADDR + 32 h``, where h counts the record writes of the search so far.
+The join places each traceback bit at its own index, because a search
+traceback is not in index order, and drops indices of A and above. It keeps
+payload bits 0 to 127 in its word register and bits 128 to 139 beside it,
+and sends the record as two beats formed from these registers and the
+header. The record waits in ``ST_RECORD`` until no record write and no
+pending result write is open, so a record's answer is always the next
+``wr_done_valid``, and at most one record write is open at a time.
+
+.. list-table:: Search state in the back end
+   :header-rows: 1
+
+   * - Register
+     - Meaning
+   * - ``srch_end_reg``, ``srch_status_reg``, ``srch_id_reg``
+     - The search has ended, with its status and job entry. The completion
+       is pushed once traceback, the record and its answer are done.
+   * - ``srch_hits_reg``
+     - Record writes whose command was taken
+   * - ``srch_early_reg``, ``srch_summed_reg``
+     - Entries stopped early, and whether ``be_cycles_reg`` holds a sum of
+       entry cycles
+   * - ``srch_wr_err_reg``, ``record_open_reg``
+     - A record write was answered with an error, and a record write is
+       open
+
+A search ends at the verdict of its last entry (``OK``, or ``WRITE_ERR``
+after a record write error), at the skip of a slot whose entry ended in the
+front end (``READ_ERR`` or ``ABORTED``), or when an abort stops its last
+entry in the decoder. An entry that fails in the front end ends the search,
+so its slot is marked as the last one, and the entries before it decode and
+write their records first because the back end takes slots in order. No
+decode starts and no slot is skipped while the end of a search waits to be
+pushed. A first entry that fails in the front end completes the search from
+there, as a first codeword does.
+
+An abort reaches every entry of the search that is still in the front end or
+in a slot, as it reaches both codewords of a segmented job. Only the last
+of these reports. An entry stopped in the decoder, a full entry marked
+``SL_SKIP`` and a dropped record report nothing unless they belong to the
+last entry, because the later entries end the search. A record whose
+command was raised is written to its end and counted in ``HITS``, and a
+record dropped before its command is not.
 
 Abort
 ~~~~~
