@@ -827,6 +827,48 @@ was not reached. Every abort must be found, the job must complete
 ``ABORTED`` with one record, and the record must carry ``CRC0``, ``CRC1``,
 ``SEG``, ``RETRY0`` and ``RETRY1`` 0.
 
+Search jobs in the sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer's checker ``ogc_seq_chk`` asserts in every test that runs a
+search: each entry starts in downlink mode with the s0(A) that a CRC24C
+register in the checker computes from its K, the start mask of its job and
+no parity-check fields; entries are read in order; a record write starts
+only when no other write of the sequencer is open; records of a search
+follow entry order at ``OUT_ADDR + 32 h``; ``HITS`` equals the record
+writes started; no entry at or after one whose read failed is decoded; and
+every dispatched search gets one completion. Its cover points are reached
+by the search tests below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Sequencer cases
+     - Cover points
+   * - ``test-top-search-mixed``, ``test-top-search-mix``
+     - Entries at every aggregation level and both sizes, one to four RNTIs,
+       fourteen entries, hits and early stops
+     - ``cp_seq_srch_al1``, ``cp_seq_srch_al2``, ``cp_seq_srch_al4``,
+       ``cp_seq_srch_al8``, ``cp_seq_srch_al16``, ``cp_seq_srch_size0``,
+       ``cp_seq_srch_size1``, ``cp_seq_srch_rnti1``, ``cp_seq_srch_rnti2``,
+       ``cp_seq_srch_rnti3``, ``cp_seq_srch_rnti4``,
+       ``cp_seq_srch_entries14``, ``cp_seq_srch_early``,
+       ``cp_seq_srch_hit``
+   * - ``test-top-search-errors``
+     - A read error on the first, a middle and the last entry, and a record
+       write answered with an error
+     - ``cp_seq_srch_rd_err_first``, ``cp_seq_srch_rd_err_middle``,
+       ``cp_seq_srch_rd_err_last``, ``cp_seq_srch_wr_err``
+   * - ``test-top-search-abort``
+     - Aborts swept over a search: an entry in code construction, in fetch
+       and rate recovery, waiting for a slot, full, decoding, in traceback
+       and with its record write started
+     - ``cp_seq_srch_abort_construct``, ``cp_seq_srch_abort_fetch``,
+       ``cp_seq_srch_abort_between``, ``cp_seq_srch_abort_full``,
+       ``cp_seq_srch_abort_decode``, ``cp_seq_srch_abort_traceback``,
+       ``cp_seq_srch_abort_record``
+
 Build combinations
 ------------------
 

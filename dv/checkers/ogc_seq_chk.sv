@@ -53,6 +53,8 @@ module ogc_seq_chk #(
     input wire slot_seg1,
     input wire slot_cw0,
     input wire slot_cw1,
+    input wire slot_search0,
+    input wire slot_search1,
     input wire claim,
     input wire claim_source,
     input wire fe_slot,
@@ -248,13 +250,15 @@ module ogc_seq_chk #(
   // never decodes ahead of it
   a_abort_seg_claimed: assert property ((first_dec || first_tb || first_held) |-> !second_none);
 
-  // The claim copies the job from the slot of its first codeword, which the
-  // front end has just filled
+  // The claim copies the job from the slot of its first codeword, or of the
+  // entry before it, which the front end has just filled
   wire [2:0] source_state = claim_source ? slot_state1 : slot_state0;
   wire source_seg = claim_source ? slot_seg1 : slot_seg0;
   wire source_cw = claim_source ? slot_cw1 : slot_cw0;
-  a_claim_source: assert property (claim |-> source_state != SL_FREE && source_seg && !source_cw &&
-                                              fe_slot == claim_source);
+  wire source_search = claim_source ? slot_search1 : slot_search0;
+  a_claim_source: assert property (claim |-> source_state != SL_FREE && fe_slot == claim_source &&
+                                              (source_search ? !source_seg && !source_cw :
+                                                               source_seg && !source_cw));
   a_abort_seg_order: assert property ((first_cc || first_rr || first_full) |-> !second_dec);
 
   // Passes of the codeword in decode, counted from the decoder starts
@@ -562,6 +566,8 @@ bind ogc_seq ogc_seq_chk #(
     .slot_seg1     (slot_seg_reg[1]),
     .slot_cw0      (slot_cw_reg[0]),
     .slot_cw1      (slot_cw_reg[1]),
+    .slot_search0  (slot_search_reg[0]),
+    .slot_search1  (slot_search_reg[1]),
     .claim         (claim),
     .claim_source  (other_slot),
     .fe_slot       (u_front.fe_slot_reg),
