@@ -415,6 +415,21 @@ copied on clone. The decoder departs from that in two places, for area.
    buffers that layout adds. The traceback time lies outside the verdict
    latency and inside the slot budget.
 
+Search state
+~~~~~~~~~~~~
+
+In downlink mode (section "Downlink search") the syndrome S and mask R of a
+path take the place of its CRC register, which widens to 28 bits per slot
+and keeps its copy on clone. The walk of the interleaver pattern is not
+stored per code. It is read from the 164-entry pattern table from the start
+of every entry, two entries a cycle, into a 16-entry FIFO ahead of the
+decisions, and every survivor row keeps the pattern value of its bit, so the
+traceback needs no second walk. A step that writes survivor rows waits while
+the FIFO holds fewer than 15 values and the pattern is not read to its end.
+The next slot assignment after a rate-1 or SPC commit waits until the
+commit's bits have drained into S and R, by the row hold of the survivor
+memory (unit interfaces, section "Decoder").
+
 The decoder units measured these cells, standard cells only, RAM macros
 excluded, against their allocations:
 
@@ -469,6 +484,19 @@ node, survivor-row buffer and second survivor bank), ``ogc_prune`` and
 schedule of the sums), ``ogc_seq`` by 633 and 611 (mask-word flags) and the
 glue of ``ogc_dec``. Both builds meet the clock in synthesis (worst setup
 slack 46.6 ps in the default build and 223.9 ps in the small build, ideal
+clock).
+
+The downlink mode (section "Downlink search") adds 3,722 cells to the
+default build (125,013 against 121,291) and 3,395 to the small build (70,044
+against 66,649), measured by ``make synth-default`` and ``make synth-small``
+on this revision and on the revision before the mode. The decoder's share of
+the search budget is about 4,500 and 2,700 cells, so the small build is
+about 700 cells over it. Of the added cells, ``ogc_dl_walk`` takes about
+1,500 in both builds (the pattern table, the FIFO and two reads of the CRC
+column table), ``ogc_dl_syn`` 1,432 and 758, and ``ogc_psum`` about 1,200 and
+500 (the 17 added bits of the CRC register of every slot with their parent
+select). The RNTIs are held in ``ogc_dec`` for the whole entry. Both builds
+meet the clock in synthesis (worst setup slack 227.0 ps and 273.1 ps, ideal
 clock).
 
 Segmented jobs

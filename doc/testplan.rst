@@ -1548,6 +1548,9 @@ without it, and the testbench fails an abort that finds the decoder idle.
    * - ``test-dec-split-l8``, ``test-dec-split-l4``
      - The cases of ``test-dec-l8`` and ``test-dec-l4`` without ``LEAF``,
        and the rate-1 and SPC cases of seed ``dec_split_cases`` (below)
+   * - ``test-dec-dl-l8``, ``test-dec-dl-l4``
+     - The search entries of seed ``dec_search_cases`` (below) in downlink
+       mode, each with its own ``LEAF`` and ``FULL``
 
 The rate-1 and SPC signals (``nd_kind``, ``sp_valid``, ``sp_zero``,
 ``sp_keep``, ``sp_flip``, ``nc_valid``, ``nc_code`` and ``nc_entry``) are
@@ -1631,6 +1634,66 @@ cover points (kind, level, L, left or right child) of its cases to
 them. The testbench itself requires, in a run with node cases, a repetition
 node with P0 = P1, a penalty above 4,095 on each kind, a repetition node
 with all 2L candidates equal and a metric of 4,095 after a rate-0 node.
+
+The search entries are DCIs encoded by the model (K = A + 24, E = 108 AL,
+no channel interleaver), sent over AWGN and recovered without scaling, and
+decoded by the model's downlink decode with trace. The RNTIs are 0x4a3f,
+0xffff, 0x0001 and 0xc35a, the first one to four of them per entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Aim
+   * - The first sizes (A from 12, AL 1, 2 and 4) whose code puts a CRC bit
+       in a rate-1 node, an SPC node and a repetition node, as hits at the
+       largest L
+     - CRC checks inside each node kind, in the commit's drain
+   * - A = 140, AL 8 (E = 864, N = 512) at the largest L, two hits without
+       ``FULL`` and two with it
+     - Sibling rate-1 and SPC nodes whose CRC bits drain back to back
+   * - A hit on each RNTI index, with and without ``LEAF``, at L from 1 up
+     - The RNTI index, metric and payload of every index
+   * - A miss stopped in a leaf (``LEAF``) and one stopped at a commit,
+       each also with ``FULL``
+     - Early termination, and the same entries decoded to the end
+   * - Entries of another RNTI or of noise at every L, with and without
+       ``LEAF``, and 12 random entries (sizes, levels, RNTI counts, noise,
+       ``FULL`` and ``LEAF`` drawn)
+     - Misses at the last leaf and early stops at random
+
+After every step the testbench compares the syndrome and mask of every live
+slot with the model. After a commit with buffered rows it compares them once
+the drain has ended, since the bits of the node arrive two a cycle. It
+checks the verdict, ``verdict_rnti``, ``verdict_metric`` and
+``verdict_early``, and for a hit every traceback beat (index v - (164 - K)
+and bit) against the model. A miss must have no traceback and ``dec_busy``
+low in the cycle after the verdict. When the model stops early, the steps
+that the decoder has started before its stop are not compared. The run fails
+without a syndrome comparison or without a cycle in which a step waits for a
+drain. These cover points of ``ogc_cover_verdict`` and ``ogc_cover_node``
+mark the downlink cases, and ``make coverage`` counts them from the cases of
+``test-dec-dl-l8``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Condition
+   * - ``cp_dl_early_leaf``, ``cp_dl_early_commit``
+     - An early stop after a check step that was an information leaf or
+       repetition node, or a rate-1 or SPC commit
+   * - ``cp_dl_full_no_stop``
+     - A check step with ``FULL`` after which no live slot keeps an RNTI
+   * - ``cp_dl_hit_rnti``
+     - A hit on RNTI index 0 to 3 (bins ``r0`` to ``r3``)
+   * - ``cp_dl_crc_rep``, ``cp_dl_crc_rate1``, ``cp_dl_crc_spc``
+     - A CRC bit decided by a repetition node, or in the commit or drain of
+       a rate-1 or SPC node
+   * - ``cp_dl_drain_hold``
+     - A step held while more than 12 rows of a node still drain
+   * - ``cp_dl_walk_hold``
+     - A step held until the pattern walk has filled its FIFO
 
 Formal proofs
 -------------

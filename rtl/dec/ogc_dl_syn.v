@@ -81,26 +81,17 @@ module ogc_dl_syn #(
   // Step a leaf from its parent's state, a commit from its own by one or two bits
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      parity1 = 1'b0;
-      if (leaf) begin
-        syn  = parent_state[slot*STATE_W+:SYN_W];
-        mask = parent_state[slot*STATE_W+SYN_W+:4];
-        next[slot*STATE_W+:STATE_W] = {
-          mask_step(mask, bit0[slot], parent_parity0[slot], entry0[24], entry0[4:0], x0),
-          syn_step(syn, bit0[slot], entry0)
-        };
-      end else begin
-        syn  = state[slot*STATE_W+:SYN_W];
-        mask = mask_step(state[slot*STATE_W+SYN_W+:4], bit0[slot], parity0[slot], entry0[24], entry0[4:0], x0);
-        parity1 = state[slot*STATE_W+{27'd0, entry1[4:0]}] ^
-            (bit0[slot] && !entry0[24] && entry0[entry1[4:0]]);
-        syn = syn_step(syn, bit0[slot], entry0);
-        if (two) begin
-          mask = mask_step(mask, bit1[slot], parity1, entry1[24], entry1[4:0], x1);
-          syn  = syn_step(syn, bit1[slot], entry1);
-        end
-        next[slot*STATE_W+:STATE_W] = {mask, syn};
+      syn = leaf ? parent_state[slot*STATE_W+:SYN_W] : state[slot*STATE_W+:SYN_W];
+      mask = leaf ? parent_state[slot*STATE_W+SYN_W+:4] : state[slot*STATE_W+SYN_W+:4];
+      parity1 = state[slot*STATE_W+{27'd0, entry1[4:0]}] ^
+          (bit0[slot] && !entry0[24] && entry0[entry1[4:0]]);
+      mask = mask_step(mask, bit0[slot], leaf ? parent_parity0[slot] : parity0[slot], entry0[24], entry0[4:0], x0);
+      syn = syn_step(syn, bit0[slot], entry0);
+      if (two) begin
+        mask = mask_step(mask, bit1[slot], parity1, entry1[24], entry1[4:0], x1);
+        syn  = syn_step(syn, bit1[slot], entry1);
       end
+      next[slot*STATE_W+:STATE_W] = {mask, syn};
     end
   end
 

@@ -18,6 +18,7 @@ module ogc_dl_walk #(
 );
 
   localparam AW = $clog2(DEPTH);
+  localparam HALF = DEPTH / 2;
   localparam [7:0] PATTERN_LEN = 8'd164;
   localparam [6:0] LAST_PAIR = 7'd81;
   localparam [AW:0] FULL_MARK = DEPTH - 1;
@@ -26,7 +27,8 @@ module ogc_dl_walk #(
   `include "froz/ogc_ilv_table.vh"
   `include "dec/ogc_dl_crc_table.vh"
 
-  reg  [     7:0] mem_reg    [0:DEPTH-1];
+  reg  [     7:0] even_reg   [0:HALF-1];
+  reg  [     7:0] odd_reg    [0:HALF-1];
   reg  [  AW-1:0] wr_ptr_reg;
   reg  [  AW-1:0] rd_ptr_reg;
   reg  [    AW:0] count_reg;
@@ -41,12 +43,20 @@ module ogc_dl_walk #(
   wire            keep0 = read && (value0 >= low_reg);
   wire            keep1 = read && (value1 >= low_reg);
   wire [     1:0] push = {1'b0, keep0} + {1'b0, keep1};
-  wire [AW-1:0] wr_next = wr_ptr_reg + 1'b1;
 
   // Keep the values at or above 164 - K, in pattern order
+  // Even places sit in one bank and odd places in the other, so each bank takes at most
+  // one value a cycle and gives one of the two at the head.
+  wire [     7:0] first = keep0 ? value0 : value1;
+  wire            wr_odd = wr_ptr_reg[0];
+  wire [  AW-2:0] wr_addr = wr_ptr_reg[AW-1:1];
+  wire [  AW-2:0] wr_addr_next = wr_addr + 1'b1;
+
   always @(posedge clk) begin
-    if (keep0) mem_reg[wr_ptr_reg] <= value0;
-    if (keep1) mem_reg[keep0 ? wr_next : wr_ptr_reg] <= value1;
+    if (!wr_odd && push != 2'd0) even_reg[wr_addr] <= first;
+    if (wr_odd && push == 2'd2) even_reg[wr_addr_next] <= value1;
+    if (wr_odd && push != 2'd0) odd_reg[wr_addr] <= first;
+    if (!wr_odd && push == 2'd2) odd_reg[wr_addr] <= value1;
   end
 
   always @(posedge clk) begin
@@ -74,10 +84,14 @@ module ogc_dl_walk #(
   end
 
   // Look up the two values at the head
-  wire [AW-1:0] rd_second = rd_ptr_reg + 1'b1;
+  wire          rd_odd = rd_ptr_reg[0];
+  wire [AW-2:0] rd_addr = rd_ptr_reg[AW-1:1];
+  wire [AW-2:0] rd_addr_next = rd_addr + 1'b1;
+  wire [   7:0] even_head = even_reg[rd_odd ? rd_addr_next : rd_addr];
+  wire [   7:0] odd_head = odd_reg[rd_addr];
 
-  assign head0       = mem_reg[rd_ptr_reg];
-  assign head1       = mem_reg[rd_second];
+  assign head0       = rd_odd ? odd_head : even_head;
+  assign head1       = rd_odd ? even_head : odd_head;
   assign head0_entry = ogc_dl_crc_entry(head0);
   assign head1_entry = ogc_dl_crc_entry(head1);
 

@@ -269,7 +269,7 @@ module ogc_psum #(
   reg  [        MAX_L-1:0] syn_bit1;
   wire [        MAX_L-1:0] syn_parity0;
   wire [STATE_W*MAX_L-1:0] syn_next;
-  wire                     syn_two = nc_valid || drain_two;
+  wire                     syn_two = !info_done && (nc_valid || drain_two);
 
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin

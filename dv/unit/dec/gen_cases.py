@@ -335,10 +335,15 @@ def dl_suite(rng, max_l):
             raise RuntimeError("no code places a CRC bit in a %s node" % kind)
 
     # Sibling rate-1 and SPC nodes at N = 512 (A = 140, AL 8), hits with and without FULL
+    def sibling_checks(case, result):
+        commits = [r for r in result.trace if r.kind in COMMITS and r.check]
+        return any(b.first == a.leaf + 1 for a, b in zip(commits, commits[1:]))
+
     for full in (False, True):
         for _ in range(2):
-            case = find(lambda case, result: result.dl_hit, 20, a=140, al=8, log2l=top, snr_db=1.0 + rng.uniform(0, 2),
-                        rntis=rntis, sent=int(rng.integers(0, 4)), full=full)
+            case = find(lambda case, result: result.dl_hit and sibling_checks(case, result), 20, a=140, al=8,
+                        log2l=top, snr_db=1.0 + rng.uniform(0, 2), rntis=rntis, sent=int(rng.integers(0, 4)),
+                        full=full)
             cases.append((case, {}))
 
     # A hit on every RNTI index, LEAF and nodes, at every L
