@@ -112,8 +112,10 @@ reached it and the run that reached it most often. The target fails when:
 
 A cover point is excluded in ``dv/coverage/exclusions.txt`` by a line
 ``cover | name | reason``. The decoder's unit testbenches of this target are
-also built with ``ogc_cover_prune.sv`` and ``ogc_cover_verdict.sv``, so that
-the metric corner cases of ``test-prune-l8`` and ``test-dec-l8`` count. The
+also built with ``ogc_cover_prune.sv`` and ``ogc_cover_verdict.sv``, and the
+decoder core's also with ``ogc_cover_node.sv``, so that the metric corner
+cases of ``test-prune-l8`` and ``test-dec-l8`` and the search cases of
+``test-dec-dl-l8`` (run ``dec-dl-l8``) count. The
 cover properties of the other checkers that the plan does not name are listed
 by name at the end of the report, and unnamed ones are left out.
 
