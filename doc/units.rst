@@ -1341,6 +1341,15 @@ one read through ``read_slot`` serves both.
    * - ``be_slot``, ``read_slot``, ``verdict_taken``, ``be_release``
      - back
      - Slot in decode, slot that the decoder and the back end read (the picked slot in ``BE_IDLE``), verdict taken, slot freed after an abort
+   * - ``ent_load``, ``ent_a``, ``ent_k``, ``ent_index``, ``ent_last``
+     - front
+     - A search entry read, with its A, K, index and whether it is the last one of its job
+   * - ``syn_we``, ``syn_data``
+     - front
+     - s0(A) register step, written into the slot record
+   * - ``srch_waiting``
+     - slot table
+     - A search entry is full and waits for the decoder, so no new search is taken
 
 The back end steps through these states:
 
