@@ -424,8 +424,9 @@ and keeps its copy on clone. The walk of the interleaver pattern is not
 stored per code. It is read from the 164-entry pattern table from the start
 of every entry, two entries a cycle, into a 16-entry FIFO ahead of the
 decisions, and every survivor row keeps the pattern value of its bit, so the
-traceback needs no second walk. A step that writes survivor rows waits while
-the FIFO holds fewer than 15 values and the pattern is not read to its end.
+traceback needs no second walk. A step that writes survivor rows waits, until the pattern is read to its
+end, for the rows before it and for a value in the FIFO for each of its own
+rows.
 The next slot assignment after a rate-1 or SPC commit waits until the
 commit's bits have drained into S and R, by the row hold of the survivor
 memory (unit interfaces, section "Decoder").
@@ -486,18 +487,20 @@ glue of ``ogc_dec``. Both builds meet the clock in synthesis (worst setup
 slack 46.6 ps in the default build and 223.9 ps in the small build, ideal
 clock).
 
-The downlink mode (section "Downlink search") adds 3,722 cells to the
-default build (125,013 against 121,291) and 3,395 to the small build (70,044
+The downlink mode (section "Downlink search") adds 3,597 cells to the
+default build (124,888 against 121,291) and 3,580 to the small build (70,229
 against 66,649), measured by ``make synth-default`` and ``make synth-small``
 on this revision and on the revision before the mode. The decoder's share of
 the search budget is about 4,500 and 2,700 cells, so the small build is
-about 700 cells over it. Of the added cells, ``ogc_dl_walk`` takes about
+about 900 cells over it. Of the added cells, ``ogc_dl_walk`` takes about
 1,500 in both builds (the pattern table, the FIFO and two reads of the CRC
-column table), ``ogc_dl_syn`` 1,432 and 758, and ``ogc_psum`` about 1,200 and
+column table), ``ogc_dl_syn`` 1,435 and 805, and ``ogc_psum`` about 1,150 and
 500 (the 17 added bits of the CRC register of every slot with their parent
 select). The RNTIs are held in ``ogc_dec`` for the whole entry. Both builds
-meet the clock in synthesis (worst setup slack 227.0 ps and 273.1 ps, ideal
-clock).
+meet the clock in synthesis (worst setup slack 29.6 ps and 256.1 ps, ideal
+clock). The default build's worst path runs from the filter's survivor keys
+through the parent select into the widened CRC register, and its slack moved
+between 29.6 ps and 278.7 ps over runs of this mode with small changes.
 
 Segmented jobs
 --------------

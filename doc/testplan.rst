@@ -1693,7 +1693,8 @@ mark the downlink cases, and ``make coverage`` counts them from the cases of
    * - ``cp_dl_drain_hold``
      - A step held while more than 12 rows of a node still drain
    * - ``cp_dl_walk_hold``
-     - A step held until the pattern walk has filled its FIFO
+     - A step held until the pattern walk has found a value for each of its
+       rows
 
 Formal proofs
 -------------

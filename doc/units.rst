@@ -1106,10 +1106,14 @@ up the two values at its head in a constant table of CRC columns
 py3gpp's CRC24C and checked against a polynomial division). An entry of the
 table holds col(v) for v < 140, or a CRC flag and j = v - 140. Every survivor
 row takes one value off the FIFO, so a leaf takes one and a commit or a
-buffered pair two. ``ogc_dec_sched`` holds a step that writes survivor rows
-until the FIFO holds 15 values or the pattern is read to its end, because the
-values below 164 - K leave gaps in the walk that a node commit could
-otherwise outrun.
+buffered pair two. The values below 164 - K leave gaps in the walk that a
+node commit could otherwise outrun, so ``ogc_dec_sched`` holds a step that
+writes survivor rows until every row before it is written and the FIFO holds
+a value for each of its rows (one for a leaf or repetition node, 2^t for a
+rate-1 node and 2^t - 1 for an SPC node), or until the pattern is read to its
+end. ``ogc_psum`` gives the count on ``walk_avail``. With one place left and
+two values to keep, the walk takes the first and reads the pair again, so the
+FIFO fills to all 16 places.
 
 The CRC register of every slot widens to 28 bits, S in bits 0 to 23 and R in
 bits 24 to 27, and is copied on clone through the same parent select. S and R
@@ -1123,11 +1127,13 @@ survivor rows carry the pattern value of their bit (8 bits a row), and the
 traceback gives ``tb_index`` = v + K - 164.
 
 The next slot assignment after a commit waits until the drain has ended.
-The row hold above does this already: a step that writes rows issues only
-when the rows left take no more cycles than the step needs to reach its own
-slot assignment, so no clone copies S or R while bits of the node still
-drain in. The hold delays the issue, so its cycles are part of ``CYCLES``.
-``ogc_dl_chk`` asserts that no slot assignment meets a drain.
+The row hold above does this in both modes: a step that writes rows issues
+only when the rows left take no more cycles than the step needs to reach its
+own slot assignment, so no clone copies S or R while bits of the node still
+drain in. Until the pattern is read to its end, the walk hold makes the step
+wait for the last row itself. Both holds delay the issue, so their cycles are
+part of ``CYCLES``. ``ogc_dl_chk`` asserts that no slot assignment meets a
+drain.
 
 ``ogc_psum_trace`` marks the end of every step with its last row (a leaf or
 repetition node at once, a commit with its last buffered pair) and whether
@@ -1147,10 +1153,11 @@ passing CRC, and gives the chosen slot's lowest R bit and metric on
      - From, to
      - Width
      - Meaning
-   * - ``walk_ready``
+   * - ``walk_avail``
      - psum to sched
-     - 1
-     - The walk FIFO holds 15 values or the pattern is read to its end
+     - 5
+     - Values left in the walk FIFO after the rows of the cycle, 0 while rows
+       of a commit remain, 31 once the pattern is read to its end
    * - ``walk_pop``
      - trace to walk
      - 2

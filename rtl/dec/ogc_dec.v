@@ -56,7 +56,7 @@ module ogc_dec #(
   reg                            dl_reg;
   reg                            full_reg;
   reg  [                   63:0] rnti_reg;
-  wire                           walk_ready;
+  wire [                    4:0] walk_avail;
   wire                           dl_stop;
   reg                            go_reg;
   reg                            busy_reg;
@@ -170,7 +170,8 @@ module ogc_dec #(
       .npc          (npc_reg),
       .pc_pos       (pc_pos_reg),
       .leaf_mode    (leaf_mode_reg),
-      .walk_hold    (dl_reg && !walk_ready),
+      .dl_mode      (dl_reg),
+      .walk_avail   (walk_avail),
       .mask_flags   (mask_flags),
       .mask_rd_en   (mask_rd_en),
       .mask_rd_addr (mask_rd_addr),
@@ -331,7 +332,7 @@ module ogc_dec #(
       .dl_syn0      (dec_syn0),
       .dl_rnti      (rnti_reg),
       .dl_rmask     (dec_rmask),
-      .walk_ready   (walk_ready),
+      .walk_avail   (walk_avail),
       .dl_stop      (dl_stop),
       .ex_valid     (ex_valid),
       .ex_leaf      (ex_leaf),

@@ -12,7 +12,8 @@ module ogc_dec_sched (
     input  wire [                  1:0] npc,
     input  wire [     3*`OGC_POS_W-1:0] pc_pos,
     input  wire                         leaf_mode,
-    input  wire                         walk_hold,
+    input  wire                         dl_mode,
+    input  wire [                  4:0] walk_avail,
     input  wire [`OGC_MASK_FLAGS_W-1:0] mask_flags,
     output reg                          mask_rd_en,
     output reg  [     `OGC_MASK_AW-1:0] mask_rd_addr,
@@ -267,6 +268,11 @@ module ogc_dec_sched (
   // A rate-1 or SPC node at L = 1 commits as soon as an information leaf decides.
   wire row_late = !at_leaf && (head_rep || (head_wide && log2l != 2'd0));
   wire row_step = at_leaf ? (leaf_kind == `OGC_LEAF_INFO) : (node_hit && !head_zero);
+  // Hold a downlink step until the pattern walk has found a value for each of its rows
+  wire [4:0] node_size = 5'd1 << level_reg[2:0];
+  wire [4:0] step_rows = (at_leaf || head_rep) ? 5'd1 : head_spc ? node_size - 5'd1 : node_size;
+  wire walk_hold = dl_mode && (walk_avail < step_rows);
+
   assign row_hold = row_step && ((row_late ? rows_many : rows_busy) || walk_hold);
 
   // Move the head past its last leaf after a leaf or the last chunk of a node

@@ -14,15 +14,16 @@ module ogc_dl_walk #(
     output wire [         7:0] head1,
     output wire [        24:0] head0_entry,
     output wire [        24:0] head1_entry,
-    output wire                ready
+    output wire [        4:0] avail,
+    output wire                done
 );
 
   localparam AW = $clog2(DEPTH);
   localparam HALF = DEPTH / 2;
   localparam [7:0] PATTERN_LEN = 8'd164;
   localparam [6:0] LAST_PAIR = 7'd81;
-  localparam [AW:0] FULL_MARK = DEPTH - 1;
-  localparam [AW:0] ROOM_MARK = DEPTH - 2;
+  localparam [AW:0] FULL = DEPTH;
+  localparam [AW:0] ONE_LEFT = DEPTH - 1;
 
   `include "froz/ogc_ilv_table.vh"
   `include "dec/ogc_dl_crc_table.vh"
@@ -35,13 +36,19 @@ module ogc_dl_walk #(
   reg  [     6:0] pair_reg;
   reg  [     7:0] low_reg;
   reg             walking_reg;
+  reg             half_reg;
 
-  // Read one pair of pattern entries a cycle while two places are free
+  // Read one pair of pattern entries a cycle while a place is free
+  // With one place left and two values to keep, take the first and read the pair again
+  // for the second, so that the FIFO can fill up to its depth.
   wire [     7:0] value0 = ogc_ilv_pattern({pair_reg, 1'b0});
   wire [     7:0] value1 = ogc_ilv_pattern({pair_reg, 1'b1});
-  wire            read = walking_reg && (count_reg <= ROOM_MARK);
-  wire            keep0 = read && (value0 >= low_reg);
-  wire            keep1 = read && (value1 >= low_reg);
+  wire            read = walking_reg && (count_reg != FULL);
+  wire            valid0 = !half_reg && (value0 >= low_reg);
+  wire            valid1 = (value1 >= low_reg);
+  wire            split = read && valid0 && valid1 && (count_reg == ONE_LEFT);
+  wire            keep0 = read && valid0;
+  wire            keep1 = read && valid1 && !split;
   wire [     1:0] push = {1'b0, keep0} + {1'b0, keep1};
 
   // Keep the values at or above 164 - K, in pattern order
@@ -71,12 +78,16 @@ module ogc_dl_walk #(
       wr_ptr_reg  <= {AW{1'b0}};
       rd_ptr_reg  <= {AW{1'b0}};
       pair_reg    <= 7'd0;
+      half_reg    <= 1'b0;
       low_reg     <= PATTERN_LEN - k;
     end else begin
       count_reg  <= count_reg + {{(AW - 1) {1'b0}}, push} - {{(AW - 1) {1'b0}}, pop};
       wr_ptr_reg <= wr_ptr_reg + {{(AW - 2) {1'b0}}, push};
       rd_ptr_reg <= rd_ptr_reg + {{(AW - 2) {1'b0}}, pop};
-      if (read) begin
+      if (split) begin
+        half_reg <= 1'b1;
+      end else if (read) begin
+        half_reg <= 1'b0;
         pair_reg <= pair_reg + 7'd1;
         if (pair_reg == LAST_PAIR) walking_reg <= 1'b0;
       end
@@ -95,7 +106,10 @@ module ogc_dl_walk #(
   assign head0_entry = ogc_dl_crc_entry(head0);
   assign head1_entry = ogc_dl_crc_entry(head1);
 
-  // Hold a step with decisions until the walk is far enough ahead
-  assign ready       = !walking_reg || (count_reg >= FULL_MARK);
+  // Count the values left after this cycle's rows, for the hold of the next step
+  wire [AW:0] left = count_reg - {{(AW - 1) {1'b0}}, pop};
+
+  assign avail       = {{(4 - AW) {1'b0}}, left};
+  assign done        = !walking_reg;
 
 endmodule

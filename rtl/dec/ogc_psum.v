@@ -18,7 +18,7 @@ module ogc_psum #(
     input  wire [  `OGC_CRC24_W-1:0] dl_syn0,
     input  wire [               63:0] dl_rnti,
     input  wire [                3:0] dl_rmask,
-    output wire                       walk_ready,
+    output wire [                4:0] walk_avail,
     output wire                       dl_stop,
     input  wire                       ex_valid,
     input  wire                       ex_leaf,
@@ -245,7 +245,15 @@ module ogc_psum #(
   end
 
   // Walk the pattern ahead of the decisions, one value for every survivor row
+  // A step may start when every row before it is written and the values it takes are
+  // found, or when the walk has ended.
+  wire [       4:0] walk_left;
+  wire              walk_done;
+  wire              rows_after;
   wire [       1:0] walk_pop;
+
+  assign walk_avail = walk_done ? 5'd31 : rows_after ? 5'd0 : walk_left;
+
   wire [       7:0] walk_head0;
   wire [       7:0] walk_head1;
   wire [      24:0] walk_entry0;
@@ -261,7 +269,8 @@ module ogc_psum #(
       .head1      (walk_head1),
       .head0_entry(walk_entry0),
       .head1_entry(walk_entry1),
-      .ready      (walk_ready)
+      .avail      (walk_left),
+      .done       (walk_done)
   );
 
   // Step the syndrome and RNTI mask of every path with one or two decided bits
@@ -574,6 +583,7 @@ module ogc_psum #(
       .rows_busy    (rows_busy),
       .rows_many    (rows_many),
       .rows_pending (rows_pending),
+      .rows_after   (rows_after),
       .drain_valid  (drain_valid),
       .drain_two    (drain_two),
       .drain_bits   (drain_bits),

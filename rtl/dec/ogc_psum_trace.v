@@ -30,6 +30,7 @@ module ogc_psum_trace #(
     output wire                       rows_busy,
     output wire                       rows_many,
     output wire                       rows_pending,
+    output wire                       rows_after,
     output wire                       drain_valid,
     output wire                       drain_two,
     output wire [        2*MAX_L-1:0] drain_bits,
@@ -111,13 +112,21 @@ module ogc_psum_trace #(
     end
   end
 
+  reg [3:0] rows_next;
+
+  always @* begin
+    rows_next = rows_left_reg;
+    if (nc_valid) rows_next = (node_rows > 5'd2) ? node_rows[3:0] - 4'd2 : 4'd0;
+    else if (row_drain) rows_next = (rows_left_reg > 4'd2) ? rows_left_reg - 4'd2 : 4'd0;
+  end
+
+  assign rows_after = (rows_next != 4'd0);
+
   always @(posedge clk) begin
     if (!rst_n || init || abort) begin
       rows_left_reg <= 4'd0;
-    end else if (nc_valid) begin
-      rows_left_reg <= (node_rows > 5'd2) ? node_rows[3:0] - 4'd2 : 4'd0;
-    end else if (row_drain) begin
-      rows_left_reg <= (rows_left_reg > 4'd2) ? rows_left_reg - 4'd2 : 4'd0;
+    end else begin
+      rows_left_reg <= rows_next;
     end
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       if (nc_valid) rows_reg[slot*14+:14] <= nc_bits[slot*16+2+:14];
