@@ -1657,6 +1657,10 @@ decoded by the model's downlink decode with trace. The RNTIs are 0x4a3f,
    * - A miss stopped in a leaf (``LEAF``) and one stopped at a commit,
        each also with ``FULL``
      - Early termination, and the same entries decoded to the end
+   * - A = 93 and 94 at AL 2 (N = 256) at every L, and A = 12 to 140 in
+       steps of 16 at AL 2 and the largest L, all hits
+     - Commits that take pattern values faster than a walk with gaps finds
+       them (the walk hold)
    * - Entries of another RNTI or of noise at every L, with and without
        ``LEAF``, and 12 random entries (sizes, levels, RNTI counts, noise,
        ``FULL`` and ``LEAF`` drawn)

@@ -379,6 +379,14 @@ def dl_suite(rng, max_l):
             cases.append((dl_case(rng, a, al, log2l, float(rng.uniform(-3.0, 1.0)), rntis[:1 + log2l], None,
                                   leaf=leaf), {}))
 
+    # Codes of N = 256 whose commits take values faster than a walk with gaps finds them
+    # (A = 93 and 94, AL 2), and a sweep of sizes at AL 2
+    for a in (93, 94):
+        for log2l in lists:
+            cases.append((dl_case(rng, a, 2, log2l, 4.0, rntis[:3], 2), {}))
+    for a in range(12, 141, 16):
+        cases.append((dl_case(rng, a, 2, top, 3.0, rntis[:2], 0), {}))
+
     # Random sizes, levels, list sizes and noise
     for _ in range(12):
         a = int(rng.integers(12, 141))
