@@ -58,10 +58,12 @@ decodes in 2,232 cycles with simplified nodes and 4,009 with ``LEAF``
 Failing search tests
 --------------------
 
-Every search test of ``dv/tb/top_search.mk`` and ``test-top-load`` fail on
-assertions of the bound checkers, while every check of the testbench passes
-(records, ``HITS``, ``EARLY``, ``CYCLES``, the search counters, the
-read-error, write-error and abort rules, and the load slot):
+``test-top-search``, ``test-top-search-small``, ``test-top-search-mixed``
+and ``test-top-search-cycles`` fail on assertions of the decoder's bound
+checkers, while every check of the testbench passes (records, ``HITS``,
+``EARLY``, ``CYCLES`` and the search counters). The other search tests and
+``test-top-load`` pass, but they draw noise entries that could reach the same
+assertions with other seeds.
 
 .. list-table::
    :header-rows: 1
@@ -69,28 +71,23 @@ read-error, write-error and abort rules, and the load slot):
 
    * - Assertion
      - Case
-   * - ``ogc_seq_chk`` ``a_claim_source``
-     - Fires at the start of every search entry after the first. The
-       smallest case is ``fig_noise_l2`` of ``search_figures.srch`` alone
-       (L = 2, 14 noise-only entries, one RNTI): 13 failures, the first in
-       cycle 318, and the job completes ``OK`` with the model's ``EARLY`` of 14.
-       A one-entry search (``fig_k64``) passes. The rule expects the claim of
-       a segmented job's second codeword, which a search entry is not.
    * - ``ogc_node_mon`` ``a_commit_before_next``
-     - A verdict while the monitor holds a rate-1 or SPC node open, on some
-       noise-only entries that stop early: in ``fig_noise_l2`` alone at the
-       monitor's verdicts 4, 11 and 13 (cycles 1,123, 4,165 and 4,927).
-       ``EARLY`` and the early-stop count per entry agree with the model, so
-       the stop is at the right check step. The decoder specification lets
-       an early stop follow the commit of a node whose leaves hold a CRC bit,
-       which the rule, written before downlink mode, does not allow.
+     - A verdict while the monitor holds a rate-1 or SPC node open, on
+       noise-only entries that stop early. The smallest case is
+       ``noise_l1`` of ``search_noise.srch`` alone on the default build (L =
+       1, 14 noise entries, RNTI 0x1111, no ``FULL``): it fires at the
+       verdicts of entries 2 and 10, both A = 100 at AL 2 (K = 124, E = 216,
+       N = 256). The same entries with ``FULL`` (``noise_l1_full``) pass.
+       ``EARLY`` and the outcome of every entry agree with the model, so the
+       stop is at the right check step. The decoder specification lets an
+       early stop follow the commit of a node whose leaves hold a CRC bit,
+       which the rule, written before downlink mode, does not allow; it is
+       not settled whether the rule or the decoder is to change.
    * - ``ogc_psum_chk`` ``a_row_bound``
-     - Once in ``test-top-search`` (seed 601, cycle 40,266) and once in
-       ``test-top-search-small``: a survivor row written at or past row K.
-       The hit records of both runs match the model.
-
-The first two are in every failing run. The lists name the tests in
-``dv/known_failures.txt``.
+     - A survivor row written at or past row K, two cycles after the early
+       stop of entry 10 of ``noise_l1`` above. No later entry of the runs
+       that hit it has a record that differs from the model, but rows left
+       over from an early stop are a risk for the traceback of a later hit.
 
 Soak runs
 ---------
