@@ -1160,44 +1160,46 @@ Measured figures
      - ``test-top-load``
    * - Last completion after the slot start, 24 adaptive decodes at L = 2 (6 retried) and 48 encodes
      - none set
-     - 58,654
+     - 58,643
      - ``test-top-load``
 
    * - ``CYCLES`` of one search entry, N = 512 (AL 8), K = 164, L = 8, with and without ``FULL``
      - none set
-     - 959 and 959
+     - 974 and 974
      - ``test-top-search-cycles``
    * - ``CYCLES`` of one search entry, N = 512 (AL 8), K = 64, L = 8, with and without ``FULL``
      - none set
-     - 594 and 594
+     - 586 and 586
      - ``test-top-search-cycles``
    * - Mean ``CYCLES`` of a noise-only entry (AL 1 to 16, A 40 and 100), early termination and ``FULL``, L = 1
      - none set
-     - 289.1 and 340.8
+     - 286.5 and 341.9
      - ``test-top-search-cycles``
    * - The same at L = 2
      - none set
-     - 340.1 and 408.5
+     - 338.9 and 410.7
      - ``test-top-search-cycles``
    * - The same at L = 4
      - none set
-     - 445.3 and 505.9
+     - 443.9 and 508.1
      - ``test-top-search-cycles``
    * - The same at L = 8
      - none set
-     - 535.5 and 598.8
+     - 535.8 and 601.0
      - ``test-top-search-cycles``
    * - Last completion after the slot start, with three 12-entry searches at L = 8 on a ring of their own
      - 160,000
-     - 92,020
+     - 92,029
      - ``test-top-load``
    * - Last completion after the slot start, with the three searches behind the encodes and decodes on one ring
      - 160,000
-     - 129,456
+     - 129,465
      - ``test-top-load``
 
-The load test simulates its three slots in well under a minute, so it runs
-in CI. The figures are those of ``make test`` on this revision, with
+The search figures come from ``test-top-search-cycles``, which still fails
+on the assertions listed in the known issues while all its records are
+correct. The load test simulates its five slots in well under a minute, so it
+runs in CI. The figures are those of the named targets on this revision, with
 simplified nodes.
 
 Soak runs
