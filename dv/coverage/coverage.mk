@@ -53,7 +53,7 @@ COV_UNIT_FILES_jobq  := $(JOBQ_SRCS)
 # The decoder units also carry the cover points of the path metrics and the verdict
 COV_UNIT_COVER       := dv/checkers/ogc_cover_prune.sv dv/checkers/ogc_cover_verdict.sv
 COV_UNIT_FILES_prune := $(PRUNE_SIM_FILES) $(COV_UNIT_COVER) -GMAX_L=8
-COV_UNIT_FILES_dec   := $(DEC_FILES) $(COV_UNIT_COVER) dv/checkers/ogc_cover_node.sv -GMAX_L=8
+COV_UNIT_FILES_dec   := $(DEC_FILES) $(COV_UNIT_COVER) dv/checkers/ogc_cover_node.sv +define+OGC_TB_SPLIT -GMAX_L=8
 
 $(COV_DIR)/unit-%/Vtb: dv/coverage/cov_stop.cpp $(wildcard dv/unit/*/*.sv dv/unit/*/*.f) $(TB_CHECKERS) $(wildcard rtl/*/*.v rtl/*/*.vh rtl/*.vh rtl/*/*.f)
 	@echo "[coverage] building the $* unit testbench"
