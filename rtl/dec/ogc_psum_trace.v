@@ -203,7 +203,7 @@ module ogc_psum_trace #(
   // Find the end of every decision step and whether it checked a CRC bit
   // A step ends with its last row: a leaf or repetition node at once, a rate-1 or SPC
   // node with the last two rows of its drain.
-  wire step_end = row_write && !(nc_valid && node_rows > 5'd2) && !(row_drain && rows_left_reg > 4'd2);
+  wire step_end = row_write && !rows_after;
   reg check_reg;
   reg judge_reg;
 
