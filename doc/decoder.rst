@@ -424,12 +424,11 @@ and keeps its copy on clone. The walk of the interleaver pattern is not
 stored per code. It is read from the 164-entry pattern table from the start
 of every entry, two entries a cycle, into a 16-entry FIFO ahead of the
 decisions, and every survivor row keeps the pattern value of its bit, so the
-traceback needs no second walk. A step that writes survivor rows waits, until the pattern is read to its
-end, for the rows before it and for a value in the FIFO for each of its own
-rows.
-The next slot assignment after a rate-1 or SPC commit waits until the
-commit's bits have drained into S and R, by the row hold of the survivor
-memory (unit interfaces, section "Decoder").
+traceback needs no second walk. Until the pattern is read to its end, a step
+that writes survivor rows waits for the rows before it and for a value in
+the FIFO for each of its own rows. The next slot assignment after a rate-1
+or SPC commit waits until the commit's bits have drained into S and R, by
+the row hold of the survivor memory (unit interfaces, section "Decoder").
 
 The decoder units measured these cells, standard cells only, RAM macros
 excluded, against their allocations:
@@ -487,20 +486,21 @@ glue of ``ogc_dec``. Both builds meet the clock in synthesis (worst setup
 slack 46.6 ps in the default build and 223.9 ps in the small build, ideal
 clock).
 
-The downlink mode (section "Downlink search") adds 3,597 cells to the
-default build (124,888 against 121,291) and 3,580 to the small build (70,229
+The downlink mode (section "Downlink search") adds 4,093 cells to the
+default build (125,384 against 121,291) and 3,417 to the small build (70,066
 against 66,649), measured by ``make synth-default`` and ``make synth-small``
-on this revision and on the revision before the mode. The decoder's share of
-the search budget is about 4,500 and 2,700 cells, so the small build is
-about 900 cells over it. Of the added cells, ``ogc_dl_walk`` takes about
-1,500 in both builds (the pattern table, the FIFO and two reads of the CRC
-column table), ``ogc_dl_syn`` 1,435 and 805, and ``ogc_psum`` about 1,150 and
-500 (the 17 added bits of the CRC register of every slot with their parent
-select). The RNTIs are held in ``ogc_dec`` for the whole entry. Both builds
-meet the clock in synthesis (worst setup slack 29.6 ps and 256.1 ps, ideal
-clock). The default build's worst path runs from the filter's survivor keys
-through the parent select into the widened CRC register, and its slack moved
-between 29.6 ps and 278.7 ps over runs of this mode with small changes.
+on this revision and on the revision before the mode. The whole search
+feature may add 8,000 and 5,000 cells, so 3,907 and 1,583 are left for its
+other units. Of the added cells, ``ogc_dl_walk`` takes about 1,500 in both
+builds (the pattern table, the FIFO and two reads of the CRC column table),
+``ogc_dl_syn`` 1,447 and 791, and ``ogc_psum`` 1,161 and 507 (the 17 added
+bits of the CRC register of every slot with their parent select). The RNTIs
+are held in ``ogc_dec`` for the whole entry. Both builds meet the clock in
+synthesis (worst setup slack 205.0 ps and 292.3 ps, ideal clock). The
+default build's worst path runs from the filter's survivor keys through the
+parent select into the widened CRC register. Its slack moved between
+29.6 ps and 278.7 ps, and the added cells by about 500, over runs of this
+mode with small changes.
 
 Segmented jobs
 --------------

@@ -1173,7 +1173,7 @@ passing CRC, and gives the chosen slot's lowest R bit and metric on
    * - ``dl_stop``
      - psum to sched, prune, split
      - 1
-     - The early verdict; stops the walk and cancels a step in flight
+     - The early verdict, which stops the walk and cancels a step in flight
 
 The LLR and partial-sum pointer tables are both instances of ``ogc_dec_ptr``,
 with 9 and 4 levels respectively. A clone and a write never come in the same
