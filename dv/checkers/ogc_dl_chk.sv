@@ -83,9 +83,12 @@ module ogc_dl_chk #(
   a_dl_clone_copy :
   assert property (check_reg |-> copy_ok);
 
-  // No slot assignment while a node's bits still drain into the syndromes
+  // No slot assignment while a node's bits still drain into the syndromes, nor into the
+  // uplink CRC
   a_dl_drain_hold :
   assert property (dl && info_done |-> !nc_valid && !drain_valid);
+  a_clone_drain :
+  assert property (info_done |-> !nc_valid && !drain_valid);
 
   // Stop only without FULL, and only when no live path keeps an RNTI
   a_dl_stop_rule :
