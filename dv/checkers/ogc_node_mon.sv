@@ -8,6 +8,7 @@ module ogc_node_mon (
     input wire [1:0] dec_log2l,
     input wire       dec_abort,
     input wire       verdict_valid,
+    input wire       verdict_early,
     input wire       iss_valid,
     input wire       ex_node,
     input wire       ex_node_first,
@@ -217,9 +218,10 @@ module ogc_node_mon (
   a_commit_in_node :
   assert property (running && nc_valid |-> wide_open && nc_spc == (wide_kind == KIND_SPC));
 
-  // A rate-1 or SPC node commits before the next node and before the verdict
+  // A rate-1 or SPC node commits before the next node and before the verdict.
+  // A search entry that stops early may leave the node it had entered.
   a_commit_before_next :
-  assert property (running && wide_open |-> !nd_valid && !verdict_valid);
+  assert property (running && wide_open |-> !nd_valid && !(verdict_valid && !verdict_early));
 
 endmodule
 

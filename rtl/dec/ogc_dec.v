@@ -323,7 +323,7 @@ module ogc_dec #(
       .clk          (clk),
       .rst_n        (rst_n),
       .init         (go_reg),
-      .abort        (dec_abort),
+      .abort        (halt),
       .crc11        (crc11_reg),
       .k            (k_reg),
       .dl           (dl_reg),
