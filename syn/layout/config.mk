@@ -50,6 +50,9 @@ export MACRO_PLACE_HALO  = 2 2
 # on M4 from outside the macro.
 export POST_MACRO_PLACE_TCL = $(LAYOUT_HOME)/macro_snap.tcl
 
+# Insert tap cells without row pieces that the power grid cannot reach
+export TAPCELL_TCL = $(LAYOUT_HOME)/tapcell.tcl
+
 # Repair every failing end
 export TNS_END_PERCENT = 100
 
