@@ -96,7 +96,7 @@ def rnti_list(fields):
 
 
 def py3gpp_dci(payload, rnti, E):
-    """Return the E coded bits of a DCI by py3gpp: CRC24C with 24 leading ones and the RNTI, n_max 9, interleaved input."""
+    """Return the E coded bits of a DCI by py3gpp (CRC24C with 24 leading ones and the RNTI, n_max 9, input interleaver)."""
     prefixed = np.concatenate([np.ones(24, dtype=int), np.asarray(payload, dtype=int)])
     block = np.asarray(nrCRCEncode(prefixed, "24C", rnti)).ravel()[24:].astype(int)
     mother = np.asarray(nrPolarEncode(block, E, 9, True)).ravel().astype(int)
