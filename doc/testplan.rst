@@ -1386,7 +1386,9 @@ record writes as ID 3 bursts.
        ``CYCLES`` of one entry at N = 512 (AL 8) with K = 164 and K = 64,
        with and without ``FULL``, and the mean ``CYCLES`` per entry of 14
        noise-only entries at AL 1 to 16 at L = 1, 2, 4 and 8, with and
-       without ``FULL``. Every record is checked as above
+       without ``FULL``. Every record is checked as above, and
+       ``LAST_DEC_CYCLES`` after each search must equal ``CYCLES`` when it
+       has one entry, and be nonzero and below ``CYCLES`` otherwise
      -
 
 ``test-top-load`` also runs three random searches of 12 entries at L = 8

@@ -155,6 +155,7 @@
 
   // CYCLES of each search run alone: one entry, and the mean over the entries of a list
   task automatic test_search_cycles();
+    logic [31:0] last;
     int inst;
     int runs = 0;
     string line;
@@ -162,6 +163,15 @@
       if (!search_ok(d)) continue;
       search_alone(d, PLAN_NONE, 0, inst);
       check(inst_status[inst] == ST_OK, $sformatf("%s: status %0d", def_name[d], inst_status[inst]));
+
+      // LAST_DEC_CYCLES holds the cycles of the last entry, all of CYCLES when there is one entry
+      axil_read(`OGC_REG_LAST_DEC_CYC, last);
+      if (def_nent(d) == 1)
+        check(last == inst_cycles[inst], $sformatf("%s: LAST_DEC_CYCLES %0d, CYCLES %0d of its one entry", def_name[d],
+                                                   last, inst_cycles[inst]));
+      else
+        check(last != 0 && last < inst_cycles[inst], $sformatf("%s: LAST_DEC_CYCLES %0d, CYCLES %0d of %0d entries",
+                                                              def_name[d], last, inst_cycles[inst], def_nent(d)));
       line = $sformatf("[tb] search cycles: %s L %0d FULL %0d LEAF %0d entries %0d hits %0d early %0d CYCLES %0d",
                        pad_name(def_name[d], 18), 1 << def_w0[d][5:4], def_w0[d][`OGC_D0_FULL], def_w0[d][7],
                        def_nent(d), entries_with(d, def_nent(d), "h"), entries_with(d, def_nent(d), "e"),
