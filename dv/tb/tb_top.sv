@@ -1543,6 +1543,7 @@ module tb_top #(
     int seen_early = int'(word3[`OGC_C3_EARLY]);
     int decoded;
     int last_entry;
+    byte unsigned first_byte;
     srch_last_hits = seen_hits;
     check((word3 & ~32'h0000_0F0F) == 0, $sformatf("%s: reserved bits of word 3 set (0x%08h)", who, word3));
     check(def_entries[d].len() == nent, $sformatf("%s: job file gives %0d entry outcomes for NENT %0d", who,
@@ -1575,7 +1576,8 @@ module tb_top #(
         if (inst_early.exists(inst))
           check(word3 == 0, $sformatf("%s: aborted before its fetch, word 3 0x%08h", who, word3));
         if (hits > 0) begin
-          last_entry = int'(out_pool[def_out_off[d] + `OGC_SRCH_REC_BYTES * (hits - 1)][`OGC_HR0_ENTRY]);
+          first_byte = out_pool[def_out_off[d]+`OGC_SRCH_REC_BYTES*(hits-1)];
+          last_entry = int'(first_byte[`OGC_HR0_ENTRY]);
           check(seen_early >= entries_with(d, last_entry, "e"),
                 $sformatf("%s: aborted after the hit of entry %0d with EARLY %0d, expected at least %0d", who,
                           last_entry, seen_early, entries_with(d, last_entry, "e")));
@@ -1608,6 +1610,7 @@ module tb_top #(
     longint out_addr = inst_out_addr[inst];
     longint a;
     int rec;
+    int offset;
     byte unsigned seen;
     byte unsigned expected;
     int bad = 0;
@@ -1617,9 +1620,10 @@ module tb_top #(
       seen = u_mem.read_byte(a);
       expected = guard_pool[inst_guard_off[inst]+b];
       if (a >= out_addr && a < out_addr + `OGC_SRCH_REC_BYTES * hits) begin
-        rec = int'(a - out_addr) / `OGC_SRCH_REC_BYTES;
+        offset = int'(a - out_addr);
+        rec = offset / `OGC_SRCH_REC_BYTES;
         if (status == ST_WRITE_ERR && srch_write_free.exists(inst) && srch_write_free[inst].exists(rec)) continue;
-        expected = out_pool[def_out_off[d]+int'(a-out_addr)];
+        expected = out_pool[def_out_off[d]+offset];
       end
       if (seen != expected) begin
         if (bad == 0)
