@@ -67,56 +67,56 @@ module ogc_rrec_join #(
   localparam [3:0] ST_DATA = 4'd7;
   localparam [3:0] ST_RECORD = 4'd8;
 
-  reg  [               3:0] state_reg;
-  reg  [      `OGC_A_W-1:0] a_reg;
-  reg  [      `OGC_A_W-1:0] dest_reg;
-  reg                       cw_reg;
-  reg                       load_seg_reg;
-  reg  [    ADDR_WIDTH-1:0] addr_reg;
-  reg  [   WORD_ADDR_W-1:0] beat_reg;
-  reg  [        WORD_W-1:0] word_reg;
-  reg                       drop_reg;
-  reg                       search_reg;
-  reg  [               3:0] entry_reg;
-  reg  [               1:0] rnti_reg;
-  reg  [     `OGC_PM_W-1:0] metric_reg;
-  reg  [       EXTRA_W-1:0] extra_reg;
+  reg [3:0] state_reg;
+  reg [`OGC_A_W-1:0] a_reg;
+  reg [`OGC_A_W-1:0] dest_reg;
+  reg cw_reg;
+  reg load_seg_reg;
+  reg [ADDR_WIDTH-1:0] addr_reg;
+  reg [WORD_ADDR_W-1:0] beat_reg;
+  reg [WORD_W-1:0] word_reg;
+  reg drop_reg;
+  reg search_reg;
+  reg [3:0] entry_reg;
+  reg [1:0] rnti_reg;
+  reg [`OGC_PM_W-1:0] metric_reg;
+  reg [EXTRA_W-1:0] extra_reg;
 
   // Bits of the codeword, and the filler bit of an odd first half
-  wire [      `OGC_A_W-1:0] half_a = {1'b0, a_reg[`OGC_A_W-1:1]} + {{(`OGC_A_W - 1) {1'b0}}, a_reg[0]};
-  wire [      `OGC_A_W-1:0] bits = load_seg_reg ? half_a : a_reg;
-  wire                      skip = load_seg_reg && !cw_reg && a_reg[0];
+  wire [`OGC_A_W-1:0] half_a = {1'b0, a_reg[`OGC_A_W-1:1]} + {{(`OGC_A_W - 1) {1'b0}}, a_reg[0]};
+  wire [`OGC_A_W-1:0] bits = load_seg_reg ? half_a : a_reg;
+  wire skip = load_seg_reg && !cw_reg && a_reg[0];
 
   // Shift in payload bits, highest first
-  wire [      `OGC_A_W-1:0] index_wide = {{(`OGC_A_W - `OGC_POS_W) {1'b0}}, tb_index};
+  wire [`OGC_A_W-1:0] index_wide = {{(`OGC_A_W - `OGC_POS_W) {1'b0}}, tb_index};
   wire                      payload_bit = (state_reg == ST_FILL) && tb_valid && (index_wide < bits) &&
                                           !(skip && tb_index == {`OGC_POS_W{1'b0}}) && !search_reg;
 
   // Place a record bit at its own index, because a search traceback is not
   // in index order
-  wire                      record_bit = (state_reg == ST_FILL) && tb_valid && (index_wide < a_reg) && search_reg;
-  wire                      record_low = !tb_index[BIT_INDEX_W];
-  wire                      pad_bit = (state_reg == ST_PAD);
-  wire                      shift = payload_bit || pad_bit;
-  wire                      word_end = payload_bit && (dest_reg[BIT_INDEX_W-1:0] == {BIT_INDEX_W{1'b0}});
-  wire [        WORD_W-1:0] word_next = {word_reg[WORD_W-2:0], payload_bit && tb_bit};
-  wire                      aligned = (dest_reg[BIT_INDEX_W-1:0] == {BIT_INDEX_W{1'b1}});
+  wire record_bit = (state_reg == ST_FILL) && tb_valid && (index_wide < a_reg) && search_reg;
+  wire record_low = !tb_index[BIT_INDEX_W];
+  wire pad_bit = (state_reg == ST_PAD);
+  wire shift = payload_bit || pad_bit;
+  wire word_end = payload_bit && (dest_reg[BIT_INDEX_W-1:0] == {BIT_INDEX_W{1'b0}});
+  wire [WORD_W-1:0] word_next = {word_reg[WORD_W-2:0], payload_bit && tb_bit};
+  wire aligned = (dest_reg[BIT_INDEX_W-1:0] == {BIT_INDEX_W{1'b1}});
 
   // Size the joined payload, with ceil(ceil(A / 8) / 16) - 1 taken as (A - 1) / 128
-  wire [      `OGC_A_W+2:0] bytes_wide = {3'b000, a_reg} + 14'd7;
-  wire [      `OGC_A_W-1:0] payload_bytes = bytes_wide[`OGC_A_W+2:3];
-  wire                      a_whole = (a_reg[BIT_INDEX_W-1:0] == {BIT_INDEX_W{1'b0}});
+  wire [`OGC_A_W+2:0] bytes_wide = {3'b000, a_reg} + 14'd7;
+  wire [`OGC_A_W-1:0] payload_bytes = bytes_wide[`OGC_A_W+2:3];
+  wire a_whole = (a_reg[BIT_INDEX_W-1:0] == {BIT_INDEX_W{1'b0}});
   wire [   WORD_ADDR_W-1:0] last_beat = a_reg[`OGC_A_W-1:BIT_INDEX_W] - {{(WORD_ADDR_W - 1) {1'b0}}, a_whole};
-  wire                      beat_done = wr_data_valid && wr_data_ready;
-  wire                      cmd_done = wr_cmd_valid && wr_cmd_ready;
-  wire [   WORD_ADDR_W-1:0] merge_word = {1'b0, a_reg[`OGC_A_W-1:BIT_INDEX_W+1]};
+  wire beat_done = wr_data_valid && wr_data_ready;
+  wire cmd_done = wr_cmd_valid && wr_cmd_ready;
+  wire [WORD_ADDR_W-1:0] merge_word = {1'b0, a_reg[`OGC_A_W-1:BIT_INDEX_W+1]};
 
   // Payload RAM port
-  wire                      ram_en;
-  wire                      ram_we;
-  wire [   WORD_ADDR_W-1:0] ram_addr;
-  wire [        WORD_W-1:0] ram_wdata;
-  wire [        WORD_W-1:0] ram_rdata;
+  wire ram_en;
+  wire ram_we;
+  wire [WORD_ADDR_W-1:0] ram_addr;
+  wire [WORD_W-1:0] ram_wdata;
+  wire [WORD_W-1:0] ram_rdata;
 
   assign ram_we = word_end || (state_reg == ST_MERGE_WR);
   assign ram_en = ram_we || (state_reg == ST_MERGE_RD) || cmd_done || (beat_done && !wr_data_last);
@@ -138,7 +138,7 @@ module ogc_rrec_join #(
   );
 
   // Record beats: header and payload bits 0 to 63, then bits 64 to 139
-  wire [        HALF_W-1:0] header = {
+  wire [HALF_W-1:0] header = {
     {(HALF_W - 32 - `OGC_PM_W) {1'b0}},
     metric_reg,
     8'd0,
@@ -148,25 +148,25 @@ module ogc_rrec_join #(
     4'd0,
     entry_reg
   };
-  wire [        WORD_W-1:0] record_beat0 = {word_reg[HALF_W-1:0], header};
-  wire [        WORD_W-1:0] record_beat1 = {
+  wire [WORD_W-1:0] record_beat0 = {word_reg[HALF_W-1:0], header};
+  wire [WORD_W-1:0] record_beat1 = {
     {(WORD_W - HALF_W - EXTRA_W) {1'b0}}, extra_reg, word_reg[WORD_W-1:HALF_W]
   };
-  wire [        WORD_W-1:0] record_beat = beat_reg[0] ? record_beat1 : record_beat0;
+  wire [WORD_W-1:0] record_beat = beat_reg[0] ? record_beat1 : record_beat0;
 
-  assign ready         = (state_reg == ST_IDLE) || (state_reg == ST_HOLD);
-  assign held          = (state_reg == ST_HOLD);
+  assign ready = (state_reg == ST_IDLE) || (state_reg == ST_HOLD);
+  assign held = (state_reg == ST_HOLD);
   assign assembling    = (state_reg == ST_FILL) || (state_reg == ST_PAD) ||
                          (state_reg == ST_MERGE_RD) || (state_reg == ST_MERGE_WR) || (state_reg == ST_RECORD);
-  assign sent          = beat_done && wr_data_last;
-  assign search        = search_reg;
-  assign record_start  = cmd_done && search_reg;
-  assign wr_cmd_valid  = (state_reg == ST_CMD);
-  assign wr_cmd_addr   = addr_reg;
+  assign sent = beat_done && wr_data_last;
+  assign search = search_reg;
+  assign record_start = cmd_done && search_reg;
+  assign wr_cmd_valid = (state_reg == ST_CMD);
+  assign wr_cmd_addr = addr_reg;
   assign wr_cmd_len    = search_reg ? RECORD_LEN : {{(`OGC_DMA_LEN_W - `OGC_A_W) {1'b0}}, payload_bytes};
   assign wr_data_valid = (state_reg == ST_DATA);
-  assign wr_data       = search_reg ? record_beat : ram_rdata;
-  assign wr_data_last  = search_reg ? beat_reg[0] : (beat_reg == last_beat);
+  assign wr_data = search_reg ? record_beat : ram_rdata;
+  assign wr_data_last = search_reg ? beat_reg[0] : (beat_reg == last_beat);
 
   // Abort before the write command
   //

@@ -27,7 +27,7 @@ module ogc_seq_front #(
     input  wire [             3:0] srch_nent,
     output wire                    srch_rd_en,
     output wire [             3:0] srch_rd_ent,
-    input  wire [`OGC_SENT_W-1:0]  srch_rd_data,
+    input  wire [ `OGC_SENT_W-1:0] srch_rd_data,
     output wire                    ent_load,
     output wire [    `OGC_A_W-1:0] ent_a,
     output wire [    `OGC_K_W-1:0] ent_k,
@@ -158,16 +158,16 @@ module ogc_seq_front #(
   wire                     any_free = slot_free[0] || slot_free[1];
 
   // Search entry being read
-  wire [6:0] ent_cce = srch_rd_data[`OGC_SENT_CCE];
-  wire [2:0] ent_alc = srch_rd_data[`OGC_SENT_ALC];
-  wire ent_last_now = (fe_ent_reg == srch_nent - 4'd1);
+  wire [              6:0] ent_cce = srch_rd_data[`OGC_SENT_CCE];
+  wire [              2:0] ent_alc = srch_rd_data[`OGC_SENT_ALC];
+  wire                     ent_last_now = (fe_ent_reg == srch_nent - 4'd1);
 
-  // Accept a job when the front end is idle and a slot is free
-  // A search waits while an entry of the previous search is still to start,
-  // because the search fields are kept once
+  // Accept a job when the front end is idle and a slot is free. A search
+  // also waits while an entry of the previous search is still to start,
+  // because the search fields are kept once.
   assign dec_job_ready = (fe_state_reg == FE_IDLE) && any_free && !(dec_job_search && srch_waiting);
-  assign accept        = dec_job_valid && dec_job_ready;
-  assign claim         = (fe_state_reg == FE_CLAIM) && any_free;
+  assign accept = dec_job_valid && dec_job_ready;
+  assign claim = (fe_state_reg == FE_CLAIM) && any_free;
 
   // Abort of the codeword in the front end
   //
@@ -358,7 +358,7 @@ module ogc_seq_front #(
     if (accept) begin
       fe_offset_reg <= 14'd0;
     end else if (ent_load) begin
-      fe_e_reg      <= {{(`OGC_E_W - 7) {1'b0}}, 7'd108} << ent_alc;
+      fe_e_reg <= {{(`OGC_E_W - 7) {1'b0}}, 7'd108} << ent_alc;
       fe_offset_reg <= {1'b0, ent_cce, 6'd0} + {2'b00, ent_cce, 5'd0} + {4'd0, ent_cce, 3'd0} +
                        {5'd0, ent_cce, 2'd0};
     end
