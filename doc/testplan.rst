@@ -837,8 +837,8 @@ no parity-check fields; entries are read in order; a record write starts
 only when no other write of the sequencer is open; records of a search
 follow entry order at ``OUT_ADDR + 32 h``; ``HITS`` equals the record
 writes started; no entry at or after one whose read failed is decoded; and
-every dispatched search gets one completion. Its cover points are reached
-by the search tests below.
+every dispatched search gets one completion. The search tests below aim at
+its cover points.
 
 .. list-table::
    :header-rows: 1

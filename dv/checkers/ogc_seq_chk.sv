@@ -438,8 +438,20 @@ module ogc_seq_chk #(
   a_srch_read_order: assert property (srch_rd_en |-> srch_rd_ent == fe_ent && fe_search);
   a_srch_read_load: assert property (srch_rd_en |=> ent_load);
 
-  // At most one record write open, and it is the only write open
-  a_srch_one_record: assert property (record_start |-> !record_open && pend_count == 2'd0);
+  // At most one record write open, and it is the only write open, counted
+  // from the write port's commands and answers
+  reg [2:0] writes_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes_open_reg <= 3'd0;
+    end else begin
+      writes_open_reg <= writes_open_reg + {2'd0, wr_cmd_valid && wr_cmd_ready} - {2'd0, wr_done_valid};
+    end
+  end
+
+  a_srch_one_record: assert property (record_start |-> !record_open && pend_count == 2'd0 &&
+                                                       writes_open_reg == 3'd0);
 
   // Records of one search in entry order, each at OUT_ADDR + 32 h
   reg [4:0] last_record_reg;
