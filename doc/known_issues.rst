@@ -55,6 +55,40 @@ synthesis and after layout, lay out with no DRC violation and pass sign-off
 decodes in 2,232 cycles with simplified nodes and 4,009 with ``LEAF``
 (``make test-top-latency``, targets 2,300 and 4,600).
 
+Failing search tests
+--------------------
+
+``test-top-search``, ``test-top-search-small``, ``test-top-search-mixed``
+and ``test-top-search-cycles`` fail on assertions of the decoder's bound
+checkers, while every check of the testbench passes (records, ``HITS``,
+``EARLY``, ``CYCLES`` and the search counters). The other search tests and
+``test-top-load`` pass, but they draw noise entries that could reach the same
+assertions with other seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Case
+   * - ``ogc_node_mon`` ``a_commit_before_next``
+     - A verdict while the monitor holds a rate-1 or SPC node open, on
+       noise-only entries that stop early. The smallest case is
+       ``noise_l1`` of ``search_noise.srch`` alone on the default build (L =
+       1, 14 noise entries, RNTI 0x1111, no ``FULL``): it fires at the
+       verdicts of entries 2 and 10, both A = 100 at AL 2 (K = 124, E = 216,
+       N = 256). The same entries with ``FULL`` (``noise_l1_full``) pass.
+       ``EARLY`` and the outcome of every entry agree with the model, so the
+       stop is at the right check step. The decoder specification lets an
+       early stop follow the commit of a node whose leaves hold a CRC bit,
+       which the rule, written before downlink mode, does not allow; it is
+       not settled whether the rule or the decoder is to change.
+   * - ``ogc_psum_chk`` ``a_row_bound``
+     - A survivor row written at or past row K, two cycles after the early
+       stop of entry 10 of ``noise_l1`` above. No later entry of the runs
+       that hit it has a record that differs from the model, but rows left
+       over from an early stop are a risk for the traceback of a later hit.
+
 Soak runs
 ---------
 
@@ -125,6 +159,26 @@ Weaknesses
        the walk holds the next decision step while more than 8 or 12 rows
        are left. The cycles of ``make test-top-latency`` include these
        holds, but no target counts them on their own.
+   * - Search errors planned on beats
+     - The search error tests take the failing entry as the first whose
+       16-byte beats meet the error range, and the failed records as those
+       whose beats meet it. This holds only while an entry reads the beats of
+       its own LLRs and a record writes the beats of its own 32 bytes. A
+       design that reads or writes wider would fail these checks without
+       breaking the specification.
+   * - py3gpp and the search levels
+     - py3gpp's rate matching only repeats, so the search lists take
+       py3gpp's DCI bits at AL 8 and 16 only. At AL 1, 2 and 4 the DCIs come
+       from the model's encoder, and only ``test-top-search-loop`` checks
+       them against an encoder of its own, the block's.
+   * - Search abort sweep
+     - ``test-top-search-abort`` aborts at 25 points evenly spread over each
+       list, not at every cycle, and ``ABORTED`` records are checked for
+       whole records and bounds on ``HITS`` and ``EARLY``, not for the
+       exact count that the abort cycle implies.
+   * - Search cycles
+     - The model predicts no cycle counts. Search ``CYCLES`` are checked to
+       be nonzero, and only printed by ``test-top-search-cycles``.
    * - Verilator runs of the tests
      - The testbenches compile and run under Verilator for ``make coverage``,
        but ``make test`` runs them in one simulator only.
