@@ -1524,8 +1524,8 @@ last entry, because the later entries end the search. A record whose
 command was raised is written to its end and counted in ``HITS``, and a
 record dropped before its command is not.
 
-Search jobs add 1,510 cells to ``ogc_seq`` and ``ogc_rrec_join`` in the
-default build (6,207 against 4,697) and 1,571 in the small build (6,171
+Search jobs add 1,464 cells to ``ogc_seq`` and ``ogc_rrec_join`` in the
+default build (6,161 against 4,697) and 1,492 in the small build (6,092
 against 4,600), measured by ``make synth-default`` and ``make synth-small``
 against the revision before search jobs. Most of it is the search fields
 (the four RNTIs take 64 flops), the record bits that traceback sets at their
