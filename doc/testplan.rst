@@ -837,8 +837,8 @@ no parity-check fields; entries are read in order; a record write starts
 only when no other write of the sequencer is open; records of a search
 follow entry order at ``OUT_ADDR + 32 h``; ``HITS`` equals the record
 writes started; no entry at or after one whose read failed is decoded; and
-every dispatched search gets one completion. Its cover points are reached
-by the search tests below.
+every dispatched search gets one completion. The search tests below aim at
+its cover points.
 
 .. list-table::
    :header-rows: 1
@@ -1386,7 +1386,9 @@ record writes as ID 3 bursts.
        ``CYCLES`` of one entry at N = 512 (AL 8) with K = 164 and K = 64,
        with and without ``FULL``, and the mean ``CYCLES`` per entry of 14
        noise-only entries at AL 1 to 16 at L = 1, 2, 4 and 8, with and
-       without ``FULL``. Every record is checked as above
+       without ``FULL``. Every record is checked as above, and
+       ``LAST_DEC_CYCLES`` after each search must equal ``CYCLES`` when it
+       has one entry, and be nonzero and below ``CYCLES`` otherwise
      -
 
 ``test-top-load`` also runs three random searches of 12 entries at L = 8
