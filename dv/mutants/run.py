@@ -4,16 +4,53 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants/mutants.tsv"
 COLUMNS = ["id", "unit", "file", "before", "after", "operator", "class", "test", "status", "note"]
 MAX_WAIVED = 2
 SKIP_ENTRIES = {".git", "build", "rtl"}
+
+
+class JobSlots:
+    # Take job slots from the calling make's job server, so that the mutants share the cores with
+    # the other targets of that make; without one, every worker of the pool runs freely
+    def __init__(self):
+        self.fifo = None
+        self.lock = threading.Lock()
+        self.own_free = True
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match and os.path.exists(match.group(1)):
+            self.fifo = os.open(match.group(1), os.O_RDWR)
+
+    def take(self):
+        if self.fifo is None:
+            return None
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return b""
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token == b"":
+            with self.lock:
+                self.own_free = True
+        elif token is not None:
+            os.write(self.fifo, token)
+
+    def run(self, function, *args):
+        token = self.take()
+        try:
+            return function(*args)
+        finally:
+            self.give(token)
 
 
 def read_table(path):
@@ -87,7 +124,10 @@ def failed_check(log):
 def run_target(tree, target, timeout):
     results = os.path.join(tree, "results")
     log = os.path.join(results, f"{target}.log")
-    command = ["make", "--no-print-directory", target, "RESULTS=results", "PYTHON=" + sys.executable]
+    # Name the tree's own build folder, because a BUILD given to the calling make reaches this one
+    # through the environment, and the trees that run side by side would then share that folder
+    command = ["make", "--no-print-directory", target, "BUILD=build", "RESULTS=results",
+               "PYTHON=" + sys.executable]
 
     # Start a fresh make, free of the calling make's flags and job server
     env = {key: value for key, value in os.environ.items()
@@ -198,13 +238,15 @@ def main():
     args = parser.parse_args()
 
     root = os.getcwd()
+    slots = JobSlots()
     header, rows = read_table(args.table)
     allowed = set(args.targets.split())
     chosen = [row for row in rows
               if (args.all or set(row["test"].split()) <= allowed)
               and (not args.ids or row["id"] in args.ids)]
     skipped = [row for row in rows if row not in chosen and (not args.ids or row["id"] in args.ids)]
-    print(f"[mutants] {len(chosen)} of {len(rows)} rows to run, {args.jobs} jobs", flush=True)
+    sharing = ", slots shared with make" if slots.fifo is not None else ""
+    print(f"[mutants] {len(chosen)} of {len(rows)} rows to run, {args.jobs} jobs{sharing}", flush=True)
     for row in skipped:
         print(f"[mutants] {row['id']} {row['unit']}: not run, {row['test']} not in the CI list", flush=True)
     os.makedirs(args.work, exist_ok=True)
@@ -221,7 +263,7 @@ def main():
     targets = sorted({target for row in chosen for target in row["test"].split()})
     limits, broken = {}, set()
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {target: pool.submit(run_baseline, root, args.work, target, 600) for target in targets}
+        futures = {target: pool.submit(slots.run, run_baseline, root, args.work, target, 600) for target in targets}
         for target, future in futures.items():
             outcome, seconds = future.result()
             limits[target] = max(args.min_timeout, args.timeout_factor * seconds)
@@ -238,7 +280,7 @@ def main():
         else:
             runnable.append(row)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {pool.submit(run_mutant, root, args.work, row, limits): row for row in runnable}
+        futures = {pool.submit(slots.run, run_mutant, root, args.work, row, limits): row for row in runnable}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             results[row["id"]] = future.result()
