@@ -78,10 +78,15 @@ $(addprefix elab-,$(LINT_BUILDS)): elab-%:
 	@echo "[elab] $* build"
 	$(call elab_run,ogc_top,$(PARAMS_$*),$(RTL_F),$(MODELS_V))
 
-# Formal proofs
+# Formal proofs, the longest first. Under make -jN the proofs share the
+# caller's N slots, otherwise they take one slot a core.
+FORMAL_FIRST := formal-jobq-deep formal-psum-store formal-psum-store-cover formal-jobq-cover formal-prune-node
+FORMAL_ORDER  = $(filter $(FORMAL_TARGETS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TARGETS))
+formal_jobs   = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(NPROC))
+
 formal:
 	@rm -rf $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(NPROC) $(FORMAL_TARGETS); true
+	+@$(MAKE) --no-print-directory -k $(formal_jobs) $(FORMAL_ORDER); true
 	@dv/scripts/summary.sh $(RESULTS) dv/known_failures.txt $(FORMAL_TARGETS)
 
 clean:
