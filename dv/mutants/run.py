@@ -279,6 +279,9 @@ def main():
             results[row["id"]] = ("baseline-fail", "unmutated " + " ".join(sorted(bad)) + " fails")
         else:
             runnable.append(row)
+
+    # Start the rows with the slowest tests first, so that none of them starts last and holds up the end
+    runnable.sort(key=lambda row: max(limits[target] for target in row["test"].split()), reverse=True)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         futures = {pool.submit(slots.run, run_mutant, root, args.work, row, limits): row for row in runnable}
         for future in concurrent.futures.as_completed(futures):
