@@ -372,6 +372,13 @@ def main():
     failures = check_cover_points(args.plan, points, cover_rules)
     if failures:
         print(f"[coverage] error: {failures} cover point checks failed")
+    if line_total < TARGET or branch_total < TARGET:
+        print(f"[coverage] error: line or branch coverage under {TARGET:.0f}%")
+        failures += 1
+    if failed:
+        print(f"[coverage] error: {len(failed)} runs failed")
+        failures += 1
+    if failures:
         sys.exit(1)
     print("[coverage] every cover point of the test plan was reached or is excluded with a reason")
 

@@ -16,8 +16,9 @@ COLUMNS = ["id", "unit", "file", "before", "after", "operator", "class", "test",
 # Map files to units and their tests
 UNITS = [
     ("prune", r"rtl/dec/ogc_prune\w*\.v", "test-prune-l8 test-prune-l4"),
-    ("dec", r"rtl/dec/ogc_(dec|llr|psum)\w*\.v",
-     "test-dec-l8 test-dec-l4 test-dec-nodes-l8 test-dec-nodes-l4 test-dec-split-l8 test-dec-split-l4"),
+    ("dec", r"rtl/dec/ogc_(dec|llr|psum|dl)\w*\.v",
+     "test-dec-l8 test-dec-l4 test-dec-nodes-l8 test-dec-nodes-l4 test-dec-split-l8 test-dec-split-l4 "
+     "test-dec-dl-l8 test-dec-dl-l4"),
     ("froz", r"rtl/froz/ogc_froz_rel_rom\.v", "test-froz-tables test-froz"),
     ("froz", r"rtl/froz/\w+\.v", "test-froz"),
     ("enc", r"rtl/enc/\w+\.v", "test-enc"),
@@ -29,7 +30,8 @@ UNITS = [
     ("rrec", r"rtl/rrec/\w+\.v", "test-rrec"),
     ("comb", r"rtl/comb/\w+\.v", "test-comb test-comb-rand"),
     ("seq", r"rtl/seq/\w+\.v", "test-top-dec-mix test-top-enc-mix test-top-errors-small test-top-comb-faults "
-                                  "test-top-adapt test-top-adapt-seg"),
+                                  "test-top-adapt test-top-adapt-seg test-top-search test-top-search-errors "
+                                  "test-top-search-abort"),
 ]
 
 CONTROL_WORDS = re.compile(
