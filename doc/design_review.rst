@@ -337,3 +337,35 @@ none, and the test or run that covers it.
        every L.
      - ``test-top-latency`` (L = 1, 2, 4 and 8), the row-hold assertions of
        ``ogc_psum_chk``, ``cp_node_rows_at_step``
+   * - A search entry with A = 140 at AL 8 (E = 864, N = 512) at L = 8,
+       with sibling rate-1 nodes at leaves 480 to 495 and 496 to 511. The
+       first node's commit feeds its 16 bits into the syndromes two a cycle
+       over 8 cycles, and the sibling's first split assigns slots in the
+       sixth. A clone then copies a syndrome and RNTI mask that still miss
+       bits, and the transmitted DCI is reported as a miss.
+     - Serious
+     - The next slot assignment waits until the commit's drain has ended,
+       and the wait is counted in the entry's cycles. Every CRC check of a
+       node happens inside its drain.
+     - ``test-dec-dl-l8`` and ``test-dec-dl-l4`` (the A = 140 sibling
+       cases with and without ``FULL``, CRC bits inside rate-1, SPC and
+       repetition nodes, the syndrome and mask of every live slot compared
+       with the model after every step), the drain-hold and clone-copy
+       assertions of ``ogc_dl_chk``, ``cp_dl_drain_hold``,
+       ``cp_dl_walk_hold``, ``cp_dl_crc_rate1``, ``cp_dl_crc_spc``,
+       ``cp_dl_crc_rep``
+   * - A search of 12 entries in which entry 3 hits and writes its record
+       and the LLR read of entry 5 fails while entry 4 decodes. Whether entry
+       4's record is written depends on when the error arrives, and the
+       interface said that ``READ_ERR`` writes no output.
+     - Minor
+     - The entries before the failing one finish and write their records,
+       none is written from it on, and the completion gives the count in
+       ``HITS``. An abort leaves only whole records and their count. The
+       interface specification states both rules for opcode 4.
+     - ``test-top-search-errors`` and ``test-top-search-abort`` and their
+       small builds (a read error on each entry of short lists, a record
+       write error, an abort swept over search jobs, each checked against
+       the model's records and count), ``cp_seq_srch_rd_err_first``,
+       ``cp_seq_srch_rd_err_middle``, ``cp_seq_srch_rd_err_last``,
+       ``cp_seq_srch_wr_err`` and the ``cp_seq_srch_abort_*`` points

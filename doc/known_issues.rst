@@ -49,45 +49,63 @@ and ``ogc_psum``, ``ogc_prune`` with ``ogc_dec_sched``, and ``ogc_seq``
 with ``ogc_rrec_join`` are over their allocations by their
 growth (see the unit interfaces, section "Area").
 
-Every other target is met. Both builds meet 320 MHz at the slow corner in
+Every other target is met, except those of the downlink search below. Both
+builds meet 320 MHz at the slow corner in
 synthesis and after layout, lay out with no DRC violation and pass sign-off
 (``make pnr``, ``make signoff``, see the synthesis guide). The latency job
 decodes in 2,232 cycles with simplified nodes and 4,009 with ``LEAF``
 (``make test-top-latency``, targets 2,300 and 4,600).
 
-Failing search tests
---------------------
+Downlink search
+---------------
 
-``test-top-search``, ``test-top-search-small``, ``test-top-search-mixed``
-and ``test-top-search-cycles`` fail on assertions of the decoder's bound
-checkers, while every check of the testbench passes (records, ``HITS``,
-``EARLY``, ``CYCLES`` and the search counters). The other search tests and
-``test-top-load`` pass, but they draw noise entries that could reach the same
-assertions with other seeds.
+The search is over the cells set aside for it in the small build. Against a
+synthesis of the revision before it (121,291 cells in the default build and
+66,649 in the small build) it adds 6,292 cells to the default build, within
+its 8,000, and 5,374 to the small build, over its 5,000 (``make
+synth-default``, ``make synth-small``):
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
 
-   * - Assertion
-     - Case
-   * - ``ogc_node_mon`` ``a_commit_before_next``
-     - A verdict while the monitor holds a rate-1 or SPC node open, on
-       noise-only entries that stop early. The smallest case is
-       ``noise_l1`` of ``search_noise.srch`` alone on the default build (L =
-       1, 14 noise entries, RNTI 0x1111, no ``FULL``): it fires at the
-       verdicts of entries 2 and 10, both A = 100 at AL 2 (K = 124, E = 216,
-       N = 256). The same entries with ``FULL`` (``noise_l1_full``) pass.
-       ``EARLY`` and the outcome of every entry agree with the model, so the
-       stop is at the right check step. The decoder specification lets an
-       early stop follow the commit of a node whose leaves hold a CRC bit,
-       which the rule, written before downlink mode, does not allow; it is
-       not settled whether the rule or the decoder is to change.
-   * - ``ogc_psum_chk`` ``a_row_bound``
-     - A survivor row written at or past row K, two cycles after the early
-       stop of entry 10 of ``noise_l1`` above. No later entry of the runs
-       that hit it has a record that differs from the model, but rows left
-       over from an early stop are a risk for the traceback of a later hit.
+   * - Part
+     - Default build
+     - Small build
+   * - ``ogc_dl_walk`` (pattern walk, its FIFO and the two column-table reads), new
+     - 1,510
+     - 1,498
+   * - ``ogc_dl_syn`` (syndrome and mask steps of every slot), new
+     - 1,384
+     - 756
+   * - ``ogc_jobq_search`` (entry checks and store), new
+     - 480
+     - 487
+   * - Growth of ``ogc_seq`` and ``ogc_rrec_join`` (entries, search fields,
+       records)
+     - 1,464
+     - 1,538
+   * - Growth of ``ogc_psum``, ``ogc_jobq``, ``ogc_regs`` and the glue
+       (syndrome and mask registers with their clone selects, row values,
+       counters)
+     - 1,454
+     - 1,095
+
+This is the best of two attempts: the decoder's part was built once and then
+trimmed (one syndrome step shared by leaves and commits, the walk FIFO in
+two banks, the checked syndrome bit read before the parent select). Synthesis
+of the same revision moved by about 500 cells between runs. Both block
+targets are met in synthesis (127,583 cells under 150,000, 72,023 under
+80,000) and both builds meet 320 MHz (worst setup slack +107.9 ps and +256.5
+ps, ideal clock). ``ogc_psum``, ``ogc_seq`` with ``ogc_rrec_join``,
+``ogc_jobq`` and ``ogc_regs`` are over their allocations by what the search
+and simplified nodes added to them.
+
+After layout the small build holds 82,273 standard cells, over the 80,000 of
+the block target, where release 1.2 held 74,215 (``make pnr``). Layout adds
+10,250 cells to the 72,023 of synthesis, among them 1,750 tie cells, 624
+clock buffers and the buffers of timing repair. The default build holds
+142,983 after layout, under its 150,000. The causes of the small build's
+growth in layout were not analysed further on this revision.
 
 Soak runs
 ---------
@@ -159,6 +177,16 @@ Weaknesses
        the walk holds the next decision step while more than 8 or 12 rows
        are left. The cycles of ``make test-top-latency`` include these
        holds, but no target counts them on their own.
+   * - Search state of dead slots
+     - The decoder unit tests compare the syndrome and RNTI mask of live
+       slots only, because the specification leaves those of a dead slot
+       undefined. After an early stop, the steps that the decoder had
+       already started are not compared.
+   * - Case seeds of the decoder unit tests
+     - ``dv/unit/dec/gen_cases.py`` seeds its random streams from the first
+       four characters of a seed name, so every ``dec_*`` seed, those of the
+       downlink cases included, draws the same stream. Changing it would draw
+       every existing suite anew.
    * - Search errors planned on beats
      - The search error tests take the failing entry as the first whose
        16-byte beats meet the error range, and the failed records as those

@@ -891,7 +891,7 @@ Decoder
    * - ``dec_syn0``
      - in
      - 24
-     - With ``dec_start`` in downlink mode: the syndrome start value s0(A)
+     - With ``dec_start`` in downlink mode: the syndrome start value s0(A), bit j in bit j
    * - ``dec_rnti``, ``dec_rmask``
      - in
      - 64, 4
