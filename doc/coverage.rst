@@ -49,10 +49,16 @@ The two top-level builds use the parameters of the shipped builds:
      - 4
 
 The builds take ``--coverage-line`` and ``--coverage-user`` and leave toggle
-coverage off. The six builds run side by side, two threads each, and their
-C++ is compiled without optimization, because the top-level testbench takes
-about eight minutes to build at ``-Os`` and about one minute at ``-O0``. The
-runs then go as many at a time as the machine has cores. The job files are
+coverage off. The six builds run side by side, two threads each. The
+testbench's own processes come out of Verilator as one C++ file of tens of
+megabytes, which is compiled at ``-O0``, and the rest of the C++ at ``-O1``.
+The default testbench then takes about eleven minutes to verilate and
+compile, and the runs take about a quarter of their time at ``-O0`` and
+write the same coverage data. A run starts as soon as its testbench is
+built, the longest runs first, as many at a time as the machine has cores.
+``make coverage`` fails when a run fails, when lines or branches are under
+90 %, or when a cover point of the test plan is neither reached nor
+excluded. The job files are
 those of ``make test``, which the reference model writes into ``build/tb/``
 while the builds run. As in ``make test``, a run starts from a random state,
 set by ``--x-initial unique`` and ``+verilator+rand+reset+2`` with the test's

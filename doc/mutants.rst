@@ -123,7 +123,8 @@ The make targets are:
    * - ``make mutants-all``
      - every row, including units whose tests do not pass yet
 
-``MUTANT_JOBS`` sets the parallel runs (8 by default, from ``nproc``). Both
+``MUTANT_JOBS`` sets the parallel runs (8 by default, from ``nproc``), and
+under ``make -jN`` the runner takes its slots from make, so at most N run. Both
 targets print one line per row and end with ``N passed, N failed``, and they
 exit non-zero when a row failed. The results are also written to
 ``build/mutants/results.tsv``. Add ``--update-table`` to the runner's command

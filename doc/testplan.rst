@@ -1196,9 +1196,8 @@ Measured figures
      - 129,465
      - ``test-top-load``
 
-The search figures come from ``test-top-search-cycles``, which still fails
-on the assertions listed in the known issues while all its records are
-correct. The load test simulates its five slots in well under a minute, so it
+The search figures come from ``test-top-search-cycles``, whose records are
+all checked against the model. The load test simulates its five slots in well under a minute, so it
 runs in CI. The figures are those of the named targets on this revision, with
 simplified nodes.
 
