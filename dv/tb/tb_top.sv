@@ -723,6 +723,9 @@ module tb_top #(
         // Four words, or sixteen for a search, whose words 4 to 7 the testbench fills
         value = $sscanf(line, "desc %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", w0, w1, w2, w3, skip[0],
                         skip[1], skip[2], skip[3], hi[0], hi[1], hi[2], hi[3], hi[4], hi[5], hi[6], hi[7]);
+        // Read a short line again, because Verilator's $sscanf gives -1 when the
+        // line ends before the format does
+        if (value != 16) value = $sscanf(line, "desc %h %h %h %h", w0, w1, w2, w3);
         if (value == 16) begin
           for (int k = 0; k < loop_8; k++) def_hi[def_name.size() - 1][32*k+:32] = hi[k];
         end else if (value != 4) begin
