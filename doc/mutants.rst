@@ -140,9 +140,9 @@ Results
 -------
 
 The table's status column holds the result of each row from ``make mutants``.
-The last run, in ``.ci/run`` on a clean clone of this revision, ended with
-``47 passed, 0 failed`` and one waived row, and matched the status column of
-every row.
+Rows m73 to m90 were run on their own with the runner's ``--update-table``
+before they were committed, and each of them was killed (m77 once the
+search mixes joined its tests).
 
 .. list-table::
    :header-rows: 1
@@ -150,7 +150,7 @@ every row.
    * - Result
      - Rows
    * - killed
-     - 45
+     - 78
    * - equivalent (eqy)
      - 2 (m03, m14)
    * - survived, waived
@@ -197,6 +197,21 @@ killed most of the new rows. Row m70 lets the walk hold a decision step
 with exactly 8 survivor rows left. It survived every test until
 ``ogc_psum_chk`` asserted the row-hold flags of the unit interfaces
 (``a_rows_busy``, ``a_rows_many``), and ``test-dec-split-l8`` then killed it.
+
+Rows m73 to m90 were drawn with ``--since 8dc291a --add 18`` over the lines
+that the downlink search added or changed in the decoder core, the
+sequencer, the job queues and the registers, nine in control logic and nine
+in the datapath. ``draw.py`` first left out ``ogc_dl_walk.v`` and
+``ogc_dl_syn.v``, whose names its decoder pattern did not match, and a first
+draw of this set was discarded before any row ran. From then on a decoder
+row also names ``test-dec-dl-l8`` and ``test-dec-dl-l4``, and a sequencer
+row the search tests (``test-top-search``, ``test-top-search-errors``,
+``test-top-search-abort``, ``test-top-search-errmix``,
+``test-top-search-abortmix``). Row m77 ties the job of a search that ends on
+a skipped last entry to job table entry 0. It survived every test that then
+stood in its row, because each of them ran such a search alone, in entry 0.
+``test-top-search-abortmix``, where searches meet aborts beside other jobs,
+kills it, and the two search mixes joined the sequencer rows for it.
 
 Rows m05 and m25 name ``ogc_dma_wr_client.v`` and ``ogc_dma_rd_client.v``.
 Their lines moved there unchanged when the DMA engines were split at their
