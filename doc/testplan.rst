@@ -235,8 +235,9 @@ Tests
        registers ignoring writes, ``SLVERR`` and zero data on unmapped
        addresses (including aliases above 0x0FFF), a read beside a write,
        abort of an unposted index, W1C and mask of ``IRQ_STATUS``, status and
-       error counters and their clearing (``CNT_RETRY`` included, which reads
-       0 after reset and after a write), map version 2 in ``BUILD``, a
+       error counters and their clearing (``CNT_RETRY`` and the three search
+       counters included, which read 0 after reset and after a write), map
+       version 3 in ``BUILD``, a
        descriptor fetch error halting a
        ring until it is re-enabled, and a sweep of a W1C of bit 0 across the
        cycle of a completion (set wins)
@@ -826,6 +827,48 @@ was not reached. Every abort must be found, the job must complete
 ``ABORTED`` with one record, and the record must carry ``CRC0``, ``CRC1``,
 ``SEG``, ``RETRY0`` and ``RETRY1`` 0.
 
+Search jobs in the sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer's checker ``ogc_seq_chk`` asserts in every test that runs a
+search: each entry starts in downlink mode with the s0(A) that a CRC24C
+register in the checker computes from its K, the start mask of its job and
+no parity-check fields; entries are read in order; a record write starts
+only when no other write of the sequencer is open; records of a search
+follow entry order at ``OUT_ADDR + 32 h``; ``HITS`` equals the record
+writes started; no entry at or after one whose read failed is decoded; and
+every dispatched search gets one completion. The search tests below aim at
+its cover points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Sequencer cases
+     - Cover points
+   * - ``test-top-search-mixed``, ``test-top-search-mix``
+     - Entries at every aggregation level and both sizes, one to four RNTIs,
+       fourteen entries, hits and early stops
+     - ``cp_seq_srch_al1``, ``cp_seq_srch_al2``, ``cp_seq_srch_al4``,
+       ``cp_seq_srch_al8``, ``cp_seq_srch_al16``, ``cp_seq_srch_size0``,
+       ``cp_seq_srch_size1``, ``cp_seq_srch_rnti1``, ``cp_seq_srch_rnti2``,
+       ``cp_seq_srch_rnti3``, ``cp_seq_srch_rnti4``,
+       ``cp_seq_srch_entries14``, ``cp_seq_srch_early``,
+       ``cp_seq_srch_hit``
+   * - ``test-top-search-errors``
+     - A read error on the first, a middle and the last entry, and a record
+       write answered with an error
+     - ``cp_seq_srch_rd_err_first``, ``cp_seq_srch_rd_err_middle``,
+       ``cp_seq_srch_rd_err_last``, ``cp_seq_srch_wr_err``
+   * - ``test-top-search-abort``
+     - Aborts swept over a search: an entry in code construction, in fetch
+       and rate recovery, waiting for a slot, full, decoding, in traceback
+       and with its record write started
+     - ``cp_seq_srch_abort_construct``, ``cp_seq_srch_abort_fetch``,
+       ``cp_seq_srch_abort_between``, ``cp_seq_srch_abort_full``,
+       ``cp_seq_srch_abort_decode``, ``cp_seq_srch_abort_traceback``,
+       ``cp_seq_srch_abort_record``
+
 Build combinations
 ------------------
 
@@ -1109,19 +1152,53 @@ Measured figures
      - ``test-top-latency-nodes``
    * - Last completion after the slot start, encodes and decodes on separate rings
      - 160,000
-     - 67,897
+     - 67,894
      - ``test-top-load``
    * - Last completion after the slot start, 48 encodes ahead of 24 decodes on one ring
      - 160,000
-     - 105,287
+     - 105,285
      - ``test-top-load``
    * - Last completion after the slot start, 24 adaptive decodes at L = 2 (6 retried) and 48 encodes
      - none set
-     - 58,587
+     - 58,643
      - ``test-top-load``
 
-The load test simulates its three slots in well under a minute, so it runs
-in CI. The figures are those of ``make test`` on this revision, with
+   * - ``CYCLES`` of one search entry, N = 512 (AL 8), K = 164, L = 8, with and without ``FULL``
+     - none set
+     - 974 and 974
+     - ``test-top-search-cycles``
+   * - ``CYCLES`` of one search entry, N = 512 (AL 8), K = 64, L = 8, with and without ``FULL``
+     - none set
+     - 586 and 586
+     - ``test-top-search-cycles``
+   * - Mean ``CYCLES`` of a noise-only entry (AL 1 to 16, A 40 and 100), early termination and ``FULL``, L = 1
+     - none set
+     - 286.5 and 341.9
+     - ``test-top-search-cycles``
+   * - The same at L = 2
+     - none set
+     - 338.9 and 410.7
+     - ``test-top-search-cycles``
+   * - The same at L = 4
+     - none set
+     - 443.9 and 508.1
+     - ``test-top-search-cycles``
+   * - The same at L = 8
+     - none set
+     - 535.8 and 601.0
+     - ``test-top-search-cycles``
+   * - Last completion after the slot start, with three 12-entry searches at L = 8 on a ring of their own
+     - 160,000
+     - 92,029
+     - ``test-top-load``
+   * - Last completion after the slot start, with the three searches behind the encodes and decodes on one ring
+     - 160,000
+     - 129,465
+     - ``test-top-load``
+
+The search figures come from ``test-top-search-cycles``, whose records are
+all checked against the model. The load test simulates its five slots in well under a minute, so it
+runs in CI. The figures are those of the named targets on this revision, with
 simplified nodes.
 
 Soak runs
@@ -1178,6 +1255,147 @@ per context. The byte layout of the stored sums in memory is not checked,
 because the interface specification does not give it. An input (LLR) read error
 on a combining job is not injected, because whether it frees the context
 depends on whether the prefetch had started.
+
+Search job tests
+----------------
+
+These tests run search jobs (opcode 4) through the whole block, in both
+builds. Their procedures are in ``dv/tb/tb_top_search_tests.svh`` and their
+make targets in ``dv/tb/top_search.mk``. The writer
+``dv/model/gen_search_jobs.py`` reads the case lists
+``dv/tests/cases/search_*.srch`` and writes ``build/tb/jobs/search_*.jobs``.
+A case line gives the list size, the sizes ``A0`` and ``A1``, the RNTIs and
+the entries, each as ``CCE:AL:SEL``, optionally followed by a DCI label and
+the index of the RNTI it is sent with (``x`` for an RNTI outside the list).
+A labelled entry places that DCI, with its own level and size, in the CORESET
+buffer at its first CCE, over noise LLRs of standard deviation 40. A case
+with ``twin_full=1`` is written a second time with ``FULL`` set, and the
+model's records of the two must be the same.
+
+py3gpp's rate matching only repeats, so it can encode a DCI only where E is
+at least N = 512, at AL 8 and 16. There the writer takes py3gpp's bits and
+fails when the model's encoder gives other bits. At AL 1, 2 and 4 the model's
+encoder gives the bits, and ``test-top-search-loop`` checks those levels
+against the block's own encoder. The writer also fails when the model's
+``INVALID`` verdict of a search descriptor disagrees with the rules of the
+interface specification, which it applies itself, and when a noiseless DCI
+sent with one of the job's RNTIs is not a hit in the model with its payload.
+
+A search job file gives all 16 descriptor words (the testbench fills words 4
+to 7), the hit records as the expected output, ``expect_word3`` (``HITS`` and
+``EARLY``) and ``expect_entries``, one letter per entry: ``h`` a hit, ``e``
+a miss that stopped early and ``m`` a miss at the last leaf. For every record
+of a search the testbench checks:
+
+* the status, the tag, ``CRC0``, ``CRC1``, ``SEG``, ``RETRY0`` and ``RETRY1``
+  0, and the reserved bits of words 1 and 3;
+* ``HITS`` and ``EARLY`` by status: those of the model after ``OK`` and
+  ``WRITE_ERR``, those of the entries before the failing one after
+  ``READ_ERR``, and after ``ABORTED`` at most those of the model, with
+  ``EARLY`` at least the early stops before the entry of the last record;
+* ``CYCLES`` nonzero when an entry was decoded, 0 when none was, and at most
+  ``expect_cycles_max`` where the job file gives it;
+* the first ``HITS`` records byte for byte at ``OUT_ADDR + 32 h``, and the 16
+  guard bytes below and every byte above them as they were, up to 32
+  ``NENT`` + 16 bytes. After a write error the bytes of the records whose
+  beats meet the failing range are not compared;
+* in runs that hold a search, ``CNT_SRCH_ENT``, ``CNT_SRCH_EARLY`` and
+  ``CNT_SRCH_HIT`` against the sums of the records, with up to the model's
+  counts of each aborted search on top.
+
+A read error is planned on the bytes of one entry, and the testbench takes
+the first entry whose 16-byte beats meet that range as the failing one. A
+write error is planned on the 32 bytes of one record. Both rules assume that
+an entry reads only the beats of its own LLRs and a record writes only the
+beats of its own bytes. The LLR reads are checked as ID 1 bursts and the
+record writes as ID 3 bursts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+     - Cover points
+   * - ``test-top-search``, ``test-top-search-small``
+     - ``search_loopback.srch``: noiseless and noisy DCIs at every level with
+       A from 12 to 140, one to four RNTIs with hits on each index, an RNTI
+       given twice, and DCIs sent with an RNTI outside the list (misses), at
+       L = 1, 2, 4 and 8 and with ``LEAF``. ``search_nested.srch``: a DCI at
+       AL 16 read by AL 16 and AL 8 at CCE 0 (both hit), AL 8 at CCE 8 and
+       smaller levels inside it, and one AL 8 DCI read by four repeated
+       entries. ``search_noise.srch``: noise-only entries at every L.
+       ``search_invalid.srch``: every ``INVALID`` rule of opcode 4 (``NENT``
+       0 and 15, ``NRNTI`` 0, 5 and 7, ``ALC`` 5 and 7 on entry 0 and 1, CCE
+       + AL past 128, A0 11 and 0, A1 141, A + 24 > 108 at AL 1, L = 8 on
+       the small build) and the valid boundaries beside them (an unselected
+       size of 0, entries past ``NENT``, A = 84 at AL 1, CCE 127 at AL 1,
+       ``NRNTI`` 1 of four given). Every list with and without ``FULL``
+     - ``cp_search_hit_rnti0``, ``cp_search_hit_rnti1``,
+       ``cp_search_hit_rnti2``, ``cp_search_hit_rnti3``,
+       ``cp_search_nrnti1``, ``cp_search_nrnti2``, ``cp_search_nrnti3``,
+       ``cp_search_nrnti4``, ``cp_search_nent14``, ``cp_search_early``
+   * - ``test-top-search-mixed``, ``test-top-search-mixed-small``
+     - 14 entries of both sizes at every level, half of them holding DCIs,
+       at L = 1, 2, 4 and 8, with and without ``LEAF`` and ``FULL``, and A =
+       140 at AL 8 and 16 with L = 8 (the case of design-review finding 27)
+     - ``cp_search_nent14``
+   * - ``test-top-search-loop``
+     - Default build. Each DCI of ``search_loop.srch`` is first encoded by a
+       DCI encode job of the block (checked against the model), and the
+       testbench writes that job's output bits into the CORESET buffer as
+       LLRs of magnitude 100, then runs the search: every level, A from 12
+       to 140, one, two and four RNTIs, a wrong RNTI, and L = 1 with
+       ``LEAF``
+     -
+   * - ``test-top-search-errors``, ``test-top-search-errors-small``
+     - For each list of ``search_errors.srch`` (four to six entries, hits
+       and misses, a CCE apart), one run with a read error on each entry in
+       turn, which must complete ``READ_ERR`` with the records of the
+       entries before it and nothing else (design-review finding 30), and
+       one run with a write error on each hit record, which must complete
+       ``WRITE_ERR`` with every other record written and ``HITS`` counting
+       all of them
+     -
+   * - ``test-top-search-abort``, ``test-top-search-abort-small``
+     - Each list of ``search_errors.srch`` is run once to measure it, then
+       aborted at 25 points spread from its doorbell to past its record.
+       Each abort found must leave only whole records of the first ``HITS``
+       hits, and each job exactly one record. The run fails unless some
+       aborts find the job and some come too late
+     -
+   * - ``test-top-search-reset``, ``test-top-search-reset-small``
+     - The reset test of ``test-top-reset`` on 16 random searches, so the
+       resets land in the middle of searches
+     -
+   * - ``test-top-search-mix``, ``test-top-search-mix-small``
+     - 16 random searches (1 to 14 entries, one to four RNTIs, random
+       levels, sizes, L, ``LEAF`` and ``FULL``, 40% of the entries holding
+       DCIs at Es/N0 of 2 to 8 dB) beside the random decodes and (default
+       build) encodes, spread over the rings with memory stalls
+     -
+   * - ``test-top-search-errmix``
+     - The random searches and encodes with random read, write and
+       descriptor errors
+     -
+   * - ``test-top-search-abortmix``
+     - The random searches and decodes with random aborts and ring toggles
+     -
+   * - ``test-top-search-cycles``
+     - Figures: the searches of ``search_figures.srch`` one at a time. Prints
+       ``CYCLES`` of one entry at N = 512 (AL 8) with K = 164 and K = 64,
+       with and without ``FULL``, and the mean ``CYCLES`` per entry of 14
+       noise-only entries at AL 1 to 16 at L = 1, 2, 4 and 8, with and
+       without ``FULL``. Every record is checked as above, and
+       ``LAST_DEC_CYCLES`` after each search must equal ``CYCLES`` when it
+       has one entry, and be nonzero and below ``CYCLES`` otherwise
+     -
+
+``test-top-load`` also runs three random searches of 12 entries at L = 8
+(``search_load.jobs``: mixed levels, both sizes, some entries holding DCIs)
+in two more timed slots after the two slots of decodes and encodes alone: on
+a ring of their own beside the decodes and the encodes, and behind them on
+one ring. The soak list takes the search mixes,
+the error, abort and reset tests.
 
 Job queue, counter and DMA tests
 --------------------------------
@@ -1286,8 +1504,29 @@ other abort waits for its answer: a job reported found must complete
        records are ready (no further record command, ``CQ_PROD`` at the
        failed record), and ``CNT_RETRY`` counting retries that meet a completion,
        runs of completions and a clear in the same cycle, and saturating.
+       Search jobs: every ``INVALID`` rule of opcode 4 at its boundary
+       (``NENT`` 14 and 15, ``NRNTI`` 0, 4 and 5, ``ALC`` 4, 5 and 7,
+       ``CCE`` 127 at AL 1 and 2 and 112 and 113 at AL 16, A 84 and 85 at AL
+       1, A 12, 11, 140 and 141 through ``A1``, a bad entry at ``NENT`` - 1
+       and at ``NENT`` in both entry beats, sizes that no entry selects),
+       each expected status also written out from the specification, the
+       search fields of every dispatch, entries read back in random cycles
+       and checked against the descriptor, ``HITS`` and ``EARLY`` in word 3
+       with every engine status and after aborts of a waiting and a running
+       search, searches never held behind busy contexts, and the three
+       search counters beside completions and retries, cleared in the cycle
+       of an event, saturating and in the sweep after reset. L above
+       ``MAX_L`` has its cover point ``cp_val_srch_list`` only in a build
+       with ``MAX_L`` below 8, which ``test-jobq-small`` runs and ``make
+       coverage`` does not.
      - ``cp_cnt_retry_beside_cpl``, ``cp_cnt_retry_clear_same``,
-       ``cp_cnt_retry_held_clear``
+       ``cp_cnt_retry_held_clear``, ``cp_val_srch_nent_zero``,
+       ``cp_val_srch_nent_over``, ``cp_val_srch_nrnti_zero``,
+       ``cp_val_srch_nrnti_over``, ``cp_val_srch_alc``, ``cp_val_srch_cce``,
+       ``cp_val_srch_size``, ``cp_val_srch_al1``, ``cp_val_srch_beyond_nent``,
+       ``cp_val_srch_size_unselected``, ``cp_cnt_srch_beside_cpl``,
+       ``cp_cnt_srch_ent_clear_same``, ``cp_cnt_srch_early_clear_same``,
+       ``cp_cnt_srch_hit_clear_same``, ``cp_cnt_srch_hit_held_clear``
    * - ``test-regs-header``
      - Compiles ``sw/ogc_regs.h`` with the C compiler into a program that
        prints every value, every helper at every ring, counter and context
@@ -1548,6 +1787,9 @@ without it, and the testbench fails an abort that finds the decoder idle.
    * - ``test-dec-split-l8``, ``test-dec-split-l4``
      - The cases of ``test-dec-l8`` and ``test-dec-l4`` without ``LEAF``,
        and the rate-1 and SPC cases of seed ``dec_split_cases`` (below)
+   * - ``test-dec-dl-l8``, ``test-dec-dl-l4``
+     - The search entries of seed ``dec_search_cases`` (below) in downlink
+       mode, each with its own ``LEAF`` and ``FULL``
 
 The rate-1 and SPC signals (``nd_kind``, ``sp_valid``, ``sp_zero``,
 ``sp_keep``, ``sp_flip``, ``nc_valid``, ``nc_code`` and ``nc_entry``) are
@@ -1632,6 +1874,71 @@ them. The testbench itself requires, in a run with node cases, a repetition
 node with P0 = P1, a penalty above 4,095 on each kind, a repetition node
 with all 2L candidates equal and a metric of 4,095 after a rate-0 node.
 
+The search entries are DCIs encoded by the model (K = A + 24, E = 108 AL,
+no channel interleaver), sent over AWGN and recovered without scaling, and
+decoded by the model's downlink decode with trace. The RNTIs are 0x4a3f,
+0xffff, 0x0001 and 0xc35a, the first one to four of them per entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Aim
+   * - The first sizes (A from 12, AL 1, 2 and 4) whose code puts a CRC bit
+       in a rate-1 node, an SPC node and a repetition node, as hits at the
+       largest L
+     - CRC checks inside each node kind, in the commit's drain
+   * - A = 140, AL 8 (E = 864, N = 512) at the largest L, two hits without
+       ``FULL`` and two with it
+     - Sibling rate-1 and SPC nodes whose CRC bits drain back to back
+   * - A hit on each RNTI index, with and without ``LEAF``, at L from 1 up
+     - The RNTI index, metric and payload of every index
+   * - A miss stopped in a leaf (``LEAF``) and one stopped at a commit,
+       each also with ``FULL``
+     - Early termination, and the same entries decoded to the end
+   * - A = 93 and 94 at AL 2 (N = 256) at every L, and A = 12 to 140 in
+       steps of 16 at AL 2 and the largest L, all hits
+     - Commits that take pattern values faster than a walk with gaps finds
+       them (the walk hold)
+   * - Entries of another RNTI or of noise at every L, with and without
+       ``LEAF``, and 12 random entries (sizes, levels, RNTI counts, noise,
+       ``FULL`` and ``LEAF`` drawn)
+     - Misses at the last leaf and early stops at random
+
+After every step the testbench compares the syndrome and mask of every live
+slot with the model. After a commit with buffered rows it compares them once
+the drain has ended, since the bits of the node arrive two a cycle. It
+checks the verdict, ``verdict_rnti``, ``verdict_metric`` and
+``verdict_early``, and for a hit every traceback beat (index v - (164 - K)
+and bit) against the model. A miss must have no traceback and ``dec_busy``
+low in the cycle after the verdict. When the model stops early, the steps
+that the decoder has started before its stop are not compared. The run fails
+without a syndrome comparison or without a cycle in which a step waits for a
+drain. These cover points of ``ogc_cover_verdict`` and ``ogc_cover_node``
+mark the downlink cases, and ``make coverage`` counts them from the cases of
+``test-dec-dl-l8``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Condition
+   * - ``cp_dl_early_leaf``, ``cp_dl_early_commit``
+     - An early stop after a check step that was an information leaf or
+       repetition node, or a rate-1 or SPC commit
+   * - ``cp_dl_full_no_stop``
+     - A check step with ``FULL`` after which no live slot keeps an RNTI
+   * - ``cp_dl_hit_rnti``
+     - A hit on RNTI index 0 to 3 (bins ``r0`` to ``r3``)
+   * - ``cp_dl_crc_rep``, ``cp_dl_crc_rate1``, ``cp_dl_crc_spc``
+     - A CRC bit decided by a repetition node, or in the commit or drain of
+       a rate-1 or SPC node
+   * - ``cp_dl_drain_hold``
+     - A step held while more than 12 rows of a node still drain
+   * - ``cp_dl_walk_hold``
+     - A step held until the pattern walk has found a value for each of its
+       rows
+
 Formal proofs
 -------------
 
@@ -1673,26 +1980,32 @@ run to run. Before the retry flags were freed, the same targets took 51 to
        ``ABORTED`` record to no job. Every abort request ends with one
        report. A decode is dispatched on a combining context only while the
        context is not busy. A decode is offered with the ``ADAPT`` bit of
-       its own descriptor. A record whose status is ``OK``, ``CRC_FAIL`` or
-       ``WRITE_ERR`` carries the retry flags of its own job's engine answer,
-       any other record carries ``RETRY0`` and ``RETRY1`` 0, and only the
-       record of a decode with ``ADAPT`` has one set.
+       its own descriptor. A search (opcode 4, drawn with the other
+       opcodes, with one RNTI and one entry) is offered as a search, and
+       never with a combining context or as segmented. A record whose
+       status is ``OK``, ``CRC_FAIL`` or ``WRITE_ERR`` carries the retry
+       flags of its own job's engine answer, any other record carries
+       ``RETRY0`` and ``RETRY1`` 0, and only the record of a decode with
+       ``ADAPT`` has one set.
      - ``ogc_jobq`` with its 16-entry table, rings 0 and 1 of 4 entries,
        a completion ring of 4 records, ``ABORT_INDEX_W`` = 2; abc ``bmc3``
-     - Bounded, 20 cycles from reset. 82 s
+     - Bounded, 20 cycles from reset. 97 s in a run of its own after
+       search jobs joined the harness
    * - ``formal-jobq-found``
      - A job whose abort was reported found leaves one record, and it is
        ``ABORTED``, also when its descriptor read then fails. It runs as a
        separate check, so that a failure of it leaves the other properties
        checked.
      - As ``formal-jobq``
-     - Bounded, 20 cycles from reset. 31 s
+     - Bounded, 20 cycles from reset. 24 s in a run of its own after
+       search jobs joined the harness
    * - ``formal-jobq-deep``
      - Every property of ``formal-jobq`` and ``formal-jobq-found``, and
        with record writes answered within the bounds below, the record of
        an answered oldest job leaves within 20 cycles.
      - As ``formal-jobq``, in the narrowed environment below; abc ``bmc3``
-     - Bounded, 40 cycles from reset. 566 s and 594 s in two runs
+     - Bounded, 40 cycles from reset. 566 s and 594 s in two runs, 561 s
+       in a run of its own after search jobs joined the harness
    * - ``formal-jobq-cover``
      - One trace that holds two records on each ring, an ``ABORTED``
        record of a job whose abort was found while it waited and that no
@@ -1701,13 +2014,16 @@ run to run. Before the retry flags were freed, the same targets took 51 to
        reach a record with ``RETRY0`` and ``RETRY1`` set (``c_retry_both``)
        and an ``ABORTED`` record, with both flags 0, of a job that the
        decoder answered ``OK`` with a retry flag set (``c_retry_aborted``).
-       Each must be reached
+       A fourth reaches an ``OK`` and an ``INVALID`` search record in one
+       trace (``c_search_ok_and_invalid``). Each must be reached
        within 40 cycles, which shows that the depth of ``formal-jobq-deep``
        holds these sequences.
      - As ``formal-jobq-deep``, further narrowed; cover mode with btor
        ``btormc``, searched at step 39 only
-     - Each reached at step 39 of 40. 353 s, about 110 s per cover,
-       because the solver searches for each cover alone
+     - Each reached at step 39 of 40. 353 s for the first three, about
+       110 s per cover, because the solver searches for each cover alone,
+       and 248 s for all four in a run of its own after search jobs joined
+       the harness
    * - ``formal-comb-owner``
      - A context is busy exactly while one job holds it, from the cycle
        after its claim until its end is applied, and an end is applied
