@@ -170,8 +170,9 @@ Weaknesses
      - ``cp_cnt_cpl_beside_err`` is reached only when a completion and an
        error response happen to meet in one cycle. With simplified nodes the
        seed of ``top-queue-counters`` that reached it (215) no longer did, and
-       its seed is now 223, which reaches it once. A later change of timing
-       can lose it again.
+       with the search's register changes 223 no longer did either. Its seed
+       is now 225, the first above 223 that reaches it in the coverage
+       build. A later change of timing can lose it again.
    * - Survivor-row stalls
      - A rate-1 or SPC node writes its rows two a cycle after the commit, and
        the walk holds the next decision step while more than 8 or 12 rows

@@ -1346,7 +1346,7 @@ record writes as ID 3 bursts.
        LLRs of magnitude 100, then runs the search: every level, A from 12
        to 140, one, two and four RNTIs, a wrong RNTI, and L = 1 with
        ``LEAF``
-     -
+     - None
    * - ``test-top-search-errors``, ``test-top-search-errors-small``
      - For each list of ``search_errors.srch`` (four to six entries, hits
        and misses, a CCE apart), one run with a read error on each entry in
@@ -1355,31 +1355,31 @@ record writes as ID 3 bursts.
        one run with a write error on each hit record, which must complete
        ``WRITE_ERR`` with every other record written and ``HITS`` counting
        all of them
-     -
+     - None
    * - ``test-top-search-abort``, ``test-top-search-abort-small``
      - Each list of ``search_errors.srch`` is run once to measure it, then
        aborted at 25 points spread from its doorbell to past its record.
        Each abort found must leave only whole records of the first ``HITS``
        hits, and each job exactly one record. The run fails unless some
        aborts find the job and some come too late
-     -
+     - None
    * - ``test-top-search-reset``, ``test-top-search-reset-small``
      - The reset test of ``test-top-reset`` on 16 random searches, so the
        resets land in the middle of searches
-     -
+     - None
    * - ``test-top-search-mix``, ``test-top-search-mix-small``
      - 16 random searches (1 to 14 entries, one to four RNTIs, random
        levels, sizes, L, ``LEAF`` and ``FULL``, 40% of the entries holding
        DCIs at Es/N0 of 2 to 8 dB) beside the random decodes and (default
        build) encodes, spread over the rings with memory stalls
-     -
+     - None
    * - ``test-top-search-errmix``
      - The random searches and encodes with random read, write and
        descriptor errors
-     -
+     - None
    * - ``test-top-search-abortmix``
      - The random searches and decodes with random aborts and ring toggles
-     -
+     - None
    * - ``test-top-search-cycles``
      - Figures: the searches of ``search_figures.srch`` one at a time. Prints
        ``CYCLES`` of one entry at N = 512 (AL 8) with K = 164 and K = 64,
@@ -1388,7 +1388,7 @@ record writes as ID 3 bursts.
        without ``FULL``. Every record is checked as above, and
        ``LAST_DEC_CYCLES`` after each search must equal ``CYCLES`` when it
        has one entry, and be nonzero and below ``CYCLES`` otherwise
-     -
+     - None
 
 ``test-top-load`` also runs three random searches of 12 entries at L = 8
 (``search_load.jobs``: mixed levels, both sizes, some entries holding DCIs)
