@@ -295,14 +295,14 @@ class JobWriter:
             for build, result in results.items():
                 self.emit(twin_name, twin_words, twin_data, build, result, ring, None)
 
-    def emit(self, name, words, data, build, result, ring, cycles, twin=None, sums=None):
+    def emit_head(self, name, words, data, build, ring, result):
+        """Write a job's descriptor, input and expected status, CRC flags and output; return its words."""
         out = self.handle
         if build != self.build:
             out.write(f"build {build}\n")
             self.build = build
-        tag = zlib.crc32(name.encode()) & 0xFFFFFFFF
         words = list(words)
-        words[1] = tag
+        words[1] = zlib.crc32(name.encode()) & 0xFFFFFFFF
         out.write(f"job {name}\n")
         out.write(f"ring {self.count % 4 if ring is None else ring}\n")
         out.write("desc " + " ".join(f"{w & 0xFFFFFFFF:08x}" for w in words) + "\n")
@@ -314,6 +314,11 @@ class JobWriter:
         out.write(f"expect_out {len(result.out)}\n")
         for line in hex_lines(result.out):
             out.write(line + "\n")
+        return words
+
+    def emit(self, name, words, data, build, result, ring, cycles, twin=None, sums=None):
+        out = self.handle
+        words = self.emit_head(name, words, data, build, ring, result)
         out.write(f"expect_abort {'full' if len(jobmodel.abort_outputs(result)) > 1 else 'none'}\n")
         if jobmodel.parse_descriptor(words).adapt or result.retry:
             out.write(f"expect_retry {result.retry}\n")

@@ -239,22 +239,7 @@ class SearchWriter(JobWriter):
 
     def emit_search(self, name, words, data, build, outcome, ring, cycles, loops=()):
         out = self.handle
-        if build != self.build:
-            out.write(f"build {build}\n")
-            self.build = build
-        words = list(words)
-        words[1] = zlib.crc32(name.encode()) & 0xFFFFFFFF
-        out.write(f"job {name}\n")
-        out.write(f"ring {self.count % 4 if ring is None else ring}\n")
-        out.write("desc " + " ".join(f"{w & 0xFFFFFFFF:08x}" for w in words) + "\n")
-        out.write(f"in {len(data)}\n")
-        for line in hex_lines(data):
-            out.write(line + "\n")
-        out.write(f"expect_status {outcome.status}\n")
-        out.write(f"expect_crc {outcome.crc}\n")
-        out.write(f"expect_out {len(outcome.out)}\n")
-        for line in hex_lines(outcome.out):
-            out.write(line + "\n")
+        self.emit_head(name, words, data, build, ring, outcome)
         out.write(f"expect_word3 {outcome.word3:08x}\n")
         if outcome.entries:
             out.write(f"expect_entries {outcome.entries}\n")
