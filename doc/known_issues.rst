@@ -183,6 +183,16 @@ Weaknesses
        slots only, because the specification leaves those of a dead slot
        undefined. After an early stop, the steps that the decoder had
        already started are not compared.
+   * - Walk state loaded at start
+     - ``ogc_dl_walk`` loads its pair counter, half flag and lower bound at
+       the start of every downlink entry and has no reset for them. They are
+       read only while the walk runs, which a reset stops, and the reset from
+       unknown values of ``make signoff`` passes, but the house rule resets
+       every control register.
+   * - Sign-off test without a search
+     - The gate-level test of ``make signoff`` runs the jobs of
+       ``dv/tests/cases/gate_mix.txt``, which hold no search job, so the
+       netlists are checked for search jobs by equivalence only.
    * - Case seeds of the decoder unit tests
      - ``dv/unit/dec/gen_cases.py`` seeds its random streams from the first
        four characters of a seed name, so every ``dec_*`` seed, those of the
