@@ -140,7 +140,7 @@ Results
 -------
 
 The table's status column holds the result of each row from ``make mutants``.
-Rows m73 to m90 were run on their own with the runner's ``--update-table``
+Rows m73 to m91 were run on their own with the runner's ``--update-table``
 before they were committed, and each of them was killed (m77 once the
 search mixes joined its tests).
 
@@ -211,7 +211,11 @@ row the search tests (``test-top-search``, ``test-top-search-errors``,
 a skipped last entry to job table entry 0. It survived every test that then
 stood in its row, because each of them ran such a search alone, in entry 0.
 ``test-top-search-abortmix``, where searches meet aborts beside other jobs,
-kills it, and the two search mixes joined the sequencer rows for it.
+kills it, and the two search mixes joined the sequencer rows for it. Row
+m24 left the table because its line in ``ogc_psum_trace.v`` moved into the
+wire ``scan_pass`` (a ``.ci/run`` on a clean clone stopped on it as
+line-gone), and m91 was drawn in its place with ``--drop m24 --add 1 --since
+8dc291a`` and killed by ``test-top-dec-mix``.
 
 Rows m05 and m25 name ``ogc_dma_wr_client.v`` and ``ogc_dma_rd_client.v``.
 Their lines moved there unchanged when the DMA engines were split at their
