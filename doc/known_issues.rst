@@ -185,12 +185,11 @@ Weaknesses
        already started are not compared.
    * - CI time
      - ``.ci/run`` now runs its stages side by side. On a clean clone of
-       this revision's first candidate it took 36m55s on 8 cores, against
-       about 42 minutes before and the aim of about half an hour. The
-       coverage builds took 33m53s of it: the verilation of the default
-       testbench ran for about 25 minutes beside the tests and the mutants,
-       where it takes about 7 minutes alone. The model tests took 23 minutes
-       there. A schedule that starts the coverage builds before the other
+       this revision it took 35m26s on 8 cores (36m55s on a first
+       candidate), against about 42 minutes before and the aim of about half
+       an hour. The coverage builds took 33m01s of it: the verilation of the
+       default testbench runs for about 25 minutes beside the tests and the
+       mutants, where it takes about 7 minutes alone. A schedule that starts the coverage builds before the other
        stages take the cores was not tried.
    * - Walk state loaded at start
      - ``ogc_dl_walk`` loads its pair counter, half flag and lower bound at
