@@ -837,6 +837,26 @@ module tb_jobq;
   int leaf_override = -1;
   int retry_override = -1;
 
+  // Record a job's expected outcome and queue it, and give its descriptor's address
+  task automatic enqueue_job(inout job_t job, input int number, output longint unsigned desc);
+    job.expect_run = spec_valid(job);
+    job.expect_status = job.expect_run ? engine_status(job.in_addr) : S_INVALID;
+    job.fetch_failed = 0;
+    job.dispatched = 0;
+    job.completed = 0;
+    jobs.push_back(job);
+    ring_order[job.ring].push_back(number);
+    desc = RING_BASE0 + RING_STRIDE * job.ring + 64 * job.index;
+  endtask
+
+  // Write the input and output addresses of a descriptor
+  task automatic write_addresses(input longint unsigned desc, input job_t job);
+    u_mem.write_word(desc + 16, job.in_addr[31:0]);
+    u_mem.write_word(desc + 20, job.in_addr[63:32]);
+    u_mem.write_word(desc + 24, job.out_addr[31:0]);
+    u_mem.write_word(desc + 28, job.out_addr[63:32]);
+  endtask
+
   // Place one descriptor in a ring without ringing the doorbell
   task automatic post_job(input int ring, input int opcode, input int a, input int e,
                           input int log2l = 2, input int comb_op = 0, input int outcome = 0,
@@ -863,14 +883,7 @@ module tb_jobq;
     job.in_addr = 64'h00_8000_0000 | (longint'(number) << 12) | (longint'(outcome) << 8) |
         (longint'(job.retry) << 6) | 64'h3;
     job.out_addr = 64'h00_C000_0000 | (longint'(number) << 12) | 64'h5;
-    job.expect_run = spec_valid(job);
-    job.expect_status = job.expect_run ? engine_status(job.in_addr) : S_INVALID;
-    job.fetch_failed = 0;
-    job.dispatched = 0;
-    job.completed = 0;
-    jobs.push_back(job);
-    ring_order[ring].push_back(number);
-    desc = RING_BASE0 + RING_STRIDE * ring + 64 * job.index;
+    enqueue_job(job, number, desc);
     u_mem.write_word(desc + 0,
                      32'(opcode) | (32'(log2l) << 4) | (32'(job.ibil) << 6) | (32'(job.leaf) << 7) |
                      (32'(job.scale) << 8) | (32'(job.adapt) << 11) | (32'(comb_op) << 12) |
@@ -878,10 +891,7 @@ module tb_jobq;
     u_mem.write_word(desc + 4, job.tag);
     u_mem.write_word(desc + 8, 32'(a) | (32'(e) << 16) | 32'hC000_F800);
     u_mem.write_word(desc + 12, 32'(job.rnti) | 32'h5A5A_0000);
-    u_mem.write_word(desc + 16, job.in_addr[31:0]);
-    u_mem.write_word(desc + 20, job.in_addr[63:32]);
-    u_mem.write_word(desc + 24, job.out_addr[31:0]);
-    u_mem.write_word(desc + 28, job.out_addr[63:32]);
+    write_addresses(desc, job);
     for (int w = 8; w < 16; w++) u_mem.write_word(desc + 4 * w, 32'hDEAD_0000 | w);
     ring_prod_sw[ring] = (ring_prod_sw[ring] + 1) % ring_size[ring];
   endtask
@@ -1213,14 +1223,7 @@ module tb_jobq;
     for (int r = 0; r < 4; r++) job.rntis[r] = $urandom_range(16'hFFFF);
     job.in_addr = 64'h00_8000_0000 | (longint'(number) << 12) | (longint'(outcome) << 8) | 64'h3;
     job.out_addr = 64'h00_C000_0000 | (longint'(number) << 12) | 64'h5;
-    job.expect_run = spec_valid(job);
-    job.expect_status = job.expect_run ? engine_status(job.in_addr) : S_INVALID;
-    job.fetch_failed = 0;
-    job.dispatched = 0;
-    job.completed = 0;
-    jobs.push_back(job);
-    ring_order[ring].push_back(number);
-    desc = RING_BASE0 + RING_STRIDE * ring + 64 * job.index;
+    enqueue_job(job, number, desc);
     u_mem.write_word(desc + 0,
                      32'd4 | (32'(log2l) << 4) | (32'(job.ibil) << 6) | (32'(job.leaf) << 7) |
                      (32'(job.scale) << 8) | (32'(job.adapt) << 11) | (32'(job.comb_op) << 12) |
@@ -1229,10 +1232,7 @@ module tb_jobq;
     u_mem.write_word(desc + 4, job.tag);
     u_mem.write_word(desc + 8, 32'(a0 & 16'h7FF) | (32'(a1 & 16'h7FF) << 16) | 32'hF800_F800);
     u_mem.write_word(desc + 12, 32'(job.rntis[0]) | (32'(job.rntis[1]) << 16));
-    u_mem.write_word(desc + 16, job.in_addr[31:0]);
-    u_mem.write_word(desc + 20, job.in_addr[63:32]);
-    u_mem.write_word(desc + 24, job.out_addr[31:0]);
-    u_mem.write_word(desc + 28, job.out_addr[63:32]);
+    write_addresses(desc, job);
     for (int w = 8; w < 15; w++)
       u_mem.write_word(desc + 4 * w, 32'(job.entry[2*(w-8)] & 16'hFFFF) |
                        (32'(job.entry[2*(w-8)+1] & 16'hFFFF) << 16));
