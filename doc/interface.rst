@@ -43,7 +43,7 @@ the only recovery from a fatal error.
      - Width of the AXI4 master addresses. Higher descriptor address bits are ignored.
    * - ``ENABLE_ENC``
      - 1
-     - Encoder present. With 0, encode descriptors complete as ``INVALID``.
+     - Downlink side present: the encoder and the downlink blind search. With 0, encode and search descriptors complete as ``INVALID``.
    * - ``ENABLE_COMB``
      - 1
      - Soft-combining store present. With 0, descriptors that ask for combining complete as ``INVALID``.
@@ -338,7 +338,8 @@ segmented into two codewords as in TS 38.212 section 6.3.1.2.1. A descriptor
 completes as ``INVALID``, with no memory access beyond its own fetch, when
 any of these holds:
 
-* the opcode is not 1, 2, 3 or 4, or names a unit that the build leaves out;
+* the opcode is not 1, 2, 3 or 4, or names a unit that the build leaves out
+  (2, 3 and 4 with ``ENABLE_ENC`` = 0);
 * decode with A < 12, A > 1706, E < 1, E > 8192, L > ``MAX_L``, ``COMB_OP``
   = 3, or ``COMB_OP`` nonzero with ``ENABLE_COMB`` = 0;
 * decode with K + n_PC > E, where for a segmented job K, n_PC and E are those
@@ -640,6 +641,8 @@ in the shipped builds), and their other bits read as 0.
      - 0
      - Search entries decoded to a verdict (hit, miss or early stop),
        counted at the verdict. Saturates at 2^32 - 1. A write clears it.
+       With ``ENABLE_ENC`` = 0 this register and the two below read as 0
+       and ignore writes.
    * - 0x0234
      - ``CNT_SRCH_EARLY``
      - RW
@@ -910,6 +913,11 @@ holds:
   A above 84).
 
 A size that no entry below ``NENT`` selects is not checked.
+
+A build with ``ENABLE_ENC`` = 0 has no downlink search. There a descriptor
+with opcode 4 completes ``INVALID`` whatever its other fields hold, touches
+no data and counts only in ``CNT_STATUS`` of ``INVALID``, as an encode does
+in such a build.
 
 Each entry is decoded with every RNTI of the job. An entry has a hit when its
 decode finds a path whose CRC passes with one of the RNTIs (the rules are in

@@ -19,6 +19,23 @@ pulse is high for exactly one cycle. RAM reads have one cycle of latency.
                                    v     v            v            v
                                  ogc_dma (clients: jobq, rrec, comb, result, enc) --> m_axi
 
+Build parameters of the units
+-----------------------------
+
+``ogc_top`` hands the build parameters down. ``ogc_jobq`` and ``ogc_regs``
+take ``ENABLE_ENC``, ``ENABLE_COMB`` and ``MAX_L`` as the top does.
+``ogc_froz`` takes ``ENABLE_ENC``, because its downlink construction serves
+the encoder and the search and nothing else. ``ogc_seq`` and ``ogc_dec`` take
+``ENABLE_SRCH``, which the top sets to 1 exactly when ``ENABLE_ENC`` is 1.
+
+With ``ENABLE_ENC`` = 0 every unit leaves out the logic that serves only the
+search, and its ports stay as listed below. A search output of such a unit
+(``dec_job_search``, the entry read data, ``dec_done_hits``,
+``dec_done_early``, ``verdict_rnti``, ``verdict_early`` and the search
+events) is driven 0, and a search input is not read. ``ogc_jobq`` never
+dispatches a search job in such a build, because opcode 4 is ``INVALID``
+there.
+
 DMA client ports
 ----------------
 

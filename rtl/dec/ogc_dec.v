@@ -3,7 +3,8 @@
 `include "ogc_defines.vh"
 
 module ogc_dec #(
-    parameter MAX_L = 8
+    parameter MAX_L       = 8,
+    parameter ENABLE_SRCH = 1
 ) (
     input  wire                         clk,
     input  wire                         rst_n,

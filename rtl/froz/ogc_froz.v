@@ -2,7 +2,9 @@
 
 `include "ogc_defines.vh"
 
-module ogc_froz (
+module ogc_froz #(
+    parameter ENABLE_ENC = 1
+) (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire [             1:0] cc_req_valid,

@@ -3,8 +3,9 @@
 `include "ogc_defines.vh"
 
 module ogc_seq #(
-    parameter ADDR_WIDTH = 40,
-    parameter MAX_L      = 8
+    parameter ADDR_WIDTH  = 40,
+    parameter MAX_L       = 8,
+    parameter ENABLE_SRCH = 1
 ) (
     input wire clk,
     input wire rst_n,

@@ -81,6 +81,9 @@ module ogc_top #(
   localparam LEN_W = `OGC_DMA_LEN_W;
   localparam DATA_W = `OGC_AXI_DATA_W;
 
+  // The downlink search is built only with the encoder
+  localparam ENABLE_SRCH = (ENABLE_ENC != 0) ? 1 : 0;
+
   // Registers to job queues
   wire [`OGC_NUM_RINGS*AW-1:0] ring_base;
   wire [                 15:0] ring_log2size;
@@ -554,8 +557,9 @@ module ogc_top #(
 
   // Sequence the decode jobs
   ogc_seq #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .MAX_L     (MAX_L)
+      .ADDR_WIDTH (ADDR_WIDTH),
+      .MAX_L      (MAX_L),
+      .ENABLE_SRCH(ENABLE_SRCH)
   ) u_seq (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -861,7 +865,9 @@ module ogc_top #(
   endgenerate
 
   // Build the frozen masks
-  ogc_froz u_froz (
+  ogc_froz #(
+      .ENABLE_ENC(ENABLE_ENC)
+  ) u_froz (
       .clk            (clk),
       .rst_n          (rst_n),
       .cc_req_valid   (cc_req_valid),
@@ -884,7 +890,8 @@ module ogc_top #(
 
   // Run the list decoder
   ogc_dec #(
-      .MAX_L(MAX_L)
+      .MAX_L      (MAX_L),
+      .ENABLE_SRCH(ENABLE_SRCH)
   ) u_dec (
       .clk          (clk),
       .rst_n        (rst_n),
