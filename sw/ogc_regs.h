@@ -66,6 +66,7 @@
 #define OGC_REG_CNT_RD_ERR          0x0224u
 #define OGC_REG_CNT_WR_ERR          0x0228u
 #define OGC_REG_CNT_RETRY           0x022Cu
+/* Search counters, which read 0 and ignore writes where BUILD has ENABLE_ENC 0 */
 #define OGC_REG_CNT_SRCH_ENT        0x0230u
 #define OGC_REG_CNT_SRCH_EARLY      0x0234u
 #define OGC_REG_CNT_SRCH_HIT        0x0238u

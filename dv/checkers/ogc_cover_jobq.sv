@@ -51,16 +51,12 @@ module ogc_cover_jobq #(
     input wire                     bits_clear_en,
     input wire [              9:0] bits_clear_addr,
     // Search checks: word 0 with the first beat, entries with beats 2 and 3
-    input wire                     srch_first,
-    input wire                     srch_entries,
-    input wire                     srch_last,
-    input wire [              7:0] srch_used,
-    input wire [              7:0] srch_alc_over,
-    input wire [              7:0] srch_cce_over,
-    input wire [              7:0] srch_size_bad,
-    input wire [              7:0] srch_size_long,
-    input wire [              1:0] srch_sizes_bad,
-    input wire                     srch_job_invalid
+    input wire                     check_search,
+    input wire                     commit,
+    input wire                     desc_last,
+    input wire                     search_bad,
+    input wire [             15:0] entry_invalid_reg,
+    input wire [              3:0] desc_id_reg
 );
 
   default clocking cb @(posedge clk);
@@ -259,27 +255,79 @@ module ogc_cover_jobq #(
   cp_queue_ring_wrap: cover property (|cons_wrap);
 
   // Each INVALID rule of a search descriptor, and entries beyond NENT and
-  // sizes that no entry selects, which pass
+  // sizes that no entry selects, which pass. The entry rules are worked out
+  // here from the descriptor beats. Without the downlink side an opcode 4
+  // descriptor is invalid whatever it holds, and only that is covered.
   wire [`OGC_SRCH_ENT_W-1:0] first_nent = rd_data[`OGC_D0_NENT];
   wire [2:0] first_nrnti = rd_data[`OGC_D0_NRNTI];
-  wire [7:0] srch_fails = srch_alc_over | srch_cce_over | srch_size_bad | srch_size_long;
 
-  cp_val_srch_nent_zero: cover property (srch_first && first_nent == 4'd0);
-  cp_val_srch_nent_over: cover property (srch_first && first_nent > `OGC_SRCH_ENT_MAX);
-  cp_val_srch_nrnti_zero: cover property (srch_first && first_nrnti == 3'd0);
-  cp_val_srch_nrnti_over: cover property (srch_first && first_nrnti > `OGC_SRCH_RNTI_MAX);
-  cp_val_srch_alc: cover property (srch_entries && |(srch_used & srch_alc_over));
-  cp_val_srch_cce: cover property (srch_entries && |(srch_used & srch_cce_over & ~srch_alc_over));
-  cp_val_srch_size: cover property (srch_entries && |(srch_used & srch_size_bad));
-  cp_val_srch_al1: cover property (srch_entries && |(srch_used & srch_size_long & ~srch_size_bad));
-  cp_val_srch_beyond_nent: cover property (srch_entries && |(~srch_used & srch_fails) &&
-                                           !(|(srch_used & srch_fails)));
-  cp_val_srch_size_unselected: cover property (srch_last && |srch_sizes_bad && !srch_job_invalid);
-
-  // L above MAX_L exists only in a build with MAX_L below 8
   generate
-    if (MAX_L < 8) begin : g_srch_list
-      cp_val_srch_list: cover property (srch_first && rd_data[`OGC_D0_LOG2L] == 2'd3);
+    if (ENABLE_ENC != 0) begin : g_search
+      localparam [`OGC_A_W-1:0] AL1_A_MAX = `OGC_SRCH_CCE_LLRS - `OGC_CRC24_W;
+
+      // Hold the word 0 fields and rate both sizes
+      reg srch_reg;
+      reg [`OGC_SRCH_ENT_W-1:0] nent_reg;
+      reg [1:0] size_bad_reg;
+      reg [1:0] size_long_reg;
+      wire [`OGC_A_W-1:0] size_a0 = rd_data[64+:`OGC_A_W];
+      wire [`OGC_A_W-1:0] size_a1 = rd_data[64+16+:`OGC_A_W];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          srch_reg <= 1'b0;
+        end else if (desc_first) begin
+          srch_reg <= check_search;
+          nent_reg <= first_nent;
+          size_bad_reg <= {size_a1 < `OGC_DCI_A_MIN || size_a1 > `OGC_DCI_A_MAX,
+                           size_a0 < `OGC_DCI_A_MIN || size_a0 > `OGC_DCI_A_MAX};
+          size_long_reg <= {size_a1 > AL1_A_MAX, size_a0 > AL1_A_MAX};
+        end
+      end
+
+      // Rate the eight entries of beats 2 and 3
+      wire srch_first = desc_first && check_search;
+      wire srch_entries = srch_reg && (commit || desc_last);
+      wire srch_last = srch_reg && desc_last;
+      wire srch_job_invalid = entry_invalid_reg[desc_id_reg] || search_bad;
+      reg [7:0] srch_used;
+      reg [7:0] srch_alc_over;
+      reg [7:0] srch_cce_over;
+      reg [7:0] srch_size_bad;
+      reg [7:0] srch_size_long;
+      integer lane;
+
+      always @(*) begin
+        for (lane = 0; lane < 8; lane = lane + 1) begin
+          srch_used[lane] = {desc_last, lane[2:0]} < nent_reg;
+          srch_alc_over[lane] = rd_data[16*lane+8+:3] > `OGC_SRCH_ALC_MAX;
+          srch_cce_over[lane] = {1'b0, rd_data[16*lane+:7]} + (8'd1 << rd_data[16*lane+8+:3]) >
+              `OGC_SRCH_CCES;
+          srch_size_bad[lane] = size_bad_reg[rd_data[16*lane+12]];
+          srch_size_long[lane] = rd_data[16*lane+8+:3] == 3'd0 && size_long_reg[rd_data[16*lane+12]];
+        end
+      end
+
+      wire [7:0] srch_fails = srch_alc_over | srch_cce_over | srch_size_bad | srch_size_long;
+
+      cp_val_srch_nent_zero: cover property (srch_first && first_nent == 4'd0);
+      cp_val_srch_nent_over: cover property (srch_first && first_nent > `OGC_SRCH_ENT_MAX);
+      cp_val_srch_nrnti_zero: cover property (srch_first && first_nrnti == 3'd0);
+      cp_val_srch_nrnti_over: cover property (srch_first && first_nrnti > `OGC_SRCH_RNTI_MAX);
+      cp_val_srch_alc: cover property (srch_entries && |(srch_used & srch_alc_over));
+      cp_val_srch_cce: cover property (srch_entries && |(srch_used & srch_cce_over & ~srch_alc_over));
+      cp_val_srch_size: cover property (srch_entries && |(srch_used & srch_size_bad));
+      cp_val_srch_al1: cover property (srch_entries && |(srch_used & srch_size_long & ~srch_size_bad));
+      cp_val_srch_beyond_nent: cover property (srch_entries && |(~srch_used & srch_fails) &&
+                                               !(|(srch_used & srch_fails)));
+      cp_val_srch_size_unselected: cover property (srch_last && |size_bad_reg && !srch_job_invalid);
+
+      // L above MAX_L exists only in a build with MAX_L below 8
+      if (MAX_L < 8) begin : g_srch_list
+        cp_val_srch_list: cover property (srch_first && rd_data[`OGC_D0_LOG2L] == 2'd3);
+      end
+    end else begin : g_no_search
+      cp_val_srch_missing: cover property (desc_first && opcode == `OGC_OP_SEARCH);
     end
   endgenerate
 
@@ -302,15 +350,5 @@ bind ogc_jobq ogc_cover_jobq #(
     .bits_set_addr  ({u_abort.u_abort_bits.set_ring, u_abort.u_abort_bits.set_index}),
     .bits_clear_en  (u_abort.u_abort_bits.clear_en),
     .bits_clear_addr({u_abort.u_abort_bits.clear_ring, u_abort.u_abort_bits.clear_index}),
-    .srch_first     (desc_first && u_check.desc_search),
-    .srch_entries   (u_search.search_reg && (commit || desc_last)),
-    .srch_last      (u_search.search_reg && desc_last),
-    .srch_used      (u_search.lane_used),
-    .srch_alc_over  (u_search.lane_alc_over),
-    .srch_cce_over  (u_search.lane_cce_over),
-    .srch_size_bad  (u_search.lane_size_bad),
-    .srch_size_long (u_search.lane_size_long),
-    .srch_sizes_bad (u_search.size_bad_reg),
-    .srch_job_invalid(entry_invalid_reg[desc_id_reg] || u_search.entries_bad),
     .*
 );

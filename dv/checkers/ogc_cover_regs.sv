@@ -2,7 +2,9 @@
 
 `include "ogc_defines.vh"
 
-module ogc_cover_regs (
+module ogc_cover_regs #(
+    parameter HELD_EVENTS = 4
+) (
     input wire                      clk,
     input wire                      rst_n,
     input wire [              15:0] ring_log2size,
@@ -25,8 +27,8 @@ module ogc_cover_regs (
     input wire                      srch_ent_event,
     input wire                      srch_early_event,
     input wire                      srch_hit_event,
-    input wire [               3:0] held_pending_reg,
-    input wire [               3:0] held_clear,
+    input wire [   HELD_EVENTS-1:0] held_pending_reg,
+    input wire [   HELD_EVENTS-1:0] held_clear,
     input wire [`OGC_IRQ_W-1:0]     irq_status,
     input wire [`OGC_IRQ_W-1:0]     irq_set,
     input wire [`OGC_IRQ_W-1:0]     irq_clear
@@ -102,16 +104,23 @@ module ogc_cover_regs (
   cp_cnt_retry_held_clear: cover property (held_pending_reg[0] && held_clear[0]);
 
   // Search verdicts held behind a completion, each counter cleared in the
-  // cycle of its event, and a held hit dropped by a clear
-  cp_cnt_srch_beside_cpl: cover property (srch_ent_event && srch_hit_event && cpl_event);
-  cp_cnt_srch_ent_clear_same: cover property (srch_ent_event && held_clear[1]);
-  cp_cnt_srch_early_clear_same: cover property (srch_early_event && held_clear[2]);
-  cp_cnt_srch_hit_clear_same: cover property (srch_hit_event && held_clear[3]);
-  cp_cnt_srch_hit_held_clear: cover property (held_pending_reg[3] && held_clear[3]);
+  // cycle of its event, and a held hit dropped by a clear, where the search
+  // counters are built
+  generate
+    if (HELD_EVENTS > 1) begin : g_search
+      cp_cnt_srch_beside_cpl: cover property (srch_ent_event && srch_hit_event && cpl_event);
+      cp_cnt_srch_ent_clear_same: cover property (srch_ent_event && held_clear[1]);
+      cp_cnt_srch_early_clear_same: cover property (srch_early_event && held_clear[2]);
+      cp_cnt_srch_hit_clear_same: cover property (srch_hit_event && held_clear[3]);
+      cp_cnt_srch_hit_held_clear: cover property (held_pending_reg[3] && held_clear[3]);
+    end
+  endgenerate
 
 endmodule
 
-bind ogc_regs ogc_cover_regs u_cover_regs (
+bind ogc_regs ogc_cover_regs #(
+    .HELD_EVENTS(HELD_EVENTS)
+) u_cover_regs (
     .irq_status(irq_status_reg),
     .irq_set   (irq_set),
     .irq_clear (irq_clear),

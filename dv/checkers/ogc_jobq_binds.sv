@@ -14,8 +14,12 @@ bind ogc_jobq ogc_jobq_chk #(
     .*
 );
 
-bind ogc_regs ogc_regs_chk u_regs_chk (.*);
+bind ogc_regs ogc_regs_chk #(
+    .HELD_EVENTS(HELD_EVENTS)
+) u_regs_chk (.*);
 
 bind ogc_jobq ogc_jobq_retry_chk u_jobq_retry_chk (.*);
 
-bind ogc_jobq ogc_jobq_search_chk u_jobq_search_chk (.*);
+bind ogc_jobq ogc_jobq_search_chk #(
+    .ENABLE_ENC(ENABLE_ENC)
+) u_jobq_search_chk (.*);

@@ -2,7 +2,9 @@
 
 `include "ogc_defines.vh"
 
-module ogc_jobq_search_chk (
+module ogc_jobq_search_chk #(
+    parameter ENABLE_ENC = 1
+) (
     input wire        clk,
     input wire        rst_n,
     input wire        dec_job_valid,
@@ -61,52 +63,68 @@ module ogc_jobq_search_chk (
     end
   end
 
-  // Search fields hold with the offer
-  a_srch_job_stable :
-  assert property (dec_job_valid && !dec_job_ready |=> $stable(dec_job_search) &&
-                   $stable(dec_job_full) && $stable(dec_job_a1) && $stable(dec_job_nent) &&
-                   $stable(dec_job_nrnti) && $stable(dec_job_rnti));
+  generate
+    if (ENABLE_ENC != 0) begin : g_search
+      // Search fields hold with the offer
+      a_srch_job_stable :
+      assert property (dec_job_valid && !dec_job_ready |=> $stable(dec_job_search) &&
+                       $stable(dec_job_full) && $stable(dec_job_a1) && $stable(dec_job_nent) &&
+                       $stable(dec_job_nrnti) && $stable(dec_job_rnti));
 
-  // A search is offered with validated counts, RNTIs at and above NRNTI 0,
-  // and none of the decode-only fields
-  wire [3:0] rnti_nonzero = {
-    dec_job_rnti[63:48] != 16'd0, dec_job_rnti[47:32] != 16'd0, dec_job_rnti[31:16] != 16'd0, 1'b0
-  };
-  wire [3:0] rnti_allowed = (4'd1 << dec_job_nrnti) - 4'd1;
+      // A search is offered with validated counts, RNTIs at and above NRNTI 0,
+      // and none of the decode-only fields
+      wire [3:0] rnti_nonzero = {
+        dec_job_rnti[63:48] != 16'd0, dec_job_rnti[47:32] != 16'd0, dec_job_rnti[31:16] != 16'd0, 1'b0
+      };
+      wire [3:0] rnti_allowed = (4'd1 << dec_job_nrnti) - 4'd1;
 
-  a_srch_job_counts :
-  assert property (dec_job_valid && dec_job_search |->
-                   dec_job_nent >= 4'd1 && dec_job_nent <= `OGC_SRCH_ENT_MAX &&
-                   dec_job_nrnti >= 3'd1 && dec_job_nrnti <= `OGC_SRCH_RNTI_MAX &&
-                   (rnti_nonzero & ~rnti_allowed) == 4'd0);
-  a_srch_job_plain :
-  assert property (dec_job_valid && dec_job_search |->
-                   !dec_job_seg && !dec_job_adapt && !dec_job_ibil && dec_job_comb_op == 2'd0);
-  a_dec_job_not_search :
-  assert property (dec_job_valid && !dec_job_search |->
-                   !dec_job_full && dec_job_nent == 4'd0 && dec_job_nrnti == 3'd0 && dec_job_rnti == 64'd0);
+      a_srch_job_counts :
+      assert property (dec_job_valid && dec_job_search |->
+                       dec_job_nent >= 4'd1 && dec_job_nent <= `OGC_SRCH_ENT_MAX &&
+                       dec_job_nrnti >= 3'd1 && dec_job_nrnti <= `OGC_SRCH_RNTI_MAX &&
+                       (rnti_nonzero & ~rnti_allowed) == 4'd0);
+      a_srch_job_plain :
+      assert property (dec_job_valid && dec_job_search |->
+                       !dec_job_seg && !dec_job_adapt && !dec_job_ibil && dec_job_comb_op == 2'd0);
+      a_dec_job_not_search :
+      assert property (dec_job_valid && !dec_job_search |->
+                       !dec_job_full && dec_job_nent == 4'd0 && dec_job_nrnti == 3'd0 && dec_job_rnti == 64'd0);
 
-  // An entry below NENT of a held search reads back known and valid
-  wire [2:0] read_alc = srch_rd_data[`OGC_SENT_ALC];
-  wire [7:0] read_cce_end = {1'b0, srch_rd_data[`OGC_SENT_CCE]} + (8'd1 << read_alc);
+      // An entry below NENT of a held search reads back known and valid
+      wire [2:0] read_alc = srch_rd_data[`OGC_SENT_ALC];
+      wire [7:0] read_cce_end = {1'b0, srch_rd_data[`OGC_SENT_CCE]} + (8'd1 << read_alc);
 
-  a_srch_read_entry :
-  assert property (read_held_reg |-> !$isunknown(srch_rd_data) &&
-                   read_alc <= `OGC_SRCH_ALC_MAX && read_cce_end <= `OGC_SRCH_CCES);
-  a_srch_read_known :
-  assert property (srch_rd_en |-> !$isunknown({srch_rd_id, srch_rd_ent}));
+      a_srch_read_entry :
+      assert property (read_held_reg |-> !$isunknown(srch_rd_data) &&
+                       read_alc <= `OGC_SRCH_ALC_MAX && read_cce_end <= `OGC_SRCH_CCES);
+      a_srch_read_known :
+      assert property (srch_rd_en |-> !$isunknown({srch_rd_id, srch_rd_ent}));
 
-  // The engine gives a search its counts and no decode flags, and a decode
-  // no counts
-  a_srch_done_flags :
-  assert property (dec_done_valid && search_reg[dec_done_id] |->
-                   dec_done_crc == 2'd0 && !dec_done_seg && dec_done_retry == 2'd0);
-  a_dec_done_counts :
-  assert property (dec_done_valid && !search_reg[dec_done_id] |->
-                   dec_done_hits == 4'd0 && dec_done_early == 4'd0);
+      // The engine gives a search its counts and no decode flags, and a decode
+      // no counts
+      a_srch_done_flags :
+      assert property (dec_done_valid && search_reg[dec_done_id] |->
+                       dec_done_crc == 2'd0 && !dec_done_seg && dec_done_retry == 2'd0);
+      a_dec_done_counts :
+      assert property (dec_done_valid && !search_reg[dec_done_id] |->
+                       dec_done_hits == 4'd0 && dec_done_early == 4'd0);
 
-  // Record word 3 holds HITS and EARLY only
-  a_record_word3 :
-  assert property (wr_data_valid && wr_data[127:96] != 32'd0 |-> (wr_data[127:96] & ~32'h0000_0F0F) == 32'd0);
+      // Record word 3 holds HITS and EARLY only
+      a_record_word3 :
+      assert property (wr_data_valid && wr_data[127:96] != 32'd0 |-> (wr_data[127:96] & ~32'h0000_0F0F) == 32'd0);
+    end else begin : g_no_search
+      // Without the downlink side every search output stays 0, the engine
+      // reports no counts and no record carries any
+      a_srch_off_job :
+      assert property (dec_job_valid |-> !dec_job_search && !dec_job_full && dec_job_a1 == 11'd0 &&
+                       dec_job_nent == 4'd0 && dec_job_nrnti == 3'd0 && dec_job_rnti == 64'd0);
+      a_srch_off_entry :
+      assert property (srch_rd_data == 11'd0);
+      a_srch_off_counts :
+      assert property (dec_done_valid |-> dec_done_hits == 4'd0 && dec_done_early == 4'd0);
+      a_srch_off_record :
+      assert property (wr_data_valid |-> wr_data[127:96] == 32'd0);
+    end
+  endgenerate
 
 endmodule

@@ -1,6 +1,8 @@
 // Register file checker
 
-module ogc_regs_chk (
+module ogc_regs_chk #(
+    parameter HELD_EVENTS = 4
+) (
     input wire        clk,
     input wire        rst_n,
     input wire        s_axil_awvalid,
@@ -26,9 +28,9 @@ module ogc_regs_chk (
     input wire        count_sweep_reg,
     input wire        count_write_reg,
     input wire        count_clear,
-    input wire [ 3:0] held_event,
-    input wire [ 3:0] held_pending_reg,
-    input wire [ 3:0] held_clear,
+    input wire [HELD_EVENTS-1:0] held_event,
+    input wire [HELD_EVENTS-1:0] held_pending_reg,
+    input wire [HELD_EVENTS-1:0] held_clear,
     input wire        srch_ent_event,
     input wire        srch_early_event,
     input wire        srch_hit_event
@@ -86,12 +88,12 @@ module ogc_regs_chk (
   a_count_status_word :
   assert property (cpl_event |-> cpl_status < 4'd8);
 
-  // A held flag (retry, search entry, early stop, hit) takes one count, so a
+  // A held flag (retry, and with the search entry, early stop, hit) takes one count, so a
   // new event must not arrive before the held one is applied, unless a clear
   // drops the held one in that cycle
   genvar held;
   generate
-    for (held = 0; held < 4; held = held + 1) begin : g_held
+    for (held = 0; held < HELD_EVENTS; held = held + 1) begin : g_held
       a_held_once :
       assert property (held_pending_reg[held] && !held_clear[held] |-> !held_event[held]);
     end

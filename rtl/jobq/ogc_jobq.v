@@ -84,9 +84,12 @@ module ogc_jobq #(
     output wire [          `OGC_SRCH_ENT_W-1:0] dec_job_nent,
     output wire [                          2:0] dec_job_nrnti,
     output wire [                         63:0] dec_job_rnti,
+    // Search inputs are unread without the downlink side
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                                 srch_rd_en,
     input  wire [               `OGC_JOB_W-1:0] srch_rd_id,
     input  wire [          `OGC_SRCH_ENT_W-1:0] srch_rd_ent,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [              `OGC_SENT_W-1:0] srch_rd_data,
     input  wire                                 dec_done_valid,
     output wire                                 dec_done_ready,
@@ -96,8 +99,10 @@ module ogc_jobq #(
     input  wire                                 dec_done_seg,
     input  wire [                          1:0] dec_done_retry,
     input  wire [                         31:0] dec_done_cycles,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                          3:0] dec_done_hits,
     input  wire [                          3:0] dec_done_early,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                                 dec_abort_valid,
     output wire [               `OGC_JOB_W-1:0] dec_abort_id,
     // Combining contexts in use
@@ -246,8 +251,11 @@ module ogc_jobq #(
   wire check_valid;
   wire check_enc;
   wire check_search;
+  // Size ratings serve only the search
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] check_size_bad;
   wire [1:0] check_size_long;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ogc_jobq_check #(
       .ENABLE_ENC (ENABLE_ENC),
@@ -357,33 +365,43 @@ module ogc_jobq #(
   wire release_dec = release_run && !entry_enc_reg[release_id];
   wire release_enc = release_run && entry_enc_reg[release_id];
 
-  // Search entries and fields
+  // Search entries and fields, built only with the downlink side
   wire search_bad;
   wire field_wr_en;
   wire [JOB_W-1:0] field_wr_id;
   wire [FIELD_W-1:0] field_wr_data;
 
-  ogc_jobq_search #(
-      .FIELD_W(FIELD_W)
-  ) u_search (
-      .clk            (clk),
-      .beat_data      (rd_data),
-      .beat_first     (desc_first),
-      .beat_low       (commit),
-      .beat_high      (desc_last),
-      .beat_id        (desc_id_reg),
-      .first_search   (check_search),
-      .first_size_bad (check_size_bad),
-      .first_size_long(check_size_long),
-      .entries_bad    (search_bad),
-      .field_wr_en    (field_wr_en),
-      .field_wr_id    (field_wr_id),
-      .field_wr_data  (field_wr_data),
-      .srch_rd_en     (srch_rd_en),
-      .srch_rd_id     (srch_rd_id),
-      .srch_rd_ent    (srch_rd_ent),
-      .srch_rd_data   (srch_rd_data)
-  );
+  generate
+    if (ENABLE_ENC != 0) begin : g_search
+      ogc_jobq_search #(
+          .FIELD_W(FIELD_W)
+      ) u_search (
+          .clk            (clk),
+          .beat_data      (rd_data),
+          .beat_first     (desc_first),
+          .beat_low       (commit),
+          .beat_high      (desc_last),
+          .beat_id        (desc_id_reg),
+          .first_search   (check_search),
+          .first_size_bad (check_size_bad),
+          .first_size_long(check_size_long),
+          .entries_bad    (search_bad),
+          .field_wr_en    (field_wr_en),
+          .field_wr_id    (field_wr_id),
+          .field_wr_data  (field_wr_data),
+          .srch_rd_en     (srch_rd_en),
+          .srch_rd_id     (srch_rd_id),
+          .srch_rd_ent    (srch_rd_ent),
+          .srch_rd_data   (srch_rd_data)
+      );
+    end else begin : g_no_search
+      assign search_bad    = 1'b0;
+      assign field_wr_en   = 1'b0;
+      assign field_wr_id   = {JOB_W{1'b0}};
+      assign field_wr_data = {FIELD_W{1'b0}};
+      assign srch_rd_data  = {`OGC_SENT_W{1'b0}};
+    end
+  endgenerate
 
   // Dispatch
   wire dec_drop;
@@ -397,6 +415,7 @@ module ogc_jobq #(
 
   ogc_jobq_dispatch #(
       .ADDR_WIDTH (ADDR_WIDTH),
+      .ENABLE_ENC (ENABLE_ENC),
       .ENABLE_COMB(ENABLE_COMB),
       .FIELD_W    (FIELD_W)
   ) u_dispatch (
@@ -469,8 +488,17 @@ module ogc_jobq #(
   wire [JOB_W-1:0] done_id = dec_done_fire ? dec_done_id : enc_done_id;
   // A decode gives no search counts and a search no decode flags, so the two
   // share their bits of the result store
-  wire [7:0] done_flags = {3'd0, dec_done_retry, dec_done_seg, dec_done_crc} |
-      {dec_done_early, dec_done_hits};
+  wire [7:0] done_flags;
+
+  generate
+    if (ENABLE_ENC != 0) begin : g_done_counts
+      assign done_flags = {3'd0, dec_done_retry, dec_done_seg, dec_done_crc} |
+          {dec_done_early, dec_done_hits};
+    end else begin : g_done_flags
+      assign done_flags = {3'd0, dec_done_retry, dec_done_seg, dec_done_crc};
+    end
+  endgenerate
+
   wire [RESULT_W-1:0] done_result = dec_done_fire ?
       {done_flags, dec_done_status, dec_done_cycles} : {8'd0, enc_done_status, 32'd0};
 
@@ -495,7 +523,8 @@ module ogc_jobq #(
   endgenerate
 
   ogc_jobq_cpl #(
-      .ADDR_WIDTH(ADDR_WIDTH)
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .ENABLE_ENC(ENABLE_ENC)
   ) u_cpl (
       .clk           (clk),
       .rst_n         (rst_n),

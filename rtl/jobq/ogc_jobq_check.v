@@ -12,8 +12,11 @@ module ogc_jobq_check #(
     input  wire [                1:0] comb_op,
     input  wire [       `OGC_A_W-1:0] a,
     input  wire [       `OGC_E_W-1:0] e,
+    // Search counts, unread without the downlink side
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`OGC_SRCH_ENT_W-1:0] nent,
     input  wire [                2:0] nrnti,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                       desc_valid,
     output wire                       desc_enc,
     output wire                       desc_search,
@@ -58,23 +61,36 @@ module ogc_jobq_check #(
   wire bch_ok = (a == `OGC_BCH_A) && (e >= 56) && !e_over;
   wire enc_ok = (ENABLE_ENC != 0) && ((is_dci && dci_ok) || (is_bch && bch_ok));
 
-  // Search checks of word 0. The entries follow two beats later.
-  wire nent_ok = (nent != {`OGC_SRCH_ENT_W{1'b0}}) && (nent <= `OGC_SRCH_ENT_MAX);
-  wire nrnti_ok = (nrnti != 3'd0) && (nrnti <= `OGC_SRCH_RNTI_MAX);
-  wire search_ok = nent_ok && nrnti_ok && !l_over;
+  // Search checks, built only with the downlink side. A search fetched
+  // without it is invalid whatever it holds.
+  wire search_ok;
 
-  // Rate the two DCI sizes for the entry checks. A size within 12 to 140
-  // fits E = 108 AL from AL 2 on, so only AL 1 has a length limit.
-  wire [`OGC_A_W-1:0] size_a1 = e[`OGC_A_W-1:0];
-  localparam [`OGC_A_W-1:0] AL1_A_MAX = `OGC_SRCH_CCE_LLRS - `OGC_CRC24_W;
+  generate
+    if (ENABLE_ENC != 0) begin : g_search
+      // Check word 0. The entries follow two beats later.
+      wire nent_ok = (nent != {`OGC_SRCH_ENT_W{1'b0}}) && (nent <= `OGC_SRCH_ENT_MAX);
+      wire nrnti_ok = (nrnti != 3'd0) && (nrnti <= `OGC_SRCH_RNTI_MAX);
 
-  assign size_bad[0] = (a < `OGC_DCI_A_MIN) || (a > `OGC_DCI_A_MAX);
-  assign size_bad[1] = (size_a1 < `OGC_DCI_A_MIN) || (size_a1 > `OGC_DCI_A_MAX);
-  assign size_long[0] = (a > AL1_A_MAX);
-  assign size_long[1] = (size_a1 > AL1_A_MAX);
+      assign search_ok = nent_ok && nrnti_ok && !l_over;
+
+      // Rate the two DCI sizes for the entry checks. A size within 12 to 140
+      // fits E = 108 AL from AL 2 on, so only AL 1 has a length limit.
+      wire [`OGC_A_W-1:0] size_a1 = e[`OGC_A_W-1:0];
+      localparam [`OGC_A_W-1:0] AL1_A_MAX = `OGC_SRCH_CCE_LLRS - `OGC_CRC24_W;
+
+      assign size_bad[0]  = (a < `OGC_DCI_A_MIN) || (a > `OGC_DCI_A_MAX);
+      assign size_bad[1]  = (size_a1 < `OGC_DCI_A_MIN) || (size_a1 > `OGC_DCI_A_MAX);
+      assign size_long[0] = (a > AL1_A_MAX);
+      assign size_long[1] = (size_a1 > AL1_A_MAX);
+    end else begin : g_no_search
+      assign search_ok = 1'b0;
+      assign size_bad  = 2'd0;
+      assign size_long = 2'd0;
+    end
+  endgenerate
 
   assign desc_valid = (is_decode && decode_ok) || enc_ok || (is_search && search_ok);
   assign desc_enc = is_dci || is_bch;
-  assign desc_search = is_search;
+  assign desc_search = (ENABLE_ENC != 0) && is_search;
 
 endmodule

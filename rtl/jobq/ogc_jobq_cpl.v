@@ -3,7 +3,8 @@
 `include "ogc_defines.vh"
 
 module ogc_jobq_cpl #(
-    parameter ADDR_WIDTH = 40
+    parameter ADDR_WIDTH = 40,
+    parameter ENABLE_ENC = 1
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -19,11 +20,14 @@ module ogc_jobq_cpl #(
     // Tag and engine result stores
     input  wire                             tag_wr_en,
     input  wire [           `OGC_JOB_W-1:0] tag_wr_id,
-    // The tag, and above it whether the job is a search
+    // The tag, and above it whether the job is a search. The search bit and
+    // the search counts of a result are unread without the downlink side.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                     32:0] tag_wr_data,
     input  wire                             result_wr_en,
     input  wire [           `OGC_JOB_W-1:0] result_wr_id,
     input  wire [                     43:0] result_wr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Completion ring
     input  wire [           ADDR_WIDTH-1:0] cq_base,
     input  wire [                      3:0] cq_log2size,
@@ -59,7 +63,12 @@ module ogc_jobq_cpl #(
   localparam RINGS = `OGC_NUM_RINGS;
   localparam IDX_W = `OGC_RING_IDX_W;
   localparam CQ_W = `OGC_CQ_IDX_W;
-  localparam RESULT_W = 44;
+  // Tag with the search bit, and cycles, status and eight flag bits of an
+  // engine result. Without the search the tag store drops its search bit
+  // and the result store keeps five flag bits.
+  localparam SEARCH = (ENABLE_ENC != 0);
+  localparam TAG_W = SEARCH ? 33 : 32;
+  localparam RESULT_W = SEARCH ? 44 : 41;
 
   reg     [        IDX_W-1:0] next_index_reg      [0:RINGS-1];
   reg     [        IDX_W-1:0] cons_index_reg      [0:RINGS-1];
@@ -175,17 +184,17 @@ module ogc_jobq_cpl #(
   assign take_id    = pick_id;
 
   // Tag and engine result stores, whose read data holds until the next issue
-  wire [        32:0] tag_rd_data;
+  wire [   TAG_W-1:0] tag_rd_data;
   wire [RESULT_W-1:0] result_rd_data;
 
   ogc_ram_1r1w #(
       .DEPTH(JOBS),
-      .WIDTH(33)
+      .WIDTH(TAG_W)
   ) u_tag_ram (
       .clk    (clk),
       .wr_en  (tag_wr_en),
       .wr_addr(tag_wr_id),
-      .wr_data(tag_wr_data),
+      .wr_data(tag_wr_data[TAG_W-1:0]),
       .rd_en  (issue),
       .rd_addr(pick_id),
       .rd_data(tag_rd_data)
@@ -198,7 +207,7 @@ module ogc_jobq_cpl #(
       .clk    (clk),
       .wr_en  (result_wr_en),
       .wr_addr(result_wr_id),
-      .wr_data(result_wr_data),
+      .wr_data(result_wr_data[RESULT_W-1:0]),
       .rd_en  (issue),
       .rd_addr(pick_id),
       .rd_data(result_rd_data)
@@ -263,20 +272,34 @@ module ogc_jobq_cpl #(
 
   // Only a decode that reached its verdict keeps its CRC, segment and retry
   // flags. A search that ran keeps its counts with every status.
-  wire stage_search = tag_rd_data[32];
+  wire stage_search;
   wire result_flags = (result_status == `OGC_ST_OK) || (result_status == `OGC_ST_CRC_FAIL) ||
                       (result_status == `OGC_ST_WRITE_ERR);
   wire keep_flags = stage_ran_reg && !stage_abort_reg && result_flags && !stage_search;
-  wire keep_counts = stage_ran_reg && stage_search;
   wire [1:0] stage_crc = keep_flags ? result_rd_data[36+:2] : 2'd0;
   wire stage_seg = keep_flags && result_rd_data[38];
   wire [1:0] stage_retry = keep_flags ? result_rd_data[39+:2] : 2'd0;
-  wire [3:0] stage_hits = keep_counts ? result_rd_data[36+:4] : 4'd0;
-  wire [3:0] stage_early = keep_counts ? result_rd_data[40+:4] : 4'd0;
+  wire [3:0] stage_hits;
+  wire [3:0] stage_early;
+
+  generate
+    if (SEARCH) begin : g_search
+      wire keep_counts = stage_ran_reg && stage_search;
+
+      assign stage_search = tag_rd_data[TAG_W-1];
+      assign stage_hits   = keep_counts ? result_rd_data[36+:4] : 4'd0;
+      assign stage_early  = keep_counts ? result_rd_data[40+:4] : 4'd0;
+    end else begin : g_no_search
+      assign stage_search = 1'b0;
+      assign stage_hits   = 4'd0;
+      assign stage_early  = 4'd0;
+    end
+  endgenerate
+
   wire [31:0] record_word0 = stage_fetch_err_reg ? 32'd0 : tag_rd_data[31:0];
   wire [31:0] record_word2 = stage_ran_reg ? result_rd_data[31:0] : 32'd0;
 
-  reg [31:0] record_word1;
+  reg  [31:0] record_word1;
   always @(*) begin
     record_word1                 = 32'd0;
     record_word1[`OGC_C1_INDEX]  = stage_index_reg;

@@ -4,6 +4,7 @@
 
 module ogc_jobq_dispatch #(
     parameter ADDR_WIDTH  = 40,
+    parameter ENABLE_ENC  = 1,
     parameter ENABLE_COMB = 1,
     parameter FIELD_W     = 3 * 16 + 3 + `OGC_SRCH_ENT_W + 2
 ) (
@@ -16,9 +17,12 @@ module ogc_jobq_dispatch #(
     input  wire                       high_wr_en,
     input  wire [     `OGC_JOB_W-1:0] high_wr_id,
     input  wire [  2*ADDR_WIDTH+10:0] high_wr_data,
+    // Search fields, unread without the downlink side
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                       field_wr_en,
     input  wire [     `OGC_JOB_W-1:0] field_wr_id,
     input  wire [        FIELD_W-1:0] field_wr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Released jobs
     input  wire                       release_dec,
     input  wire                       release_enc,
@@ -138,18 +142,24 @@ module ogc_jobq_dispatch #(
   // decode read to the next, which covers the offer and its handshake.
   wire [FIELD_W-1:0] field_rd_data;
 
-  ogc_ram_1r1w #(
-      .DEPTH(`OGC_JOBS),
-      .WIDTH(FIELD_W)
-  ) u_field_ram (
-      .clk    (clk),
-      .wr_en  (field_wr_en),
-      .wr_addr(field_wr_id),
-      .wr_data(field_wr_data),
-      .rd_en  (dec_take),
-      .rd_addr(dec_head),
-      .rd_data(field_rd_data)
-  );
+  generate
+    if (ENABLE_ENC != 0) begin : g_field
+      ogc_ram_1r1w #(
+          .DEPTH(`OGC_JOBS),
+          .WIDTH(FIELD_W)
+      ) u_field_ram (
+          .clk    (clk),
+          .wr_en  (field_wr_en),
+          .wr_addr(field_wr_id),
+          .wr_data(field_wr_data),
+          .rd_en  (dec_take),
+          .rd_addr(dec_head),
+          .rd_data(field_rd_data)
+      );
+    end else begin : g_no_field
+      assign field_rd_data = {FIELD_W{1'b0}};
+    end
+  endgenerate
 
   // Waiting queues per ring and engine
   wire [RINGS-1:0] dec_queue_valid;
@@ -364,7 +374,7 @@ module ogc_jobq_dispatch #(
   assign dec_job_seg = dec_code_seg && !dec_job_search;
 
   // Search fields. A1 is the low part of the stored E field, and RNTI0 the
-  // stored RNTI.
+  // stored RNTI. Without the downlink side every search field is 0.
   wire [15:0] dec_rnti0 = dec_low_reg[LOW_RNTI+:16] & {16{dec_job_search}};
 
   assign dec_job_search   = field_rd_data[0];
@@ -372,7 +382,7 @@ module ogc_jobq_dispatch #(
   assign dec_job_nent     = field_rd_data[2+:`OGC_SRCH_ENT_W];
   assign dec_job_nrnti    = field_rd_data[2+`OGC_SRCH_ENT_W+:3];
   assign dec_job_rnti     = {field_rd_data[FIELD_W-1-:48], dec_rnti0};
-  assign dec_job_a1       = dec_low_reg[LOW_E+:`OGC_A_W];
+  assign dec_job_a1       = dec_low_reg[LOW_E+:`OGC_A_W] & {`OGC_A_W{ENABLE_ENC != 0}};
 
   assign enc_job_valid    = rst_n && enc_valid_reg;
   assign enc_job_id       = enc_id_reg;

@@ -56,9 +56,12 @@ module ogc_regs #(
     // Decode cycles and bus errors
     input  wire                                 dec_cycles_valid,
     input  wire                                 retry_event,
+    // Search verdicts, unread without the downlink side
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                                 srch_ent_event,
     input  wire                                 srch_early_event,
     input  wire                                 srch_hit_event,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                         31:0] dec_cycles,
     input  wire                                 rd_err_event,
     input  wire                                 wr_err_event,
@@ -79,9 +82,10 @@ module ogc_regs #(
   localparam CNT_RD = 1;
   localparam CNT_WR = 2;
   localparam COUNT_AW = 4;
-  // RAM words: completions by status, then retries and search verdicts
+  // RAM words: completions by status, then retries and search verdicts. The
+  // search counters exist only with the downlink side.
   localparam [COUNT_AW-1:0] COUNT_HELD_FIRST = 4'd11;
-  localparam HELD_EVENTS = 4;
+  localparam HELD_EVENTS = (ENABLE_ENC != 0) ? 4 : 1;
   localparam [COUNT_AW-1:0] COUNT_LAST_WORD = COUNT_HELD_FIRST + HELD_EVENTS - 1;
   // Keep the high base bits below ADDR_WIDTH
   localparam [31:0] HIGH_MASK = (ADDR_WIDTH >= 64) ? 32'hFFFF_FFFF : (ADDR_WIDTH <= 32) ? 32'd0 :
@@ -139,7 +143,13 @@ module ogc_regs #(
   wire    [     HELD_EVENTS-1:0] held_event;
 
   // Hold these events for the counter RAM, in the order they take it
-  assign held_event = {srch_hit_event, srch_early_event, srch_ent_event, retry_event};
+  generate
+    if (ENABLE_ENC != 0) begin : g_search_events
+      assign held_event = {srch_hit_event, srch_early_event, srch_ent_event, retry_event};
+    end else begin : g_retry_event
+      assign held_event = retry_event;
+    end
+  endgenerate
 
   // Drive the handshakes, all low in reset
   assign s_axil_bvalid = rst_n && b_valid_reg;
@@ -244,7 +254,7 @@ module ogc_regs #(
   // RAM counter waits while the counter RAM writes an increment.
   wire [3:0] write_counter = write_addr[5:2];
   wire write_ram_counter = (write_select == SEL_COUNTER) &&
-      (!write_counter[3] || write_counter >= COUNT_HELD_FIRST);
+      (!write_counter[3] || (write_counter >= COUNT_HELD_FIRST && write_counter <= COUNT_LAST_WORD));
   wire write_go = rst_n && s_axil_awvalid && s_axil_wvalid && !b_valid_reg &&
       (write_select != SEL_ABORT_REQ || abort_req_ready) && !(write_ram_counter && count_write_reg);
 
@@ -319,9 +329,10 @@ module ogc_regs #(
     endcase
   end
 
-  // RAM counters answer a cycle later
+  // RAM counters answer a cycle later. Counter words past the last one read
+  // 0 through the event counter select.
   wire count_read = ar_fire && (read_select == SEL_COUNTER) &&
-      (!read_counter[3] || read_counter >= COUNT_HELD_FIRST);
+      (!read_counter[3] || (read_counter >= COUNT_HELD_FIRST && read_counter <= COUNT_LAST_WORD));
 
   // Context reads go to the combining store and answer two cycles later
   wire stat_read = (ENABLE_COMB != 0) && ar_fire && (read_select == SEL_COMB_CTX);

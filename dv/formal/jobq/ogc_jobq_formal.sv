@@ -3,7 +3,8 @@
 `include "ogc_defines.vh"
 
 module ogc_jobq_formal #(
-    parameter ADDR_WIDTH = 16
+    parameter ADDR_WIDTH = 16,
+    parameter ENABLE_ENC = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -175,7 +176,7 @@ module ogc_jobq_formal #(
   /* verilator lint_off PINCONNECTEMPTY */
   ogc_jobq #(
       .ADDR_WIDTH   (AW),
-      .ENABLE_ENC   (1),
+      .ENABLE_ENC   (ENABLE_ENC),
       .ENABLE_COMB  (1),
       .MAX_L        (8),
       .ABORT_INDEX_W(SIZE_W)
@@ -870,6 +871,17 @@ module ogc_jobq_formal #(
       end
       if (dec_job_valid && dec_job_search) begin
         a_search_no_context : assert (dec_job_comb_op == 2'd0 && !dec_job_seg);
+      end
+
+      // Without the downlink side a search is never offered, and its record
+      // is INVALID unless its fetch failed or its abort was found
+      if (ENABLE_ENC == 0 && dec_accept) begin
+        a_search_not_offered : assert (!search_reg[dec_job_slot]);
+      end
+      if (ENABLE_ENC == 0 && record && search_reg[record_slot]) begin
+        a_search_missing :
+        assert (record_status == `OGC_ST_INVALID || record_status == `OGC_ST_FETCH_ERR ||
+                record_status == `OGC_ST_ABORTED);
       end
 
       // A record whose status keeps flags carries the retry flags of its own

@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Run one job-queue check and report its verdict
-# Usage: dv/formal/jobq/run.sh bmc|found|deep|cover OUT_DIR
+# Usage: dv/formal/jobq/run.sh bmc|small|found|deep|cover OUT_DIR
 set -u
-task=${1:?task name, bmc, found, deep or cover}
+task=${1:?task name, bmc, small, found, deep or cover}
 out_dir=${2:-build/jobq/formal_$task}
 here=$(cd "$(dirname "$0")" && pwd)
 cd "$here/../../.." || exit 1
@@ -10,6 +10,8 @@ mkdir -p "$(dirname "$out_dir")"
 case $task in
   bmc) name=formal-jobq
     what="one record per posted job in index order with its own tag, dispatch once, record after the engine's answer, bounded progress, abort reports, free contexts claimed, each job's own ADAPT and retry flags" ;;
+  small) name=formal-jobq-small
+    what="the checks of formal-jobq without the downlink side, where no search is offered and every search record is INVALID, FETCH_ERR or ABORTED" ;;
   found) name=formal-jobq-found
     what="a job whose abort was found completes ABORTED" ;;
   deep) name=formal-jobq-deep

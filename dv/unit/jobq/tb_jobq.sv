@@ -800,6 +800,8 @@ module tb_jobq;
         return job.a == 32 && job.e >= 56 && job.e <= 8192;
       end
       4: begin
+        // A build without the downlink side has no search
+        if (!ENABLE_ENC) return 0;
         if (job.nent < 1 || job.nent > 14) return 0;
         if (job.nrnti < 1 || job.nrnti > 4) return 0;
         if ((1 << job.log2l) > MAX_L) return 0;
@@ -1166,9 +1168,15 @@ module tb_jobq;
   initial begin
     int pending_job;
     int pending_entry;
+    bit zero_pending;
     pending_job = -1;
+    zero_pending = 1'b0;
     forever begin
       @(negedge clk);
+      // Without the downlink side every entry read gives 0
+      if (zero_pending && srch_rd_data !== '0)
+        fail($sformatf("entry read gave 0x%0h without the downlink side", srch_rd_data));
+      zero_pending = 1'b0;
       if (pending_job >= 0) begin
         if (srch_rd_data !== packed_entry(jobs[pending_job].entry[pending_entry]))
           fail($sformatf("search job %0d entry %0d read 0x%0h, expected 0x%0h", pending_job, pending_entry,
@@ -1183,6 +1191,7 @@ module tb_jobq;
         srch_rd_en = 1'b1;
         srch_rd_id = 4'(id);
         srch_rd_ent = 4'($urandom_range(15));
+        zero_pending = !ENABLE_ENC;
         if (srch_live[id]) begin
           pending_job = srch_live_job[id];
           pending_entry = $urandom_range(jobs[pending_job].nent - 1);
@@ -2057,7 +2066,7 @@ module tb_jobq;
     doorbell(0);
     doorbell(1);
     // Expected statuses written out from the specification for the default build
-    if (ENABLE_ENC && MAX_L == 8) begin
+    if (ENABLE_ENC && ENABLE_COMB && MAX_L == 8) begin
       int expected_invalid[$] = '{
           0,
           1,
@@ -2479,6 +2488,8 @@ module tb_jobq;
     run_until_complete(3, 4000, "combining, other rings while context 5 is held");
     foreach (held[i]) if (jobs[held[i]].dispatched) fail($sformatf("job %0d behind busy context 5 was dispatched", held[i]));
     foreach (free_jobs[i]) if (!jobs[free_jobs[i]].completed) fail($sformatf("job %0d of a free ring did not complete", free_jobs[i]));
+    // Change the held contexts away from the clock edge, where the design reads them
+    @(negedge clk);
     busy_hold[5] = 1'b0;
     run_until_complete(6, 4000, "combining, ring 0 after context 5 is freed");
     if (!(jobs[held[0]].dispatch_cycle < jobs[held[1]].dispatch_cycle &&
@@ -2869,7 +2880,7 @@ module tb_jobq;
       int expected_invalid[$] = '{1, 3, 4, 6, 7, 10, 11, 13, 16, 18, 21, 23, 26, 27, 30, 31};
       if (MAX_L < 8) expected_invalid.push_back(8);
       for (int j = start; j < jobs.size(); j++) begin
-        bit invalid = 0;
+        bit invalid = !ENABLE_ENC;
         foreach (expected_invalid[i]) if (expected_invalid[i] == j - start) invalid = 1;
         if (invalid != (jobs[j].expect_status == S_INVALID))
           fail($sformatf("search validation table and spec function disagree on case %0d", j - start));
@@ -2918,8 +2929,14 @@ module tb_jobq;
       doorbell(r);
     end
     run_until_complete(48, 80000, "search run");
+    @(negedge clk);
     busy_hold = '0;
     check_counters("search run");
+    if (!ENABLE_ENC) begin
+      srch_reader_on = 1'b0;
+      $display("[tb] search run: %0d searches completed INVALID without the downlink side", searches);
+      return;
+    end
 
     // Abort a waiting search and a running one
     u_dec.hold = 1;
@@ -2948,6 +2965,79 @@ module tb_jobq;
              searches, srch_reads_checked - reads_before, search_records, aborted_search_counts);
     if (srch_reads_checked == reads_before) fail("no entry read was checked");
     if (aborted_search_counts == 0) fail("the aborted running search gave no counts");
+  endtask
+
+  // Without the downlink side every opcode 4 descriptor, valid or not by the
+  // search rules, completes INVALID. Its only memory accesses are its own
+  // fetch and its record, and it moves no counter but CNT_STATUS.
+  task automatic test_search_missing();
+    int number;
+    int entries[16];
+    int searches[$];
+    int records;
+    int writes_before;
+    logic [31:0] value;
+    if (ENABLE_ENC) begin
+      $display("[tb] search without the downlink side: not run, this build has the search");
+      return;
+    end
+    $display("[tb] search without the downlink side: opcode 4 between decodes completes INVALID");
+    system_reset();
+    writes_before = u_mem.wr_count;
+    srch_reader_on = 1'b1;
+    for (int r = 0; r < 2; r++) begin
+      // Searches that pass every search rule, with and without FULL, at L 2 and 4
+      fill_entries(entries, 11 + r);
+      post_job(r, 1, 100, 400, 2, 0, 0, number);
+      post_search(r, 14, 4, 12, 140, entries, 2, 1, 0, number);
+      searches.push_back(number);
+      post_search(r, 1, 1, 70, 70, entries, 1, 0, 0, number);
+      searches.push_back(number);
+      post_job(r, 1, 40, 300, 1, 0, 0, number);
+      // Searches that break a rule: NENT 0, NRNTI 5, L 8, an entry past CCE 127
+      post_search(r, 0, 1, 40, 100, entries, 1, 0, 0, number);
+      searches.push_back(number);
+      post_search(r, 3, 5, 40, 100, entries, 1, 0, 0, number);
+      searches.push_back(number);
+      post_search(r, 3, 2, 40, 100, entries, 3, 0, 0, number);
+      searches.push_back(number);
+      entries[0] = entry_of(127, 2, 0);
+      post_search(r, 3, 2, 40, 100, entries, 1, 0, 5, number);
+      searches.push_back(number);
+      post_job(r, 1, 200, 800, 2, 0, 0, number);
+      doorbell(r);
+    end
+    foreach (searches[i])
+      if (jobs[searches[i]].expect_status != S_INVALID)
+        fail($sformatf("search job %0d: the specification rule gives status %0d, not INVALID", searches[i],
+                       jobs[searches[i]].expect_status));
+    run_until_complete(jobs.size(), 40000, "search without the downlink side");
+    check_counters("search without the downlink side");
+    foreach (searches[i])
+      if (jobs[searches[i]].dispatched || !jobs[searches[i]].completed)
+        fail($sformatf("search job %0d: dispatched %0d, completed %0d", searches[i],
+                       jobs[searches[i]].dispatched, jobs[searches[i]].completed));
+    // Reads only of descriptor slots, and one write per record
+    foreach (u_mem.rd_log_addr[i]) begin
+      longint unsigned offset;
+      int ring;
+      ring = (u_mem.rd_log_addr[i] - RING_BASE0) / RING_STRIDE;
+      offset = u_mem.rd_log_addr[i] - RING_BASE0 - RING_STRIDE * ring;
+      if (u_mem.rd_log_addr[i] < RING_BASE0 || ring > 1 ||
+          offset + u_mem.rd_log_len[i] > 64 * ring_size[ring])
+        fail($sformatf("read of 0x%0h, %0d bytes, outside the descriptor rings", u_mem.rd_log_addr[i],
+                       u_mem.rd_log_len[i]));
+    end
+    records = 0;
+    foreach (status_count[s]) records += status_count[s];
+    check_eq("record writes", u_mem.wr_count - writes_before, records);
+    reg_read(R_CNT_SRCH_ENT, value);
+    check_eq("CNT_SRCH_ENT", value, 0);
+    reg_read(R_CNT_SRCH_HIT, value);
+    check_eq("CNT_SRCH_HIT", value, 0);
+    srch_reader_on = 1'b0;
+    $display("[tb] search without the downlink side: %0d searches INVALID, %0d reads and %0d writes checked",
+             searches.size(), u_mem.rd_log_addr.size(), u_mem.wr_count - writes_before);
   endtask
 
   // Search counters in the counter RAM: verdicts alone, beside completions and
@@ -2994,12 +3084,35 @@ module tb_jobq;
     repeat (6) @(negedge clk);
   endtask
 
+  // Without the downlink side the search counters read 0 and ignore writes,
+  // while retries and completions beside the search pulses still count
+  task automatic test_regs_search_counters_missing();
+    logic [31:0] before_retry, before_cpl;
+    $display("[tb] register file: search counters without the downlink side read 0 and ignore writes");
+    alone_read(R_CNT_RETRY, before_retry);
+    alone_read(R_CNT_STATUS, before_cpl);
+    for (int n = 0; n < 6; n++) srch_verdict(n % 3 == 1, n % 3 == 2, n % 2 == 1, n % 3 == 0);
+    alone_write(R_CNT_SRCH_ENT, 32'h1234_5678);
+    alone_write(R_CNT_SRCH_EARLY, 32'hFFFF_FFFF);
+    alone_write(R_CNT_SRCH_HIT, 32'h0000_0001);
+    srch_counter_clear_with(R_CNT_SRCH_HIT, 1'b0, 1'b1);
+    alone_expect(R_CNT_SRCH_ENT, 0, "CNT_SRCH_ENT without the search");
+    alone_expect(R_CNT_SRCH_EARLY, 0, "CNT_SRCH_EARLY without the search");
+    alone_expect(R_CNT_SRCH_HIT, 0, "CNT_SRCH_HIT without the search");
+    alone_expect(R_CNT_RETRY, before_retry + 2, "CNT_RETRY beside search pulses");
+    alone_expect(R_CNT_STATUS, before_cpl + 3, "CNT_STATUS 0 beside search pulses");
+  endtask
+
   task automatic test_regs_search_counters();
     int ent = 0, early = 0, hit = 0, retry = 0, cpl = 0;
     logic [31:0] before_retry, before_cpl;
     $display("[tb] register file: CNT_SRCH_ENT, CNT_SRCH_EARLY and CNT_SRCH_HIT");
     alone_expect(R_BUILD, {MAP_VERSION, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)},
                  "BUILD register map version 3");
+    if (!ENABLE_ENC) begin
+      test_regs_search_counters_missing();
+      return;
+    end
     alone_write(R_CNT_SRCH_ENT, 32'h0);
     alone_write(R_CNT_SRCH_EARLY, 32'h0);
     alone_write(R_CNT_SRCH_HIT, 32'h0);
@@ -3112,6 +3225,7 @@ module tb_jobq;
     test_leaf();
     test_search_validation();
     test_search_run();
+    test_search_missing();
     test_regs_search_counters();
     if (errors == 0) $display("PASS: tb_jobq, every check passed");
     else $display("FAIL: tb_jobq, %0d errors", errors);

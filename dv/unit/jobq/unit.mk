@@ -18,11 +18,13 @@ test-jobq-random-state:
 # Completion checker, which the formal checks mirror
 JOBQ_SRCS += dv/checkers/ogc_jobq_progress_chk.sv
 
-FORMAL_TARGETS += formal-jobq formal-jobq-found formal-jobq-deep formal-jobq-cover
+FORMAL_TARGETS += formal-jobq formal-jobq-small formal-jobq-found formal-jobq-deep formal-jobq-cover
 
-.PHONY: formal-jobq formal-jobq-found formal-jobq-deep formal-jobq-cover
+.PHONY: formal-jobq formal-jobq-small formal-jobq-found formal-jobq-deep formal-jobq-cover
 formal-jobq:
 	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/jobq/run.sh bmc $(BUILD)/jobq/formal_bmc
+formal-jobq-small:
+	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/jobq/run.sh small $(BUILD)/jobq/formal_small
 formal-jobq-found:
 	@$(RUN_TEST) $@ $(RESULTS) -- dv/formal/jobq/run.sh found $(BUILD)/jobq/formal_found
 formal-jobq-deep:
