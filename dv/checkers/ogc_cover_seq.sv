@@ -2,7 +2,9 @@
 
 `include "ogc_defines.vh"
 
-module ogc_cover_seq (
+module ogc_cover_seq #(
+    parameter ENABLE_SRCH = 1
+) (
     input wire                    clk,
     input wire                    rst_n,
     input wire                    dec_job_valid,
@@ -241,51 +243,58 @@ module ogc_cover_seq (
   cp_seq_abort_retry_seg_second1: cover property (abort_seg_second1);
   cp_seq_abort_retry_acc_wait: cover property (abort_acc_wait);
 
-  // Search entries by level and size, and searches by RNTI count and length
-  wire [2:0] entry_alc = srch_rd_data[`OGC_SENT_ALC];
-  cp_seq_srch_al1: cover property (ent_load && entry_alc == 3'd0);
-  cp_seq_srch_al2: cover property (ent_load && entry_alc == 3'd1);
-  cp_seq_srch_al4: cover property (ent_load && entry_alc == 3'd2);
-  cp_seq_srch_al8: cover property (ent_load && entry_alc == 3'd3);
-  cp_seq_srch_al16: cover property (ent_load && entry_alc == 3'd4);
-  cp_seq_srch_size0: cover property (ent_load && !srch_rd_data[`OGC_SENT_SEL]);
-  cp_seq_srch_size1: cover property (ent_load && srch_rd_data[`OGC_SENT_SEL]);
-  cp_seq_srch_rnti1: cover property (accept && dec_job_search && dec_job_nrnti == 3'd1);
-  cp_seq_srch_rnti2: cover property (accept && dec_job_search && dec_job_nrnti == 3'd2);
-  cp_seq_srch_rnti3: cover property (accept && dec_job_search && dec_job_nrnti == 3'd3);
-  cp_seq_srch_rnti4: cover property (accept && dec_job_search && dec_job_nrnti == 3'd4);
-  cp_seq_srch_entries14: cover property (accept && dec_job_search && dec_job_nent == 4'd14);
-  cp_seq_srch_early: cover property (verdict_valid && be_search && verdict_early);
-  cp_seq_srch_hit: cover property (verdict_valid && be_search && verdict_pass);
+  // Search jobs, covered where the search is built
+  generate
+    if (ENABLE_SRCH != 0) begin : g_search
+      // Search entries by level and size, and searches by RNTI count and length
+      wire [2:0] entry_alc = srch_rd_data[`OGC_SENT_ALC];
+      cp_seq_srch_al1: cover property (ent_load && entry_alc == 3'd0);
+      cp_seq_srch_al2: cover property (ent_load && entry_alc == 3'd1);
+      cp_seq_srch_al4: cover property (ent_load && entry_alc == 3'd2);
+      cp_seq_srch_al8: cover property (ent_load && entry_alc == 3'd3);
+      cp_seq_srch_al16: cover property (ent_load && entry_alc == 3'd4);
+      cp_seq_srch_size0: cover property (ent_load && !srch_rd_data[`OGC_SENT_SEL]);
+      cp_seq_srch_size1: cover property (ent_load && srch_rd_data[`OGC_SENT_SEL]);
+      cp_seq_srch_rnti1: cover property (accept && dec_job_search && dec_job_nrnti == 3'd1);
+      cp_seq_srch_rnti2: cover property (accept && dec_job_search && dec_job_nrnti == 3'd2);
+      cp_seq_srch_rnti3: cover property (accept && dec_job_search && dec_job_nrnti == 3'd3);
+      cp_seq_srch_rnti4: cover property (accept && dec_job_search && dec_job_nrnti == 3'd4);
+      cp_seq_srch_entries14: cover property (accept && dec_job_search && dec_job_nent == 4'd14);
+      cp_seq_srch_early: cover property (verdict_valid && be_search && verdict_early);
+      cp_seq_srch_hit: cover property (verdict_valid && be_search && verdict_pass);
 
-  // Read error on the first, a middle and the last entry
-  wire entry_read_err = fe_end && fe_search && fe_end_status == `OGC_ST_READ_ERR;
-  cp_seq_srch_rd_err_first: cover property (entry_read_err && fe_ent == 4'd0);
-  cp_seq_srch_rd_err_middle: cover property (entry_read_err && fe_ent != 4'd0 && !ent_last);
-  cp_seq_srch_rd_err_last: cover property (entry_read_err && fe_ent != 4'd0 && ent_last);
+      // Read error on the first, a middle and the last entry
+      wire entry_read_err = fe_end && fe_search && fe_end_status == `OGC_ST_READ_ERR;
+      cp_seq_srch_rd_err_first: cover property (entry_read_err && fe_ent == 4'd0);
+      cp_seq_srch_rd_err_middle: cover property (entry_read_err && fe_ent != 4'd0 && !ent_last);
+      cp_seq_srch_rd_err_last: cover property (entry_read_err && fe_ent != 4'd0 && ent_last);
 
-  // Abort of a search in each phase
-  localparam [3:0] FE_ENT_RD = 4'd9;
-  localparam [3:0] FE_ENT_DATA = 4'd10;
-  localparam [3:0] JOIN_CMD = 4'd6;
-  localparam [3:0] JOIN_DATA = 4'd7;
-  wire fe_construct = (fe_state == FE_ENT_RD) || (fe_state == FE_ENT_DATA) || (fe_state == FE_CC_REQ) ||
-                      (fe_state == FE_CC_WAIT);
-  wire record_writing = join_search && (join_state == JOIN_CMD || join_state == JOIN_DATA);
-  cp_seq_srch_abort_construct: cover property (abort_fe && fe_search && fe_construct);
-  cp_seq_srch_abort_fetch: cover property (abort_fe && fe_search && (fe_state == FE_RR_REQ || fe_state == FE_RR_WAIT));
-  cp_seq_srch_abort_between: cover property (abort_fe && fe_search && fe_state == FE_CLAIM);
-  cp_seq_srch_abort_full: cover property (abort_full_search);
-  cp_seq_srch_abort_decode: cover property (abort_be && be_search);
-  cp_seq_srch_abort_traceback: cover property (join_drop && join_search);
-  cp_seq_srch_abort_record: cover property (dec_abort_valid && record_writing && record_id == dec_abort_id);
+      // Abort of a search in each phase
+      localparam [3:0] FE_ENT_RD = 4'd9;
+      localparam [3:0] FE_ENT_DATA = 4'd10;
+      localparam [3:0] JOIN_CMD = 4'd6;
+      localparam [3:0] JOIN_DATA = 4'd7;
+      wire fe_construct = (fe_state == FE_ENT_RD) || (fe_state == FE_ENT_DATA) || (fe_state == FE_CC_REQ) ||
+                          (fe_state == FE_CC_WAIT);
+      wire record_writing = join_search && (join_state == JOIN_CMD || join_state == JOIN_DATA);
+      cp_seq_srch_abort_construct: cover property (abort_fe && fe_search && fe_construct);
+      cp_seq_srch_abort_fetch: cover property (abort_fe && fe_search && (fe_state == FE_RR_REQ || fe_state == FE_RR_WAIT));
+      cp_seq_srch_abort_between: cover property (abort_fe && fe_search && fe_state == FE_CLAIM);
+      cp_seq_srch_abort_full: cover property (abort_full_search);
+      cp_seq_srch_abort_decode: cover property (abort_be && be_search);
+      cp_seq_srch_abort_traceback: cover property (join_drop && join_search);
+      cp_seq_srch_abort_record: cover property (dec_abort_valid && record_writing && record_id == dec_abort_id);
 
-  // Record write answered with an error
-  cp_seq_srch_wr_err: cover property (wr_done_valid && record_open && wr_done_err);
+      // Record write answered with an error
+      cp_seq_srch_wr_err: cover property (wr_done_valid && record_open && wr_done_err);
+    end
+  endgenerate
 
 endmodule
 
-bind ogc_seq ogc_cover_seq u_cover_seq (
+bind ogc_seq ogc_cover_seq #(
+    .ENABLE_SRCH(ENABLE_SRCH)
+) u_cover_seq (
     .fe_state  (u_front.fe_state_reg),
     .be_state  (u_back.be_state_reg),
     .be_job_id (u_back.be_id),
@@ -299,8 +308,8 @@ bind ogc_seq ogc_cover_seq u_cover_seq (
     .be_cw     (u_back.be_cw),
     .retry_armed(u_back.retry_armed_reg),
     .second_pass(u_back.second_pass_reg),
-    .fe_search (u_front.fe_search_reg),
-    .fe_ent    (u_front.fe_ent_reg),
+    .fe_search (u_front.fe_search),
+    .fe_ent    (u_front.ent_index),
     .fe_end    (u_front.fe_end),
     .fe_end_status(u_front.fe_end_status),
     .be_search (u_back.be_search),
@@ -308,7 +317,7 @@ bind ogc_seq ogc_cover_seq u_cover_seq (
     .join_state(u_back.u_join.state_reg),
     .join_drop (u_back.join_drop),
     .record_id (u_back.be_id_reg),
-    .record_open(u_back.record_open_reg),
-    .abort_full_search((abort_full0 && slot_search_reg[0]) || (abort_full1 && slot_search_reg[1])),
+    .record_open(u_back.record_open),
+    .abort_full_search((abort_full0 && slot_search[0]) || (abort_full1 && slot_search[1])),
     .*
 );

@@ -2,7 +2,9 @@
 
 `include "ogc_defines.vh"
 
-module ogc_froz_chk (
+module ogc_froz_chk #(
+    parameter ENABLE_ENC = 1
+) (
     input wire        clk,
     input wire        rst_n,
     input wire [ 1:0] cc_req_valid,
@@ -46,8 +48,14 @@ module ogc_froz_chk (
   // Requests are held until taken
   a_req0_hold: assert property (cc_req_valid[0] && !cc_req_ready[0] |=> cc_req_valid[0] &&
       $stable({cc_req_target[1:0], cc_req_dec[0], cc_req_k[10:0], cc_req_e[13:0], cc_req_npc[1:0]}));
-  a_req1_hold: assert property (cc_req_valid[1] && !cc_req_ready[1] |=> cc_req_valid[1] &&
-      $stable({cc_req_target[3:2], cc_req_dec[1], cc_req_k[21:11], cc_req_e[27:14], cc_req_npc[3:2]}));
+
+  // Port 1 is a requester only with the encoder
+  generate
+    if (ENABLE_ENC != 0) begin : g_enc
+      a_req1_hold: assert property (cc_req_valid[1] && !cc_req_ready[1] |=> cc_req_valid[1] &&
+          $stable({cc_req_target[3:2], cc_req_dec[1], cc_req_k[21:11], cc_req_e[27:14], cc_req_npc[3:2]}));
+    end
+  endgenerate
 
   // Round robin: with both ports waiting, the port not served last goes first
   logic last_port;
@@ -60,7 +68,11 @@ module ogc_froz_chk (
     end
   end
 
-  a_round_robin: assert property (cc_req_valid == 2'b11 && |cc_req_ready |-> cc_req_ready[!last_port]);
+  generate
+    if (ENABLE_ENC != 0) begin : g_enc_order
+      a_round_robin: assert property (cc_req_valid == 2'b11 && |cc_req_ready |-> cc_req_ready[!last_port]);
+    end
+  endgenerate
 
   // One request at a time
   a_ready_onehot: assert property ($onehot0(cc_req_ready));
@@ -99,5 +111,12 @@ module ogc_froz_chk (
 
   // Every accepted request completes
   a_progress: assert property (busy |-> ##[0:2000] |cc_done_valid);
+
+  // Without the encoder only port 0 is served
+  generate
+    if (ENABLE_ENC == 0) begin : g_no_enc
+      a_port1_idle: assert property (!cc_req_ready[1] && !cc_done_valid[1]);
+    end
+  endgenerate
 
 endmodule

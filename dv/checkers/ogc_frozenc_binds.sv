@@ -1,6 +1,8 @@
 // Binds for the code-construction and encoder checkers
 
-bind ogc_froz ogc_froz_chk u_froz_chk (
+bind ogc_froz ogc_froz_chk #(
+    .ENABLE_ENC(ENABLE_ENC)
+) u_froz_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .cc_req_valid   (cc_req_valid),

@@ -3,8 +3,9 @@
 `include "ogc_defines.vh"
 
 module ogc_seq_chk #(
-    parameter ADDR_WIDTH = 40,
-    parameter MAX_L      = 8
+    parameter ADDR_WIDTH  = 40,
+    parameter MAX_L       = 8,
+    parameter ENABLE_SRCH = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -130,7 +131,11 @@ module ogc_seq_chk #(
     input wire [3:0]            srch_hits,
     input wire [3:0]            dec_done_hits,
     input wire [3:0]            dec_done_early,
-    input wire                  verdict_early
+    input wire                  verdict_early,
+    input wire                  dec_full,
+    input wire [63:0]           dec_rnti,
+    input wire [3:0]            srch_rd_id,
+    input wire [2:0]            search_events
 );
 
   localparam [3:0] FE_IDLE = 4'd0;
@@ -403,110 +408,123 @@ module ogc_seq_chk #(
 
   a_flags_stable: assert property (walk_reg |-> ((mask_flags ^ $past(mask_flags)) & walk_bits_reg) == 64'd0);
 
-  // s0(A): 24 ones and then A zeros through a CRC24C register, bit j the
-  // coefficient of x^(23 - j)
-  function automatic [23:0] syndrome_start(input [10:0] a);
-    reg [23:0] crc;
-    reg feedback;
-    crc = 24'd0;
-    for (int step = 0; step < 24 + 164; step++) begin
-      if (step < 24 + a) begin
-        feedback = (step < 24) ^ crc[23];
-        crc = {crc[22:0], 1'b0} ^ (feedback ? 24'hB2B117 : 24'd0);
+  // Search jobs, checked where the search is built
+  generate
+    if (ENABLE_SRCH != 0) begin : g_search
+      // s0(A): 24 ones and then A zeros through a CRC24C register, bit j the
+      // coefficient of x^(23 - j)
+      function automatic [23:0] syndrome_start(input [10:0] a);
+        reg [23:0] crc;
+        reg feedback;
+        crc = 24'd0;
+        for (int step = 0; step < 24 + 164; step++) begin
+          if (step < 24 + a) begin
+            feedback = (step < 24) ^ crc[23];
+            crc = {crc[22:0], 1'b0} ^ (feedback ? 24'hB2B117 : 24'd0);
+          end
+        end
+        for (int bit_index = 0; bit_index < 24; bit_index++) begin
+          syndrome_start[bit_index] = crc[23-bit_index];
+        end
+      endfunction
+
+      // A search entry decodes in downlink mode with its own s0(A), the start
+      // mask of its job and no parity-check or CRC11 fields
+      reg [3:0] job_rmask_reg[0:15];
+
+      always @(posedge clk) begin
+        if (dec_job_valid && dec_job_ready && dec_job_search) begin
+          job_rmask_reg[dec_job_id] <= 4'b1111 >> (3'd4 - dec_job_nrnti[2:0]);
+        end
       end
-    end
-    for (int bit_index = 0; bit_index < 24; bit_index++) begin
-      syndrome_start[bit_index] = crc[23-bit_index];
-    end
-  endfunction
 
-  // A search entry decodes in downlink mode with its own s0(A), the start
-  // mask of its job and no parity-check or CRC11 fields
-  reg [3:0] job_rmask_reg[0:15];
+      a_srch_start_fields: assert property (dec_start && dec_dl |->
+          !dec_crc11 && dec_npc == 2'd0 && dec_pc_pos == 30'd0 && dec_rmask == job_rmask_reg[read_id]);
+      a_srch_start_syn0: assert property (dec_start && dec_dl |-> dec_syn0 == syndrome_start(dec_k - 11'd24));
 
-  always @(posedge clk) begin
-    if (dec_job_valid && dec_job_ready && dec_job_search) begin
-      job_rmask_reg[dec_job_id] <= 4'b1111 >> (3'd4 - dec_job_nrnti[2:0]);
-    end
-  end
+      // Entries are read in order, one read for each entry the front end takes
+      a_srch_read_order: assert property (srch_rd_en |-> srch_rd_ent == fe_ent && fe_search);
+      a_srch_read_load: assert property (srch_rd_en |=> ent_load);
 
-  a_srch_start_fields: assert property (dec_start && dec_dl |->
-      !dec_crc11 && dec_npc == 2'd0 && dec_pc_pos == 30'd0 && dec_rmask == job_rmask_reg[read_id]);
-  a_srch_start_syn0: assert property (dec_start && dec_dl |-> dec_syn0 == syndrome_start(dec_k - 11'd24));
+      // At most one record write open, and it is the only write open, counted
+      // from the write port's commands and answers
+      reg [2:0] writes_open_reg;
 
-  // Entries are read in order, one read for each entry the front end takes
-  a_srch_read_order: assert property (srch_rd_en |-> srch_rd_ent == fe_ent && fe_search);
-  a_srch_read_load: assert property (srch_rd_en |=> ent_load);
-
-  // At most one record write open, and it is the only write open, counted
-  // from the write port's commands and answers
-  reg [2:0] writes_open_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      writes_open_reg <= 3'd0;
-    end else begin
-      writes_open_reg <= writes_open_reg + {2'd0, wr_cmd_valid && wr_cmd_ready} - {2'd0, wr_done_valid};
-    end
-  end
-
-  a_srch_one_record: assert property (record_start |-> !record_open && pend_count == 2'd0 &&
-                                                       writes_open_reg == 3'd0);
-
-  // Records of one search in entry order, each at OUT_ADDR + 32 h
-  reg [4:0] last_record_reg;
-  reg [3:0] records_reg;
-  reg [ADDR_WIDTH-1:0] record_base_reg;
-
-  always @(posedge clk) begin
-    if (record_load) begin
-      record_base_reg <= record_base;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      last_record_reg <= 5'd0;
-      records_reg     <= 4'd0;
-    end else if (push_srch) begin
-      last_record_reg <= 5'd0;
-      records_reg     <= 4'd0;
-    end else begin
-      if (record_load) begin
-        last_record_reg <= {1'b0, record_entry} + 5'd1;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          writes_open_reg <= 3'd0;
+        end else begin
+          writes_open_reg <= writes_open_reg + {2'd0, wr_cmd_valid && wr_cmd_ready} - {2'd0, wr_done_valid};
+        end
       end
-      if (record_start) begin
-        records_reg <= records_reg + 4'd1;
+
+      a_srch_one_record: assert property (record_start |-> !record_open && pend_count == 2'd0 &&
+                                                           writes_open_reg == 3'd0);
+
+      // Records of one search in entry order, each at OUT_ADDR + 32 h
+      reg [4:0] last_record_reg;
+      reg [3:0] records_reg;
+      reg [ADDR_WIDTH-1:0] record_base_reg;
+
+      always @(posedge clk) begin
+        if (record_load) begin
+          record_base_reg <= record_base;
+        end
       end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          last_record_reg <= 5'd0;
+          records_reg     <= 4'd0;
+        end else if (push_srch) begin
+          last_record_reg <= 5'd0;
+          records_reg     <= 4'd0;
+        end else begin
+          if (record_load) begin
+            last_record_reg <= {1'b0, record_entry} + 5'd1;
+          end
+          if (record_start) begin
+            records_reg <= records_reg + 4'd1;
+          end
+        end
+      end
+
+      a_srch_record_order: assert property (record_load |-> {1'b0, record_entry} >= last_record_reg);
+      a_srch_record_addr: assert property (record_start |-> wr_cmd_addr == record_base_reg + {records_reg, 5'd0} &&
+                                                             wr_cmd_len == 16'd32);
+
+      // The completion counts exactly the records whose write started
+      a_srch_hit_count: assert property (push_srch |-> srch_hits == records_reg);
+
+      // No entry of a search decodes after an entry before it hit a read error
+      reg read_err_reg;
+      reg [3:0] read_err_id_reg;
+      reg [3:0] read_err_ent_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          read_err_reg <= 1'b0;
+        end else if (fe_end && fe_search && fe_end_status == `OGC_ST_READ_ERR) begin
+          read_err_reg     <= 1'b1;
+          read_err_id_reg  <= fe_id;
+          read_err_ent_reg <= fe_ent;
+        end else if (dec_done_valid && dec_done_ready && dec_done_id == read_err_id_reg) begin
+          read_err_reg <= 1'b0;
+        end
+      end
+
+      a_srch_no_decode_after_error: assert property (dec_start && dec_dl && read_err_reg &&
+                                                     read_id == read_err_id_reg |-> read_ent < read_err_ent_reg);
+    end else begin : g_no_search
+      // Every search output stays 0, and no search is taken
+      a_no_search_outputs: assert property (!dec_dl && !srch_rd_en && !record_start && !push_srch &&
+                                            dec_syn0 == 24'd0 && !dec_full && dec_rnti == 64'd0 &&
+                                            dec_rmask == 4'd0 && srch_rd_id == 4'd0 &&
+                                            search_events == 3'd0);
+      a_no_search_counts: assert property (dec_done_valid |-> dec_done_hits == 4'd0 && dec_done_early == 4'd0);
+      a_no_search_taken: assert property (dec_job_valid && dec_job_ready |-> !dec_job_search);
     end
-  end
-
-  a_srch_record_order: assert property (record_load |-> {1'b0, record_entry} >= last_record_reg);
-  a_srch_record_addr: assert property (record_start |-> wr_cmd_addr == record_base_reg + {records_reg, 5'd0} &&
-                                                         wr_cmd_len == 16'd32);
-
-  // The completion counts exactly the records whose write started
-  a_srch_hit_count: assert property (push_srch |-> srch_hits == records_reg);
-
-  // No entry of a search decodes after an entry before it hit a read error
-  reg read_err_reg;
-  reg [3:0] read_err_id_reg;
-  reg [3:0] read_err_ent_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_err_reg <= 1'b0;
-    end else if (fe_end && fe_search && fe_end_status == `OGC_ST_READ_ERR) begin
-      read_err_reg     <= 1'b1;
-      read_err_id_reg  <= fe_id;
-      read_err_ent_reg <= fe_ent;
-    end else if (dec_done_valid && dec_done_ready && dec_done_id == read_err_id_reg) begin
-      read_err_reg <= 1'b0;
-    end
-  end
-
-  a_srch_no_decode_after_error: assert property (dec_start && dec_dl && read_err_reg &&
-                                                 read_id == read_err_id_reg |-> read_ent < read_err_ent_reg);
+  endgenerate
 
   // One completion for every search dispatched, none for a search not held
   reg [15:0] search_held_reg;
@@ -532,15 +550,16 @@ module ogc_seq_chk #(
 endmodule
 
 bind ogc_seq ogc_seq_chk #(
-    .ADDR_WIDTH(ADDR_WIDTH),
-    .MAX_L     (MAX_L)
+    .ADDR_WIDTH (ADDR_WIDTH),
+    .MAX_L      (MAX_L),
+    .ENABLE_SRCH(ENABLE_SRCH)
 ) u_seq_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .pend_in_valid (u_back.pend_in_valid),
     .pend_in_ready (u_back.pend_in_ready),
     .pend_out_valid(u_back.pend_out_valid),
-    .record_open   (u_back.record_open_reg),
+    .record_open   (u_back.record_open),
     .wr_done_valid (wr_done_valid),
     .done_in_valid (u_back.done_in_valid),
     .done_in_ready (u_back.done_in_ready),
@@ -578,8 +597,8 @@ bind ogc_seq ogc_seq_chk #(
     .slot_seg1     (slot_seg_reg[1]),
     .slot_cw0      (slot_cw_reg[0]),
     .slot_cw1      (slot_cw_reg[1]),
-    .slot_search0  (slot_search_reg[0]),
-    .slot_search1  (slot_search_reg[1]),
+    .slot_search0  (slot_search[0]),
+    .slot_search1  (slot_search[1]),
     .claim         (claim),
     .claim_source  (other_slot),
     .fe_slot       (u_front.fe_slot_reg),
@@ -631,23 +650,27 @@ bind ogc_seq ogc_seq_chk #(
     .dec_k         (dec_k),
     .dec_syn0      (dec_syn0),
     .dec_rmask     (dec_rmask),
-    .read_ent      (slot_ent_reg[read_slot]),
+    .read_ent      (read_ent),
     .srch_rd_en    (srch_rd_en),
     .srch_rd_ent   (srch_rd_ent),
     .ent_load      (ent_load),
-    .fe_search     (u_front.fe_search_reg),
-    .fe_ent        (u_front.fe_ent_reg),
+    .fe_search     (u_front.fe_search),
+    .fe_ent        (u_front.ent_index),
     .fe_end        (u_front.fe_end),
     .fe_end_status (u_front.fe_end_status),
     .record_start  (u_back.join_record_start),
     .record_load   (u_back.join_load && u_back.be_search),
-    .record_entry  (slot_ent_reg[read_slot]),
+    .record_entry  (read_ent),
     .pend_count    (u_back.pend_count),
     .record_base   (u_back.be_out_addr),
     .push_srch     (u_back.push_srch),
     .dec_done_id   (dec_done_id),
-    .srch_hits     (u_back.srch_hits_reg),
+    .srch_hits     (u_back.srch_hits),
     .dec_done_hits (dec_done_hits),
     .dec_done_early(dec_done_early),
-    .verdict_early (verdict_early)
+    .verdict_early (verdict_early),
+    .dec_full      (dec_full),
+    .dec_rnti      (dec_rnti),
+    .srch_rd_id    (srch_rd_id),
+    .search_events ({srch_ent_event, srch_early_event, srch_hit_event})
 );

@@ -37,43 +37,82 @@ module ogc_froz #(
 
   localparam SETUP_STEPS = 3'd4;
 
-  reg  [1:0] state_reg;
+  reg  [    1:0] state_reg;
 
-  // Arbitrate the two ports
-  wire       idle = (state_reg == ST_IDLE);
-  wire [1:0] grant;
-  wire       accept = idle && (|cc_req_valid);
-  wire       port = grant[1];
+  wire           idle = (state_reg == ST_IDLE);
+  wire [    1:0] grant;
+  wire           accept;
+  wire           done_port;
+  wire           dec_mode;
 
-  ogc_arb_rr #(
-      .N(2)
-  ) u_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (cc_req_valid),
-      .accept(accept),
-      .grant (grant)
-  );
+  // Request of the granted port
+  wire [    1:0] req_target;
+  wire [K_W-1:0] req_k;
+  wire [E_W-1:0] req_e;
+  wire [    1:0] req_npc;
+
+  // Arbitrate the two ports, or serve port 0 alone without the encoder. Its
+  // requests then always build a decode.
+  generate
+    if (ENABLE_ENC != 0) begin : g_enc
+      wire port = grant[1];
+      reg  port_reg;
+      reg  dec_reg;
+
+      ogc_arb_rr #(
+          .N(2)
+      ) u_arb (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .req   (cc_req_valid),
+          .accept(accept),
+          .grant (grant)
+      );
+
+      always @(posedge clk) begin
+        if (accept) begin
+          port_reg <= port;
+          dec_reg  <= cc_req_dec[port];
+        end
+      end
+
+      assign accept     = idle && (|cc_req_valid);
+      assign req_target = cc_req_target[2*port+:2];
+      assign req_k      = cc_req_k[K_W*port+:K_W];
+      assign req_e      = cc_req_e[E_W*port+:E_W];
+      assign req_npc    = cc_req_npc[2*port+:2];
+      assign done_port  = port_reg;
+      assign dec_mode   = dec_reg;
+    end else begin : g_no_enc
+      assign grant      = {1'b0, cc_req_valid[0]};
+      assign accept     = idle && cc_req_valid[0];
+      assign req_target = cc_req_target[1:0];
+      assign req_k      = cc_req_k[K_W-1:0];
+      assign req_e      = cc_req_e[E_W-1:0];
+      assign req_npc    = cc_req_npc[1:0];
+      assign done_port  = 1'b0;
+      assign dec_mode   = 1'b1;
+
+      wire unused_port = &{1'b0, cc_req_valid[1], cc_req_target[3:2], cc_req_dec, cc_req_k[2*K_W-1:K_W],
+                           cc_req_e[2*E_W-1:E_W], cc_req_npc[3:2]};
+    end
+  endgenerate
 
   // Handshakes stay low during reset, including its first cycle
   assign cc_req_ready = grant & {2{idle && rst_n}};
 
   // Latch the request
-  reg           port_reg;
   reg [    1:0] target_reg;
-  reg           dec_reg;
   reg [K_W-1:0] k_reg;
   reg [E_W-1:0] e_reg;
   reg [    1:0] npc_reg;
 
   always @(posedge clk) begin
     if (accept) begin
-      port_reg   <= port;
-      target_reg <= cc_req_target[2*port+:2];
-      dec_reg    <= cc_req_dec[port];
-      k_reg      <= cc_req_k[K_W*port+:K_W];
-      e_reg      <= cc_req_e[E_W*port+:E_W];
-      npc_reg    <= cc_req_npc[2*port+:2];
+      target_reg <= req_target;
+      k_reg      <= req_k;
+      e_reg      <= req_e;
+      npc_reg    <= req_npc;
     end
   end
 
@@ -121,7 +160,7 @@ module ogc_froz #(
   wire               near_power = (log2e_reg != 4'd0) && (e_x16 <= nine_shifted) && low_rate_reg;
   wire [        3:0] n1 = near_power ? log2e_reg - 1'b1 : log2e_reg;
   wire [        4:0] n2 = {1'b0, log2k_reg} + 5'd3;
-  wire [        3:0] n_max = dec_reg ? `OGC_DEC_NMAX_LOG2 : `OGC_ENC_NMAX_LOG2;
+  wire [        3:0] n_max = dec_mode ? `OGC_DEC_NMAX_LOG2 : `OGC_ENC_NMAX_LOG2;
 
   reg  [LOG2N_W-1:0] log2n_reg;
   reg  [        3:0] n_pick;
@@ -455,7 +494,10 @@ module ogc_froz #(
     end
   end
 
-  // Complete one cycle after the last mask write
+  // Complete one cycle after the last mask write. Without the encoder port 1
+  // never completes, so its flop has no load and is dropped.
+  localparam [1:0] PORTS = (ENABLE_ENC != 0) ? 2'b11 : 2'b01;
+
   reg [1:0]    done_reg;
   reg [LOG2N_W-1:0] done_log2n_reg;
   reg [1:0]    done_mode_reg;
@@ -470,7 +512,7 @@ module ogc_froz #(
     end else begin
       done_reg <= 2'b00;
       if (state_reg == ST_DONE) begin
-        done_reg[port_reg] <= 1'b1;
+        done_reg[done_port] <= 1'b1;
         done_log2n_reg <= log2n_reg;
         done_mode_reg <= rm_mode_reg;
         done_pc_reg <= pc_valid_reg ? {sorted_2, sorted_1, sorted_0} : {(3 * POS_W) {1'b1}};
@@ -478,7 +520,7 @@ module ogc_froz #(
     end
   end
 
-  assign cc_done_valid   = done_reg & {2{rst_n}};
+  assign cc_done_valid   = done_reg & PORTS & {2{rst_n}};
   assign cc_done_log2n   = done_log2n_reg;
   assign cc_done_rm_mode = done_mode_reg;
   assign cc_done_pc_pos  = done_pc_reg;

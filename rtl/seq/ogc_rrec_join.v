@@ -3,7 +3,8 @@
 `include "ogc_defines.vh"
 
 module ogc_rrec_join #(
-    parameter ADDR_WIDTH = 40
+    parameter ADDR_WIDTH  = 40,
+    parameter ENABLE_SRCH = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -51,12 +52,6 @@ module ogc_rrec_join #(
   localparam WORD_W = `OGC_AXI_DATA_W;
   localparam BIT_INDEX_W = 7;
 
-  // Hit record: 32 bytes in two beats, the payload from bit 64 on
-  localparam RECORD_BITS = 140;
-  localparam EXTRA_W = RECORD_BITS - WORD_W;
-  localparam HALF_W = WORD_W / 2;
-  localparam [`OGC_DMA_LEN_W-1:0] RECORD_LEN = `OGC_SRCH_REC_BYTES;
-
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_FILL = 4'd1;
   localparam [3:0] ST_HOLD = 4'd2;
@@ -76,11 +71,13 @@ module ogc_rrec_join #(
   reg [WORD_ADDR_W-1:0] beat_reg;
   reg [WORD_W-1:0] word_reg;
   reg drop_reg;
-  reg search_reg;
-  reg [3:0] entry_reg;
-  reg [1:0] rnti_reg;
-  reg [`OGC_PM_W-1:0] metric_reg;
-  reg [EXTRA_W-1:0] extra_reg;
+
+  // Hit record of a search entry
+  wire record_mode;
+  wire record_bit;
+  wire record_low;
+  wire [WORD_W-1:0] record_beat;
+  wire [`OGC_DMA_LEN_W-1:0] record_len;
 
   // Bits of the codeword, and the filler bit of an odd first half
   wire [`OGC_A_W-1:0] half_a = {1'b0, a_reg[`OGC_A_W-1:1]} + {{(`OGC_A_W - 1) {1'b0}}, a_reg[0]};
@@ -90,12 +87,8 @@ module ogc_rrec_join #(
   // Shift in payload bits, highest first
   wire [`OGC_A_W-1:0] index_wide = {{(`OGC_A_W - `OGC_POS_W) {1'b0}}, tb_index};
   wire                      payload_bit = (state_reg == ST_FILL) && tb_valid && (index_wide < bits) &&
-                                          !(skip && tb_index == {`OGC_POS_W{1'b0}}) && !search_reg;
+                                          !(skip && tb_index == {`OGC_POS_W{1'b0}}) && !record_mode;
 
-  // Place a record bit at its own index, because a search traceback is not
-  // in index order
-  wire record_bit = (state_reg == ST_FILL) && tb_valid && (index_wide < a_reg) && search_reg;
-  wire record_low = !tb_index[BIT_INDEX_W];
   wire pad_bit = (state_reg == ST_PAD);
   wire shift = payload_bit || pad_bit;
   wire word_end = payload_bit && (dest_reg[BIT_INDEX_W-1:0] == {BIT_INDEX_W{1'b0}});
@@ -137,36 +130,19 @@ module ogc_rrec_join #(
       .rdata(ram_rdata)
   );
 
-  // Record beats: header and payload bits 0 to 63, then bits 64 to 139
-  wire [HALF_W-1:0] header = {
-    {(HALF_W - 32 - `OGC_PM_W) {1'b0}},
-    metric_reg,
-    8'd0,
-    a_reg[7:0],
-    6'd0,
-    rnti_reg,
-    4'd0,
-    entry_reg
-  };
-  wire [WORD_W-1:0] record_beat0 = {word_reg[HALF_W-1:0], header};
-  wire [WORD_W-1:0] record_beat1 = {
-    {(WORD_W - HALF_W - EXTRA_W) {1'b0}}, extra_reg, word_reg[WORD_W-1:HALF_W]
-  };
-  wire [WORD_W-1:0] record_beat = beat_reg[0] ? record_beat1 : record_beat0;
-
   assign ready = (state_reg == ST_IDLE) || (state_reg == ST_HOLD);
   assign held = (state_reg == ST_HOLD);
   assign assembling    = (state_reg == ST_FILL) || (state_reg == ST_PAD) ||
                          (state_reg == ST_MERGE_RD) || (state_reg == ST_MERGE_WR) || (state_reg == ST_RECORD);
   assign sent = beat_done && wr_data_last;
-  assign search = search_reg;
-  assign record_start = cmd_done && search_reg;
+  assign search = record_mode;
+  assign record_start = cmd_done && record_mode;
   assign wr_cmd_valid = (state_reg == ST_CMD);
   assign wr_cmd_addr = addr_reg;
-  assign wr_cmd_len    = search_reg ? RECORD_LEN : {{(`OGC_DMA_LEN_W - `OGC_A_W) {1'b0}}, payload_bytes};
+  assign wr_cmd_len    = record_mode ? record_len : {{(`OGC_DMA_LEN_W - `OGC_A_W) {1'b0}}, payload_bytes};
   assign wr_data_valid = (state_reg == ST_DATA);
-  assign wr_data = search_reg ? record_beat : ram_rdata;
-  assign wr_data_last = search_reg ? beat_reg[0] : (beat_reg == last_beat);
+  assign wr_data = record_mode ? record_beat : ram_rdata;
+  assign wr_data_last = record_mode ? beat_reg[0] : (beat_reg == last_beat);
 
   // Abort before the write command
   //
@@ -177,7 +153,7 @@ module ogc_rrec_join #(
   wire load_take = load_valid && ((state_reg == ST_IDLE) || (state_reg == ST_HOLD));
   wire dropping = drop_reg || drop;
   wire [3:0] write_or_drop = dropping ? ST_IDLE : ST_CMD;
-  wire to_write = ((state_reg == ST_FILL) && tb_done && (!load_seg_reg || (cw_reg && aligned)) && !search_reg) ||
+  wire to_write = ((state_reg == ST_FILL) && tb_done && (!load_seg_reg || (cw_reg && aligned)) && !record_mode) ||
                   (state_reg == ST_MERGE_WR) || ((state_reg == ST_RECORD) && (cmd_allow || dropping));
 
   assign dropped = to_write && dropping;
@@ -213,7 +189,7 @@ module ogc_rrec_join #(
         end
         ST_FILL: begin
           if (tb_done) begin
-            state_reg <= search_reg ? ST_RECORD :
+            state_reg <= record_mode ? ST_RECORD :
                          (!load_seg_reg || (cw_reg && aligned)) ? write_or_drop :
                          (cw_reg ? ST_PAD : ST_HOLD);
           end
@@ -254,14 +230,6 @@ module ogc_rrec_join #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      search_reg <= 1'b0;
-    end else if (load_take) begin
-      search_reg <= load_search;
-    end
-  end
-
   // Capture the codeword and top bit place
   wire [`OGC_A_W-1:0] half_low = {1'b0, load_a[`OGC_A_W-1:1]};
 
@@ -271,9 +239,6 @@ module ogc_rrec_join #(
       load_seg_reg <= load_seg;
       cw_reg       <= load_cw;
       addr_reg     <= load_addr;
-      entry_reg    <= load_entry;
-      rnti_reg     <= load_rnti;
-      metric_reg   <= load_metric;
     end
   end
 
@@ -297,12 +262,77 @@ module ogc_rrec_join #(
     end
   end
 
-  always @(posedge clk) begin
-    if (load_take) begin
-      extra_reg <= {EXTRA_W{1'b0}};
-    end else if (record_bit && !record_low) begin
-      extra_reg[tb_index[3:0]] <= tb_bit;
+  // Hit records
+  generate
+    if (ENABLE_SRCH != 0) begin : g_search
+      // Hit record: 32 bytes in two beats, the payload from bit 64 on
+      localparam RECORD_BITS = 140;
+      localparam EXTRA_W = RECORD_BITS - WORD_W;
+      localparam HALF_W = WORD_W / 2;
+      localparam [`OGC_DMA_LEN_W-1:0] RECORD_LEN = `OGC_SRCH_REC_BYTES;
+
+      reg search_reg;
+      reg [3:0] entry_reg;
+      reg [1:0] rnti_reg;
+      reg [`OGC_PM_W-1:0] metric_reg;
+      reg [EXTRA_W-1:0] extra_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          search_reg <= 1'b0;
+        end else if (load_take) begin
+          search_reg <= load_search;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (load_take) begin
+          entry_reg  <= load_entry;
+          rnti_reg   <= load_rnti;
+          metric_reg <= load_metric;
+        end
+      end
+
+      // Place a record bit at its own index, because a search traceback is
+      // not in index order
+      assign record_mode = search_reg;
+      assign record_bit = (state_reg == ST_FILL) && tb_valid && (index_wide < a_reg) && record_mode;
+      assign record_low = !tb_index[BIT_INDEX_W];
+
+      always @(posedge clk) begin
+        if (load_take) begin
+          extra_reg <= {EXTRA_W{1'b0}};
+        end else if (record_bit && !record_low) begin
+          extra_reg[tb_index[3:0]] <= tb_bit;
+        end
+      end
+
+      // Record beats: header and payload bits 0 to 63, then bits 64 to 139
+      wire [HALF_W-1:0] header = {
+        {(HALF_W - 32 - `OGC_PM_W) {1'b0}},
+        metric_reg,
+        8'd0,
+        a_reg[7:0],
+        6'd0,
+        rnti_reg,
+        4'd0,
+        entry_reg
+      };
+      wire [WORD_W-1:0] record_beat0 = {word_reg[HALF_W-1:0], header};
+      wire [WORD_W-1:0] record_beat1 = {
+        {(WORD_W - HALF_W - EXTRA_W) {1'b0}}, extra_reg, word_reg[WORD_W-1:HALF_W]
+      };
+      assign record_beat = beat_reg[0] ? record_beat1 : record_beat0;
+      assign record_len  = RECORD_LEN;
+    end else begin : g_no_search
+      assign record_mode = 1'b0;
+      assign record_bit  = 1'b0;
+      assign record_low  = 1'b0;
+      assign record_beat = {WORD_W{1'b0}};
+      assign record_len  = {`OGC_DMA_LEN_W{1'b0}};
+
+      wire unused_search = &{1'b0, load_search, load_entry, load_rnti, load_metric, cmd_allow};
     end
-  end
+  endgenerate
 
 endmodule

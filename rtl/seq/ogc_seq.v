@@ -206,19 +206,17 @@ module ogc_seq #(
   reg slot_comb_reg[0:SLOTS-1];
   reg [4:0] slot_ctx_reg[0:SLOTS-1];
   reg slot_spill_err_reg[0:SLOTS-1];
-  reg slot_search_reg[0:SLOTS-1];
-  reg [3:0] slot_ent_reg[0:SLOTS-1];
-  reg slot_last_reg[0:SLOTS-1];
 
-  // Fields of the search whose entries are in the front end or wait for the
-  // decoder. One search at a time holds them, and the decoder latches them at
-  // each start.
-  reg [`OGC_A_W-1:0] srch_a0_reg;
-  reg [`OGC_A_W-1:0] srch_a1_reg;
-  reg [3:0] srch_nent_reg;
-  reg [63:0] srch_rnti_reg;
-  reg [3:0] srch_rmask_reg;
-  reg srch_full_reg;
+  // Search flag, entry index and last-entry flag of the slots, and the
+  // fields of the search, all built only with the search
+  wire job_search;
+  wire [SLOTS-1:0] slot_search;
+  wire read_search;
+  wire read_last;
+  wire [3:0] read_ent;
+  wire [`OGC_A_W-1:0] srch_a0;
+  wire [`OGC_A_W-1:0] srch_a1;
+  wire [3:0] srch_nent;
 
   // Front-end events
   wire accept;
@@ -236,14 +234,20 @@ module ogc_seq #(
   wire report_comb;
   wire [4:0] report_ctx;
   wire report_touched;
-  wire ent_load;
+  wire front_ent_load;
   wire [`OGC_A_W-1:0] ent_a;
   wire [`OGC_K_W-1:0] ent_k;
   wire [3:0] ent_index;
   wire ent_last;
-  wire fe_search;
-  wire syn_we;
+  wire front_search;
+  wire front_syn_we;
   wire [`OGC_CRC24_W-1:0] syn_data;
+
+  // Cut the search strobes of the front end here too, because synthesis
+  // keeps the parts apart and would not see them constant
+  wire ent_load = (ENABLE_SRCH != 0) && front_ent_load;
+  wire fe_search = (ENABLE_SRCH != 0) && front_search;
+  wire syn_we = (ENABLE_SRCH != 0) && front_syn_we;
 
   // Back-end events
   wire pick_slot;
@@ -274,30 +278,8 @@ module ogc_seq #(
   wire [3*`OGC_POS_W-1:0] pc_pos_wide = cc_done_pc_pos;
 
   // A search entry that waits for the decoder still needs the search fields
-  wire srch_waiting = (slot_search_reg[0] && (slot_state_reg[0] == SL_FULL)) ||
-                      (slot_search_reg[1] && (slot_state_reg[1] == SL_FULL));
-
-  // Start mask with one bit per RNTI
-  reg [3:0] rmask_from_count;
-  always @(*) begin
-    case (dec_job_nrnti)
-      3'd1:    rmask_from_count = 4'b0001;
-      3'd2:    rmask_from_count = 4'b0011;
-      3'd3:    rmask_from_count = 4'b0111;
-      default: rmask_from_count = 4'b1111;
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (accept && dec_job_search) begin
-      srch_a0_reg    <= dec_job_a;
-      srch_a1_reg    <= dec_job_a1;
-      srch_nent_reg  <= dec_job_nent;
-      srch_rnti_reg  <= dec_job_rnti;
-      srch_rmask_reg <= rmask_from_count;
-      srch_full_reg  <= dec_job_full;
-    end
-  end
+  wire srch_waiting = (slot_search[0] && (slot_state_reg[0] == SL_FULL)) ||
+                      (slot_search[1] && (slot_state_reg[1] == SL_FULL));
 
   // Record the job and its code construction
   always @(posedge clk) begin
@@ -309,12 +291,11 @@ module ogc_seq #(
       slot_leaf_reg[free_slot]     <= dec_job_leaf;
       slot_out_addr_reg[free_slot] <= dec_job_out_addr;
       slot_k_reg[free_slot]        <= dec_job_k;
-      slot_npc_reg[free_slot]      <= dec_job_search ? 2'd0 : dec_job_npc;
+      slot_npc_reg[free_slot]      <= job_search ? 2'd0 : dec_job_npc;
       slot_seg_reg[free_slot]      <= dec_job_seg;
       slot_cw_reg[free_slot]       <= 1'b0;
       slot_comb_reg[free_slot]     <= (dec_job_comb_op != `OGC_COMB_NONE);
       slot_ctx_reg[free_slot]      <= dec_job_comb_ctx;
-      slot_search_reg[free_slot]   <= dec_job_search;
     end
 
     // Copy the job into the second codeword's slot. The first codeword holds
@@ -333,15 +314,12 @@ module ogc_seq #(
       slot_cw_reg[free_slot]       <= !fe_search;
       slot_comb_reg[free_slot]     <= slot_comb_reg[other_slot];
       slot_ctx_reg[free_slot]      <= slot_ctx_reg[other_slot];
-      slot_search_reg[free_slot]   <= slot_search_reg[other_slot];
     end
 
-    // Entry size, its place in the job, and its syndrome start value
+    // Entry size
     if (ent_load) begin
-      slot_a_reg[fe_slot]    <= ent_a;
-      slot_k_reg[fe_slot]    <= ent_k;
-      slot_ent_reg[fe_slot]  <= ent_index;
-      slot_last_reg[fe_slot] <= ent_last;
+      slot_a_reg[fe_slot] <= ent_a;
+      slot_k_reg[fe_slot] <= ent_k;
     end
 
     if (fe_cc_done) begin
@@ -365,11 +343,9 @@ module ogc_seq #(
     end
 
     // Keep the end status of a skipped slot, over a code length answered in
-    // the same cycle. A search entry that ends in the front end is the last
-    // one of its job that reaches the back end.
+    // the same cycle
     if (fe_skip) begin
       slot_log2n_reg[fe_slot] <= fe_end_status;
-      slot_last_reg[fe_slot]  <= 1'b1;
     end
     if (abort_full0) begin
       slot_log2n_reg[0] <= `OGC_ST_ABORTED;
@@ -427,7 +403,6 @@ module ogc_seq #(
   end
 
   // Slot being started or decoded, at MAX_L in a second pass
-  wire read_search = slot_search_reg[read_slot];
   assign dec_start = start || restart;
   assign dec_log2n = slot_log2n_reg[read_slot];
   assign dec_log2l = restart ? MAX_LOG2L : slot_log2l_reg[read_slot];
@@ -444,20 +419,108 @@ module ogc_seq #(
     slot_pc_pos_reg[read_slot][0+:PC_POS_W]
   };
 
-  // Search entry: s0(A) with bit j the coefficient of x^(23 - j), reversed
-  // from the register
-  wire [`OGC_CRC24_W-1:0] read_syn = slot_pc_pos_reg[read_slot];
+  assign dec_dl = read_search;
+
+  // Search fields and slot flags
   genvar syn_bit;
   generate
-    for (syn_bit = 0; syn_bit < `OGC_CRC24_W; syn_bit = syn_bit + 1) begin : g_syn0
-      assign dec_syn0[syn_bit] = read_syn[`OGC_CRC24_W-1-syn_bit];
+    if (ENABLE_SRCH != 0) begin : g_search
+      reg slot_search_reg[0:SLOTS-1];
+      reg [3:0] slot_ent_reg[0:SLOTS-1];
+      reg slot_last_reg[0:SLOTS-1];
+
+      // Fields of the search whose entries are in the front end or wait for
+      // the decoder. One search at a time holds them, and the decoder latches
+      // them at each start.
+      reg [`OGC_A_W-1:0] srch_a0_reg;
+      reg [`OGC_A_W-1:0] srch_a1_reg;
+      reg [3:0] srch_nent_reg;
+      reg [63:0] srch_rnti_reg;
+      reg [3:0] srch_rmask_reg;
+      reg srch_full_reg;
+
+      assign job_search = dec_job_search;
+
+      // Start mask with one bit per RNTI
+      reg [3:0] rmask_from_count;
+      always @(*) begin
+        case (dec_job_nrnti)
+          3'd1:    rmask_from_count = 4'b0001;
+          3'd2:    rmask_from_count = 4'b0011;
+          3'd3:    rmask_from_count = 4'b0111;
+          default: rmask_from_count = 4'b1111;
+        endcase
+      end
+
+      always @(posedge clk) begin
+        if (accept && dec_job_search) begin
+          srch_a0_reg    <= dec_job_a;
+          srch_a1_reg    <= dec_job_a1;
+          srch_nent_reg  <= dec_job_nent;
+          srch_rnti_reg  <= dec_job_rnti;
+          srch_rmask_reg <= rmask_from_count;
+          srch_full_reg  <= dec_job_full;
+        end
+      end
+
+      // Record the search flag, the entry's place in the job, and the last
+      // entry. A search entry that ends in the front end is the last one of
+      // its job that reaches the back end.
+      always @(posedge clk) begin
+        if (accept) begin
+          slot_search_reg[free_slot] <= dec_job_search;
+        end
+        if (claim) begin
+          slot_search_reg[free_slot] <= slot_search_reg[other_slot];
+        end
+        if (ent_load) begin
+          slot_ent_reg[fe_slot]  <= ent_index;
+          slot_last_reg[fe_slot] <= ent_last;
+        end
+        if (fe_skip) begin
+          slot_last_reg[fe_slot] <= 1'b1;
+        end
+      end
+
+      assign slot_search = {slot_search_reg[1], slot_search_reg[0]};
+      assign read_search = slot_search_reg[read_slot];
+      assign read_ent = slot_ent_reg[read_slot];
+      assign read_last = slot_last_reg[read_slot];
+
+      assign srch_a0 = srch_a0_reg;
+      assign srch_a1 = srch_a1_reg;
+      assign srch_nent = srch_nent_reg;
+      assign srch_rd_id = slot_id_reg[fe_slot];
+
+      // Search entry: s0(A) with bit j the coefficient of x^(23 - j),
+      // reversed from the register
+      wire [`OGC_CRC24_W-1:0] read_syn = slot_pc_pos_reg[read_slot];
+      for (syn_bit = 0; syn_bit < `OGC_CRC24_W; syn_bit = syn_bit + 1) begin : g_syn0
+        assign dec_syn0[syn_bit] = read_syn[`OGC_CRC24_W-1-syn_bit];
+      end
+
+      assign dec_full  = srch_full_reg;
+      assign dec_rnti  = srch_rnti_reg;
+      assign dec_rmask = srch_rmask_reg;
+    end else begin : g_no_search
+      assign job_search = 1'b0;
+      assign slot_search = {SLOTS{1'b0}};
+      assign read_search = 1'b0;
+      assign read_ent = 4'd0;
+      assign read_last = 1'b0;
+      assign srch_a0 = {`OGC_A_W{1'b0}};
+      assign srch_a1 = {`OGC_A_W{1'b0}};
+      assign srch_nent = 4'd0;
+      assign srch_rd_id = {`OGC_JOB_W{1'b0}};
+      assign dec_syn0 = {`OGC_CRC24_W{1'b0}};
+      assign dec_full = 1'b0;
+      assign dec_rnti = 64'd0;
+      assign dec_rmask = 4'd0;
+
+      wire unused_search = &{1'b0, dec_job_search, dec_job_full, dec_job_a1, dec_job_nent, dec_job_nrnti,
+                             dec_job_rnti, verdict_rnti, verdict_early, ent_index, ent_last};
     end
   endgenerate
-
-  assign dec_dl    = read_search;
-  assign dec_full  = srch_full_reg;
-  assign dec_rnti  = srch_rnti_reg;
-  assign dec_rmask = srch_rmask_reg;
 
   // Channel buffer, both slots
   ogc_ram_1r1w #(
@@ -505,7 +568,8 @@ module ogc_seq #(
 
   // Code construction, context check, rate recovery, second-codeword claim
   ogc_seq_front #(
-      .ADDR_WIDTH(ADDR_WIDTH)
+      .ADDR_WIDTH (ADDR_WIDTH),
+      .ENABLE_SRCH(ENABLE_SRCH)
   ) u_front (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -517,23 +581,23 @@ module ogc_seq #(
       .dec_job_scale   (dec_job_scale),
       .dec_job_comb_op (dec_job_comb_op),
       .dec_job_in_addr (dec_job_in_addr),
-      .dec_job_search  (dec_job_search),
+      .dec_job_search  (job_search),
       .dec_abort_valid (dec_abort_valid),
       .srch_waiting    (srch_waiting),
-      .srch_a0         (srch_a0_reg),
-      .srch_a1         (srch_a1_reg),
-      .srch_nent       (srch_nent_reg),
+      .srch_a0         (srch_a0),
+      .srch_a1         (srch_a1),
+      .srch_nent       (srch_nent),
       .srch_rd_en      (srch_rd_en),
       .srch_rd_ent     (srch_rd_ent),
       .srch_rd_data    (srch_rd_data),
-      .ent_load        (ent_load),
+      .ent_load        (front_ent_load),
       .ent_a           (ent_a),
       .ent_k           (ent_k),
       .ent_index       (ent_index),
       .ent_last        (ent_last),
-      .fe_search       (fe_search),
+      .fe_search       (front_search),
       .slot_syn        (slot_pc_pos_reg[fe_slot]),
-      .syn_we          (syn_we),
+      .syn_we          (front_syn_we),
       .syn_data        (syn_data),
       .slot_free       ({free1, free0}),
       .slot_named      (slot_named[fe_slot]),
@@ -600,8 +664,9 @@ module ogc_seq #(
 
   // Decode, traceback, result write, completion push
   ogc_seq_back #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .MAX_L     (MAX_L)
+      .ADDR_WIDTH (ADDR_WIDTH),
+      .MAX_L      (MAX_L),
+      .ENABLE_SRCH(ENABLE_SRCH)
   ) u_back (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -629,8 +694,8 @@ module ogc_seq #(
       .read_comb       (slot_comb_reg[read_slot]),
       .read_ctx        (slot_ctx_reg[read_slot]),
       .read_search     (read_search),
-      .read_last       (slot_last_reg[read_slot]),
-      .read_ent        (slot_ent_reg[read_slot]),
+      .read_last       (read_last),
+      .read_ent        (read_ent),
       .verdict_taken   (verdict_taken),
       .be_release      (be_release),
       .report_valid    (report_valid),
@@ -682,7 +747,5 @@ module ogc_seq #(
   );
 
   assign retry_event = restart;
-
-  assign srch_rd_id  = slot_id_reg[fe_slot];
 
 endmodule

@@ -3,8 +3,9 @@
 `include "ogc_defines.vh"
 
 module ogc_seq_back #(
-    parameter ADDR_WIDTH = 40,
-    parameter MAX_L      = 8
+    parameter ADDR_WIDTH  = 40,
+    parameter MAX_L       = 8,
+    parameter ENABLE_SRCH = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -119,7 +120,8 @@ module ogc_seq_back #(
   // bits and reported zero-extended.
   localparam CYCLE_W = 16;
   localparam RESULT_W = `OGC_JOB_W + `OGC_STATUS_W + 5 + CYCLE_W;
-  localparam DONE_W = 8 + RESULT_W;
+  localparam COUNTS_W = (ENABLE_SRCH != 0) ? 8 : 0;
+  localparam DONE_W = COUNTS_W + RESULT_W;
 
   // A pending write keeps its spill error instead of its status, because the
   // status follows from that flag and the CRC flags
@@ -147,16 +149,13 @@ module ogc_seq_back #(
   reg  [`OGC_STATUS_W-1:0] be_fail_status_reg;
   reg                      drop_pending_reg;
 
-  // Search in the back end: its end, counts, and the one record write open
-  reg                      srch_end_reg;
-  reg  [`OGC_STATUS_W-1:0] srch_status_reg;
-  reg  [   `OGC_JOB_W-1:0] srch_id_reg;
-  reg  [              3:0] srch_hits_reg;
-  reg  [              3:0] srch_early_reg;
-  reg                      srch_summed_reg;
-  reg                      srch_wr_err_reg;
-  reg                      record_open_reg;
-  reg                      be_last_reg;
+  // Search in the back end: its end, its completion, the hits so far, and
+  // the one record write open
+  wire                     srch_end;
+  wire [     RESULT_W-1:0] srch_result;
+  wire [              3:0] srch_hits;
+  wire                     srch_summed;
+  wire                     record_open;
 
   wire [      CYCLE_W-1:0] cycles_now = cycle_count_reg + 1'b1;
 
@@ -178,8 +177,14 @@ module ogc_seq_back #(
   wire                     join_assembling;
   wire                     join_dropped;
   wire                     join_sent;
-  wire                     join_search;
-  wire                     join_record_start;
+  wire                     join_search_out;
+  wire                     join_record_out;
+  wire [   ADDR_WIDTH-1:0] join_addr;
+
+  // Cut the search inputs here too, because synthesis keeps the parts apart
+  // and would not see them constant
+  wire                     join_search = (ENABLE_SRCH != 0) && join_search_out;
+  wire                     join_record_start = (ENABLE_SRCH != 0) && join_record_out;
 
   // Oldest ready slot, and what the back end does with it
   assign pick_slot = slot_ready[1] && (!slot_ready[0] || slot0_younger);
@@ -199,14 +204,13 @@ module ogc_seq_back #(
   wire be_cw = read_cw;
   wire be_comb = read_comb;
   wire [4:0] be_ctx = read_ctx;
-  wire pick_search = read_search;
-  wire be_search = read_search;
-  wire be_last = read_last;
+  wire pick_search = (ENABLE_SRCH != 0) && read_search;
+  wire be_search = (ENABLE_SRCH != 0) && read_search;
 
   wire pick_skip = pick_skipped || (pick_seg && pick_cw && be_fail_reg);
   wire pick_first_half = pick_seg && !pick_cw;
   wire be_pick = (be_state_reg == BE_IDLE) && !dec_busy && (slot_ready != 2'b00) && !dec_abort_valid &&
-                 !srch_end_reg;
+                 !srch_end;
   wire be_first_half = be_seg && !be_cw;
 
   // Abort of the codeword in decode
@@ -241,13 +245,8 @@ module ogc_seq_back #(
   // that comes once the command is raised lets the write run to its end.
   wire join_drop = dec_abort_valid && join_assembling && (be_id_reg == dec_abort_id);
 
-  // Search end events
-  wire srch_verdict = verdict_taken && be_search;
-  wire srch_skip_end = be_pick && pick_skip && pick_search && read_last;
-  wire srch_stop_end = be_stopped && be_search && be_last;
-  wire srch_record_drop = join_dropped && join_search && be_last_reg;
-  wire srch_quiet = !record_open_reg && join_ready && !join_held && (be_state_reg != BE_TB);
-  wire record_answer = wr_done_valid && record_open_reg;
+  // A search completes once traceback, the record and its answer are done
+  wire srch_quiet = !record_open && join_ready && !join_held && (be_state_reg != BE_TB);
 
   // Completion sources, one push a cycle, written result first
   wire skip_report = be_pick && pick_skip && !pick_first_half && !pick_search;
@@ -261,9 +260,9 @@ module ogc_seq_back #(
   // and a decode starts only when its own result write will find a place
   wire [3:0] queued = {1'b0, done_count} + {2'b00, pend_count};
   wire room_for_other = (queued + 4'd1) < DONE_DEPTH;
-  wire push_wr = wr_done_valid && !record_open_reg;
+  wire push_wr = wr_done_valid && !record_open;
   wire push_drop = drop_pending_reg && !push_wr && room_for_other;
-  wire push_srch = srch_end_reg && srch_quiet && !push_wr && !push_drop && room_for_other;
+  wire push_srch = srch_end && srch_quiet && !push_wr && !push_drop && room_for_other;
   wire push_fe = report_valid && !push_wr && !push_drop && !push_srch && room_for_other;
   wire push_be = be_report && !push_wr && !push_drop && !push_fe && room_for_other;
   wire push_skip = skip_report && !push_wr && !push_drop && !push_fe && !push_be && room_for_other;
@@ -281,21 +280,15 @@ module ogc_seq_back #(
   wire [CYCLE_W-1:0] skip_cycles = (pick_seg && !be_fail_reg) ? be_cycles_reg : {CYCLE_W{1'b0}};
   wire [CYCLE_W-1:0] stop_cycles = be_seg ? be_cycles_reg : {CYCLE_W{1'b0}};
 
-  // A search completes OK, WRITE_ERR after a record write error, or the
-  // READ_ERR or ABORTED that stopped it
-  wire [`OGC_STATUS_W-1:0] srch_status = (srch_status_reg == `OGC_ST_OK) && srch_wr_err_reg ?
-                                         `OGC_ST_WRITE_ERR : srch_status_reg;
-  wire [CYCLE_W-1:0] srch_cycles = srch_summed_reg ? be_cycles_reg : {CYCLE_W{1'b0}};
+  wire [RESULT_W-1:0] done_result = push_wr ? {pend_out_data[PEND_W-1 -: `OGC_JOB_W], wr_status,
+                                               pend_out_data[PEND_SPILL-1:6]} :
+                                    push_drop ? {be_id_reg, `OGC_ST_ABORTED, 5'b00000, be_cycles_reg} :
+                                    push_srch ? srch_result :
+                                    push_fe ? {report_id, report_status, 5'b00000, {CYCLE_W{1'b0}}} :
+                                    push_be ? {be_id, `OGC_ST_ABORTED, 5'b00000, stop_cycles} :
+                                              {pick_id, skip_status, 5'b00000, skip_cycles};
 
   assign done_in_valid = push_wr || push_drop || push_srch || push_fe || push_be || push_skip;
-  assign done_in_data  = push_wr ? {8'd0, pend_out_data[PEND_W-1 -: `OGC_JOB_W], wr_status,
-                                    pend_out_data[PEND_SPILL-1:6]} :
-                         push_drop ? {8'd0, be_id_reg, `OGC_ST_ABORTED, 5'b00000, be_cycles_reg} :
-                         push_srch ? {srch_hits_reg, srch_early_reg, srch_id_reg, srch_status, 5'b00000,
-                                      srch_cycles} :
-                         push_fe ? {8'd0, report_id, report_status, 5'b00000, {CYCLE_W{1'b0}}} :
-                         push_be ? {8'd0, be_id, `OGC_ST_ABORTED, 5'b00000, stop_cycles} :
-                                   {8'd0, pick_id, skip_status, 5'b00000, skip_cycles};
 
   // Release the combining context with the completion
   wire push_comb = push_wr ? pend_out_data[5] :
@@ -304,7 +297,7 @@ module ogc_seq_back #(
                    push_fe ? report_comb :
                    push_be ? be_comb : pick_comb;
   wire push_touched = push_fe ? report_touched : 1'b1;
-  wire [`OGC_STATUS_W-1:0] push_status = done_in_data[RESULT_W-`OGC_JOB_W-1-:`OGC_STATUS_W];
+  wire [`OGC_STATUS_W-1:0] push_status = done_result[RESULT_W-`OGC_JOB_W-1-:`OGC_STATUS_W];
 
   assign comb_end_valid = done_in_valid && push_comb;
   assign comb_end_ctx   = push_wr ? pend_out_data[4:0] :
@@ -406,7 +399,7 @@ module ogc_seq_back #(
 
   always @(posedge clk) begin
     if (verdict_taken) begin
-      be_cycles_reg <= ((be_seg && !be_first_half) || (be_search && srch_summed_reg)) ?
+      be_cycles_reg <= ((be_seg && !be_first_half) || (be_search && srch_summed)) ?
                        be_cycles_reg + cycles_now : cycles_now;
     end
   end
@@ -423,7 +416,6 @@ module ogc_seq_back #(
       be_seg_reg <= be_seg;
       be_comb_reg <= be_comb;
       be_ctx_reg <= be_ctx;
-      be_last_reg <= be_last;
     end
   end
 
@@ -434,65 +426,127 @@ module ogc_seq_back #(
   // front end, or when an abort stops its last entry. Its completion waits
   // until traceback, the record and the record's answer are done, and no
   // other decode starts before it.
+  generate
+    if (ENABLE_SRCH != 0) begin : g_search
+      reg                      srch_end_reg;
+      reg  [`OGC_STATUS_W-1:0] srch_status_reg;
+      reg  [   `OGC_JOB_W-1:0] srch_id_reg;
+      reg  [              3:0] srch_hits_reg;
+      reg  [              3:0] srch_early_reg;
+      reg                      srch_summed_reg;
+      reg                      srch_wr_err_reg;
+      reg                      record_open_reg;
+      reg                      be_last_reg;
 
-  assign srch_ent_event   = srch_verdict;
-  assign srch_early_event = srch_verdict && verdict_early;
-  assign srch_hit_event   = srch_verdict && verdict_pass;
+      wire                     be_last = read_last;
+      wire                     srch_verdict = verdict_taken && be_search;
+      wire                     srch_skip_end = be_pick && pick_skip && pick_search && read_last;
+      wire                     srch_stop_end = be_stopped && be_search && be_last;
+      wire                     srch_record_drop = join_dropped && join_search && be_last_reg;
+      wire                     record_answer = wr_done_valid && record_open_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      srch_end_reg    <= 1'b0;
-      srch_hits_reg   <= 4'd0;
-      srch_early_reg  <= 4'd0;
-      srch_summed_reg <= 1'b0;
-      srch_wr_err_reg <= 1'b0;
-      record_open_reg <= 1'b0;
-    end else begin
-      if (push_srch) begin
-        srch_end_reg    <= 1'b0;
-        srch_hits_reg   <= 4'd0;
-        srch_early_reg  <= 4'd0;
-        srch_summed_reg <= 1'b0;
-        srch_wr_err_reg <= 1'b0;
-      end else begin
-        if ((srch_verdict && be_last) || srch_skip_end || srch_stop_end) begin
-          srch_end_reg <= 1'b1;
-        end
-        if (join_record_start) begin
-          srch_hits_reg <= srch_hits_reg + 4'd1;
-        end
-        if (srch_verdict) begin
-          srch_summed_reg <= 1'b1;
-          srch_early_reg  <= srch_early_reg + {3'd0, verdict_early};
-        end
-        if (record_answer && wr_done_err) begin
-          srch_wr_err_reg <= 1'b1;
+      assign srch_ent_event   = srch_verdict;
+      assign srch_early_event = srch_verdict && verdict_early;
+      assign srch_hit_event   = srch_verdict && verdict_pass;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          srch_end_reg    <= 1'b0;
+          srch_hits_reg   <= 4'd0;
+          srch_early_reg  <= 4'd0;
+          srch_summed_reg <= 1'b0;
+          srch_wr_err_reg <= 1'b0;
+          record_open_reg <= 1'b0;
+        end else begin
+          if (push_srch) begin
+            srch_end_reg    <= 1'b0;
+            srch_hits_reg   <= 4'd0;
+            srch_early_reg  <= 4'd0;
+            srch_summed_reg <= 1'b0;
+            srch_wr_err_reg <= 1'b0;
+          end else begin
+            if ((srch_verdict && be_last) || srch_skip_end || srch_stop_end) begin
+              srch_end_reg <= 1'b1;
+            end
+            if (join_record_start) begin
+              srch_hits_reg <= srch_hits_reg + 4'd1;
+            end
+            if (srch_verdict) begin
+              srch_summed_reg <= 1'b1;
+              srch_early_reg  <= srch_early_reg + {3'd0, verdict_early};
+            end
+            if (record_answer && wr_done_err) begin
+              srch_wr_err_reg <= 1'b1;
+            end
+          end
+
+          if (join_record_start) begin
+            record_open_reg <= 1'b1;
+          end else if (record_answer) begin
+            record_open_reg <= 1'b0;
+          end
         end
       end
 
-      if (join_record_start) begin
-        record_open_reg <= 1'b1;
-      end else if (record_answer) begin
-        record_open_reg <= 1'b0;
+      // Status and job of the search's end, ABORTED when its last record is dropped
+      always @(posedge clk) begin
+        if (srch_verdict && be_last) begin
+          srch_status_reg <= `OGC_ST_OK;
+          srch_id_reg     <= be_id;
+        end else if (srch_skip_end) begin
+          srch_status_reg <= pick_status;
+          srch_id_reg     <= pick_id;
+        end else if (srch_stop_end) begin
+          srch_status_reg <= `OGC_ST_ABORTED;
+          srch_id_reg     <= be_id;
+        end else if (srch_record_drop) begin
+          srch_status_reg <= `OGC_ST_ABORTED;
+        end
       end
-    end
-  end
 
-  // Status and job of the search's end, ABORTED when its last record is dropped
-  always @(posedge clk) begin
-    if (srch_verdict && be_last) begin
-      srch_status_reg <= `OGC_ST_OK;
-      srch_id_reg     <= be_id;
-    end else if (srch_skip_end) begin
-      srch_status_reg <= pick_status;
-      srch_id_reg     <= pick_id;
-    end else if (srch_stop_end) begin
-      srch_status_reg <= `OGC_ST_ABORTED;
-      srch_id_reg     <= be_id;
-    end else if (srch_record_drop) begin
-      srch_status_reg <= `OGC_ST_ABORTED;
+      always @(posedge clk) begin
+        if (verdict_taken) begin
+          be_last_reg <= be_last;
+        end
+      end
+
+      // A search completes OK, WRITE_ERR after a record write error, or the
+      // READ_ERR or ABORTED that stopped it
+      wire [`OGC_STATUS_W-1:0] srch_status = (srch_status_reg == `OGC_ST_OK) && srch_wr_err_reg ?
+                                             `OGC_ST_WRITE_ERR : srch_status_reg;
+      wire [CYCLE_W-1:0] srch_cycles = srch_summed_reg ? be_cycles_reg : {CYCLE_W{1'b0}};
+
+      assign srch_end    = srch_end_reg;
+      assign srch_result = {srch_id_reg, srch_status, 5'b00000, srch_cycles};
+      assign srch_hits   = srch_hits_reg;
+      assign srch_summed = srch_summed_reg;
+      assign record_open = record_open_reg;
+
+      // Hit and early counts travel beside the result, 0 for every other job
+      assign done_in_data = {push_srch ? {srch_hits_reg, srch_early_reg} : 8'd0, done_result};
+      assign dec_done_hits = done_out_data[DONE_W-1-:4];
+      assign dec_done_early = done_out_data[DONE_W-5-:4];
+
+      // A hit loads its record at OUT_ADDR + 32 h
+      assign join_addr = be_out_addr + {{(ADDR_WIDTH - 9) {1'b0}}, srch_hits, 5'd0};
+    end else begin : g_no_search
+      assign srch_ent_event   = 1'b0;
+      assign srch_early_event = 1'b0;
+      assign srch_hit_event   = 1'b0;
+      assign srch_end         = 1'b0;
+      assign srch_result      = {RESULT_W{1'b0}};
+      assign srch_hits        = 4'd0;
+      assign srch_summed      = 1'b0;
+      assign record_open      = 1'b0;
+      assign done_in_data     = done_result;
+      assign dec_done_hits    = 4'd0;
+      assign dec_done_early   = 4'd0;
+      assign join_addr        = be_out_addr;
+
+      wire unused_search = &{1'b0, read_last, verdict_early, verdict_rnti, verdict_metric, read_ent,
+                             join_record_start, srch_hits};
     end
-  end
+  endgenerate
 
   // Present the picked slot in the start cycle, because the decoder latches it
   // then. A restart reads the slot already in decode.
@@ -513,16 +567,15 @@ module ogc_seq_back #(
   wire join_tb_valid = tb_valid && tb_live;
   wire join_tb_done = tb_done && tb_live;
 
-  // A hit loads its record at OUT_ADDR + 32 h, a miss loads nothing. The
-  // record waits for the answer to every write before it, so its own answer
-  // is the next one.
+  // A search miss loads nothing. A record waits for the answer to every
+  // write before it, so its own answer is the next one.
   wire join_load = verdict_taken && (!be_search || verdict_pass);
-  wire [ADDR_WIDTH-1:0] join_addr = be_out_addr + {{(ADDR_WIDTH - 9) {1'b0}}, srch_hits_reg, 5'd0};
-  wire record_allow = !record_open_reg && (pend_count == 2'd0);
+  wire record_allow = !record_open && (pend_count == 2'd0);
 
   // Payload buffer and result write
   ogc_rrec_join #(
-      .ADDR_WIDTH(ADDR_WIDTH)
+      .ADDR_WIDTH (ADDR_WIDTH),
+      .ENABLE_SRCH(ENABLE_SRCH)
   ) u_join (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -538,8 +591,8 @@ module ogc_seq_back #(
       .cancel       (join_cancel),
       .drop         (join_drop),
       .cmd_allow    (record_allow),
-      .search       (join_search),
-      .record_start (join_record_start),
+      .search       (join_search_out),
+      .record_start (join_record_out),
       .ready        (join_ready),
       .held         (join_held),
       .assembling   (join_assembling),
@@ -603,8 +656,6 @@ module ogc_seq_back #(
       .count    (done_count)
   );
 
-  assign dec_done_hits   = done_out_data[DONE_W-1-:4];
-  assign dec_done_early  = done_out_data[DONE_W-5-:4];
   assign dec_done_id     = done_out_data[RESULT_W-1-:`OGC_JOB_W];
   assign dec_done_status = done_out_data[RESULT_W-`OGC_JOB_W-1-:`OGC_STATUS_W];
   assign dec_done_crc    = done_out_data[CYCLE_W+1:CYCLE_W];

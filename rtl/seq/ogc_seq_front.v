@@ -3,7 +3,8 @@
 `include "ogc_defines.vh"
 
 module ogc_seq_front #(
-    parameter ADDR_WIDTH = 40
+    parameter ADDR_WIDTH  = 40,
+    parameter ENABLE_SRCH = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -125,11 +126,6 @@ module ogc_seq_front #(
   localparam [3:0] FE_ENT_RD = 4'd9;
   localparam [3:0] FE_ENT_DATA = 4'd10;
 
-  // CRC24C of TS 38.212 section 5.1 without its x^24 term, and the register
-  // after the 24 leading ones of section 7.3.2, so that s0(A) needs A steps
-  localparam [`OGC_CRC24_W-1:0] CRC24C_POLY = 24'hB2B117;
-  localparam [`OGC_CRC24_W-1:0] CRC24_ONES = 24'h32E241;
-
   // Codeword in the front end
   reg  [              3:0] fe_state_reg;
   reg                      fe_slot_reg;
@@ -149,23 +145,20 @@ module ogc_seq_front #(
   reg  [              1:0] fe_comb_op_reg;
   reg  [   ADDR_WIDTH-1:0] fe_in_addr_reg;
   reg  [              1:0] fe_rm_mode_reg;
-  reg                      fe_search_reg;
-  reg  [              3:0] fe_ent_reg;
-  reg  [             13:0] fe_offset_reg;
-  reg  [              7:0] syn_left_reg;
 
   wire                     free_slot = slot_free[0] ? 1'b0 : 1'b1;
   wire                     any_free = slot_free[0] || slot_free[1];
 
-  // Search entry being read
-  wire [              6:0] ent_cce = srch_rd_data[`OGC_SENT_CCE];
-  wire [              2:0] ent_alc = srch_rd_data[`OGC_SENT_ALC];
-  wire                     ent_last_now = (fe_ent_reg == srch_nent - 4'd1);
+  // Search entry being read, and the s0(A) steps still to run
+  wire                     job_search;
+  wire                     ent_last_now;
+  wire [     `OGC_E_W-1:0] ent_e;
+  wire                     syn_pending;
 
   // Accept a job when the front end is idle and a slot is free. A search
   // also waits while an entry of the previous search is still to start,
   // because the search fields are kept once.
-  assign dec_job_ready = (fe_state_reg == FE_IDLE) && any_free && !(dec_job_search && srch_waiting);
+  assign dec_job_ready = (fe_state_reg == FE_IDLE) && any_free && !(job_search && srch_waiting);
   assign accept = dec_job_valid && dec_job_ready;
   assign claim = (fe_state_reg == FE_CLAIM) && any_free;
 
@@ -191,8 +184,7 @@ module ogc_seq_front #(
   wire [`OGC_STATUS_W-1:0] fe_status_now = fe_aborting ? `OGC_ST_ABORTED :
                                         (fe_status_reg != `OGC_ST_OK) ? fe_status_reg :
                                         (rr_err_now || cb_err_now) ? `OGC_ST_READ_ERR : `OGC_ST_OK;
-  wire syn_busy = (syn_left_reg != 8'd0);
-  wire fe_settled = fe_waiting && !fe_rr_left && !fe_cb_left && !syn_busy;
+  wire fe_settled = fe_waiting && !fe_rr_left && !fe_cb_left && !syn_pending;
 
   assign fe_filled = fe_settled && (fe_status_now == `OGC_ST_OK);
 
@@ -233,8 +225,6 @@ module ogc_seq_front #(
       fe_cb_abort_sent_reg <= 1'b0;
       fe_status_reg        <= `OGC_ST_OK;
       fe_spill_err_reg     <= 1'b0;
-      fe_search_reg        <= 1'b0;
-      fe_ent_reg           <= 4'd0;
     end else begin
       if (abort_fe) begin
         fe_abort_reg <= 1'b1;
@@ -255,11 +245,9 @@ module ogc_seq_front #(
             fe_touched_reg <= 1'b0;
             fe_status_reg  <= `OGC_ST_OK;
             if (accept) begin
-              fe_slot_reg   <= free_slot;
-              fe_cw_reg     <= 1'b0;
-              fe_search_reg <= dec_job_search;
-              fe_ent_reg    <= 4'd0;
-              fe_state_reg  <= dec_job_search ? FE_ENT_RD : FE_CC_REQ;
+              fe_slot_reg  <= free_slot;
+              fe_cw_reg    <= 1'b0;
+              fe_state_reg <= job_search ? FE_ENT_RD : FE_CC_REQ;
             end
           end
           FE_CC_REQ: begin
@@ -311,7 +299,7 @@ module ogc_seq_front #(
             end
             fe_status_reg <= fe_status_now;
             if (fe_filled) begin
-              fe_state_reg <= ((fe_seg_reg && !fe_cw_reg) || (fe_search_reg && !ent_last_now)) ? FE_CLAIM :
+              fe_state_reg <= ((fe_seg_reg && !fe_cw_reg) || (fe_search && !ent_last_now)) ? FE_CLAIM :
                               FE_IDLE;
             end
           end
@@ -319,8 +307,7 @@ module ogc_seq_front #(
             if (claim) begin
               fe_slot_reg  <= free_slot;
               fe_cw_reg    <= 1'b1;
-              fe_ent_reg   <= fe_ent_reg + 4'd1;
-              fe_state_reg <= fe_search_reg ? FE_ENT_RD : FE_CC_REQ;
+              fe_state_reg <= fe_search ? FE_ENT_RD : FE_CC_REQ;
             end
           end
           FE_ENT_RD: begin
@@ -350,17 +337,13 @@ module ogc_seq_front #(
       fe_scale_reg   <= dec_job_scale;
       fe_comb_op_reg <= dec_job_comb_op;
       fe_in_addr_reg <= dec_job_in_addr;
-    end else if (claim && !fe_search_reg) begin
+    end else if (claim && !fe_search) begin
       fe_in_addr_reg <= fe_in_addr_reg + {{(ADDR_WIDTH - `OGC_E_W) {1'b0}}, fe_cw_e};
     end
 
-    // Entry's E and LLR offset, 108 = 64 + 32 + 8 + 4 LLRs per CCE
-    if (accept) begin
-      fe_offset_reg <= 14'd0;
-    end else if (ent_load) begin
-      fe_e_reg <= {{(`OGC_E_W - 7) {1'b0}}, 7'd108} << ent_alc;
-      fe_offset_reg <= {1'b0, ent_cce, 6'd0} + {2'b00, ent_cce, 5'd0} + {4'd0, ent_cce, 3'd0} +
-                       {5'd0, ent_cce, 2'd0};
+    // Entry's E
+    if (ent_load) begin
+      fe_e_reg <= ent_e;
     end
 
     if (fe_cc_done) begin
@@ -368,37 +351,104 @@ module ogc_seq_front #(
     end
   end
 
-  // Search entry
+  // Search entries and s0(A)
+  generate
+    if (ENABLE_SRCH != 0) begin : g_search
+      // CRC24C of TS 38.212 section 5.1 without its x^24 term, and the
+      // register after the 24 leading ones of section 7.3.2, so that s0(A)
+      // needs A steps
+      localparam [`OGC_CRC24_W-1:0] CRC24C_POLY = 24'hB2B117;
+      localparam [`OGC_CRC24_W-1:0] CRC24_ONES = 24'h32E241;
 
-  assign srch_rd_en  = (fe_state_reg == FE_ENT_RD);
-  assign srch_rd_ent = fe_ent_reg;
-  assign ent_load    = (fe_state_reg == FE_ENT_DATA);
-  assign ent_a       = srch_rd_data[`OGC_SENT_SEL] ? srch_a1 : srch_a0;
-  assign ent_k       = ent_a + 11'd24;
-  assign ent_index   = fe_ent_reg;
-  assign ent_last    = ent_last_now;
-  assign fe_search   = fe_search_reg;
+      reg         fe_search_reg;
+      reg  [ 3:0] fe_ent_reg;
+      reg  [13:0] fe_offset_reg;
+      reg  [ 7:0] syn_left_reg;
 
-  // Run s0(A) in the slot's own register, one zero bit a cycle, beside code
-  // construction
-  wire syn_feedback = slot_syn[`OGC_CRC24_W-1];
-  wire [`OGC_CRC24_W-1:0] syn_step = {slot_syn[`OGC_CRC24_W-2:0], 1'b0} ^
-                                     (syn_feedback ? CRC24C_POLY : {`OGC_CRC24_W{1'b0}});
+      wire [ 6:0] ent_cce = srch_rd_data[`OGC_SENT_CCE];
+      wire [ 2:0] ent_alc = srch_rd_data[`OGC_SENT_ALC];
 
-  assign syn_we   = ent_load || syn_busy;
-  assign syn_data = ent_load ? CRC24_ONES : syn_step;
+      assign job_search = dec_job_search;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      syn_left_reg <= 8'd0;
-    end else if (fe_end || accept) begin
-      syn_left_reg <= 8'd0;
-    end else if (ent_load) begin
-      syn_left_reg <= ent_a[7:0];
-    end else if (syn_busy) begin
-      syn_left_reg <= syn_left_reg - 8'd1;
+      // Count the entries from the accept of the search, one a claim
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          fe_search_reg <= 1'b0;
+          fe_ent_reg    <= 4'd0;
+        end else if (accept) begin
+          fe_search_reg <= dec_job_search;
+          fe_ent_reg    <= 4'd0;
+        end else if (claim) begin
+          fe_ent_reg <= fe_ent_reg + 4'd1;
+        end
+      end
+
+      // Entry's LLR offset, 108 = 64 + 32 + 8 + 4 LLRs per CCE
+      always @(posedge clk) begin
+        if (accept) begin
+          fe_offset_reg <= 14'd0;
+        end else if (ent_load) begin
+          fe_offset_reg <= {1'b0, ent_cce, 6'd0} + {2'b00, ent_cce, 5'd0} + {4'd0, ent_cce, 3'd0} +
+                           {5'd0, ent_cce, 2'd0};
+        end
+      end
+
+      assign ent_last_now = (fe_ent_reg == srch_nent - 4'd1);
+      assign ent_e        = {{(`OGC_E_W - 7) {1'b0}}, 7'd108} << ent_alc;
+      assign rr_addr      = fe_in_addr_reg + {{(ADDR_WIDTH - 14) {1'b0}}, fe_offset_reg};
+
+      assign srch_rd_en   = (fe_state_reg == FE_ENT_RD);
+      assign srch_rd_ent  = fe_ent_reg;
+      assign ent_load     = (fe_state_reg == FE_ENT_DATA);
+      assign ent_a        = srch_rd_data[`OGC_SENT_SEL] ? srch_a1 : srch_a0;
+      assign ent_k        = ent_a + 11'd24;
+      assign ent_index    = fe_ent_reg;
+      assign ent_last     = ent_last_now;
+      assign fe_search    = fe_search_reg;
+
+      // Run s0(A) in the slot's own register, one zero bit a cycle, beside
+      // code construction
+      wire syn_busy = (syn_left_reg != 8'd0);
+      wire syn_feedback = slot_syn[`OGC_CRC24_W-1];
+      wire [`OGC_CRC24_W-1:0] syn_step = {slot_syn[`OGC_CRC24_W-2:0], 1'b0} ^
+                                         (syn_feedback ? CRC24C_POLY : {`OGC_CRC24_W{1'b0}});
+
+      assign syn_pending = syn_busy;
+      assign syn_we = ent_load || syn_busy;
+      assign syn_data = ent_load ? CRC24_ONES : syn_step;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          syn_left_reg <= 8'd0;
+        end else if (fe_end || accept) begin
+          syn_left_reg <= 8'd0;
+        end else if (ent_load) begin
+          syn_left_reg <= ent_a[7:0];
+        end else if (syn_busy) begin
+          syn_left_reg <= syn_left_reg - 8'd1;
+        end
+      end
+    end else begin : g_no_search
+      assign job_search   = 1'b0;
+      assign ent_last_now = 1'b0;
+      assign ent_e        = {`OGC_E_W{1'b0}};
+      assign rr_addr      = fe_in_addr_reg;
+      assign srch_rd_en   = 1'b0;
+      assign srch_rd_ent  = 4'd0;
+      assign ent_load     = 1'b0;
+      assign ent_a        = {`OGC_A_W{1'b0}};
+      assign ent_k        = {`OGC_K_W{1'b0}};
+      assign ent_index    = 4'd0;
+      assign ent_last     = 1'b0;
+      assign fe_search    = 1'b0;
+      assign syn_pending  = 1'b0;
+      assign syn_we       = 1'b0;
+      assign syn_data     = {`OGC_CRC24_W{1'b0}};
+
+      wire unused_search = &{1'b0, dec_job_search, srch_waiting, srch_a0, srch_a1, srch_nent, srch_rd_data,
+                             slot_syn};
     end
-  end
+  endgenerate
 
   // Slot table updates
   assign fe_slot          = fe_slot_reg;
@@ -418,7 +468,7 @@ module ogc_seq_front #(
   // Code construction
   assign cc_req_valid     = (fe_state_reg == FE_CC_REQ);
   assign cc_req_target    = fe_slot_reg ? `OGC_CC_SLOT1 : `OGC_CC_SLOT0;
-  assign cc_req_dec       = !fe_search_reg;
+  assign cc_req_dec       = !fe_search;
   assign cc_req_k         = slot_k;
   assign cc_req_e         = fe_cw_e;
   assign cc_req_npc       = slot_npc;
@@ -436,7 +486,6 @@ module ogc_seq_front #(
   // Rate recovery
   assign rr_start_valid   = (fe_state_reg == FE_RR_REQ) && !fe_aborting;
   assign rr_slot          = fe_slot_reg;
-  assign rr_addr          = fe_in_addr_reg + {{(ADDR_WIDTH - 14) {1'b0}}, fe_offset_reg};
   assign rr_e             = fe_cw_e;
   assign rr_log2n         = slot_log2n;
   assign rr_rm_mode       = fe_rm_mode_reg;

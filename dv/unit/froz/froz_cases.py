@@ -3,7 +3,9 @@
 
 Expected values come from the reference model (ogcmodel.construct). Cases
 that py3gpp's own construction covers (repetition without parity-check bits)
-are also checked against py3gpp here. Usage: froz_cases.py OUT_DIR
+are also checked against py3gpp here. A second file holds the same requests
+for a build without the encoder, where every request builds a decode.
+Usage: froz_cases.py OUT_DIR
 """
 
 import os
@@ -89,6 +91,23 @@ def check_py3gpp(K, n_pc, code):
     return 1
 
 
+def case_words(K, E, n_pc, decode, code):
+    pc = list(code.pc_pos) + [1023] * (3 - len(code.pc_pos))
+    mask = np.zeros(1024, dtype=np.int64)
+    mask[: code.N] = code.mask
+    mask_words = [int(sum(int(mask[32 * w + b]) << b for b in range(32))) for w in range(32)]
+    return [K, E, n_pc, decode, code.n, code.mode] + [int(p) for p in pc] + mask_words
+
+
+def write_cases(path, count, words):
+    # Write atomically, as parallel tests read the same file
+    with open(path + ".tmp", "w") as f:
+        f.write("{:08x}\n".format(count))
+        for w in words:
+            f.write("{:08x}\n".format(w))
+    os.replace(path + ".tmp", path)
+
+
 def main():
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
@@ -99,18 +118,25 @@ def main():
     words = []
     for K, E, n_pc, decode, code in cases:
         checked += check_py3gpp(K, n_pc, code)
-        pc = list(code.pc_pos) + [1023] * (3 - len(code.pc_pos))
-        mask = np.zeros(1024, dtype=np.int64)
-        mask[: code.N] = code.mask
-        mask_words = [int(sum(int(mask[32 * w + b]) << b for b in range(32))) for w in range(32)]
-        words += [K, E, n_pc, decode, code.n, code.mode] + [int(p) for p in pc] + mask_words
-    # Write atomically, as parallel tests read the same file
-    path = os.path.join(out_dir, "froz_cases.hex")
-    with open(path + ".tmp", "w") as f:
-        f.write("{:08x}\n".format(len(cases)))
-        for w in words:
-            f.write("{:08x}\n".format(w))
-    os.replace(path + ".tmp", path)
+        words += case_words(K, E, n_pc, decode, code)
+    write_cases(os.path.join(out_dir, "froz_cases.hex"), len(cases), words)
+
+    # Without the encoder the request keeps its flag, and the result is a decode's
+    uplink_words = []
+    uplink_count = 0
+    encode_count = 0
+    for K, E, n_pc, decode, code in cases:
+        if not decode:
+            try:
+                code = cc.construct(K, E, n_pc, True)
+            except ValueError:
+                continue
+            encode_count += 1
+        uplink_words += case_words(K, E, n_pc, decode, code)
+        uplink_count += 1
+    write_cases(os.path.join(out_dir, "froz_cases_uplink.hex"), uplink_count, uplink_words)
+    print("froz_cases: {} cases for the build without the encoder, {} of them with an encode flag"
+          .format(uplink_count, encode_count))
     wm = sum(1 for c in cases if c[4].n_wm == 1)
     high = sum(1 for c in cases if c[4].mode == cc.PUNCTURE and 4 * c[1] >= 3 * c[4].N)
     low = sum(1 for c in cases if c[4].mode == cc.PUNCTURE and 4 * c[1] < 3 * c[4].N)

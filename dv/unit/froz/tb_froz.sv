@@ -2,7 +2,9 @@
 
 `include "ogc_defines.vh"
 
-module tb_froz;
+module tb_froz #(
+    parameter ENABLE_ENC = 1
+);
 
   localparam KW = `OGC_K_W;
   localparam EW = `OGC_E_W;
@@ -35,7 +37,9 @@ module tb_froz;
   logic [31:0]           mask_wr_data;
   logic [1:0]            mask_wr_flags;
 
-  ogc_froz dut (
+  ogc_froz #(
+      .ENABLE_ENC(ENABLE_ENC)
+  ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .cc_req_valid   (cc_req_valid),
@@ -211,14 +215,23 @@ module tb_froz;
     rst_n = 1'b1;
   endtask
 
+  // Port 1 is never served without the encoder
+  int port1_seen = 0;
+  always @(posedge clk) begin
+    if (ENABLE_ENC == 0 && (cc_req_ready[1] || cc_done_valid[1])) port1_seen++;
+  end
+
+  string case_file;
+
   initial begin
-    $readmemh("build/frozenc/froz_cases.hex", case_mem);
+    if (!$value$plusargs("cases=%s", case_file)) case_file = "build/frozenc/froz_cases.hex";
+    $readmemh(case_file, case_mem);
     num_cases = case_mem[0];
     if (num_cases < 1 || num_cases > MAX_CASES) begin
       $display("FAIL tb_froz: no cases read");
       $finish;
     end
-    $display("[tb_froz] %0d cases", num_cases);
+    $display("[tb_froz] %0d cases from %s, ENABLE_ENC = %0d", num_cases, case_file, ENABLE_ENC);
     cc_req_valid  = 2'b00;
     cc_req_target = '0;
     cc_req_dec    = '0;
@@ -233,11 +246,22 @@ module tb_froz;
     @(posedge clk);
 
     reset_in_flight();
-    fork
-      run_port(0, 0, 2, 0);
-      run_port(1, 1, 2, 1);
-    join
+    if (ENABLE_ENC != 0) begin
+      fork
+        run_port(0, 0, 2, 0);
+        run_port(1, 1, 2, 1);
+      join
+    end else begin
+      // Port 1 requests too, and must stay unanswered
+      cc_req_valid[1] = 1'b1;
+      run_port(0, 0, 1, 0);
+      cc_req_valid[1] = 1'b0;
+    end
     repeat (5) @(posedge clk);
+    if (port1_seen != 0) begin
+      errors++;
+      $display("ERROR port 1 was ready or completed in %0d cycles without the encoder", port1_seen);
+    end
 
     // Longest request by N, without parity-check bits, with n_wm = 0 and with n_wm = 1
     for (int n = 5; n <= 10; n++) begin
