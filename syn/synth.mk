@@ -9,7 +9,9 @@ SYNTH_FLAT    := ogc_llr_fg ogc_prune_layer ogc_psum_level ogc_uci_code ogc_dma_
 synth_modules  = $(filter-out $(SYNTH_FLAT),$(shell sed -n 's/^module \(ogc_[a-z0-9_]*\).*/\1/p' $(1)))
 SYNTH_UNITS   := $(filter-out rtl/common/% rtl/top/ogc_top.v,$(wildcard rtl/*/*.v))
 SYNTH_KEEP_default ?= $(call synth_modules,$(SYNTH_UNITS))
-SYNTH_KEEP_small   ?= $(call synth_modules,$(filter-out rtl/enc/% rtl/comb/%,$(SYNTH_UNITS)))
+# Units that serve only the search, which a build without the encoder leaves out
+SYNTH_SEARCH_ONLY := rtl/dec/ogc_dl_walk.v rtl/dec/ogc_dl_syn.v
+SYNTH_KEEP_small   ?= $(call synth_modules,$(filter-out rtl/enc/% rtl/comb/% $(SYNTH_SEARCH_ONLY),$(SYNTH_UNITS)))
 
 .PHONY: synth synth-default synth-small
 

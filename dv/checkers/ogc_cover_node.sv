@@ -3,7 +3,8 @@
 `include "ogc_defines.vh"
 
 module ogc_cover_node #(
-    parameter MAX_L = 8
+    parameter MAX_L       = 8,
+    parameter ENABLE_SRCH = 1
 ) (
     input wire                             clk,
     input wire                             rst_n,
@@ -290,18 +291,25 @@ module ogc_cover_node #(
   end
 
   wire wide_bits = nc_valid || (wide_bits_reg && rows_pending);
-  cp_dl_crc_rep: cover property (dl_reg && rep_open_reg && info_done && walk_check);
-  cp_dl_crc_rate1: cover property (dl_reg && wide_bits && !nc_spc && walk_check);
-  cp_dl_crc_spc: cover property (dl_reg && wide_bits && nc_spc && walk_check);
 
-  // A downlink step held while a node's rows and syndrome bits drain, or while the walk fills
-  cp_dl_drain_hold: cover property (dl_reg && row_hold && rows_many);
-  cp_dl_walk_hold: cover property (dl_reg && row_hold && walk_hold);
+  // Downlink CRC steps and holds, only where the search is built
+  generate
+    if (ENABLE_SRCH != 0) begin : g_search
+      cp_dl_crc_rep: cover property (dl_reg && rep_open_reg && info_done && walk_check);
+      cp_dl_crc_rate1: cover property (dl_reg && wide_bits && !nc_spc && walk_check);
+      cp_dl_crc_spc: cover property (dl_reg && wide_bits && nc_spc && walk_check);
+
+      // A downlink step held while a node's rows and syndrome bits drain, or while the walk fills
+      cp_dl_drain_hold: cover property (dl_reg && row_hold && rows_many);
+      cp_dl_walk_hold: cover property (dl_reg && row_hold && walk_hold);
+    end
+  endgenerate
 
 endmodule
 
 bind ogc_dec ogc_cover_node #(
-    .MAX_L(MAX_L)
+    .MAX_L      (MAX_L),
+    .ENABLE_SRCH(ENABLE_SRCH)
 ) u_cover_node (
     .walk_check(u_psum.walk_check),
     .row_hold  (u_sched.row_hold),

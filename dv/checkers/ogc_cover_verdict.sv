@@ -1,7 +1,8 @@
 // CRC verdict cover points
 
 module ogc_cover_verdict #(
-    parameter MAX_L = 8
+    parameter MAX_L       = 8,
+    parameter ENABLE_SRCH = 1
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -42,22 +43,27 @@ module ogc_cover_verdict #(
     else if (row_write) last_leaf_reg <= info_done;
   end
 
-  // Downlink stops and hits
-  wire no_rnti = (live & crc_ok) == {MAX_L{1'b0}};
-  cp_dl_early_leaf: cover property (verdict_valid && verdict_early && last_leaf_reg);
-  cp_dl_early_commit: cover property (verdict_valid && verdict_early && !last_leaf_reg);
-  cp_dl_full_no_stop: cover property (dl && dl_full && judge_reg && no_rnti);
+  // Downlink stops and hits, only where the search is built
+  generate
+    if (ENABLE_SRCH != 0) begin : g_search
+      wire no_rnti = (live & crc_ok) == {MAX_L{1'b0}};
+      cp_dl_early_leaf: cover property (verdict_valid && verdict_early && last_leaf_reg);
+      cp_dl_early_commit: cover property (verdict_valid && verdict_early && !last_leaf_reg);
+      cp_dl_full_no_stop: cover property (dl && dl_full && judge_reg && no_rnti);
 
-  covergroup cg_dl_hit @(posedge clk iff (rst_n && dl && verdict_valid && verdict_pass));
-    cp_dl_hit_rnti: coverpoint verdict_rnti {bins r0 = {0}; bins r1 = {1}; bins r2 = {2}; bins r3 = {3};}
-  endgroup
+      covergroup cg_dl_hit @(posedge clk iff (rst_n && dl && verdict_valid && verdict_pass));
+        cp_dl_hit_rnti: coverpoint verdict_rnti {bins r0 = {0}; bins r1 = {1}; bins r2 = {2}; bins r3 = {3};}
+      endgroup
 
-  cg_dl_hit cg_dl_hit_inst = new;
+      cg_dl_hit cg_dl_hit_inst = new;
+    end
+  endgenerate
 
 endmodule
 
 bind ogc_psum_trace ogc_cover_verdict #(
-    .MAX_L(MAX_L)
+    .MAX_L      (MAX_L),
+    .ENABLE_SRCH(ENABLE_SRCH)
 ) u_cover_verdict (
     .state(state_reg),
     .scan_last(scan_last),

@@ -3,8 +3,9 @@
 `include "ogc_defines.vh"
 
 module ogc_dec_chk #(
-    parameter MAX_L  = 8,
-    parameter SLOT_W = 3
+    parameter MAX_L       = 8,
+    parameter SLOT_W      = 3,
+    parameter ENABLE_SRCH = 1
 ) (
     input wire                             clk,
     input wire                             rst_n,
@@ -39,6 +40,9 @@ module ogc_dec_chk #(
     input wire [`OGC_NODE_PEN_W*MAX_L-1:0] nd_p1,
     input wire                             verdict_valid,
     input wire                             verdict_pass,
+    input wire [                      1:0] verdict_rnti,
+    input wire [            `OGC_PM_W-1:0] verdict_metric,
+    input wire                             verdict_early,
     input wire                             dl_reg,
     input wire [             `OGC_K_W-1:0] k_reg,
     input wire                             tb_valid,
@@ -231,5 +235,14 @@ module ogc_dec_chk #(
   assert property (tb_done |=> !dec_busy);
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n) dec_abort |=> !dec_busy);
+
+  // Without the search the decoder stays uplink and its search outputs stay 0
+  generate
+    if (ENABLE_SRCH == 0) begin : g_no_search
+      a_no_search_out :
+      assert property (@(posedge clk) !dl_reg && verdict_rnti == 2'd0 && verdict_metric == {`OGC_PM_W{1'b0}} &&
+                       !verdict_early);
+    end
+  endgenerate
 
 endmodule

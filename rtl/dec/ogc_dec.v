@@ -55,8 +55,8 @@ module ogc_dec #(
   reg  [            3*POS_W-1:0] pc_pos_reg;
   reg                            leaf_mode_reg;
   reg                            dl_reg;
-  reg                            full_reg;
-  reg  [                   63:0] rnti_reg;
+  wire                           full;
+  wire [                   63:0] rnti;
   wire [                    4:0] walk_avail;
   wire                           dl_stop;
   reg                            go_reg;
@@ -136,15 +136,37 @@ module ogc_dec #(
       npc_reg       <= dec_npc;
       pc_pos_reg    <= dec_pc_pos;
       leaf_mode_reg <= dec_leaf;
-      rnti_reg      <= dec_rnti;
-      full_reg      <= dec_full;
     end
   end
 
+  // Latch the search fields, which exist only with the search built
+  generate
+    if (ENABLE_SRCH != 0) begin : g_search
+      reg [63:0] rnti_reg;
+      reg        full_reg;
+
+      always @(posedge clk) begin
+        if (accept) begin
+          rnti_reg <= dec_rnti;
+          full_reg <= dec_full;
+        end
+      end
+
+      assign rnti = rnti_reg;
+      assign full = full_reg;
+    end else begin : g_no_search
+      assign rnti = 64'd0;
+      assign full = 1'b0;
+
+      wire unused_search = &{1'b0, dec_full, dec_rnti};
+    end
+  endgenerate
+
   // Latch the mode, reset so that an idle decoder reads as uplink
+  // Without the search the mode stays uplink, so the register is a constant.
   always @(posedge clk) begin
     if (!rst_n) dl_reg <= 1'b0;
-    else if (accept) dl_reg <= dec_dl;
+    else if (accept) dl_reg <= dec_dl && (ENABLE_SRCH != 0);
   end
 
   // Start the walk one cycle after the configuration settles
@@ -161,7 +183,9 @@ module ogc_dec #(
 
   assign dec_busy = busy_reg;
 
-  ogc_dec_sched u_sched (
+  ogc_dec_sched #(
+      .ENABLE_SRCH(ENABLE_SRCH)
+  ) u_sched (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (go_reg),
@@ -318,8 +342,9 @@ module ogc_dec #(
   );
 
   ogc_psum #(
-      .MAX_L (MAX_L),
-      .SLOT_W(SLOT_W)
+      .MAX_L      (MAX_L),
+      .SLOT_W     (SLOT_W),
+      .ENABLE_SRCH(ENABLE_SRCH)
   ) u_psum (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -328,10 +353,10 @@ module ogc_dec #(
       .crc11        (crc11_reg),
       .k            (k_reg),
       .dl           (dl_reg),
-      .dl_full      (full_reg),
-      .dl_load      (accept && dec_dl),
+      .dl_full      (full),
+      .dl_load      (accept && dec_dl && (ENABLE_SRCH != 0)),
       .dl_syn0      (dec_syn0),
-      .dl_rnti      (rnti_reg),
+      .dl_rnti      (rnti),
       .dl_rmask     (dec_rmask),
       .walk_avail   (walk_avail),
       .dl_stop      (dl_stop),

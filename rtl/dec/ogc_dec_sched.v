@@ -2,7 +2,9 @@
 
 `include "ogc_defines.vh"
 
-module ogc_dec_sched (
+module ogc_dec_sched #(
+    parameter ENABLE_SRCH = 1
+) (
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         start,
@@ -271,7 +273,7 @@ module ogc_dec_sched (
   // Hold a downlink step until the pattern walk has found a value for each of its rows
   wire [4:0] node_size = 5'd1 << level_reg[2:0];
   wire [4:0] step_rows = (at_leaf || head_rep) ? 5'd1 : head_spc ? node_size - 5'd1 : node_size;
-  wire walk_hold = dl_mode && (walk_avail < step_rows);
+  wire walk_hold = (ENABLE_SRCH != 0) && dl_mode && (walk_avail < step_rows);
 
   assign row_hold = row_step && ((row_late ? rows_many : rows_busy) || walk_hold);
 

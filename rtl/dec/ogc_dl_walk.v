@@ -14,7 +14,7 @@ module ogc_dl_walk #(
     output wire [         7:0] head1,
     output wire [        24:0] head0_entry,
     output wire [        24:0] head1_entry,
-    output wire [        4:0] avail,
+    output wire [         4:0] avail,
     output wire                done
 );
 
@@ -72,6 +72,9 @@ module ogc_dl_walk #(
       count_reg   <= {(AW + 1) {1'b0}};
       wr_ptr_reg  <= {AW{1'b0}};
       rd_ptr_reg  <= {AW{1'b0}};
+      pair_reg    <= 7'd0;
+      half_reg    <= 1'b0;
+      low_reg     <= 8'd0;
     end else if (start) begin
       walking_reg <= 1'b1;
       count_reg   <= {(AW + 1) {1'b0}};

@@ -3,8 +3,9 @@
 `include "ogc_defines.vh"
 
 module ogc_psum #(
-    parameter MAX_L  = 8,
-    parameter SLOT_W = 3
+    parameter MAX_L       = 8,
+    parameter SLOT_W      = 3,
+    parameter ENABLE_SRCH = 1
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -71,11 +72,13 @@ module ogc_psum #(
   localparam SYN_W = `OGC_CRC24_W;
   localparam STATE_W = SYN_W + 4;
 
+  localparam HIGH_W = STATE_W - CRC_W;
+
   reg [POS_W-1:0] info_index_reg;
   reg info_node_reg;
   reg [LOG2N_W-1:0] info_level_reg;
   reg [5*MAX_L-1:0] pc_reg;
-  reg [STATE_W*MAX_L-1:0] crc_reg;
+  wire [STATE_W*MAX_L-1:0] crc_reg;
 
   reg [MAX_L*MAX_L-1:0] copy_sel;
   reg [5*MAX_L-1:0] pc_parent;
@@ -103,6 +106,8 @@ module ogc_psum #(
   wire [16*MAX_L-1:0] sum4;
   wire [16*MAX_L-1:0] store_chunk;
 
+  wire dl_on = (ENABLE_SRCH != 0) && dl;
+  wire load_on = (ENABLE_SRCH != 0) && dl_load;
   wire fast_leaf = ex_valid && ex_leaf && (ex_leaf_kind != `OGC_LEAF_INFO);
   wire info_leaf = ex_valid && ex_leaf && (ex_leaf_kind == `OGC_LEAF_INFO);
   wire node_zero = node_valid && !node_rep;
@@ -259,19 +264,30 @@ module ogc_psum #(
   wire [      24:0] walk_entry0;
   wire [      24:0] walk_entry1;
 
-  ogc_dl_walk u_walk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (init && dl),
-      .k          (k[7:0]),
-      .pop        (walk_pop),
-      .head0      (walk_head0),
-      .head1      (walk_head1),
-      .head0_entry(walk_entry0),
-      .head1_entry(walk_entry1),
-      .avail      (walk_left),
-      .done       (walk_done)
-  );
+  generate
+    if (ENABLE_SRCH != 0) begin : g_walk
+      ogc_dl_walk u_walk (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .start      (init && dl),
+          .k          (k[7:0]),
+          .pop        (walk_pop),
+          .head0      (walk_head0),
+          .head1      (walk_head1),
+          .head0_entry(walk_entry0),
+          .head1_entry(walk_entry1),
+          .avail      (walk_left),
+          .done       (walk_done)
+      );
+    end else begin : g_no_walk
+      assign walk_head0  = 8'd0;
+      assign walk_head1  = 8'd0;
+      assign walk_entry0 = 25'd0;
+      assign walk_entry1 = 25'd0;
+      assign walk_left   = 5'd0;
+      assign walk_done   = 1'b1;
+    end
+  endgenerate
 
   // Step the syndrome and RNTI mask of every path with one or two decided bits
   reg  [        MAX_L-1:0] syn_bit0;
@@ -287,23 +303,33 @@ module ogc_psum #(
     end
   end
 
-  ogc_dl_syn #(
-      .MAX_L  (MAX_L),
-      .STATE_W(STATE_W)
-  ) u_syn (
-      .state         (crc_reg),
-      .parity0       (syn_parity0),
-      .leaf          (info_done),
-      .parent_state  (crc_parent),
-      .parent_parity0(parity_parent),
-      .bit0          (syn_bit0),
-      .bit1          (syn_bit1),
-      .two           (syn_two),
-      .entry0        (walk_entry0),
-      .entry1        (walk_entry1),
-      .rnti          (dl_rnti),
-      .next          (syn_next)
-  );
+  generate
+    if (ENABLE_SRCH != 0) begin : g_syn
+      ogc_dl_syn #(
+          .MAX_L  (MAX_L),
+          .STATE_W(STATE_W)
+      ) u_syn (
+          .state         (crc_reg),
+          .parity0       (syn_parity0),
+          .leaf          (info_done),
+          .parent_state  (crc_parent),
+          .parent_parity0(parity_parent),
+          .bit0          (syn_bit0),
+          .bit1          (syn_bit1),
+          .two           (syn_two),
+          .entry0        (walk_entry0),
+          .entry1        (walk_entry1),
+          .rnti          (dl_rnti),
+          .next          (syn_next)
+      );
+    end else begin : g_no_syn
+      assign syn_parity0 = {MAX_L{1'b0}};
+      assign syn_next    = {(STATE_W * MAX_L) {1'b0}};
+
+      wire unused_search = &{1'b0, dl_rnti, dl_syn0, dl_rmask, load_on, syn_bit0, syn_bit1, syn_two,
+                             syn_next, walk_entry0[23:0], walk_entry1[23:0]};
+    end
+  endgenerate
 
   // Mark the sums that take the bit
   // Column c takes the bit when every set bit of c is also set in the leaf index, as in
@@ -471,28 +497,64 @@ module ogc_psum #(
   end
 
   // Shift the CRC at every information leaf and node bit
-  // In downlink mode the register widens to the syndrome and the RNTI mask of the path.
-  always @(posedge clk) begin
-    if (!rst_n || (init && !dl)) begin
-      crc_reg <= {(STATE_W * MAX_L) {1'b0}};
-    end else if (dl_load) begin
-      crc_reg <= {MAX_L{dl_rmask, dl_syn0}};
-    end else if (split_done) begin
-      crc_reg <= crc_parent;
-    end else if (dl && (nc_valid || drain_valid || info_done)) begin
-      crc_reg <= syn_next;
-    end else if (nc_valid || drain_valid) begin
-      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-        crc_reg[slot*STATE_W+:CRC_W] <= crc_commit[slot*CRC_W+:CRC_W];
+  // In downlink mode the path state widens to the syndrome and the RNTI mask, whose bits
+  // above the CRC exist only with the search built.
+  genvar gc;
+  generate
+    if (ENABLE_SRCH != 0) begin : g_state
+      reg [STATE_W*MAX_L-1:0] state_reg;
+      integer                 state_slot;
+
+      always @(posedge clk) begin
+        if (!rst_n || (init && !dl_on)) begin
+          state_reg <= {(STATE_W * MAX_L) {1'b0}};
+        end else if (load_on) begin
+          state_reg <= {MAX_L{dl_rmask, dl_syn0}};
+        end else if (split_done) begin
+          state_reg <= crc_parent;
+        end else if (dl_on && (nc_valid || drain_valid || info_done)) begin
+          state_reg <= syn_next;
+        end else if (nc_valid || drain_valid) begin
+          for (state_slot = 0; state_slot < MAX_L; state_slot = state_slot + 1) begin
+            state_reg[state_slot*STATE_W+:CRC_W] <= crc_commit[state_slot*CRC_W+:CRC_W];
+          end
+        end else if (info_done) begin
+          for (state_slot = 0; state_slot < MAX_L; state_slot = state_slot + 1) begin
+            state_reg[state_slot*STATE_W+:CRC_W] <= crc_step(
+                crc_parent[state_slot*STATE_W+:CRC_W], info_bit[state_slot], crc11
+            );
+          end
+        end
       end
-    end else if (info_done) begin
-      for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-        crc_reg[slot*STATE_W+:CRC_W] <= crc_step(
-            crc_parent[slot*STATE_W+:CRC_W], info_bit[slot], crc11
-        );
+
+      assign crc_reg = state_reg;
+    end else begin : g_crc
+      reg     [CRC_W*MAX_L-1:0] crc_only_reg;
+      integer                   crc_slot;
+
+      always @(posedge clk) begin
+        if (!rst_n || init) begin
+          crc_only_reg <= {(CRC_W * MAX_L) {1'b0}};
+        end else if (split_done) begin
+          for (crc_slot = 0; crc_slot < MAX_L; crc_slot = crc_slot + 1) begin
+            crc_only_reg[crc_slot*CRC_W+:CRC_W] <= crc_parent[crc_slot*STATE_W+:CRC_W];
+          end
+        end else if (nc_valid || drain_valid) begin
+          crc_only_reg <= crc_commit;
+        end else if (info_done) begin
+          for (crc_slot = 0; crc_slot < MAX_L; crc_slot = crc_slot + 1) begin
+            crc_only_reg[crc_slot*CRC_W+:CRC_W] <= crc_step(
+                crc_parent[crc_slot*STATE_W+:CRC_W], info_bit[crc_slot], crc11
+            );
+          end
+        end
+      end
+
+      for (gc = 0; gc < MAX_L; gc = gc + 1) begin : g_slot
+        assign crc_reg[gc*STATE_W+:STATE_W] = {{HIGH_W{1'b0}}, crc_only_reg[gc*CRC_W+:CRC_W]};
       end
     end
-  end
+  endgenerate
 
   // Rotate a parity-check register by every leaf of a node but one
   // The register has five stages, so the 2^t - 1 rotations of level t reduce to
@@ -538,7 +600,7 @@ module ogc_psum #(
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       rmask[slot*4+:4] = crc_reg[slot*STATE_W+SYN_W+:4];
-      if (dl) crc_ok[slot] = (rmask[slot*4+:4] != 4'd0);
+      if (dl_on) crc_ok[slot] = (rmask[slot*4+:4] != 4'd0);
       else if (crc11) crc_ok[slot] = (crc_reg[slot*STATE_W+:CRC_W] == {CRC_W{1'b0}});
       else crc_ok[slot] = (crc_reg[slot*STATE_W+:6] == 6'd0);
     end
@@ -556,15 +618,16 @@ module ogc_psum #(
   endgenerate
 
   ogc_psum_trace #(
-      .MAX_L (MAX_L),
-      .SLOT_W(SLOT_W)
+      .MAX_L      (MAX_L),
+      .SLOT_W     (SLOT_W),
+      .ENABLE_SRCH(ENABLE_SRCH)
   ) u_trace (
       .clk          (clk),
       .rst_n        (rst_n),
       .init         (init),
       .abort        (abort),
       .k            (k),
-      .dl           (dl),
+      .dl           (dl_on),
       .dl_full      (dl_full),
       .walk_head0   (walk_head0),
       .walk_head1   (walk_head1),

@@ -3,8 +3,9 @@
 `include "ogc_defines.vh"
 
 module ogc_psum_trace #(
-    parameter MAX_L  = 8,
-    parameter SLOT_W = 3
+    parameter MAX_L       = 8,
+    parameter SLOT_W      = 3,
+    parameter ENABLE_SRCH = 1
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -53,7 +54,7 @@ module ogc_psum_trace #(
   localparam POS_W = `OGC_POS_W;
   localparam ENTRY_W = SLOT_W + 1;
   localparam ROW_W = ENTRY_W * MAX_L;
-  localparam VALUE_W = 8;
+  localparam VALUE_W = (ENABLE_SRCH != 0) ? 8 : 0;
   localparam RAM_W = ROW_W + VALUE_W;
   localparam [POS_W-1:0] PATTERN_LEN = 164;
   localparam KEY_W = PM_W + 1;
@@ -94,6 +95,8 @@ module ogc_psum_trace #(
   wire                   ram_read = (state_reg == ST_TRACE) && read_more_reg;
 
   integer                slot;
+
+  wire                   dl_on = (ENABLE_SRCH != 0) && dl;
 
   // Pack parent and bit of every slot: the leaf or node step, the node's first two rows,
   // or two buffered rows
@@ -164,8 +167,27 @@ module ogc_psum_trace #(
   wire odd_read = ram_read && read_row_reg[0];
 
   // Keep the pattern value of the row beside it for the downlink traceback
-  wire [RAM_W-1:0] first_row = {walk_head0, first_wdata};
-  wire [RAM_W-1:0] second_row = {walk_head1, second_wdata};
+  wire [RAM_W-1:0] first_row;
+  wire [RAM_W-1:0] second_row;
+  wire [RAM_W-1:0] ram_rdata;
+  wire [POS_W-1:0] dl_position;
+
+  generate
+    if (ENABLE_SRCH != 0) begin : g_value
+      assign first_row  = {walk_head0, first_wdata};
+      assign second_row = {walk_head1, second_wdata};
+
+      // Give a downlink bit its payload position v - (164 - K)
+      wire [POS_W-1:0] row_value = {{(POS_W - VALUE_W) {1'b0}}, ram_rdata[ROW_W+:VALUE_W]};
+      assign dl_position = row_value + k[POS_W-1:0] - PATTERN_LEN;
+    end else begin : g_no_value
+      assign first_row   = first_wdata;
+      assign second_row  = second_wdata;
+      assign dl_position = {POS_W{1'b0}};
+
+      wire unused_search = &{1'b0, walk_head0, walk_head1};
+    end
+  endgenerate
 
   ogc_ram_sp #(
       .DEPTH(1 << (POS_W - 1)),
@@ -191,14 +213,10 @@ module ogc_psum_trace #(
       .rdata(odd_rdata)
   );
 
-  wire [RAM_W-1:0] ram_rdata = data_row_reg[0] ? odd_rdata : even_rdata;
+  assign ram_rdata = data_row_reg[0] ? odd_rdata : even_rdata;
 
   // Take one pattern value off the walk for every row written
-  assign walk_pop = (dl && row_write) ? (row_second ? 2'd2 : 2'd1) : 2'd0;
-
-  // Give a downlink bit its payload position v - (164 - K)
-  wire [POS_W-1:0] row_value = {{(POS_W - VALUE_W) {1'b0}}, ram_rdata[ROW_W+:VALUE_W]};
-  wire [POS_W-1:0] dl_position = row_value + k[POS_W-1:0] - PATTERN_LEN;
+  assign walk_pop = (dl_on && row_write) ? (row_second ? 2'd2 : 2'd1) : 2'd0;
 
   // Find the end of every decision step and whether it checked a CRC bit
   // A step ends with its last row: a leaf or repetition node at once, a rate-1 or SPC
@@ -212,9 +230,8 @@ module ogc_psum_trace #(
       check_reg <= 1'b0;
       judge_reg <= 1'b0;
     end else begin
-      judge_reg <= dl && step_end && (check_reg || walk_check);
-      if (step_end) check_reg <= 1'b0;
-      else if (walk_check) check_reg <= 1'b1;
+      judge_reg <= dl_on && step_end && (check_reg || walk_check);
+      check_reg <= (ENABLE_SRCH != 0) && !step_end && (check_reg || walk_check);
     end
   end
 
@@ -222,7 +239,7 @@ module ogc_psum_trace #(
   // last row, where the scan reaches the same miss
   wire [`OGC_K_W-1:0] rows_wide = {{(`OGC_K_W - POS_W) {1'b0}}, row_count_reg};
   wire any_rnti = |(live & crc_ok);
-  wire stop = judge_reg && !dl_full && !any_rnti && (rows_wide != k) && (state_reg == ST_IDLE);
+  wire stop = (ENABLE_SRCH != 0) && judge_reg && !dl_full && !any_rnti && (rows_wide != k) && (state_reg == ST_IDLE);
 
   // Rank the scanned slot
   // A passing CRC ranks ahead of a smaller metric.
@@ -239,7 +256,7 @@ module ogc_psum_trace #(
   // Only the three lower bits decide, since a mask of 8 names RNTI 3 like none at all.
   wire [2:0] scan_rmask = rmask[scan_slot_reg*4+:3];
   wire [1:0] scan_rnti = scan_rmask[0] ? 2'd0 : scan_rmask[1] ? 2'd1 : scan_rmask[2] ? 2'd2 : 2'd3;
-  reg [1:0] best_rnti_reg;
+  wire [1:0] best_rnti;
   wire scan_pass = scan_take ? !scan_key[KEY_W-1] : !best_key_reg[KEY_W-1];
   wire [PM_W-1:0] scan_metric = scan_take ? scan_key[PM_W-1:0] : best_key_reg[PM_W-1:0];
   wire [`OGC_K_W-1:0] last_wide = k - 1'b1;
@@ -296,21 +313,20 @@ module ogc_psum_trace #(
             best_found_reg <= 1'b1;
             best_key_reg   <= scan_key;
             best_slot_reg  <= scan_slot;
-            best_rnti_reg  <= scan_rnti;
           end
           scan_slot_reg <= scan_slot_reg + 1'b1;
           if (scan_last) begin
             state_reg      <= ST_TRACE;
             verdict_valid  <= 1'b1;
             verdict_pass   <= scan_pass;
-            verdict_rnti   <= (dl && scan_pass) ? (scan_take ? scan_rnti : best_rnti_reg) : 2'd0;
-            verdict_metric <= (dl && scan_pass) ? scan_metric : {PM_W{1'b0}};
+            verdict_rnti   <= (dl_on && scan_pass) ? (scan_take ? scan_rnti : best_rnti) : 2'd0;
+            verdict_metric <= (dl_on && scan_pass) ? scan_metric : {PM_W{1'b0}};
             cur_slot_reg   <= scan_take ? scan_slot : best_slot_reg;
             read_row_reg   <= last_row;
             read_more_reg  <= 1'b1;
 
             // A downlink miss is not traced back
-            if (dl && !scan_pass) begin
+            if (dl_on && !scan_pass) begin
               state_reg     <= ST_IDLE;
               read_more_reg <= 1'b0;
             end
@@ -323,7 +339,7 @@ module ogc_psum_trace #(
           end
           if (data_valid_reg) begin
             tb_valid     <= 1'b1;
-            tb_index     <= dl ? dl_position : data_row_reg;
+            tb_index     <= dl_on ? dl_position : data_row_reg;
             tb_bit       <= trace_entry[0];
             cur_slot_reg <= trace_entry[ENTRY_W-1:1];
             if (data_row_reg == {POS_W{1'b0}}) state_reg <= ST_DONE;
@@ -336,6 +352,21 @@ module ogc_psum_trace #(
       endcase
     end
   end
+
+  // Keep the RNTI of the best slot so far, only with the search built
+  generate
+    if (ENABLE_SRCH != 0) begin : g_rnti
+      reg [1:0] best_rnti_reg;
+
+      always @(posedge clk) begin
+        if (rst_n && !abort && !stop && state_reg == ST_SCAN && scan_take) best_rnti_reg <= scan_rnti;
+      end
+
+      assign best_rnti = best_rnti_reg;
+    end else begin : g_no_rnti
+      assign best_rnti = 2'd0;
+    end
+  endgenerate
 
   assign dl_stop = verdict_early;
 

@@ -6,6 +6,7 @@
 module tb_dec;
 
   parameter MAX_L = 8;
+  parameter ENABLE_SRCH = 1;
 
   localparam POS_W = `OGC_POS_W;
   localparam PM_W = `OGC_PM_W;
@@ -48,7 +49,8 @@ module tb_dec;
   wire                        tb_done;
 
   ogc_dec #(
-      .MAX_L(MAX_L)
+      .MAX_L      (MAX_L),
+      .ENABLE_SRCH(ENABLE_SRCH)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -582,6 +584,10 @@ module tb_dec;
       dl_metric = cfg_mem[29][4+:PM_W];
       step_total = cfg_mem[13];
       syn_defer = -1;
+      if (dl_case && ENABLE_SRCH == 0) begin
+        $display("ERROR: case %0d is a search entry, but the search is not built", number);
+        errors = errors + 1;
+      end
       if (dl_case) begin
         dl_runs = dl_runs + 1;
         if (dl_hit) dl_hits = dl_hits + 1;
@@ -791,6 +797,7 @@ module tb_dec;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+    $display("decoder with MAX_L = %0d, search %0s", MAX_L, ENABLE_SRCH != 0 ? "built" : "not built");
     for (idx = 0; idx < count_mem[0]; idx = idx + 1) begin
       run_case(idx);
     end

@@ -18,25 +18,26 @@ DEC_TB_DEFINES := $(if $(filter 1,$(DEC_SPLIT_SIGNALS)),$(call sim_define,OGC_TB
 test-dec-fg:
 	@$(RUN_TEST) $@ $(RESULTS) -- $(call sim_run,-Irtl rtl/dec/ogc_llr_fg.v dv/unit/dec/tb_llr_fg.sv,tb_llr_fg,1)
 
+# The uplink tests at MAX_L = 4 leave the search out, as the small build does
 test-dec-l8:
 	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/cases8 --max-l 8 --mode leaf && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=8 +dir=$(DEC_BUILD)/cases8,tb_dec,1)'
 
 test-dec-l4:
-	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/cases4 --max-l 4 --mode leaf && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=4 +dir=$(DEC_BUILD)/cases4,tb_dec,1)'
+	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/cases4 --max-l 4 --mode leaf && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=4 -GENABLE_SRCH=0 +dir=$(DEC_BUILD)/cases4,tb_dec,1)'
 
 # Rate-0 and repetition nodes, on codes without rate-1 or SPC nodes
 test-dec-nodes-l8:
 	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/nodes8 --max-l 8 --mode nodes && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=8 +dir=$(DEC_BUILD)/nodes8,tb_dec,1)'
 
 test-dec-nodes-l4:
-	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/nodes4 --max-l 4 --mode nodes && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=4 +dir=$(DEC_BUILD)/nodes4,tb_dec,1)'
+	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/nodes4 --max-l 4 --mode nodes && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=4 -GENABLE_SRCH=0 +dir=$(DEC_BUILD)/nodes4,tb_dec,1)'
 
 # Every case of the LEAF targets without LEAF, and the rate-1 and SPC cases
 test-dec-split-l8:
 	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/split8 --max-l 8 --mode split && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=8 +dir=$(DEC_BUILD)/split8,tb_dec,1)'
 
 test-dec-split-l4:
-	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/split4 --max-l 4 --mode split && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=4 +dir=$(DEC_BUILD)/split4,tb_dec,1)'
+	@$(RUN_TEST) $@ $(RESULTS) -- bash -c '$(PYTHON) dv/unit/dec/gen_cases.py --out $(DEC_BUILD)/split4 --max-l 4 --mode split && $(call sim_run,$(DEC_FILES) $(DEC_TB_DEFINES) -GMAX_L=4 -GENABLE_SRCH=0 +dir=$(DEC_BUILD)/split4,tb_dec,1)'
 
 # Search entries in downlink mode, LEAF and nodes, syndromes and masks after every step,
 # with the node and verdict cover points bound as in the top-level testbench
