@@ -469,6 +469,9 @@ descriptor waits for its third beat (the one that commits it) or in the
 cycle after a commit, so two updates are at least two cycles apart and each
 read sees the write before it.
 
+``ogc_jobq`` decodes the index mask of each ring size once and hands the
+masks to the fetch, abort and completion parts.
+
 The UCI rule (segmentation, CRC length, K and n_PC) is written once, in
 ``ogc_uci_code``. ``ogc_jobq_check`` uses it to validate a fetched
 descriptor and ``ogc_jobq_dispatch`` uses it on the dispatched job.
@@ -483,6 +486,14 @@ that names it (``claim_valid``, ``claim_ctx``, driven in ``ogc_top`` from
 ``ogc_jobq`` checks the busy bit in the cycle it reads the decode out of its
 descriptor store, and offers the decode only if the bit is low. A ring held
 behind a busy context is tried again every 16 cycles.
+
+With ``ENABLE_ENC`` = 1 both engines read the descriptor store, so each keeps
+its own copy of the fields it is offered, taken in the cycle after its read.
+With ``ENABLE_ENC`` = 0 an encode is invalid, so the encode queues and the
+encode offer are not built and ``enc_job_valid`` stays low. Only decodes read
+the store there, and a decode is offered straight from its read data, which
+holds from one decode read to the next and so covers the offer and its
+handshake.
 
 .. list-table:: Decode completion, ogc_seq to ogc_jobq
    :header-rows: 1

@@ -187,40 +187,43 @@ module ogc_jobq #(
   wire [      15:0] occupancy_flat;
   wire [      11:0] waiting_flat;
   wire [      31:0] commit_index_flat;
+  // Index masks of the ring sizes, decoded once for every part
+  wire [      31:0] ring_index_mask;
 
   generate
     for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_flat
       assign occupancy_flat[4*ring+:4] = occupancy_reg[ring];
       assign waiting_flat[3*ring+:3] = waiting_reg[ring];
       assign commit_index_flat[IDX_W*ring+:IDX_W] = commit_index_reg[ring];
+      assign ring_index_mask[IDX_W*ring+:IDX_W] = ring_mask(ring_log2size[4*ring+:4]);
     end
   endgenerate
 
   ogc_jobq_fetch #(
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_fetch (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ring_base     (ring_base),
-      .ring_log2size (ring_log2size),
-      .ring_prod     (ring_prod),
-      .ring_enable   (ring_enable),
-      .ring_halted   (halted_reg),
-      .fatal         (fatal),
-      .start         (bits_ready),
-      .ring_occupancy(occupancy_flat),
-      .ring_waiting  (waiting_flat),
-      .rd_cmd_valid  (rd_cmd_valid),
-      .rd_cmd_ready  (rd_cmd_ready),
-      .rd_cmd_addr   (rd_cmd_addr),
-      .rd_cmd_len    (rd_cmd_len),
-      .issue_valid   (issue_valid),
-      .issue_ring    (issue_ring),
-      .issue_count   (issue_count),
-      .head_valid    (head_valid),
-      .head_ring     (head_ring),
-      .head_count    (head_count),
-      .head_pop      (head_pop)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ring_base      (ring_base),
+      .ring_index_mask(ring_index_mask),
+      .ring_prod      (ring_prod),
+      .ring_enable    (ring_enable),
+      .ring_halted    (halted_reg),
+      .fatal          (fatal),
+      .start          (bits_ready),
+      .ring_occupancy (occupancy_flat),
+      .ring_waiting   (waiting_flat),
+      .rd_cmd_valid   (rd_cmd_valid),
+      .rd_cmd_ready   (rd_cmd_ready),
+      .rd_cmd_addr    (rd_cmd_addr),
+      .rd_cmd_len     (rd_cmd_len),
+      .issue_valid    (issue_valid),
+      .issue_ring     (issue_ring),
+      .issue_count    (issue_count),
+      .head_valid     (head_valid),
+      .head_ring      (head_ring),
+      .head_count     (head_count),
+      .head_pop       (head_pop)
   );
 
   // Descriptor beats
@@ -287,9 +290,8 @@ module ogc_jobq #(
     end
   end
 
-  wire [IDX_W-1:0] commit_index = commit_index_reg[head_ring] & ring_mask(
-      ring_log2size[4*head_ring+:4]
-  );
+  wire [IDX_W-1:0] commit_index = commit_index_reg[head_ring] &
+      ring_index_mask[IDX_W*head_ring+:IDX_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -526,45 +528,45 @@ module ogc_jobq #(
       .ADDR_WIDTH(ADDR_WIDTH),
       .ENABLE_ENC(ENABLE_ENC)
   ) u_cpl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .entry_done    (entry_done_flat),
-      .entry_ring    (entry_ring_flat),
-      .entry_tag     (entry_index_flat),
-      .entry_invalid (entry_invalid_reg),
-      .entry_abort   (entry_abort_reg),
-      .entry_ran     (entry_ran_reg),
-      .ring_log2size (ring_log2size),
-      .tag_wr_en     (desc_first),
-      .tag_wr_id     (free_pick),
-      .tag_wr_data   ({check_search, rd_data[63:32]}),
-      .result_wr_en  (dec_done_fire || enc_done_fire),
-      .result_wr_id  (done_id),
-      .result_wr_data(done_result),
-      .cq_base       (cq_base),
-      .cq_log2size   (cq_log2size),
-      .cq_cons       (cq_cons),
-      .cq_prod       (cq_prod),
-      .ring_cons     (ring_cons),
-      .take_valid    (take_valid),
-      .take_id       (take_id),
-      .free_valid    (free_valid),
-      .free_id       (free_id),
-      .free_ring     (free_ring),
-      .wr_cmd_valid  (wr_cmd_valid),
-      .wr_cmd_ready  (wr_cmd_ready),
-      .wr_cmd_addr   (wr_cmd_addr),
-      .wr_cmd_len    (wr_cmd_len),
-      .wr_data_valid (wr_data_valid),
-      .wr_data_ready (wr_data_ready),
-      .wr_data       (wr_data),
-      .wr_data_last  (wr_data_last),
-      .wr_done_valid (wr_done_valid),
-      .wr_done_err   (wr_done_err),
-      .fatal         (fatal),
-      .fatal_event   (fatal_event),
-      .cpl_event     (cpl_event),
-      .cpl_status    (cpl_status)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .entry_done     (entry_done_flat),
+      .entry_ring     (entry_ring_flat),
+      .entry_tag      (entry_index_flat),
+      .entry_invalid  (entry_invalid_reg),
+      .entry_abort    (entry_abort_reg),
+      .entry_ran      (entry_ran_reg),
+      .ring_index_mask(ring_index_mask),
+      .tag_wr_en      (desc_first),
+      .tag_wr_id      (free_pick),
+      .tag_wr_data    ({check_search, rd_data[63:32]}),
+      .result_wr_en   (dec_done_fire || enc_done_fire),
+      .result_wr_id   (done_id),
+      .result_wr_data (done_result),
+      .cq_base        (cq_base),
+      .cq_log2size    (cq_log2size),
+      .cq_cons        (cq_cons),
+      .cq_prod        (cq_prod),
+      .ring_cons      (ring_cons),
+      .take_valid     (take_valid),
+      .take_id        (take_id),
+      .free_valid     (free_valid),
+      .free_id        (free_id),
+      .free_ring      (free_ring),
+      .wr_cmd_valid   (wr_cmd_valid),
+      .wr_cmd_ready   (wr_cmd_ready),
+      .wr_cmd_addr    (wr_cmd_addr),
+      .wr_cmd_len     (wr_cmd_len),
+      .wr_data_valid  (wr_data_valid),
+      .wr_data_ready  (wr_data_ready),
+      .wr_data        (wr_data),
+      .wr_data_last   (wr_data_last),
+      .wr_done_valid  (wr_done_valid),
+      .wr_done_err    (wr_done_err),
+      .fatal          (fatal),
+      .fatal_event    (fatal_event),
+      .cpl_event      (cpl_event),
+      .cpl_status     (cpl_status)
   );
 
   // Abort requests
@@ -601,7 +603,7 @@ module ogc_jobq #(
       .abort_status      (abort_status),
       .abort_done_event  (abort_done_event),
       .ring_prod         (ring_prod),
-      .ring_log2size     (ring_log2size),
+      .ring_index_mask   (ring_index_mask),
       .commit_index_flat (commit_index_flat),
       .ring_cons         (ring_cons),
       .entry_state_flat  (entry_state_flat),
@@ -703,7 +705,7 @@ module ogc_jobq #(
           halted_reg[ring]       <= 1'b0;
         end else begin
           if (commit && head_ring == ring) begin
-            commit_index_reg[ring] <= (commit_index + 1'b1) & ring_mask(ring_log2size[4*ring+:4]);
+            commit_index_reg[ring] <= (commit_index + 1'b1) & ring_index_mask[IDX_W*ring+:IDX_W];
           end
           occupancy_reg[ring] <= occupancy_reg[ring] + (issued ? {1'b0, issue_count} : 4'd0) -
               ((free_valid && free_ring == ring) ? 4'd1 : 4'd0);

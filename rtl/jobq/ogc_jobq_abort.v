@@ -16,7 +16,7 @@ module ogc_jobq_abort #(
     output wire                             abort_done_event,
     // Rings
     input  wire [                     31:0] ring_prod,
-    input  wire [                     15:0] ring_log2size,
+    input  wire [                     31:0] ring_index_mask,
     input  wire [                     31:0] commit_index_flat,
     input  wire [                     31:0] ring_cons,
     // Job table, each entry with the low bits of its ring index
@@ -62,19 +62,12 @@ module ogc_jobq_abort #(
   localparam [1:0] ABORT_FOUND = 2'd2;
   localparam [1:0] ABORT_NOT_FOUND = 2'd3;
 
-  integer job_index;
-
-  function [IDX_W-1:0] ring_mask;
-    input [3:0] log2size;
-    begin
-      ring_mask = (log2size >= IDX_W) ? {IDX_W{1'b1}} : ~({IDX_W{1'b1}} << log2size);
-    end
-  endfunction
+  integer              job_index;
 
   // Unpack the table
-  wire [       1:0] entry_state[0:JOBS-1];
-  wire [RING_W-1:0] entry_ring [0:JOBS-1];
-  wire [ JOB_W-1:0] entry_tag  [0:JOBS-1];
+  wire    [       1:0] entry_state[0:JOBS-1];
+  wire    [RING_W-1:0] entry_ring [0:JOBS-1];
+  wire    [ JOB_W-1:0] entry_tag  [0:JOBS-1];
 
   genvar entry;
   generate
@@ -98,7 +91,7 @@ module ogc_jobq_abort #(
   // Ring window of the request. The jobs of a ring in the table hold the
   // indices from its consumer index up to its commit index, fewer than
   // JOBS of them, so the low index bits name one entry within the window.
-  wire [IDX_W-1:0] abort_mask = ring_mask(ring_log2size[4*abort_ring_reg+:4]);
+  wire [IDX_W-1:0] abort_mask = ring_index_mask[IDX_W*abort_ring_reg+:IDX_W];
   wire [IDX_W-1:0] abort_prod = ring_prod[IDX_W*abort_ring_reg+:IDX_W];
   wire [IDX_W-1:0] abort_commit = commit_index_flat[IDX_W*abort_ring_reg+:IDX_W] & abort_mask;
   wire [IDX_W-1:0] abort_cons = ring_cons[IDX_W*abort_ring_reg+:IDX_W];

@@ -16,7 +16,7 @@ module ogc_jobq_cpl #(
     input  wire [            `OGC_JOBS-1:0] entry_invalid,
     input  wire [            `OGC_JOBS-1:0] entry_abort,
     input  wire [            `OGC_JOBS-1:0] entry_ran,
-    input  wire [                     15:0] ring_log2size,
+    input  wire [                     31:0] ring_index_mask,
     // Tag and engine result stores
     input  wire                             tag_wr_en,
     input  wire [           `OGC_JOB_W-1:0] tag_wr_id,
@@ -70,44 +70,36 @@ module ogc_jobq_cpl #(
   localparam TAG_W = SEARCH ? 33 : 32;
   localparam RESULT_W = SEARCH ? 44 : 41;
 
-  reg     [        IDX_W-1:0] next_index_reg      [0:RINGS-1];
-  reg     [        IDX_W-1:0] cons_index_reg      [0:RINGS-1];
-  reg     [         CQ_W-1:0] cq_write_reg;
-  reg     [         CQ_W-1:0] cq_prod_reg;
-  reg                         fatal_reg;
-  reg                         fatal_event_reg;
-  reg                         cpl_event_reg;
-  reg     [`OGC_STATUS_W-1:0] cpl_status_reg;
+  reg [IDX_W-1:0] next_index_reg[0:RINGS-1];
+  reg [IDX_W-1:0] cons_index_reg[0:RINGS-1];
+  reg [CQ_W-1:0] cq_write_reg;
+  reg [CQ_W-1:0] cq_prod_reg;
+  reg fatal_reg;
+  reg fatal_event_reg;
+  reg cpl_event_reg;
+  reg [`OGC_STATUS_W-1:0] cpl_status_reg;
 
   // Record being built
-  reg                         read_reg;
-  reg                         stage_valid_reg;
-  reg                         cmd_sent_reg;
-  reg                         data_sent_reg;
-  reg     [        JOB_W-1:0] stage_id_reg;
-  reg     [  `OGC_RING_W-1:0] stage_ring_reg;
-  reg     [        IDX_W-1:0] stage_index_reg;
-  reg                         stage_fetch_err_reg;
-  reg                         stage_invalid_reg;
-  reg                         stage_abort_reg;
-  reg                         stage_ran_reg;
-  reg     [         CQ_W-1:0] stage_cq_reg;
+  reg read_reg;
+  reg stage_valid_reg;
+  reg cmd_sent_reg;
+  reg data_sent_reg;
+  reg [JOB_W-1:0] stage_id_reg;
+  reg [`OGC_RING_W-1:0] stage_ring_reg;
+  reg [IDX_W-1:0] stage_index_reg;
+  reg stage_fetch_err_reg;
+  reg stage_invalid_reg;
+  reg stage_abort_reg;
+  reg stage_ran_reg;
+  reg [CQ_W-1:0] stage_cq_reg;
 
   // Record whose write response is due
-  reg                         answer_wait_reg;
-  reg     [        JOB_W-1:0] answer_id_reg;
-  reg     [`OGC_STATUS_W-1:0] answer_status_reg;
+  reg answer_wait_reg;
+  reg [JOB_W-1:0] answer_id_reg;
+  reg [`OGC_STATUS_W-1:0] answer_status_reg;
 
-  integer                     ring_index;
-  integer                     job_index;
-
-  // Mask an index to the ring size
-  function [IDX_W-1:0] ring_mask;
-    input [3:0] log2size;
-    begin
-      ring_mask = (log2size >= IDX_W) ? {IDX_W{1'b1}} : ~({IDX_W{1'b1}} << log2size);
-    end
-  endfunction
+  integer ring_index;
+  integer job_index;
 
   wire [CQ_W-1:0] cq_mask = (cq_log2size >= CQ_W) ? {CQ_W{1'b1}} : ~({CQ_W{1'b1}} << cq_log2size);
 
@@ -120,8 +112,8 @@ module ogc_jobq_cpl #(
   genvar ring;
   generate
     for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_index
-      assign next_index[ring] = next_index_reg[ring] & ring_mask(ring_log2size[4*ring+:4]);
-      assign cons_index[ring] = cons_index_reg[ring] & ring_mask(ring_log2size[4*ring+:4]);
+      assign next_index[ring] = next_index_reg[ring] & ring_index_mask[IDX_W*ring+:IDX_W];
+      assign cons_index[ring] = cons_index_reg[ring] & ring_index_mask[IDX_W*ring+:IDX_W];
       assign ring_cons[ring*IDX_W+:IDX_W] = cons_index[ring];
     end
   endgenerate
@@ -233,9 +225,8 @@ module ogc_jobq_cpl #(
       read_reg <= issue;
       if (issue) begin
         cq_write_reg <= (cq_write + 1'b1) & cq_mask;
-        next_index_reg[pick_ring] <= (next_index[pick_ring] + 1'b1) & ring_mask(
-            ring_log2size[4*pick_ring+:4]
-        );
+        next_index_reg[pick_ring] <= (next_index[pick_ring] + 1'b1) &
+            ring_index_mask[IDX_W*pick_ring+:IDX_W];
       end
       if (read_reg) begin
         stage_valid_reg <= 1'b1;
@@ -374,9 +365,8 @@ module ogc_jobq_cpl #(
       if (done_ok) begin
         cq_prod_reg <= (cq_prod_masked + 1'b1) & cq_mask;
         cpl_status_reg <= done_status;
-        cons_index_reg[done_ring] <= (cons_index[done_ring] + 1'b1) & ring_mask(
-            ring_log2size[4*done_ring+:4]
-        );
+        cons_index_reg[done_ring] <= (cons_index[done_ring] + 1'b1) &
+            ring_index_mask[IDX_W*done_ring+:IDX_W];
       end
     end
   end

@@ -25,7 +25,10 @@ module ogc_jobq_dispatch #(
     /* verilator lint_on UNUSEDSIGNAL */
     // Released jobs
     input  wire                       release_dec,
+    // Never set without the encoder
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                       release_enc,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [    `OGC_RING_W-1:0] release_ring,
     input  wire [     `OGC_JOB_W-1:0] release_id,
     input  wire [      `OGC_JOBS-1:0] entry_abort,
@@ -161,7 +164,8 @@ module ogc_jobq_dispatch #(
     end
   endgenerate
 
-  // Waiting queues per ring and engine
+  // Waiting queues per ring and engine. Encode queues exist only with the
+  // encoder, because an encode is invalid without it.
   wire [RINGS-1:0] dec_queue_valid;
   wire [RINGS-1:0] enc_queue_valid;
   wire [JOB_W-1:0] dec_queue_head  [0:RINGS-1];
@@ -172,9 +176,7 @@ module ogc_jobq_dispatch #(
       // At most four jobs of a ring wait, so a queue is never full on a push
       /* verilator lint_off UNUSEDSIGNAL */
       wire       dec_ready;
-      wire       enc_ready;
       wire [2:0] dec_count;
-      wire [2:0] enc_count;
       /* verilator lint_on UNUSEDSIGNAL */
 
       ogc_fifo #(
@@ -192,20 +194,30 @@ module ogc_jobq_dispatch #(
           .count    (dec_count)
       );
 
-      ogc_fifo #(
-          .WIDTH(JOB_W),
-          .DEPTH(`OGC_RING_MAX_WAITING)
-      ) u_enc_queue (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (release_enc && release_ring == ring),
-          .in_ready (enc_ready),
-          .in_data  (release_id),
-          .out_valid(enc_queue_valid[ring]),
-          .out_ready(enc_pop[ring]),
-          .out_data (enc_queue_head[ring]),
-          .count    (enc_count)
-      );
+      if (ENABLE_ENC != 0) begin : g_enc
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire       enc_ready;
+        wire [2:0] enc_count;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        ogc_fifo #(
+            .WIDTH(JOB_W),
+            .DEPTH(`OGC_RING_MAX_WAITING)
+        ) u_enc_queue (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .in_valid (release_enc && release_ring == ring),
+            .in_ready (enc_ready),
+            .in_data  (release_id),
+            .out_valid(enc_queue_valid[ring]),
+            .out_ready(enc_pop[ring]),
+            .out_data (enc_queue_head[ring]),
+            .count    (enc_count)
+        );
+      end else begin : g_no_enc
+        assign enc_queue_valid[ring] = 1'b0;
+        assign enc_queue_head[ring]  = {JOB_W{1'b0}};
+      end
     end
   endgenerate
 
@@ -252,10 +264,10 @@ module ogc_jobq_dispatch #(
 
   // Each engine takes its own fields of the shared descriptor layout
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [LOW_W-1:0] dec_low_reg;
-  reg [HIGH_W-1:0] dec_high_reg;
-  reg [LOW_W-1:0] enc_low_reg;
-  reg [HIGH_W-1:0] enc_high_reg;
+  wire [LOW_W-1:0] dec_low;
+  wire [HIGH_W-1:0] dec_high;
+  wire [LOW_W-1:0] enc_low;
+  wire [HIGH_W-1:0] enc_high;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A decode head is read out first and popped only once its context is free
@@ -328,15 +340,41 @@ module ogc_jobq_dispatch #(
     if (enc_take) begin
       enc_id_reg <= enc_head;
     end
-    if (dec_offer) begin
-      dec_low_reg  <= low_rd_data;
-      dec_high_reg <= high_rd_data;
-    end
-    if (enc_read_reg) begin
-      enc_low_reg  <= low_rd_data;
-      enc_high_reg <= high_rd_data;
-    end
   end
+
+  // Hold the fields of each offer. An encode read changes the store's read
+  // data while a decode is offered, so with the encoder each engine keeps
+  // its own copy. Without it only decodes read the store, and its read data
+  // holds from one decode read to the next, which covers the offer.
+  generate
+    if (ENABLE_ENC != 0) begin : g_fields
+      reg [ LOW_W-1:0] dec_low_reg;
+      reg [HIGH_W-1:0] dec_high_reg;
+      reg [ LOW_W-1:0] enc_low_reg;
+      reg [HIGH_W-1:0] enc_high_reg;
+
+      always @(posedge clk) begin
+        if (dec_offer) begin
+          dec_low_reg  <= low_rd_data;
+          dec_high_reg <= high_rd_data;
+        end
+        if (enc_read_reg) begin
+          enc_low_reg  <= low_rd_data;
+          enc_high_reg <= high_rd_data;
+        end
+      end
+
+      assign dec_low  = dec_low_reg;
+      assign dec_high = dec_high_reg;
+      assign enc_low  = enc_low_reg;
+      assign enc_high = enc_high_reg;
+    end else begin : g_read_fields
+      assign dec_low  = low_rd_data;
+      assign dec_high = high_rd_data;
+      assign enc_low  = {LOW_W{1'b0}};
+      assign enc_high = {HIGH_W{1'b0}};
+    end
+  endgenerate
 
   assign dec_accept       = dec_valid_reg && dec_job_ready;
   assign enc_accept       = enc_valid_reg && enc_job_ready;
@@ -347,17 +385,17 @@ module ogc_jobq_dispatch #(
 
   assign dec_job_valid    = rst_n && dec_valid_reg;
   assign dec_job_id       = dec_id_reg;
-  assign dec_job_log2l    = dec_low_reg[LOW_LOG2L+:2];
-  assign dec_job_scale    = dec_low_reg[LOW_SCALE+:3];
-  assign dec_job_adapt    = dec_high_reg[HIGH_ADAPT];
-  assign dec_job_leaf     = dec_high_reg[HIGH_LEAF];
-  assign dec_job_a        = dec_low_reg[LOW_A+:`OGC_A_W];
-  assign dec_job_e        = dec_low_reg[LOW_E+:`OGC_E_W];
-  assign dec_job_ibil     = dec_high_reg[HIGH_IBIL];
-  assign dec_job_comb_op  = dec_high_reg[HIGH_COMB_OP+:2];
-  assign dec_job_comb_ctx = dec_high_reg[HIGH_COMB_CTX+:CTX_W];
-  assign dec_job_in_addr  = dec_high_reg[HIGH_IN+:AW];
-  assign dec_job_out_addr = dec_high_reg[HIGH_OUT+:AW];
+  assign dec_job_log2l    = dec_low[LOW_LOG2L+:2];
+  assign dec_job_scale    = dec_low[LOW_SCALE+:3];
+  assign dec_job_adapt    = dec_high[HIGH_ADAPT];
+  assign dec_job_leaf     = dec_high[HIGH_LEAF];
+  assign dec_job_a        = dec_low[LOW_A+:`OGC_A_W];
+  assign dec_job_e        = dec_low[LOW_E+:`OGC_E_W];
+  assign dec_job_ibil     = dec_high[HIGH_IBIL];
+  assign dec_job_comb_op  = dec_high[HIGH_COMB_OP+:2];
+  assign dec_job_comb_ctx = dec_high[HIGH_COMB_CTX+:CTX_W];
+  assign dec_job_in_addr  = dec_high[HIGH_IN+:AW];
+  assign dec_job_out_addr = dec_high[HIGH_OUT+:AW];
 
   // Derive the code of the dispatched decode. A search never segments,
   // even with an unchecked A0 that no entry selects.
@@ -375,23 +413,23 @@ module ogc_jobq_dispatch #(
 
   // Search fields. A1 is the low part of the stored E field, and RNTI0 the
   // stored RNTI. Without the downlink side every search field is 0.
-  wire [15:0] dec_rnti0 = dec_low_reg[LOW_RNTI+:16] & {16{dec_job_search}};
+  wire [15:0] dec_rnti0 = dec_low[LOW_RNTI+:16] & {16{dec_job_search}};
 
   assign dec_job_search   = field_rd_data[0];
   assign dec_job_full     = field_rd_data[1];
   assign dec_job_nent     = field_rd_data[2+:`OGC_SRCH_ENT_W];
   assign dec_job_nrnti    = field_rd_data[2+`OGC_SRCH_ENT_W+:3];
   assign dec_job_rnti     = {field_rd_data[FIELD_W-1-:48], dec_rnti0};
-  assign dec_job_a1       = dec_low_reg[LOW_E+:`OGC_A_W] & {`OGC_A_W{ENABLE_ENC != 0}};
+  assign dec_job_a1       = dec_low[LOW_E+:`OGC_A_W] & {`OGC_A_W{ENABLE_ENC != 0}};
 
   assign enc_job_valid    = rst_n && enc_valid_reg;
   assign enc_job_id       = enc_id_reg;
-  assign enc_job_bch      = enc_high_reg[HIGH_BCH];
+  assign enc_job_bch      = enc_high[HIGH_BCH];
   // A valid encode has A of at most 140, which fits in 8 bits
-  assign enc_job_a        = {3'd0, enc_low_reg[LOW_A+:8]};
-  assign enc_job_e        = enc_low_reg[LOW_E+:`OGC_E_W];
-  assign enc_job_rnti     = enc_low_reg[LOW_RNTI+:16];
-  assign enc_job_in_addr  = enc_high_reg[HIGH_IN+:AW];
-  assign enc_job_out_addr = enc_high_reg[HIGH_OUT+:AW];
+  assign enc_job_a        = {3'd0, enc_low[LOW_A+:8]};
+  assign enc_job_e        = enc_low[LOW_E+:`OGC_E_W];
+  assign enc_job_rnti     = enc_low[LOW_RNTI+:16];
+  assign enc_job_in_addr  = enc_high[HIGH_IN+:AW];
+  assign enc_job_out_addr = enc_high[HIGH_OUT+:AW];
 
 endmodule

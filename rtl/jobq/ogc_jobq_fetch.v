@@ -5,33 +5,33 @@
 module ogc_jobq_fetch #(
     parameter ADDR_WIDTH = 40
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
+    input  wire                                      clk,
+    input  wire                                      rst_n,
     // Ring settings
-    input  wire [`OGC_NUM_RINGS*ADDR_WIDTH-1:0] ring_base,
-    input  wire [                         15:0] ring_log2size,
-    input  wire [                         31:0] ring_prod,
-    input  wire [           `OGC_NUM_RINGS-1:0] ring_enable,
-    input  wire [           `OGC_NUM_RINGS-1:0] ring_halted,
-    input  wire                                 fatal,
-    input  wire                                 start,
+    input  wire [     `OGC_NUM_RINGS*ADDR_WIDTH-1:0] ring_base,
+    input  wire [`OGC_NUM_RINGS*`OGC_RING_IDX_W-1:0] ring_index_mask,
+    input  wire [                              31:0] ring_prod,
+    input  wire [                `OGC_NUM_RINGS-1:0] ring_enable,
+    input  wire [                `OGC_NUM_RINGS-1:0] ring_halted,
+    input  wire                                      fatal,
+    input  wire                                      start,
     // Table places held and jobs waiting, per ring
-    input  wire [                         15:0] ring_occupancy,
-    input  wire [                         11:0] ring_waiting,
+    input  wire [                              15:0] ring_occupancy,
+    input  wire [                              11:0] ring_waiting,
     // Read command port
-    output wire                                 rd_cmd_valid,
-    input  wire                                 rd_cmd_ready,
-    output wire [               ADDR_WIDTH-1:0] rd_cmd_addr,
-    output wire [           `OGC_DMA_LEN_W-1:0] rd_cmd_len,
+    output wire                                      rd_cmd_valid,
+    input  wire                                      rd_cmd_ready,
+    output wire [                    ADDR_WIDTH-1:0] rd_cmd_addr,
+    output wire [                `OGC_DMA_LEN_W-1:0] rd_cmd_len,
     // Issued read, one cycle after its command is registered
-    output wire                                 issue_valid,
-    output wire [              `OGC_RING_W-1:0] issue_ring,
-    output wire [                          2:0] issue_count,
+    output wire                                      issue_valid,
+    output wire [                   `OGC_RING_W-1:0] issue_ring,
+    output wire [                               2:0] issue_count,
     // Oldest read whose data is still due
-    output wire                                 head_valid,
-    output wire [              `OGC_RING_W-1:0] head_ring,
-    output wire [                          2:0] head_count,
-    input  wire                                 head_pop
+    output wire                                      head_valid,
+    output wire [                   `OGC_RING_W-1:0] head_ring,
+    output wire [                               2:0] head_count,
+    input  wire                                      head_pop
 );
 
   localparam RINGS = `OGC_NUM_RINGS;
@@ -75,9 +75,7 @@ module ogc_jobq_fetch #(
   genvar ring;
   generate
     for (ring = 0; ring < RINGS; ring = ring + 1) begin : g_ring
-      wire [3:0] log2size = ring_log2size[4*ring+:4];
-
-      assign ring_mask[ring]   = (log2size >= IDX_W) ? {IDX_W{1'b1}} : ~({IDX_W{1'b1}} << log2size);
+      assign ring_mask[ring]   = ring_index_mask[IDX_W*ring+:IDX_W];
 
       // An index left over from a larger ring size is read modulo the new size
       assign fetch_index[ring] = fetch_index_reg[ring] & ring_mask[ring];
