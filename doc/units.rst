@@ -320,6 +320,15 @@ is open at a time. ``ogc_regs_chk`` asserts that it never happens, and that
 ``srch_early_event`` and ``srch_hit_event`` come only with
 ``srch_ent_event`` and never together.
 
+The three search counters and their held flags are built only with
+``ENABLE_ENC`` = 1. With ``ENABLE_ENC`` = 0 the search pulses are not read,
+words 12 to 14 are never written or read, and ``CNT_SRCH_ENT``,
+``CNT_SRCH_EARLY`` and ``CNT_SRCH_HIT`` read 0 through the select of the error
+counters. A write to them is answered ``OKAY`` and changes nothing. The sweep
+then clears words 0 to 11 in 12 cycles, and only the retry flag is held. The
+RAM keeps its 16 words, because the RAM wrapper would place 12 words of 32
+bits in flops, which take more area than the one macro.
+
 The three error counters sit in flops. Their events can fall in one cycle, so
 each has its own incrementer, and a clear in the cycle of an increment leaves 1.
 
@@ -366,10 +375,11 @@ Dispatch and completion
 Only validated jobs are dispatched. ``ogc_jobq`` completes invalid
 descriptors itself.
 
-A search job (opcode 4) is dispatched on the same port with these fields
-beside the others: ``dec_job_a`` carries ``A0``, ``dec_job_log2l``,
-``dec_job_leaf`` and ``dec_job_scale`` their fields, and ``dec_job_seg``,
-``dec_job_adapt``, ``dec_job_ibil`` and ``dec_job_comb_op`` are 0.
+With ``ENABLE_ENC`` = 1 a search job (opcode 4) is dispatched on the same
+port with these fields beside the others: ``dec_job_a`` carries ``A0``,
+``dec_job_log2l``, ``dec_job_leaf`` and ``dec_job_scale`` their fields, and
+``dec_job_seg``, ``dec_job_adapt``, ``dec_job_ibil`` and ``dec_job_comb_op``
+are 0.
 
 .. list-table:: Search fields, ogc_jobq to ogc_seq
    :header-rows: 1
@@ -407,6 +417,14 @@ beside the others: ``dec_job_a`` carries ``A0``, ``dec_job_log2l``,
 The entries are stored at fetch and stay readable from dispatch until the
 job's completion is taken. ``ogc_jobq`` accepts ``srch_rd_en`` in any cycle.
 
+The search fields above and the entry store below exist only with
+``ENABLE_ENC`` = 1. With ``ENABLE_ENC`` = 0 ``ogc_jobq_check`` marks every opcode 4 descriptor
+invalid, so it completes ``INVALID`` after its own fetch and is never
+dispatched. ``ogc_jobq_search`` and the search-field store are not
+instantiated, the search fields, ``dec_job_a1`` and ``srch_rd_data`` are 0,
+and ``srch_rd_en``, ``srch_rd_id``, ``srch_rd_ent``, ``dec_done_hits`` and
+``dec_done_early`` are not read.
+
 Search entries
 ~~~~~~~~~~~~~~
 
@@ -417,8 +435,7 @@ second read of the ring slot when the job starts. That read would need a
 read command per job, a flop buffer of 154 entry bits for every search that
 ``ogc_seq`` holds, and a ``READ_ERR`` path after dispatch. The RAM takes
 two ``fakeregfile_32x46`` macros, and ``ogc_jobq_search`` with its entry
-checks measured 475 cells in the default build and 488 in the small build
-(``make synth-default``, ``make synth-small``).
+checks measured 481 cells in the default build (``make synth-default``).
 The entry RAM has 32 rows of 88 bits (one read and one write port). Row 2 id
 holds entries 0 to 7 of job id and row 2 id + 1 entries 8
 to 13, each packed as on ``srch_rd_data``. A read fetches the row of
@@ -453,8 +470,10 @@ Parts and stores
 
 ``ogc_jobq`` holds the job table and the ring counters. Its parts are
 ``ogc_jobq_fetch`` (descriptor reads), ``ogc_jobq_check`` (validation),
-``ogc_jobq_search`` (search entries and their checks),
-``ogc_jobq_dispatch`` (descriptor and search-field stores, waiting queues
+``ogc_jobq_search`` (search entries and their checks, only with
+``ENABLE_ENC`` = 1),
+``ogc_jobq_dispatch`` (descriptor stores, the search-field store with
+``ENABLE_ENC`` = 1, waiting queues
 per ring and engine, and the offers to the engines), ``ogc_jobq_abort``
 with ``ogc_jobq_abort_bits``, and ``ogc_jobq_cpl`` (completion records,
 with the tag and engine-result stores).
@@ -540,7 +559,9 @@ them 0 otherwise. The record of a search writes them 0 and takes ``HITS``
 and ``EARLY`` into word 3 with every status that its engine returned,
 ``ABORTED`` included. A job that the job queues complete themselves
 (``INVALID``, ``FETCH_ERR``, aborted before dispatch) has word 3 0, as has
-every record of another opcode.
+every record of another opcode. With ``ENABLE_ENC`` = 0 the result store has
+41 bits (five flag bits, without ``HITS`` and ``EARLY``), the tag store has
+no search bit, and every record has word 3 0.
 
 ``ogc_jobq_cpl`` has one record write open at a time. While a record's write
 waits for its response, the next finished job is read out of the stores and
@@ -1700,12 +1721,12 @@ of the block:
      - 230.4 and 460.8
      - 102.1, one ``fakeregfile_32x46``
      - Macros
-   * - Search entries of ``ogc_jobq``
+   * - Search entries of ``ogc_jobq`` (``ENABLE_ENC`` = 1)
      - 32 x 88, one read and one write port
      - 1,267.2
      - 204.3, two ``fakeregfile_32x46``
      - Macros
-   * - Search fields of ``ogc_jobq``
+   * - Search fields of ``ogc_jobq`` (``ENABLE_ENC`` = 1)
      - 16 x 57, one read and one write port
      - 410.4
      - 204.3, two ``fakeregfile_32x46``
