@@ -214,9 +214,6 @@ module ogc_seq #(
   wire read_search;
   wire read_last;
   wire [3:0] read_ent;
-  wire [`OGC_A_W-1:0] srch_a0;
-  wire [`OGC_A_W-1:0] srch_a1;
-  wire [3:0] srch_nent;
 
   // Front-end events
   wire accept;
@@ -227,27 +224,26 @@ module ogc_seq #(
   wire fe_skip;
   wire [`OGC_STATUS_W-1:0] fe_end_status;
   wire fe_spill_err;
+  wire fe_end;
   wire report_valid;
   wire report_take;
-  wire [`OGC_JOB_W-1:0] report_id;
   wire [`OGC_STATUS_W-1:0] report_status;
   wire report_comb;
-  wire [4:0] report_ctx;
   wire report_touched;
+
+  // Search entry in the front end and its s0(A) steps
   wire front_ent_load;
+  wire fe_search;
   wire [`OGC_A_W-1:0] ent_a;
   wire [`OGC_K_W-1:0] ent_k;
-  wire [3:0] ent_index;
   wire ent_last;
-  wire front_search;
-  wire front_syn_we;
+  wire syn_pending;
+  wire syn_we;
   wire [`OGC_CRC24_W-1:0] syn_data;
 
-  // Cut the search strobes of the front end here too, because synthesis
-  // keeps the parts apart and would not see them constant
+  // Cut the entry strobe of the front end here too, because synthesis keeps
+  // the parts apart and would not see it constant
   wire ent_load = (ENABLE_SRCH != 0) && front_ent_load;
-  wire fe_search = (ENABLE_SRCH != 0) && front_search;
-  wire syn_we = (ENABLE_SRCH != 0) && front_syn_we;
 
   // Back-end events
   wire pick_slot;
@@ -421,10 +417,28 @@ module ogc_seq #(
 
   assign dec_dl = read_search;
 
-  // Search fields and slot flags
+  // Record of the slot in the front end, for its requests and its report
+  wire [`OGC_JOB_W-1:0] fe_id = slot_id_reg[fe_slot];
+  wire [4:0] fe_ctx = slot_ctx_reg[fe_slot];
+  wire [`OGC_LOG2N_W-1:0] fe_log2n = slot_log2n_reg[fe_slot];
+
+  assign cc_req_k         = slot_k_reg[fe_slot];
+  assign cc_req_npc       = slot_npc_reg[fe_slot];
+  assign rr_log2n         = fe_log2n;
+  assign rr_comb_ctx      = fe_ctx;
+  assign comb_start_ctx   = fe_ctx;
+  assign comb_start_log2n = fe_log2n;
+
+  // Search fields, slot flags, entry count and s0(A)
   genvar syn_bit;
   generate
     if (ENABLE_SRCH != 0) begin : g_search
+      // CRC24C of TS 38.212 section 5.1 without its x^24 term, and the
+      // register after the 24 leading ones of section 7.3.2, so that s0(A)
+      // needs A steps
+      localparam [`OGC_CRC24_W-1:0] CRC24C_POLY = 24'hB2B117;
+      localparam [`OGC_CRC24_W-1:0] CRC24_ONES = 24'h32E241;
+
       reg slot_search_reg[0:SLOTS-1];
       reg [3:0] slot_ent_reg[0:SLOTS-1];
       reg slot_last_reg[0:SLOTS-1];
@@ -438,6 +452,11 @@ module ogc_seq #(
       reg [63:0] srch_rnti_reg;
       reg [3:0] srch_rmask_reg;
       reg srch_full_reg;
+
+      // Search in the front end, its entry and the s0(A) steps still to run
+      reg fe_search_reg;
+      reg [3:0] fe_ent_reg;
+      reg [7:0] syn_left_reg;
 
       assign job_search = dec_job_search;
 
@@ -474,7 +493,7 @@ module ogc_seq #(
           slot_search_reg[free_slot] <= slot_search_reg[other_slot];
         end
         if (ent_load) begin
-          slot_ent_reg[fe_slot]  <= ent_index;
+          slot_ent_reg[fe_slot]  <= fe_ent_reg;
           slot_last_reg[fe_slot] <= ent_last;
         end
         if (fe_skip) begin
@@ -487,10 +506,50 @@ module ogc_seq #(
       assign read_ent = slot_ent_reg[read_slot];
       assign read_last = slot_last_reg[read_slot];
 
-      assign srch_a0 = srch_a0_reg;
-      assign srch_a1 = srch_a1_reg;
-      assign srch_nent = srch_nent_reg;
-      assign srch_rd_id = slot_id_reg[fe_slot];
+      assign srch_rd_id = fe_id;
+
+      // Count the entries from the accept of the search, one a claim
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          fe_search_reg <= 1'b0;
+          fe_ent_reg    <= 4'd0;
+        end else if (accept) begin
+          fe_search_reg <= dec_job_search;
+          fe_ent_reg    <= 4'd0;
+        end else if (claim) begin
+          fe_ent_reg <= fe_ent_reg + 4'd1;
+        end
+      end
+
+      assign fe_search = fe_search_reg;
+      assign srch_rd_ent = fe_ent_reg;
+      assign ent_last = (fe_ent_reg == srch_nent_reg - 4'd1);
+      assign ent_a = srch_rd_data[`OGC_SENT_SEL] ? srch_a1_reg : srch_a0_reg;
+      assign ent_k = ent_a + 11'd24;
+
+      // Run s0(A) in the slot's own register, one zero bit a cycle, beside
+      // code construction
+      wire [`OGC_CRC24_W-1:0] slot_syn = slot_pc_pos_reg[fe_slot];
+      wire syn_busy = (syn_left_reg != 8'd0);
+      wire syn_feedback = slot_syn[`OGC_CRC24_W-1];
+      wire [`OGC_CRC24_W-1:0] syn_step = {slot_syn[`OGC_CRC24_W-2:0], 1'b0} ^
+                                         (syn_feedback ? CRC24C_POLY : {`OGC_CRC24_W{1'b0}});
+
+      assign syn_pending = syn_busy;
+      assign syn_we = ent_load || syn_busy;
+      assign syn_data = ent_load ? CRC24_ONES : syn_step;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          syn_left_reg <= 8'd0;
+        end else if (fe_end || accept) begin
+          syn_left_reg <= 8'd0;
+        end else if (ent_load) begin
+          syn_left_reg <= ent_a[7:0];
+        end else if (syn_busy) begin
+          syn_left_reg <= syn_left_reg - 8'd1;
+        end
+      end
 
       // Search entry: s0(A) with bit j the coefficient of x^(23 - j),
       // reversed from the register
@@ -508,17 +567,22 @@ module ogc_seq #(
       assign read_search = 1'b0;
       assign read_ent = 4'd0;
       assign read_last = 1'b0;
-      assign srch_a0 = {`OGC_A_W{1'b0}};
-      assign srch_a1 = {`OGC_A_W{1'b0}};
-      assign srch_nent = 4'd0;
       assign srch_rd_id = {`OGC_JOB_W{1'b0}};
+      assign fe_search = 1'b0;
+      assign srch_rd_ent = 4'd0;
+      assign ent_last = 1'b0;
+      assign ent_a = {`OGC_A_W{1'b0}};
+      assign ent_k = {`OGC_K_W{1'b0}};
+      assign syn_pending = 1'b0;
+      assign syn_we = 1'b0;
+      assign syn_data = {`OGC_CRC24_W{1'b0}};
       assign dec_syn0 = {`OGC_CRC24_W{1'b0}};
       assign dec_full = 1'b0;
       assign dec_rnti = 64'd0;
       assign dec_rmask = 4'd0;
 
       wire unused_search = &{1'b0, dec_job_search, dec_job_full, dec_job_a1, dec_job_nent, dec_job_nrnti,
-                             dec_job_rnti, verdict_rnti, verdict_early, ent_index, ent_last};
+                             dec_job_rnti, srch_rd_data, verdict_rnti, verdict_early, fe_end};
     end
   endgenerate
 
@@ -584,50 +648,33 @@ module ogc_seq #(
       .dec_job_search  (job_search),
       .dec_abort_valid (dec_abort_valid),
       .srch_waiting    (srch_waiting),
-      .srch_a0         (srch_a0),
-      .srch_a1         (srch_a1),
-      .srch_nent       (srch_nent),
+      .fe_search       (fe_search),
+      .ent_last        (ent_last),
+      .syn_pending     (syn_pending),
       .srch_rd_en      (srch_rd_en),
-      .srch_rd_ent     (srch_rd_ent),
       .srch_rd_data    (srch_rd_data),
       .ent_load        (front_ent_load),
-      .ent_a           (ent_a),
-      .ent_k           (ent_k),
-      .ent_index       (ent_index),
-      .ent_last        (ent_last),
-      .fe_search       (front_search),
-      .slot_syn        (slot_pc_pos_reg[fe_slot]),
-      .syn_we          (front_syn_we),
-      .syn_data        (syn_data),
       .slot_free       ({free1, free0}),
       .slot_named      (slot_named[fe_slot]),
-      .slot_id         (slot_id_reg[fe_slot]),
-      .slot_ctx        (slot_ctx_reg[fe_slot]),
-      .slot_k          (slot_k_reg[fe_slot]),
-      .slot_npc        (slot_npc_reg[fe_slot]),
-      .slot_log2n      (slot_log2n_reg[fe_slot]),
       .accept          (accept),
       .claim           (claim),
       .fe_slot         (fe_slot),
       .fe_cc_done      (fe_cc_done),
       .fe_filled       (fe_filled),
       .fe_skip         (fe_skip),
+      .fe_end          (fe_end),
       .fe_end_status   (fe_end_status),
       .fe_spill_err    (fe_spill_err),
       .report_valid    (report_valid),
       .report_take     (report_take),
-      .report_id       (report_id),
       .report_status   (report_status),
       .report_comb     (report_comb),
-      .report_ctx      (report_ctx),
       .report_touched  (report_touched),
       .cc_req_valid    (cc_req_valid),
       .cc_req_ready    (cc_req_ready),
       .cc_req_target   (cc_req_target),
       .cc_req_dec      (cc_req_dec),
-      .cc_req_k        (cc_req_k),
       .cc_req_e        (cc_req_e),
-      .cc_req_npc      (cc_req_npc),
       .cc_done_valid   (cc_done_valid),
       .cc_done_rm_mode (cc_done_rm_mode),
       .rr_start_valid  (rr_start_valid),
@@ -635,22 +682,18 @@ module ogc_seq #(
       .rr_slot         (rr_slot),
       .rr_addr         (rr_addr),
       .rr_e            (rr_e),
-      .rr_log2n        (rr_log2n),
       .rr_rm_mode      (rr_rm_mode),
       .rr_ibil         (rr_ibil),
       .rr_scale        (rr_scale),
       .rr_comb_op      (rr_comb_op),
-      .rr_comb_ctx     (rr_comb_ctx),
       .rr_cw           (rr_cw),
       .rr_done_valid   (rr_done_valid),
       .rr_done_err     (rr_done_err),
       .rr_abort        (rr_abort),
       .comb_start_valid(comb_start_valid),
       .comb_start_ready(comb_start_ready),
-      .comb_start_ctx  (comb_start_ctx),
       .comb_start_op   (comb_start_op),
       .comb_start_cw   (comb_start_cw),
-      .comb_start_log2n(comb_start_log2n),
       .comb_start_e    (comb_start_e),
       .comb_start_seg  (comb_start_seg),
       .comb_start_scale(comb_start_scale),
@@ -700,10 +743,10 @@ module ogc_seq #(
       .be_release      (be_release),
       .report_valid    (report_valid),
       .report_take     (report_take),
-      .report_id       (report_id),
+      .report_id       (fe_id),
       .report_status   (report_status),
       .report_comb     (report_comb),
-      .report_ctx      (report_ctx),
+      .report_ctx      (fe_ctx),
       .report_touched  (report_touched),
       .dec_done_valid  (dec_done_valid),
       .dec_done_ready  (dec_done_ready),

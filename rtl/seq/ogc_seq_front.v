@@ -22,49 +22,34 @@ module ogc_seq_front #(
     input  wire                  dec_abort_valid,
 
     // Search entries, read from the job queues one at a time
-    input  wire                    srch_waiting,
-    input  wire [    `OGC_A_W-1:0] srch_a0,
-    input  wire [    `OGC_A_W-1:0] srch_a1,
-    input  wire [             3:0] srch_nent,
-    output wire                    srch_rd_en,
-    output wire [             3:0] srch_rd_ent,
-    input  wire [ `OGC_SENT_W-1:0] srch_rd_data,
-    output wire                    ent_load,
-    output wire [    `OGC_A_W-1:0] ent_a,
-    output wire [    `OGC_K_W-1:0] ent_k,
-    output wire [             3:0] ent_index,
-    output wire                    ent_last,
-    output wire                    fe_search,
-    input  wire [`OGC_CRC24_W-1:0] slot_syn,
-    output wire                    syn_we,
-    output wire [`OGC_CRC24_W-1:0] syn_data,
+    input  wire                   srch_waiting,
+    input  wire                   fe_search,
+    input  wire                   ent_last,
+    input  wire                   syn_pending,
+    output wire                   srch_rd_en,
+    input  wire [`OGC_SENT_W-1:0] srch_rd_data,
+    output wire                   ent_load,
 
-    // Slot table, and the record of the slot in the front end. The slot stays
-    // claimed until the codeword leaves the front end, so its job ID, context
-    // and abort match need no copy here.
+    // Slot table. The slot in the front end stays claimed until the codeword
+    // leaves the front end, so its job ID, context and abort match are read
+    // from its record.
     input  wire [              1:0] slot_free,
-    input  wire [   `OGC_JOB_W-1:0] slot_id,
     input  wire                     slot_named,
-    input  wire [              4:0] slot_ctx,
-    input  wire [     `OGC_K_W-1:0] slot_k,
-    input  wire [              1:0] slot_npc,
-    input  wire [ `OGC_LOG2N_W-1:0] slot_log2n,
     output wire                     accept,
     output wire                     claim,
     output wire                     fe_slot,
     output wire                     fe_cc_done,
     output wire                     fe_filled,
     output wire                     fe_skip,
+    output reg                      fe_end,
     output reg  [`OGC_STATUS_W-1:0] fe_end_status,
     output wire                     fe_spill_err,
 
     // Job that ended in the front end, reported through the back end
     output wire                     report_valid,
     input  wire                     report_take,
-    output wire [   `OGC_JOB_W-1:0] report_id,
     output wire [`OGC_STATUS_W-1:0] report_status,
     output wire                     report_comb,
-    output wire [              4:0] report_ctx,
     output wire                     report_touched,
 
     // Code construction, requester port 0
@@ -72,45 +57,39 @@ module ogc_seq_front #(
     input  wire                cc_req_ready,
     output wire [         1:0] cc_req_target,
     output wire                cc_req_dec,
-    output wire [`OGC_K_W-1:0] cc_req_k,
     output wire [`OGC_E_W-1:0] cc_req_e,
-    output wire [         1:0] cc_req_npc,
     input  wire                cc_done_valid,
     input  wire [         1:0] cc_done_rm_mode,
 
     // Rate recovery
-    output wire                    rr_start_valid,
-    input  wire                    rr_start_ready,
-    output wire                    rr_slot,
-    output wire [  ADDR_WIDTH-1:0] rr_addr,
-    output wire [    `OGC_E_W-1:0] rr_e,
-    output wire [`OGC_LOG2N_W-1:0] rr_log2n,
-    output wire [             1:0] rr_rm_mode,
-    output wire                    rr_ibil,
-    output wire [             2:0] rr_scale,
-    output wire [             1:0] rr_comb_op,
-    output wire [             4:0] rr_comb_ctx,
-    output wire                    rr_cw,
-    input  wire                    rr_done_valid,
-    input  wire                    rr_done_err,
-    output wire                    rr_abort,
+    output wire                  rr_start_valid,
+    input  wire                  rr_start_ready,
+    output wire                  rr_slot,
+    output wire [ADDR_WIDTH-1:0] rr_addr,
+    output wire [  `OGC_E_W-1:0] rr_e,
+    output wire [           1:0] rr_rm_mode,
+    output wire                  rr_ibil,
+    output wire [           2:0] rr_scale,
+    output wire [           1:0] rr_comb_op,
+    output wire                  rr_cw,
+    input  wire                  rr_done_valid,
+    input  wire                  rr_done_err,
+    output wire                  rr_abort,
 
     // Combining store
-    output wire                    comb_start_valid,
-    input  wire                    comb_start_ready,
-    output wire [             4:0] comb_start_ctx,
-    output wire [             1:0] comb_start_op,
-    output wire                    comb_start_cw,
-    output wire [`OGC_LOG2N_W-1:0] comb_start_log2n,
-    output wire [    `OGC_E_W-1:0] comb_start_e,
-    output wire                    comb_start_seg,
-    output wire [             2:0] comb_start_scale,
-    input  wire                    comb_check_valid,
-    input  wire                    comb_check_err,
-    input  wire                    comb_done_valid,
-    input  wire                    comb_done_rd_err,
-    input  wire                    comb_done_wr_err,
-    output wire                    comb_abort
+    output wire                comb_start_valid,
+    input  wire                comb_start_ready,
+    output wire [         1:0] comb_start_op,
+    output wire                comb_start_cw,
+    output wire [`OGC_E_W-1:0] comb_start_e,
+    output wire                comb_start_seg,
+    output wire [         2:0] comb_start_scale,
+    input  wire                comb_check_valid,
+    input  wire                comb_check_err,
+    input  wire                comb_done_valid,
+    input  wire                comb_done_rd_err,
+    input  wire                comb_done_wr_err,
+    output wire                comb_abort
 );
 
   // Front-end states
@@ -149,11 +128,13 @@ module ogc_seq_front #(
   wire                     free_slot = slot_free[0] ? 1'b0 : 1'b1;
   wire                     any_free = slot_free[0] || slot_free[1];
 
-  // Search entry being read, and the s0(A) steps still to run
-  wire                     job_search;
-  wire                     ent_last_now;
+  // Search inputs, cut here too without the search, because synthesis
+  // keeps the parts apart
+  wire                     job_search = (ENABLE_SRCH != 0) && dec_job_search;
+  wire                     entry_mode = (ENABLE_SRCH != 0) && fe_search;
+  wire                     entry_more = entry_mode && !ent_last;
+  wire                     syn_busy = (ENABLE_SRCH != 0) && syn_pending;
   wire [     `OGC_E_W-1:0] ent_e;
-  wire                     syn_pending;
 
   // Accept a job when the front end is idle and a slot is free. A search
   // also waits while an entry of the previous search is still to start,
@@ -184,13 +165,12 @@ module ogc_seq_front #(
   wire [`OGC_STATUS_W-1:0] fe_status_now = fe_aborting ? `OGC_ST_ABORTED :
                                         (fe_status_reg != `OGC_ST_OK) ? fe_status_reg :
                                         (rr_err_now || cb_err_now) ? `OGC_ST_READ_ERR : `OGC_ST_OK;
-  wire fe_settled = fe_waiting && !fe_rr_left && !fe_cb_left && !syn_pending;
+  wire fe_settled = fe_waiting && !fe_rr_left && !fe_cb_left && !syn_busy;
 
   assign fe_filled = fe_settled && (fe_status_now == `OGC_ST_OK);
 
   // A failed first codeword reports the job from here at once. A failed
   // second codeword marks its slot, and the back end reports it in order.
-  reg fe_end;
   always @(*) begin
     fe_end        = 1'b0;
     fe_end_status = `OGC_ST_ABORTED;
@@ -299,15 +279,14 @@ module ogc_seq_front #(
             end
             fe_status_reg <= fe_status_now;
             if (fe_filled) begin
-              fe_state_reg <= ((fe_seg_reg && !fe_cw_reg) || (fe_search && !ent_last_now)) ? FE_CLAIM :
-                              FE_IDLE;
+              fe_state_reg <= ((fe_seg_reg && !fe_cw_reg) || entry_more) ? FE_CLAIM : FE_IDLE;
             end
           end
           FE_CLAIM: begin
             if (claim) begin
               fe_slot_reg  <= free_slot;
               fe_cw_reg    <= 1'b1;
-              fe_state_reg <= fe_search ? FE_ENT_RD : FE_CC_REQ;
+              fe_state_reg <= entry_mode ? FE_ENT_RD : FE_CC_REQ;
             end
           end
           FE_ENT_RD: begin
@@ -337,7 +316,7 @@ module ogc_seq_front #(
       fe_scale_reg   <= dec_job_scale;
       fe_comb_op_reg <= dec_job_comb_op;
       fe_in_addr_reg <= dec_job_in_addr;
-    end else if (claim && !fe_search) begin
+    end else if (claim && !entry_mode) begin
       fe_in_addr_reg <= fe_in_addr_reg + {{(ADDR_WIDTH - `OGC_E_W) {1'b0}}, fe_cw_e};
     end
 
@@ -351,37 +330,16 @@ module ogc_seq_front #(
     end
   end
 
-  // Search entries and s0(A)
+  // Search entry reads and the entry's E and LLR offset
   generate
     if (ENABLE_SRCH != 0) begin : g_search
-      // CRC24C of TS 38.212 section 5.1 without its x^24 term, and the
-      // register after the 24 leading ones of section 7.3.2, so that s0(A)
-      // needs A steps
-      localparam [`OGC_CRC24_W-1:0] CRC24C_POLY = 24'hB2B117;
-      localparam [`OGC_CRC24_W-1:0] CRC24_ONES = 24'h32E241;
-
-      reg         fe_search_reg;
-      reg  [ 3:0] fe_ent_reg;
       reg  [13:0] fe_offset_reg;
-      reg  [ 7:0] syn_left_reg;
 
       wire [ 6:0] ent_cce = srch_rd_data[`OGC_SENT_CCE];
       wire [ 2:0] ent_alc = srch_rd_data[`OGC_SENT_ALC];
 
-      assign job_search = dec_job_search;
-
-      // Count the entries from the accept of the search, one a claim
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          fe_search_reg <= 1'b0;
-          fe_ent_reg    <= 4'd0;
-        end else if (accept) begin
-          fe_search_reg <= dec_job_search;
-          fe_ent_reg    <= 4'd0;
-        end else if (claim) begin
-          fe_ent_reg <= fe_ent_reg + 4'd1;
-        end
-      end
+      // The size select is read in ogc_seq
+      wire        unused_select = srch_rd_data[`OGC_SENT_SEL];
 
       // Entry's LLR offset, 108 = 64 + 32 + 8 + 4 LLRs per CCE
       always @(posedge clk) begin
@@ -393,60 +351,17 @@ module ogc_seq_front #(
         end
       end
 
-      assign ent_last_now = (fe_ent_reg == srch_nent - 4'd1);
-      assign ent_e        = {{(`OGC_E_W - 7) {1'b0}}, 7'd108} << ent_alc;
-      assign rr_addr      = fe_in_addr_reg + {{(ADDR_WIDTH - 14) {1'b0}}, fe_offset_reg};
-
-      assign srch_rd_en   = (fe_state_reg == FE_ENT_RD);
-      assign srch_rd_ent  = fe_ent_reg;
-      assign ent_load     = (fe_state_reg == FE_ENT_DATA);
-      assign ent_a        = srch_rd_data[`OGC_SENT_SEL] ? srch_a1 : srch_a0;
-      assign ent_k        = ent_a + 11'd24;
-      assign ent_index    = fe_ent_reg;
-      assign ent_last     = ent_last_now;
-      assign fe_search    = fe_search_reg;
-
-      // Run s0(A) in the slot's own register, one zero bit a cycle, beside
-      // code construction
-      wire syn_busy = (syn_left_reg != 8'd0);
-      wire syn_feedback = slot_syn[`OGC_CRC24_W-1];
-      wire [`OGC_CRC24_W-1:0] syn_step = {slot_syn[`OGC_CRC24_W-2:0], 1'b0} ^
-                                         (syn_feedback ? CRC24C_POLY : {`OGC_CRC24_W{1'b0}});
-
-      assign syn_pending = syn_busy;
-      assign syn_we = ent_load || syn_busy;
-      assign syn_data = ent_load ? CRC24_ONES : syn_step;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          syn_left_reg <= 8'd0;
-        end else if (fe_end || accept) begin
-          syn_left_reg <= 8'd0;
-        end else if (ent_load) begin
-          syn_left_reg <= ent_a[7:0];
-        end else if (syn_busy) begin
-          syn_left_reg <= syn_left_reg - 8'd1;
-        end
-      end
+      assign ent_e      = {{(`OGC_E_W - 7) {1'b0}}, 7'd108} << ent_alc;
+      assign rr_addr    = fe_in_addr_reg + {{(ADDR_WIDTH - 14) {1'b0}}, fe_offset_reg};
+      assign srch_rd_en = (fe_state_reg == FE_ENT_RD);
+      assign ent_load   = (fe_state_reg == FE_ENT_DATA);
     end else begin : g_no_search
-      assign job_search   = 1'b0;
-      assign ent_last_now = 1'b0;
-      assign ent_e        = {`OGC_E_W{1'b0}};
-      assign rr_addr      = fe_in_addr_reg;
-      assign srch_rd_en   = 1'b0;
-      assign srch_rd_ent  = 4'd0;
-      assign ent_load     = 1'b0;
-      assign ent_a        = {`OGC_A_W{1'b0}};
-      assign ent_k        = {`OGC_K_W{1'b0}};
-      assign ent_index    = 4'd0;
-      assign ent_last     = 1'b0;
-      assign fe_search    = 1'b0;
-      assign syn_pending  = 1'b0;
-      assign syn_we       = 1'b0;
-      assign syn_data     = {`OGC_CRC24_W{1'b0}};
+      assign ent_e      = {`OGC_E_W{1'b0}};
+      assign rr_addr    = fe_in_addr_reg;
+      assign srch_rd_en = 1'b0;
+      assign ent_load   = 1'b0;
 
-      wire unused_search = &{1'b0, dec_job_search, srch_waiting, srch_a0, srch_a1, srch_nent, srch_rd_data,
-                             slot_syn};
+      wire unused_search = &{1'b0, srch_waiting, srch_rd_data};
     end
   endgenerate
 
@@ -459,26 +374,20 @@ module ogc_seq_front #(
 
   // Report
   assign report_valid     = (fe_state_reg == FE_REPORT);
-  assign report_id        = slot_id;
   assign report_status    = fe_status_reg;
   assign report_comb      = (fe_comb_op_reg != `OGC_COMB_NONE);
-  assign report_ctx       = slot_ctx;
   assign report_touched   = fe_touched_reg;
 
   // Code construction
   assign cc_req_valid     = (fe_state_reg == FE_CC_REQ);
   assign cc_req_target    = fe_slot_reg ? `OGC_CC_SLOT1 : `OGC_CC_SLOT0;
-  assign cc_req_dec       = !fe_search;
-  assign cc_req_k         = slot_k;
+  assign cc_req_dec       = !entry_mode;
   assign cc_req_e         = fe_cw_e;
-  assign cc_req_npc       = slot_npc;
 
   // Combining store
   assign comb_start_valid = (fe_state_reg == FE_CB_REQ) && !fe_aborting;
-  assign comb_start_ctx   = slot_ctx;
   assign comb_start_op    = fe_comb_op_reg;
   assign comb_start_cw    = fe_cw_reg;
-  assign comb_start_log2n = slot_log2n;
   assign comb_start_e     = fe_e_reg;
   assign comb_start_seg   = fe_seg_reg;
   assign comb_start_scale = fe_scale_reg;
@@ -487,12 +396,10 @@ module ogc_seq_front #(
   assign rr_start_valid   = (fe_state_reg == FE_RR_REQ) && !fe_aborting;
   assign rr_slot          = fe_slot_reg;
   assign rr_e             = fe_cw_e;
-  assign rr_log2n         = slot_log2n;
   assign rr_rm_mode       = fe_rm_mode_reg;
   assign rr_ibil          = fe_ibil_reg;
   assign rr_scale         = fe_scale_reg;
   assign rr_comb_op       = fe_comb_op_reg;
-  assign rr_comb_ctx      = slot_ctx;
   assign rr_cw            = fe_cw_reg;
 
 endmodule
