@@ -579,6 +579,13 @@ Code construction
 ``ogc_froz`` serves two requesters, port 0 for ``ogc_seq`` and port 1 for
 ``ogc_enc``, one request at a time, round robin.
 
+A build without the encoder (``ENABLE_ENC`` = 0) has no use for the downlink
+construction, so ``ogc_froz`` serves port 0 alone, without the arbiter, and
+builds every request as a decode (n_max = 10) whatever ``cc_req_dec`` holds.
+Port 1 is never ready and never completes there, and its inputs are not
+read. ``make test-froz-uplink`` runs the cases of ``make test-froz`` through
+port 0 of such a build, with the expected results of decodes.
+
 In ``ogc_froz`` the two requester ports are packed buses, with port p at
 ``[p*W +: W]`` (``cc_req_valid[p]``, ``cc_req_k[11p +: 11]``, ``cc_req_e[14p +:
 14]``). ``cc_done_valid`` has one bit per port. ``cc_done_log2n``,
@@ -604,7 +611,8 @@ unpacked ports of the table below to one slice each.
    * - ``cc_req_dec``
      - in
      - 1
-     - 1: decode (n_max = 10, parity-check rules). 0: encode (n_max = 9)
+     - 1: decode (n_max = 10, parity-check rules). 0: encode (n_max = 9),
+       only with ``ENABLE_ENC`` = 1
    * - ``cc_req_k``, ``cc_req_e``
      - in
      - 11, 14
@@ -1283,8 +1291,8 @@ Sequencer
 
 ``ogc_seq`` keeps the two channel-buffer slots with their records (job
 entry, A, K, n_PC, code length, parity-check positions, L, ``ADAPT``,
-``LEAF``, output address, segmented flag, codeword index, context, and the
-search flag, entry index and last-entry flag), the
+``LEAF``, output address, segmented flag, codeword index, context, and, with
+the search built, the search flag, entry index and last-entry flag), the
 channel buffer, and the mask RAM and mask-word flags of both slots. Two
 parts work on the slots. The front end ``ogc_seq_front`` takes a job into a
 free slot and runs code construction, the context check and rate recovery
@@ -1335,9 +1343,14 @@ A few fields of the record are narrowed or shared:
   are never cleared, because a pass reads only the N / 32 words that code
   construction wrote for its codeword.
 
-The front end reads the job entry, the context and the abort match from the
-record of its own slot instead of keeping copies, because the slot stays
-claimed until the codeword leaves the front end. The back end reads the
+The slot in the front end stays claimed until its codeword leaves the front
+end, so the front end keeps no copy of its record. ``ogc_seq`` drives the
+requests of code construction, rate recovery and the combining store, and
+the report of a failed job, with the job entry, K, n_PC, code length and
+context straight from that record, and gives the front end the abort match.
+These fields do not pass through ``ogc_seq_front``, because synthesis keeps
+the parts apart and a field passed through a part costs a buffer for each
+bit. The back end reads the
 picked slot only in ``BE_IDLE`` and the slot in decode only outside it, so
 one read through ``read_slot`` serves both.
 
@@ -1353,6 +1366,9 @@ one read through ``read_slot`` serves both.
    * - ``fe_cc_done``, ``fe_filled``, ``fe_skip``, ``fe_end_status``, ``fe_spill_err``
      - front
      - Code construction answered, slot full, second codeword failed with its status, spill write error
+   * - ``fe_end``
+     - front
+     - The codeword in the front end failed, first or second
    * - ``report_valid``, ``report_take``
      - front, back
      - A first codeword that failed ends its job, and the back end takes the completion
@@ -1365,15 +1381,18 @@ one read through ``read_slot`` serves both.
    * - ``be_slot``, ``read_slot``, ``verdict_taken``, ``be_release``
      - back
      - Slot in decode, slot that the decoder and the back end read (the picked slot in ``BE_IDLE``), verdict taken, slot freed after an abort
-   * - ``ent_load``, ``ent_a``, ``ent_k``, ``ent_index``, ``ent_last``
+   * - ``srch_rd_en``, ``ent_load``
      - front
-     - A search entry read, with its A, K, index and whether it is the last one of its job
-   * - ``syn_we``, ``syn_data``
-     - front
-     - s0(A) register step, written into the slot record
+     - Read of a search entry, and the entry on ``srch_rd_data``
+   * - ``fe_search``, ``ent_last``, ``syn_pending``
+     - slot table
+     - The front end works on a search, on its last entry, and s0(A) steps are still to run
    * - ``srch_waiting``
      - slot table
      - A search entry is full and waits for the decoder, so no new search is taken
+
+The signals of the search exist only with the search built. Without it they
+are constant 0, and each part ignores those it takes from another.
 
 The back end steps through these states:
 
@@ -1467,19 +1486,26 @@ asserts the beats owed on the command.
 Search jobs
 ~~~~~~~~~~~
 
+Search jobs are built only where ``ENABLE_SRCH`` is 1, that is with the
+encoder. In a build without them, everything in this section is left out of
+``ogc_seq``, its parts and ``ogc_rrec_join``: the search fields and the slot
+flags, the entry reads and the entry offset, s0(A), the search end state,
+the hit records and the hit and early counts of the done queue. The search
+outputs are driven 0 there, and the job queues never dispatch a search.
+
 A search job takes a slot like a decode, and each of its entries then goes
 through the slots like the codewords of a segmented job. The front end reads
 entry n from ``ogc_jobq`` (``srch_rd_en`` in ``FE_ENT_RD``, the entry in
-``FE_ENT_DATA``), writes A, K = A + 24, the entry index and a last-entry
-flag into the slot record, and runs code construction with ``cc_req_dec`` 0
-and rate recovery from ``IN_ADDR + 108 CCE`` with E = 108 << ``ALC``. Once
+``FE_ENT_DATA``), and ``ogc_seq`` writes A, K = A + 24, the entry index and
+a last-entry flag into the slot record. The front end then runs code
+construction with ``cc_req_dec`` 0 and rate recovery from ``IN_ADDR + 108 CCE`` with E = 108 << ``ALC``. Once
 the slot is full, entry n + 1 claims the next free slot ahead of any new job,
 so its construction, fetch and rate recovery overlap the decode of entry n.
 The offset 108 CCE is formed as 64 CCE + 32 CCE + 8 CCE + 4 CCE, and the
 address adder sits before the register that ``ogc_rrec`` loads at its start.
 
 The start value s0(A) is formed in the slot record's parity-check field,
-which a search does not use. The front end loads the CRC24C register value
+which a search does not use. ``ogc_seq`` loads the CRC24C register value
 after 24 leading ones (0x32E241, bit i the coefficient of x^i) when it reads
 the entry, and then shifts in one zero a cycle, A cycles in all, beside code
 construction. The slot is not marked full before the A steps are done. The
@@ -1541,13 +1567,14 @@ last entry, because the later entries end the search. A record whose
 command was raised is written to its end and counted in ``HITS``, and a
 record dropped before its command is not.
 
-Search jobs add 1,464 cells to ``ogc_seq`` and ``ogc_rrec_join`` in the
-default build (6,161 against 4,697) and 1,492 in the small build (6,092
-against 4,600), measured by ``make synth-default`` and ``make synth-small``
+Search jobs added 1,464 cells to ``ogc_seq`` and ``ogc_rrec_join`` in the
+default build (6,161 against 4,697), measured by ``make synth-default``
 against the revision before search jobs. Most of it is the search fields
 (the four RNTIs take 64 flops), the record bits that traceback sets at their
 own index, the two record beats, and the hit and early counts in the
-completion queue.
+completion queue. The small build, which has no search, measured 4,565
+cells for the two units (``make synth-small``), and the default build
+6,043 (``make synth-default``).
 
 Abort
 ~~~~~
