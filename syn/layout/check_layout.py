@@ -8,6 +8,10 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 NICKNAME = "ogc"
 
+# Census reports, one per flow step, and the kinds that they count
+CENSUS_STEPS = ("1_synth", "2_1_floorplan", "3_5_place_dp", "4_1_cts", "5_1_grt", "6_report")
+CENSUS_KINDS = ("tie", "port", "clock", "hold", "repair", "logic", "diode", "new", "synthesis")
+
 
 class ReportError(Exception):
     pass
@@ -82,10 +86,56 @@ def parse_drc(report, log):
     return entries
 
 
+def parse_census(reports):
+    """Return the cell count of each kind after each step."""
+    census = {}
+    for step in CENSUS_STEPS:
+        name = f"census_{step}.rpt"
+        counts = {}
+        for line in read(reports / name).splitlines():
+            words = line.split()
+            if len(words) != 2 or words[0] not in CENSUS_KINDS or not words[1].isdigit():
+                raise ReportError(f"unparsed line in {name}: {line}")
+            counts[words[0]] = int(words[1])
+        missing = [kind for kind in CENSUS_KINDS if kind not in counts]
+        if missing:
+            raise ReportError(f"no {', '.join(missing)} in {name}")
+        census[step] = counts
+    return census
+
+
+def added_cells(census):
+    """Return the cells that layout added and removed, by kind."""
+    def change(kinds, first, last):
+        return sum(census[last][kind] - census[first][kind] for kind in kinds)
+
+    synth, floorplan, placed, cts, _, final = CENSUS_STEPS
+    return [
+        ("tie cells", change(["tie"], synth, final)),
+        ("port buffers", change(["port"], synth, final)),
+        ("design repair in placement", change(["repair", "logic"], synth, placed)),
+        ("clock tree", change(["clock"], synth, final)),
+        ("setup repair after the clock tree", change(["repair", "logic"], placed, cts)),
+        ("hold repair", change(["hold"], synth, final)),
+        ("repair after global route", change(["repair", "logic"], cts, final)),
+        ("other new cells", change(["diode", "new"], synth, final)),
+        ("synthesized cells removed in floorplan", change(["synthesis"], synth, floorplan)),
+        ("synthesized cells removed in placement", change(["synthesis"], floorplan, placed)),
+        ("synthesized cells removed in repair", change(["synthesis"], placed, final)),
+    ]
+
+
 def check_run(work, run):
     reports = work / "reports" / "asap7" / NICKNAME / run
     logs = work / "logs" / "asap7" / NICKNAME / run
     summary = parse_summary(read(reports / "6_summary.rpt"))
+    census = parse_census(reports)
+    synthesized = sum(census[CENSUS_STEPS[0]].values())
+    final = sum(census[CENSUS_STEPS[-1]].values())
+    if final != summary["cells"]:
+        raise ReportError(f"the final census counts {final} cells, the summary {summary['cells']}")
+    summary["synthesized"] = synthesized
+    summary["added"] = added_cells(census)
     drc = parse_drc(read(reports / "5_route_drc.rpt"), read(logs / "5_2_route.log"))
     timing = {}
     for corner in CORNERS:
@@ -127,6 +177,10 @@ def main():
                       f"over {count} ends")
         print(f"  cells {summary['cells']:,} in {summary['cell_area']:,.1f} um2, "
               f"macros {summary['macros']} in {summary['macro_area']:,.1f} um2")
+        print(f"  cells added by layout {summary['cells'] - summary['synthesized']:+,} "
+              f"to {summary['synthesized']:,} synthesized")
+        for kind, count in summary["added"]:
+            print(f"    {kind:<40} {count:+8,}")
         print(f"  core {core[0]:.2f} x {core[1]:.2f} um ({core[2]:,.1f} um2), "
               f"die {die[0]:.2f} x {die[1]:.2f} um ({die[2]:,.1f} um2)")
 

@@ -56,5 +56,11 @@ export TAPCELL_TCL = $(LAYOUT_HOME)/tapcell.tcl
 # Repair every failing end
 export TNS_END_PERCENT = 100
 
-# Write the per-corner timing, net and area summary
-export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/summary.tcl
+# Count the cells by kind after the steps that add them, and write the
+# per-corner timing, net and area summary with the last count
+export POST_SYNTH_TCL         = $(LAYOUT_HOME)/census.tcl
+export POST_FLOORPLAN_TCL     = $(LAYOUT_HOME)/census.tcl
+export POST_DETAIL_PLACE_TCL  = $(LAYOUT_HOME)/census.tcl
+export POST_CTS_TCL           = $(LAYOUT_HOME)/census.tcl
+export POST_GLOBAL_ROUTE_TCL  = $(LAYOUT_HOME)/census.tcl
+export POST_FINAL_REPORT_TCL  = $(LAYOUT_HOME)/summary.tcl

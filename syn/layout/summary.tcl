@@ -52,6 +52,9 @@ foreach {name box} [list core [$block getCoreArea] die [$block getDieArea]] {
 }
 close $summary
 
+# Count the cells of the routed block by kind
+source [file join [file dirname [info script]] census.tcl]
+
 # Report the worst end and the failing ends of each corner
 # Each corner gets its own reports, because the worst and total negative
 # slack that the flow reports are taken over all corners together.
