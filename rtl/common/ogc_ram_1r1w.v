@@ -74,9 +74,12 @@ module ogc_ram_1r1w #(
         end
       end
     end else begin : g_macro
-      // Padding bits above the array width are unused by design
+      // Write the columns past the array width from the write enable. These
+      // columns are never read, and layout would give each constant macro
+      // pin a tie cell of its own. Address bits above the depth stay 0,
+      // because testbenches and proofs reach macro words by their address.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [COLS*M_WIDTH+WIDTH-1:0] wr_data_wide = {{(COLS * M_WIDTH) {1'b0}}, wr_data};
+      wire [COLS*M_WIDTH+WIDTH-1:0] wr_data_wide = {{(COLS * M_WIDTH) {wr_en}}, wr_data};
       wire [COLS*M_WIDTH-1:0] wr_data_pad = wr_data_wide[COLS*M_WIDTH-1:0];
       wire [M_AW+AW-1:0] wr_addr_wide = {{M_AW{1'b0}}, wr_addr};
       wire [M_AW+AW-1:0] rd_addr_wide = {{M_AW{1'b0}}, rd_addr};
@@ -111,6 +114,8 @@ module ogc_ram_1r1w #(
         assign row_rdata[row] = {(COLS * M_WIDTH) {1'b0}};
       end
 
+      // Drive the write mask of every tile from its write enable and not from
+      // a constant, which would cost a tie cell per mask pin in layout
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         wire row_wen = wr_en && (wr_row == row);
         wire row_ren = rd_en && (rd_row == row);
@@ -129,7 +134,7 @@ module ogc_ram_1r1w #(
                 .waddr_in (wr_addr_wide[M_AW-1:0]),
                 .raddr_in (rd_addr_wide[M_AW-1:0]),
                 .wdata_in (tile_wdata),
-                .wmask_in ({M_WIDTH{1'b1}}),
+                .wmask_in ({M_WIDTH{row_wen}}),
                 .rdata_out(tile_rdata)
             );
           end else if (MACRO == 1) begin : g_m
@@ -141,7 +146,7 @@ module ogc_ram_1r1w #(
                 .waddr_in (wr_addr_wide[M_AW-1:0]),
                 .raddr_in (rd_addr_wide[M_AW-1:0]),
                 .wdata_in (tile_wdata),
-                .wmask_in ({M_WIDTH{1'b1}}),
+                .wmask_in ({M_WIDTH{row_wen}}),
                 .rdata_out(tile_rdata)
             );
           end else begin : g_m
@@ -153,7 +158,7 @@ module ogc_ram_1r1w #(
                 .waddr_in (wr_addr_wide[M_AW-1:0]),
                 .raddr_in (rd_addr_wide[M_AW-1:0]),
                 .wdata_in (tile_wdata),
-                .wmask_in ({M_WIDTH{1'b1}}),
+                .wmask_in ({M_WIDTH{row_wen}}),
                 .rdata_out(tile_rdata)
             );
           end

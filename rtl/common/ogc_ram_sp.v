@@ -98,9 +98,12 @@ module ogc_ram_sp #(
         end
       end
     end else begin : g_macro
-      // Padding bits above the array width are unused by design
+      // Write the columns past the array width from the write enable. These
+      // columns are never read, and layout would give each constant macro
+      // pin a tie cell of its own. Address bits above the depth stay 0,
+      // because testbenches and proofs reach macro words by their address.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [COLS*M_WIDTH+WIDTH-1:0] wdata_wide = {{(COLS * M_WIDTH) {1'b0}}, wdata};
+      wire [COLS*M_WIDTH+WIDTH-1:0] wdata_wide = {{(COLS * M_WIDTH) {we}}, wdata};
       wire [COLS*M_WIDTH-1:0] wdata_pad = wdata_wide[COLS*M_WIDTH-1:0];
       wire [M_AW+AW-1:0] addr_wide = {{M_AW{1'b0}}, addr};
       /* verilator lint_on UNUSEDSIGNAL */
