@@ -56,6 +56,18 @@ export TAPCELL_TCL = $(LAYOUT_HOME)/tapcell.tcl
 # Repair every failing end
 export TNS_END_PERCENT = 100
 
+# Let hold repair use the delay cells of the kit
+# The platform leaves out every cell under unit drive (*xp*), and with them
+# HB3xp67 and HB4xp67. Nearly every hold fix of this block pads an input port
+# against the clock tree, and at BC an HB4xp67 gives about three times the
+# delay of a BUFx2 in 1.4 times its area, so the fixes take far fewer cells.
+# The other weak cells stay out. The platform sets the list with =, so only
+# an override replaces it.
+override export DONT_USE_CELLS = *x1p*_ASAP7* A2O1A1*xp*_ASAP7* AOI*xp*_ASAP7* \
+  HAxp*_ASAP7* HB1xp67_ASAP7* HB2xp67_ASAP7* INVxp*_ASAP7* MAJIxp*_ASAP7* \
+  NAND*xp*_ASAP7* NOR*xp*_ASAP7* O2A1O1I*xp*_ASAP7* OAI*xp*_ASAP7* \
+  XNOR2xp*_ASAP7* XOR2xp*_ASAP7* SDF* ICG*
+
 # Count the cells by kind after the steps that add them, and write the
 # per-corner timing, net and area summary with the last count
 export POST_SYNTH_TCL         = $(LAYOUT_HOME)/census.tcl
