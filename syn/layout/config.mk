@@ -42,6 +42,15 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# Place by wire length, not by timing
+# Timing-driven placement takes out the buffer trees of synthesis and buffers
+# every net again for estimated timing. In the small build that left 4,523
+# repair cells after placement, and setup repair took 543 of them out again.
+# The clock is met with more than 90 ps to spare at WC, so placement by wire
+# length, which keeps the trees of synthesis and buffers only the nets that
+# break a slew, load or length limit, serves the block with far fewer cells.
+export GPL_TIMING_DRIVEN = 0
+
 # Align and guard the pin column of every macro
 # The RAM macros have their signal pins on M4 along one edge, each 24 nm short
 # of an M4 power pin of the macro, and no obstruction above M4. The hook moves
