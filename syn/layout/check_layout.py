@@ -113,13 +113,13 @@ def added_cells(census):
     return [
         ("tie cells", change(["tie"], synth, final)),
         ("port buffers", change(["port"], synth, final)),
-        ("design repair in placement", change(["repair", "logic"], synth, placed)),
+        ("design repair up to placement", change(["repair", "logic"], synth, placed)),
         ("clock tree", change(["clock"], synth, final)),
         ("setup repair after the clock tree", change(["repair", "logic"], placed, cts)),
         ("hold repair", change(["hold"], synth, final)),
         ("repair after global route", change(["repair", "logic"], cts, final)),
         ("other new cells", change(["diode", "new"], synth, final)),
-        ("synthesized cells removed in floorplan", change(["synthesis"], synth, floorplan)),
+        ("synthesized cells removed up to floorplan", change(["synthesis"], synth, floorplan)),
         ("synthesized cells removed in placement", change(["synthesis"], floorplan, placed)),
         ("synthesized cells removed in repair", change(["synthesis"], placed, final)),
     ]
@@ -180,7 +180,7 @@ def main():
         print(f"  cells added by layout {summary['cells'] - summary['synthesized']:+,} "
               f"to {summary['synthesized']:,} synthesized")
         for kind, count in summary["added"]:
-            print(f"    {kind:<40} {count:+8,}")
+            print(f"    {kind:<42} {count:+8,}")
         print(f"  core {core[0]:.2f} x {core[1]:.2f} um ({core[2]:,.1f} um2), "
               f"die {die[0]:.2f} x {die[1]:.2f} um ({die[2]:,.1f} um2)")
 
