@@ -42,6 +42,15 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# Place by wire length, not by timing
+# Timing-driven placement takes out the buffer trees of synthesis and buffers
+# every net again for estimated timing. In the small build that left 4,523
+# repair cells after placement, and setup repair took 543 of them out again.
+# The clock is met with more than 90 ps to spare at WC, so placement by wire
+# length, which keeps the trees of synthesis and buffers only the nets that
+# break a slew, load or length limit, serves the block with far fewer cells.
+export GPL_TIMING_DRIVEN = 0
+
 # Align and guard the pin column of every macro
 # The RAM macros have their signal pins on M4 along one edge, each 24 nm short
 # of an M4 power pin of the macro, and no obstruction above M4. The hook moves
@@ -56,5 +65,23 @@ export TAPCELL_TCL = $(LAYOUT_HOME)/tapcell.tcl
 # Repair every failing end
 export TNS_END_PERCENT = 100
 
-# Write the per-corner timing, net and area summary
-export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/summary.tcl
+# Let hold repair use the delay cells of the kit
+# The platform leaves out every cell under unit drive (*xp*), and with them
+# HB3xp67 and HB4xp67. Nearly every hold fix of this block pads an input port
+# against the clock tree, and at BC an HB4xp67 gives about three times the
+# delay of a BUFx2 in 1.4 times its area, so the fixes take far fewer cells.
+# The other weak cells stay out. The platform sets the list with =, so only
+# an override replaces it.
+override export DONT_USE_CELLS = *x1p*_ASAP7* A2O1A1*xp*_ASAP7* AOI*xp*_ASAP7* \
+  HAxp*_ASAP7* HB1xp67_ASAP7* HB2xp67_ASAP7* INVxp*_ASAP7* MAJIxp*_ASAP7* \
+  NAND*xp*_ASAP7* NOR*xp*_ASAP7* O2A1O1I*xp*_ASAP7* OAI*xp*_ASAP7* \
+  XNOR2xp*_ASAP7* XOR2xp*_ASAP7* SDF* ICG*
+
+# Count the cells by kind after the steps that add them, and write the
+# per-corner timing, net and area summary with the last count
+export POST_SYNTH_TCL         = $(LAYOUT_HOME)/census.tcl
+export POST_FLOORPLAN_TCL     = $(LAYOUT_HOME)/census.tcl
+export POST_DETAIL_PLACE_TCL  = $(LAYOUT_HOME)/census.tcl
+export POST_CTS_TCL           = $(LAYOUT_HOME)/census.tcl
+export POST_GLOBAL_ROUTE_TCL  = $(LAYOUT_HOME)/census.tcl
+export POST_FINAL_REPORT_TCL  = $(LAYOUT_HOME)/summary.tcl
