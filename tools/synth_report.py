@@ -176,21 +176,39 @@ def bus_name(point):
 
 
 def main():
-    if len(sys.argv) != 3 or sys.argv[2] not in TARGET:
-        print("usage: synth_report.py BUILD_DIR default|small", file=sys.stderr)
+    args = sys.argv[1:]
+    units_folder = None
+    if len(args) == 4 and args[0] == "--units":
+        units_folder = Path(args[1])
+        args = args[2:]
+    if len(args) != 2 or args[1] not in TARGET:
+        print("usage: synth_report.py [--units UNITS_DIR] BUILD_DIR default|small", file=sys.stderr)
         return 2
-    folder = Path(sys.argv[1])
-    build = sys.argv[2]
+    folder = Path(args[0])
+    build = args[1]
+    # The cells per unit come from a synthesis that keeps the unit borders,
+    # where the netlist of layout is optimized over them
+    units_folder = units_folder or folder
     try:
         parts = read_budget(build)
         cells_text = read(folder / "cells.rpt")
-        cells = parse_cells(cells_text)
         cell_area, macros = parse_totals(cells_text)
+        cells = parse_cells(read(units_folder / "cells.rpt"))
         macro_sizes = {macro: lef_area(macro) for macro in macros}
+        unit_paths = parse_instances(read(units_folder / "ogc_top.v"), "ogc_top")
         paths = parse_instances(read(folder / "ogc_top.v"), "ogc_top")
+        block_cells = None
+        if units_folder != folder:
+            # Count every instance of the netlist of layout once
+            block_modules = parse_cells(cells_text)
+            counted = ["ogc_top"] + list(paths.values())
+            lost = sorted(set(counted) - set(block_modules))
+            if lost:
+                raise ReportError(f"no cell count for modules {' '.join(lost)}")
+            block_cells = sum(block_modules[module] for module in counted)
         worst, ends = parse_timing(read(folder / "timing.rpt"))
         layout_slack = parse_estimate(read(folder / "synth.log"))
-        missing = sorted(set(paths.values()) - set(cells))
+        missing = sorted(set(unit_paths.values()) - set(cells))
         if missing:
             raise ReportError(f"no cell count for kept modules {' '.join(missing)}")
     except ReportError as error:
@@ -202,7 +220,7 @@ def main():
     for label, modules, _ in parts:
         for module in modules:
             owner_of[module] = label
-    instances = [("", "ogc_top")] + sorted(paths.items())
+    instances = [("", "ogc_top")] + sorted(unit_paths.items())
     part_cells = {label: 0 for label, _, _ in parts}
     sub_cells = {label: {} for label, _, _ in parts}
     for path, module in instances:
@@ -210,7 +228,7 @@ def main():
         prefix = path
         while "/" in prefix:
             prefix = prefix.rsplit("/", 1)[0]
-            chain.append(paths[prefix])
+            chain.append(unit_paths[prefix])
         if path:
             chain.append("ogc_top")
         label = next((owner_of[base_name(name)] for name in chain if base_name(name) in owner_of), None)
@@ -223,7 +241,11 @@ def main():
         sub_cells[label][name] = sub_cells[label].get(name, 0) + count
 
     # Print cells per unit and sub-unit beside the allocation
-    print(f"[report] {build} build (make synth-{build}), standard cells without RAM macros")
+    if units_folder != folder:
+        print(f"[report] {build} build (make synth-{build}), standard cells without RAM macros, "
+              f"per unit from the synthesis with unit borders kept")
+    else:
+        print(f"[report] {build} build (make synth-{build}), standard cells without RAM macros")
     print(f"  {'Unit, own cells per module':<34} {'Allocation':>10} {'Cells':>9}  Note")
     total = 0
     allocation_total = 0
@@ -243,7 +265,11 @@ def main():
                 print(f"    {name:<32} {'':>10} {sub:>9,}")
     print(f"  {'Total':<34} {allocation_total:>10,} {total:>9,}")
 
-    # Compare with the area target
+    # Compare the netlist of layout with the area target
+    if block_cells is not None:
+        print(f"[report] netlist of layout, optimized over the unit borders: {block_cells:,} cells "
+              f"({total - block_cells:,} fewer than with the borders kept)")
+        total = block_cells
     target = TARGET[build]
     if total < target:
         print(f"AREA met: {total:,} cells, target under {target:,}")

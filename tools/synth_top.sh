@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Top-level synthesis at the ASAP7 slow corner
 # Usage: tools/synth_top.sh SDC OUT_DIR "KEPT_MODULES" [NAME=VALUE ...]
+# KEPT_MODULES "across" keeps every module but optimizes over their borders
 set -euo pipefail
 if [ $# -lt 3 ]; then
   echo "usage: $0 SDC OUT_DIR KEPT_MODULES [NAME=VALUE ...]" >&2
@@ -55,6 +56,14 @@ for param in "$@"; do
   params="$params -parameter $param"
 done
 
+# Keep the named units apart, so that cells are counted per unit, or keep
+# every module and optimize over the borders for the netlist of layout
+if [ "$kept" = across ]; then
+  hierarchy="set_keep_hierarchy -all -across"
+else
+  hierarchy="set_keep_hierarchy -in_place {$kept}"
+fi
+
 # Write the run script
 mkdir -p "$out_dir"
 rm -f "$out_dir/cells.rpt" "$out_dir/timing.rpt" "$out_dir/paths.rpt" "$out_dir/synth.log" "$out_dir/$top.v"
@@ -63,8 +72,7 @@ cat >"$out_dir/synth.tcl" <<TCL
 set_thread_count 4
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {$libs}
 set_design_rules -same_polarity
-# Keep the units, so that cells are counted per unit
-set_keep_hierarchy -in_place {$kept}
+$hierarchy
 read_rtl -top $top $includes $params {$sources}
 read_sdc $sdc
 # Buffer nets to eight or more data pins here. Left to layout, such nets are
