@@ -18,9 +18,12 @@ SYNTH_KEEP_small   ?= $(call synth_modules,$(filter-out rtl/enc/% rtl/comb/% $(S
 # Run both builds, then report each
 synth: synth-default synth-small
 
+# The netlist that layout takes is optimized over the unit borders. A second
+# synthesis keeps the units apart and counts their cells against the budget.
 synth-default synth-small: synth-%:
-	tools/synth_top.sh $(SYNTH_SDC) $(SYNTH_DIR)/$* "$(SYNTH_KEEP_$*)" $(subst -G,,$(PARAMS_$*))
-	$(PYTHON) tools/synth_report.py $(SYNTH_DIR)/$* $*
+	tools/synth_top.sh $(SYNTH_SDC) $(SYNTH_DIR)/$*/units "$(SYNTH_KEEP_$*)" $(subst -G,,$(PARAMS_$*))
+	tools/synth_top.sh $(SYNTH_SDC) $(SYNTH_DIR)/$* across $(subst -G,,$(PARAMS_$*))
+	$(PYTHON) tools/synth_report.py --units $(SYNTH_DIR)/$*/units $(SYNTH_DIR)/$* $*
 
 # Synthesize a build whose netlist is missing, for the steps that read it
 $(SYNTH_DIR)/%/ogc_top.v:
