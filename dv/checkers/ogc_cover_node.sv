@@ -4,6 +4,7 @@
 
 module ogc_cover_node #(
     parameter MAX_L       = 8,
+    parameter SLOT_W      = 3,
     parameter ENABLE_SRCH = 1
 ) (
     input wire                             clk,
@@ -27,9 +28,9 @@ module ogc_cover_node #(
     input wire [`OGC_NODE_PEN_W*MAX_L-1:0] sp_flip,
     input wire                             nc_valid,
     input wire                             nc_spc,
-    input wire [              3*MAX_L-1:0] nc_entry,
+    input wire [         SLOT_W*MAX_L-1:0] nc_entry,
     input wire                             info_done,
-    input wire [              3*MAX_L-1:0] info_parent,
+    input wire [         SLOT_W*MAX_L-1:0] info_parent,
     input wire [                MAX_L-1:0] info_live,
     input wire                             rows_pending,
     input wire                             rows_many,
@@ -53,7 +54,6 @@ module ogc_cover_node #(
   localparam PM_W = `OGC_PM_W;
   localparam PEN_W = `OGC_NODE_PEN_W;
   localparam SUM_W = PEN_W + 2;
-  localparam SLOT_W = 3;
   localparam [SUM_W-1:0] PM_MAX = `OGC_PM_MAX;
   localparam [1:0] KIND_RATE0 = 2'd0;
   localparam [1:0] KIND_REP = 2'd1;
@@ -309,6 +309,7 @@ endmodule
 
 bind ogc_dec ogc_cover_node #(
     .MAX_L      (MAX_L),
+    .SLOT_W     (SLOT_W),
     .ENABLE_SRCH(ENABLE_SRCH)
 ) u_cover_node (
     .walk_check(u_psum.walk_check),

@@ -41,7 +41,7 @@ module ogc_dec #(
     output wire                         tb_done
 );
 
-  localparam SLOT_W = 3;
+  localparam SLOT_W = $clog2(MAX_L);
   localparam POS_W = `OGC_POS_W;
   localparam LOG2N_W = `OGC_LOG2N_W;
   localparam PEN_W = `OGC_NODE_PEN_W;
@@ -108,6 +108,8 @@ module ogc_dec #(
   wire                           rows_pending;
   wire                           sp_valid;
   wire                           sp_zero;
+  wire [(`OGC_LLR_W-1)*MAX_L-1:0] split_keep;
+  wire [   `OGC_LLR_W*MAX_L-1:0] split_flip;
   wire [        PEN_W*MAX_L-1:0] sp_keep;
   wire [        PEN_W*MAX_L-1:0] sp_flip;
   wire                           nc_valid;
@@ -301,13 +303,25 @@ module ogc_dec #(
       .active     (node_active),
       .sp_valid   (sp_valid),
       .sp_zero    (sp_zero),
-      .sp_keep    (sp_keep),
-      .sp_flip    (sp_flip),
+      .sp_keep    (split_keep),
+      .sp_flip    (split_flip),
       .nc_valid   (nc_valid),
       .nc_spc     (nc_spc),
       .nc_code    (nc_code),
       .nc_entry   (nc_entry)
   );
+
+  // Widen the split penalties, one LLR magnitude to keep and at most two to flip
+  localparam KEEP_W = `OGC_LLR_W - 1;
+  localparam FLIP_W = `OGC_LLR_W;
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < MAX_L; gp = gp + 1) begin : g_split_pen
+      assign sp_keep[gp*PEN_W+:PEN_W] = {{(PEN_W - KEEP_W) {1'b0}}, split_keep[gp*KEEP_W+:KEEP_W]};
+      assign sp_flip[gp*PEN_W+:PEN_W] = {{(PEN_W - FLIP_W) {1'b0}}, split_flip[gp*FLIP_W+:FLIP_W]};
+    end
+  endgenerate
 
   // Give the metric unit either a node step or one split of a rate-1 or SPC node
   wire                   step_valid = nd_short || sp_valid || sp_zero;

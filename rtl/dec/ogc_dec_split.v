@@ -24,8 +24,8 @@ module ogc_dec_split #(
     output wire                             active,
     output reg                              sp_valid,
     output reg                              sp_zero,
-    output reg  [`OGC_NODE_PEN_W*MAX_L-1:0] sp_keep,
-    output reg  [`OGC_NODE_PEN_W*MAX_L-1:0] sp_flip,
+    output reg  [ (`OGC_LLR_W-1)*MAX_L-1:0] sp_keep,
+    output reg  [     `OGC_LLR_W*MAX_L-1:0] sp_flip,
     output wire                             nc_valid,
     output wire                             nc_spc,
     output wire [             16*MAX_L-1:0] nc_code,
@@ -34,7 +34,7 @@ module ogc_dec_split #(
 
   localparam LLR_W = `OGC_LLR_W;
   localparam MAG_W = LLR_W - 1;
-  localparam PEN_W = `OGC_NODE_PEN_W;
+  localparam SPLIT_W = LLR_W;
   localparam LANES = 16;
   localparam HALF = LANES / 2;
   localparam [1:0] NODE_SPC = 2'd3;
@@ -204,17 +204,17 @@ module ogc_dec_split #(
       first_mag = own_first_mag[slot*MAG_W+:MAG_W];
       plus = {1'b0, next_mag} + {1'b0, first_mag};
       minus = {1'b0, next_mag} - {1'b0, first_mag};
-      sp_keep[slot*PEN_W+:PEN_W] = {PEN_W{1'b0}};
+      sp_keep[slot*MAG_W+:MAG_W] = {MAG_W{1'b0}};
       if (sp_zero) begin
-        sp_keep[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W) {1'b0}}, first_mag & {MAG_W{tau_reg[slot]}}};
-        sp_flip[slot*PEN_W+:PEN_W] = sp_keep[slot*PEN_W+:PEN_W];
+        sp_keep[slot*MAG_W+:MAG_W] = first_mag & {MAG_W{tau_reg[slot]}};
+        sp_flip[slot*SPLIT_W+:SPLIT_W] = {1'b0, sp_keep[slot*MAG_W+:MAG_W]};
       end else if (!spc_reg) begin
-        sp_flip[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W) {1'b0}}, next_mag};
+        sp_flip[slot*SPLIT_W+:SPLIT_W] = {1'b0, next_mag};
       end else if (split_reg == 4'd0 && tau_reg[slot]) begin
-        sp_keep[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W) {1'b0}}, first_mag};
-        sp_flip[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W) {1'b0}}, next_mag};
+        sp_keep[slot*MAG_W+:MAG_W] = first_mag;
+        sp_flip[slot*SPLIT_W+:SPLIT_W] = {1'b0, next_mag};
       end else begin
-        sp_flip[slot*PEN_W+:PEN_W] = {{(PEN_W - MAG_W - 1) {1'b0}}, tau_reg[slot] ? minus : plus};
+        sp_flip[slot*SPLIT_W+:SPLIT_W] = tau_reg[slot] ? minus : plus;
       end
     end
   end

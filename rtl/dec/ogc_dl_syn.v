@@ -65,6 +65,18 @@ module ogc_dl_syn #(
     end
   endfunction
 
+  // Read syndrome bit j of a CRC bit, 0 for an index past the syndrome
+  // Only a CRC entry's index is read, and it is below 24, so the zeros never decide.
+  function syn_bit;
+    input [SYN_W-1:0] value;
+    input [4:0] index;
+    reg [31:0] padded;
+    begin
+      padded  = {{(32 - SYN_W) {1'b0}}, value};
+      syn_bit = padded[index];
+    end
+  endfunction
+
   integer slot;
   reg [SYN_W-1:0] syn;
   reg [3:0] mask;
@@ -74,7 +86,7 @@ module ogc_dl_syn #(
   // only steers it with the rest of the path state
   always @* begin
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-      parity0[slot] = state[slot*STATE_W+{27'd0, entry0[4:0]}];
+      parity0[slot] = syn_bit(state[slot*STATE_W+:SYN_W], entry0[4:0]);
     end
   end
 
@@ -83,8 +95,8 @@ module ogc_dl_syn #(
     for (slot = 0; slot < MAX_L; slot = slot + 1) begin
       syn = leaf ? parent_state[slot*STATE_W+:SYN_W] : state[slot*STATE_W+:SYN_W];
       mask = leaf ? parent_state[slot*STATE_W+SYN_W+:4] : state[slot*STATE_W+SYN_W+:4];
-      parity1 = state[slot*STATE_W+{27'd0, entry1[4:0]}] ^
-          (bit0[slot] && !entry0[24] && entry0[entry1[4:0]]);
+      parity1 = syn_bit(state[slot*STATE_W+:SYN_W], entry1[4:0]) ^
+          (bit0[slot] && !entry0[24] && syn_bit(entry0[SYN_W-1:0], entry1[4:0]));
       mask = mask_step(mask, bit0[slot], leaf ? parent_parity0[slot] : parity0[slot], entry0[24], entry0[4:0], x0);
       syn = syn_step(syn, bit0[slot], entry0);
       if (two) begin

@@ -12,7 +12,7 @@ module ogc_prune_formal #(
 );
 
   localparam PM_W = `OGC_PM_W;
-  localparam SLOT_W = 3;
+  localparam SLOT_W = $clog2(MAX_L);
   localparam CANDS = 2 * MAX_L;
   localparam INDEX_W = $clog2(CANDS);
   localparam RANK_W = 1 + PM_W;

@@ -22,7 +22,7 @@ module ogc_prune_node_formal #(
   localparam PM_W = `OGC_PM_W;
   localparam LLR_W = `OGC_LLR_W;
   localparam PEN_W = `OGC_NODE_PEN_W;
-  localparam SLOT_W = 3;
+  localparam SLOT_W = $clog2(MAX_L);
   localparam PATH_W = $clog2(MAX_L);
   localparam KEY_W = PM_W + PATH_W + 1;
   localparam [PM_W-1:0] PM_MAX = `OGC_PM_MAX;

@@ -3,7 +3,8 @@
 `include "ogc_defines.vh"
 
 module ogc_psum_store_formal #(
-    parameter MAX_L = 4
+    parameter MAX_L  = 4,
+    parameter SLOT_W = $clog2(MAX_L)
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -15,13 +16,12 @@ module ogc_psum_store_formal #(
     input wire [    16*MAX_L-1:0] right_code,
     input wire [    16*MAX_L-1:0] left_code,
     input wire                    clone,
-    input wire [     3*MAX_L-1:0] clone_parent,
+    input wire [SLOT_W*MAX_L-1:0] clone_parent,
     input wire [       MAX_L-1:0] clone_live,
     input wire                    node_commit,
     input wire [`OGC_LOG2N_W-1:0] node_level
 );
 
-  localparam SLOT_W = 3;
   localparam FIRST = 5;
   localparam LAST = 8;
   localparam LEVELS = LAST - FIRST + 1;

@@ -3,19 +3,19 @@
 module ogc_ptr_formal #(
     parameter MAX_L  = 4,
     parameter LEVELS = 9,
-    parameter DATA_W = 2
+    parameter DATA_W = 2,
+    parameter SLOT_W = $clog2(MAX_L)
 ) (
     input wire                       clk,
     input wire                       rst_n,
     input wire                       init,
     input wire                       clone,
-    input wire [     3*MAX_L-1:0]    clone_parent,
+    input wire [SLOT_W*MAX_L-1:0]    clone_parent,
     input wire [       MAX_L-1:0]    clone_live,
     input wire [      LEVELS-1:0]    write,
     input wire [DATA_W*MAX_L-1:0]    write_data
 );
 
-  localparam SLOT_W = 3;
   localparam SLOTS = 1 << SLOT_W;
 
   wire [SLOT_W*MAX_L*LEVELS-1:0] ptr_next;
@@ -48,7 +48,8 @@ module ogc_ptr_formal #(
   ogc_ptr_shadow #(
       .MAX_L (MAX_L),
       .LEVELS(LEVELS),
-      .DATA_W(DATA_W)
+      .DATA_W(DATA_W),
+      .SLOT_W(SLOT_W)
   ) shadow (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -3,25 +3,24 @@
 module ogc_ptr_shadow #(
     parameter MAX_L  = 4,
     parameter LEVELS = 9,
-    parameter DATA_W = 2
+    parameter DATA_W = 2,
+    parameter SLOT_W = $clog2(MAX_L)
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
     input  wire                          init,
     input  wire                          clone,
-    input  wire [            3*MAX_L-1:0] clone_parent,
+    input  wire [       SLOT_W*MAX_L-1:0] clone_parent,
     input  wire [              MAX_L-1:0] clone_live,
     input  wire [             LEVELS-1:0] write,
     input  wire [       DATA_W*MAX_L-1:0] write_data,
-    input  wire [     3*MAX_L*LEVELS-1:0] ptr_reg,
-    output reg  [(1<<3)*LEVELS*DATA_W-1:0] mem_reg,
+    input  wire [SLOT_W*MAX_L*LEVELS-1:0] ptr_reg,
+    output reg  [(1<<SLOT_W)*LEVELS*DATA_W-1:0] mem_reg,
     output reg  [ MAX_L*LEVELS*DATA_W-1:0] own_reg,
     output reg  [        MAX_L*LEVELS-1:0] known_reg,
     output reg  [               MAX_L-1:0] live_reg,
     output reg                             fresh
 );
-
-  localparam SLOT_W = 3;
 
   integer p, t;
   reg [SLOT_W-1:0] parent;

@@ -3,7 +3,8 @@
 module ogc_ptr_walk_formal #(
     parameter MAX_L  = 4,
     parameter LEVELS = 4,
-    parameter DATA_W = 2
+    parameter DATA_W = 2,
+    parameter SLOT_W = $clog2(MAX_L)
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -11,12 +12,11 @@ module ogc_ptr_walk_formal #(
     input wire                    issue,
     input wire                    stop,
     input wire                    decide,
-    input wire [     3*MAX_L-1:0] clone_parent,
+    input wire [SLOT_W*MAX_L-1:0] clone_parent,
     input wire [       MAX_L-1:0] clone_live,
     input wire [DATA_W*MAX_L-1:0] write_data
 );
 
-  localparam SLOT_W = 3;
   localparam SLOTS = 1 << SLOT_W;
 
   // Tree levels 0 to LEVELS + 1, the channel at the top and table entry t - 1 for level t
@@ -137,7 +137,8 @@ module ogc_ptr_walk_formal #(
   ogc_ptr_shadow #(
       .MAX_L (MAX_L),
       .LEVELS(LEVELS),
-      .DATA_W(DATA_W)
+      .DATA_W(DATA_W),
+      .SLOT_W(SLOT_W)
   ) shadow (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -11,6 +11,7 @@ module tb_dec;
   localparam POS_W = `OGC_POS_W;
   localparam PM_W = `OGC_PM_W;
   localparam PEN_W = `OGC_NODE_PEN_W;
+  localparam SLOT_W = $clog2(MAX_L);
   localparam WATCHDOG = 40000;
 
   reg                         clk = 1'b0;
@@ -103,7 +104,7 @@ module tb_dec;
   wire [PEN_W*MAX_L-1:0] split_flip = dut.sp_flip;
   wire                  commit_valid = dut.nc_valid;
   wire [   16*MAX_L-1:0] commit_code = dut.nc_code;
-  wire [    3*MAX_L-1:0] commit_entry = dut.nc_entry;
+  wire [SLOT_W*MAX_L-1:0] commit_entry = dut.nc_entry;
 `else
   // A decoder without rate-1 and SPC nodes has only the repetition flag
   wire [           1:0] node_kind = {1'b0, dut.nd_rep};
@@ -113,7 +114,7 @@ module tb_dec;
   wire [PEN_W*MAX_L-1:0] split_flip = {PEN_W * MAX_L{1'b0}};
   wire                  commit_valid = 1'b0;
   wire [   16*MAX_L-1:0] commit_code = {16 * MAX_L{1'b0}};
-  wire [    3*MAX_L-1:0] commit_entry = {3 * MAX_L{1'b0}};
+  wire [SLOT_W*MAX_L-1:0] commit_entry = {SLOT_W * MAX_L{1'b0}};
 `endif
 
   // Channel buffer and mask RAM of the slot
@@ -175,7 +176,7 @@ module tb_dec;
   integer     split_kind = STEP_RATE1;
   reg         commit_pending = 1'b0;
   reg [16*MAX_L-1:0] commit_code_seen;
-  reg [ 3*MAX_L-1:0] commit_entry_seen;
+  reg [SLOT_W*MAX_L-1:0] commit_entry_seen;
   reg [        13:0] commit_step_seen;
   reg [        15:0] beta_mask;
   integer     kind_count        [0:STEP_KINDS-1];
@@ -316,11 +317,11 @@ module tb_dec;
             (live_mem[leaf_no][slot] &&
              (dut.pm[slot*PM_W+:PM_W] !== pm_mem[leaf_no][slot*PM_W+:PM_W] ||
               (commit_code_seen[16*slot+:16] & beta_mask) !== code_mem[leaf_no][16*slot+:16] ||
-              commit_entry_seen[3*slot+:3] !== code_mem[leaf_no][128+3*slot+:3]))) begin
+              3'(commit_entry_seen[SLOT_W*slot+:SLOT_W]) !== code_mem[leaf_no][128+3*slot+:3]))) begin
           if (case_errors < 8) begin
             $display("ERROR: commit step %0d (leaf %0d) slot %0d: live %b pm %0d beta %h entry %0d, expected live %b pm %0d beta %h entry %0d",
                      leaf_no, step_mem[leaf_no][9:0], slot, dut.live[slot], dut.pm[slot*PM_W+:PM_W],
-                     commit_code_seen[16*slot+:16], commit_entry_seen[3*slot+:3], live_mem[leaf_no][slot],
+                     commit_code_seen[16*slot+:16], commit_entry_seen[SLOT_W*slot+:SLOT_W], live_mem[leaf_no][slot],
                      pm_mem[leaf_no][slot*PM_W+:PM_W], code_mem[leaf_no][16*slot+:16],
                      code_mem[leaf_no][128+3*slot+:3]);
           end
@@ -443,7 +444,7 @@ module tb_dec;
           (1 << dut.log2l_reg) == MAX_L && $countones(dut.live) == MAX_L) begin
         split_moved = 1'b0;
         for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-          if (dut.info_live[slot] && dut.info_parent[slot*3+:3] != slot) split_moved = 1'b1;
+          if (dut.info_live[slot] && dut.info_parent[slot*SLOT_W+:SLOT_W] != slot) split_moved = 1'b1;
         end
         if (split_moved) split_clones = split_clones + 1;
       end
@@ -488,7 +489,7 @@ module tb_dec;
       if (read_level < dut.log2n_reg) begin
         shared = 1'b0;
         for (slot = 0; slot < MAX_L; slot = slot + 1) begin
-          if (dut.live[slot] && dut.u_llr.ptr_reg[(slot*9+read_level-1)*3+:3] != slot) shared = 1'b1;
+          if (dut.live[slot] && dut.u_llr.ptr_reg[(slot*9+read_level-1)*SLOT_W+:SLOT_W] != slot) shared = 1'b1;
         end
         if (shared) shared_llr[read_level] = shared_llr[read_level] + 1;
       end
@@ -498,7 +499,7 @@ module tb_dec;
         shared = 1'b0;
         for (slot = 0; slot < MAX_L; slot = slot + 1) begin
           if (dut.live[slot] && dut.u_psum.u_store.use_reg[level-5] &&
-              dut.u_psum.u_store.q_reg[(slot*4+level-5)*3+:3] != slot) begin
+              dut.u_psum.u_store.q_reg[(slot*4+level-5)*SLOT_W+:SLOT_W] != slot) begin
             shared = 1'b1;
           end
         end
@@ -533,7 +534,7 @@ module tb_dec;
       survivors = 0;
       for (slot = 0; slot < MAX_L; slot = slot + 1) begin
         if (dut.info_live[slot]) begin
-          parent_seen[dut.info_parent[slot*3+:3]] = 1'b1;
+          parent_seen[dut.info_parent[slot*SLOT_W+:SLOT_W]] = 1'b1;
           survivors = survivors + 1;
         end
       end

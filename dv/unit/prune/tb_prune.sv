@@ -8,7 +8,7 @@ module tb_prune #(
 
   localparam PM_W = `OGC_PM_W;
   localparam LLR_W = `OGC_LLR_W;
-  localparam SLOT_W = 3;
+  localparam SLOT_W = $clog2(MAX_L);
   localparam PM_MAX = `OGC_PM_MAX;
   localparam LOG2_MAX_L = $clog2(MAX_L);
   localparam CYCLE_LIMIT = 2000000;
