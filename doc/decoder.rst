@@ -352,7 +352,8 @@ path). The g that writes level t reads S_t, 16 bits a cycle.
   per level (2, 4, 8 and 16 rows of 16 bits per slot). A store of 512 bits or
   less (levels 5 and 6 at ``MAX_L`` = 8, levels 5 to 7 at ``MAX_L`` = 4) is
   kept in flops and read at execute. A larger one is a single-port RAM read at
-  issue. A second pointer table Q[path][level] (3 bits, 4 levels, every slot)
+  issue. A second pointer table Q[path][level] (a slot index of log2 ``MAX_L``
+  bits, 4 levels, every slot)
   names the slot a path reads. A clone copies the parent's Q row, and a write
   at level m sets Q[p][m] = p for every path. No stored partial sum is ever
   copied.
@@ -418,6 +419,14 @@ copied on clone. The decoder departs from that in two places, for area.
 Search state
 ~~~~~~~~~~~~
 
+The search state exists only in a build with the search, that is with the
+encoder (``ENABLE_ENC`` = 1, see the unit interfaces, section "Build
+parameters of the units"). The small build keeps the CRC register of 11 bits
+per slot, and has no pattern walk, no syndrome step and no early stop. Its
+survivor rows hold the parent slot and bit of every slot without the 8-bit
+pattern value, 12 bits at ``MAX_L`` = 4, so each survivor bank takes two
+``fakeram_512x8`` macros instead of three.
+
 In downlink mode (section "Downlink search") the syndrome S and mask R of a
 path take the place of its CRC register, which widens to 28 bits per slot
 and keeps its copy on clone. The walk of the interleaver pattern is not
@@ -442,31 +451,43 @@ excluded, against their allocations:
      - Small build
      - Allocation
    * - ``ogc_psum`` (flop sums, CRC, stores, traceback)
-     - 13,844
+     - 15,201
      - 12,000
-     - 7,523
+     - 7,752
      - 6,700
    * - ``ogc_llr``
-     - 31,633
+     - 31,587
      - 34,000
-     - 12,217
+     - 11,994
      - 14,000
    * - ``ogc_prune`` and ``ogc_dec_sched``
-     - 9,430
+     - 9,394
      - 8,000
-     - 3,906
+     - 3,862
      - 3,000
    * - ``ogc_dec_node`` (node LLR register and penalty sums) and
        ``ogc_dec_split`` (rate-1 and SPC node registers and ranking)
-     - 5,542 and 8,665
+     - 5,519 and 8,467
      - 12,000 together
-     - 2,817 and 3,783
+     - 2,805 and 3,614
      - 6,000 together
 
 The default figures come from ``make synth-default`` and the small ones from
-``make synth-small``. Most of the cells of ``ogc_psum`` in the small build
-are the flop stores of levels 5 to 7 (896 bits at ``MAX_L`` = 4), which stay
-in flops because a RAM macro would not take less than half their area.
+``make synth-small``. The worst setup slack is 155.1 ps in the default build
+and 142.4 ps in the small build (ideal clock). Three structures are sized to
+their values. A slot index has log2 ``MAX_L`` bits, so the pointer tables,
+entry slots and survivor rows of the small build take 2 bits a slot where they
+took 3. The keep and flip penalties leave ``ogc_dec_split`` in 7 and 8 bits,
+which ``ogc_dec`` widens for ``ogc_prune``, in place of 16 bits with constant
+upper bits at the port. ``ogc_dl_syn`` reads a syndrome bit only below bit 24
+and gives 0 above it, where a CRC entry never points. The ``ogc_psum_store``
+of the small build came out about 490 cells larger with the 2-bit pointers,
+although its logic only lost a bit per compare. The other decoder units of
+that build lost more than that, 52 pointer flops among them.
+
+Most of the cells of ``ogc_psum`` in the small build are the flop stores of
+levels 5 to 7 (896 bits at ``MAX_L`` = 4), which stay in flops because a RAM
+macro would not take less than half their area.
 
 Simplified nodes add 18,602 cells to the default build (120,866 against
 102,264) and 9,395 to the small build (66,477 against 57,082), against the
@@ -486,21 +507,22 @@ glue of ``ogc_dec``. Both builds meet the clock in synthesis (worst setup
 slack 46.6 ps in the default build and 223.9 ps in the small build, ideal
 clock).
 
-The downlink mode (section "Downlink search") adds 4,093 cells to the
-default build (125,384 against 121,291) and 3,417 to the small build (70,066
-against 66,649), measured by ``make synth-default`` and ``make synth-small``
-on this revision and on the revision before the mode. The whole search
-feature may add 8,000 and 5,000 cells, so 3,907 and 1,583 are left for its
-other units. Of the added cells, ``ogc_dl_walk`` takes about 1,500 in both
-builds (the pattern table, the FIFO and two reads of the CRC column table),
-``ogc_dl_syn`` 1,447 and 791, and ``ogc_psum`` 1,161 and 507 (the 17 added
-bits of the CRC register of every slot with their parent select). The RNTIs
-are held in ``ogc_dec`` for the whole entry. Both builds meet the clock in
-synthesis (worst setup slack 205.0 ps and 292.3 ps, ideal clock). The
-default build's worst path runs from the filter's survivor keys through the
-parent select into the widened CRC register. Its slack moved between
-29.6 ps and 278.7 ps, and the added cells by about 500, over runs of this
-mode with small changes.
+The downlink mode (section "Downlink search") added 4,093 cells to the default
+build (125,384 against 121,291) and 3,417 to the small build (70,066 against
+66,649), measured by ``make synth-default`` and ``make synth-small`` on the
+revision that brought it and on the revision before it. The small build has
+since left the search out, which took it from 72,023 to 68,526 cells in
+``make synth-small``. The whole search feature may add 8,000 and 5,000 cells, so
+3,907 and 1,583 are left for its other units. Of the added cells,
+``ogc_dl_walk`` takes about 1,500 in both builds (the pattern table, the FIFO
+and two reads of the CRC column table), ``ogc_dl_syn`` 1,447 and 791, and
+``ogc_psum`` 1,161 and 507 (the 17 added bits of the CRC register of every
+slot with their parent select). The RNTIs are held in ``ogc_dec`` for the
+whole entry. Both builds meet the clock in synthesis (worst setup slack 205.0
+ps and 292.3 ps, ideal clock). The default build's worst path runs from the
+filter's survivor keys through the parent select into the widened CRC
+register. Its slack moved between 29.6 ps and 278.7 ps, and the added cells by
+about 500, over runs of this mode with small changes.
 
 Segmented jobs
 --------------

@@ -934,8 +934,13 @@ monotonic. A miss, early or at the last leaf, gives ``verdict_valid`` with
 follows, and ``dec_busy`` falls in the cycle after the verdict. Outside
 downlink mode the new outputs are 0.
 
-Inside ``ogc_dec``, ``ogc_prune`` has these ports (``PW`` = 3 bits per slot
-index):
+Downlink mode exists only with ``ENABLE_SRCH`` = 1. With ``ENABLE_SRCH`` = 0
+the decoder reads neither ``dec_dl`` nor the other search inputs, always
+decodes in uplink mode and drives ``verdict_rnti``, ``verdict_metric`` and
+``verdict_early`` to 0. The search logic named below is then not built.
+
+Inside ``ogc_dec``, ``ogc_prune`` has these ports. A slot index has ``PW``
+bits, log2 of ``MAX_L`` (3 at ``MAX_L`` = 8 and 2 at ``MAX_L`` = 4):
 
 .. list-table:: ogc_prune
    :header-rows: 1
@@ -970,7 +975,7 @@ index):
      - High in cycle c + 3 for an information leaf given in cycle c
    * - ``info_parent``, ``info_bit``, ``info_live``
      - out
-     - 3 MAX_L, MAX_L, MAX_L
+     - PW MAX_L, MAX_L, MAX_L
      - With ``info_done``: parent slot, bit and liveness of each slot after the leaf
 
 A frozen or parity-check leaf updates ``pm`` at the end of its own cycle, so
@@ -1082,19 +1087,18 @@ per-lane flags, which also drop the lanes at and above 2^t.
 
 Rate-1 and SPC nodes (levels 1 to 4) are decided by ``ogc_dec_split``. It
 holds the node registers of every slot (codeword beta, 16 bits, zero above
-2^t, entry slot e, 3 bits, and the toggle tau) and, for every entry slot, the
-positions already ranked, the first position j_0 with its magnitude and the
-next position with its magnitude, which is also the position that a split
-flips.
-``ogc_dec_node`` keeps the node LLRs while ``llr_hold`` is high, from
-``nd_load`` to the commit, by swapping the halves of its register every
-cycle, so its lower half holds lanes 0 to 7 in the cycle of ``nd_load`` and
-every second cycle after it. A search finds the least reliable unranked lane
-of each entry slot in two cycles, lanes 0 to 7 in the first and lanes 8 to 15
-in the second, the lower lane on equal magnitude. Searches start with
-``nd_load`` (j_0), in cycle c + 1 for an SPC node (j_1) and two cycles after
-every split, so that the next position replaces the split's own in the cycle
-of the split's ``info_done``, after the flip has read it.
+2^t, entry slot e, ``PW`` bits, and the toggle tau) and, for every entry slot,
+the positions already ranked, the first position j_0 with its magnitude and
+the next position with its magnitude, which is also the position that a split
+flips. ``ogc_dec_node`` keeps the node LLRs while ``llr_hold`` is high, from
+``nd_load`` to the commit, by swapping the halves of its register every cycle,
+so its lower half holds lanes 0 to 7 in the cycle of ``nd_load`` and every
+second cycle after it. A search finds the least reliable unranked lane of each
+entry slot in two cycles, lanes 0 to 7 in the first and lanes 8 to 15 in the
+second, the lower lane on equal magnitude. Searches start with ``nd_load``
+(j_0), in cycle c + 1 for an SPC node (j_1) and two cycles after every split,
+so that the next position replaces the split's own in the cycle of the split's
+``info_done``, after the flip has read it.
 
 With ``nd_load`` in cycle c - 1, every slot takes e = s, beta the hard
 decisions and tau the parity of an SPC node. In cycle c (``nd_valid``) an SPC
@@ -1127,8 +1131,10 @@ c + 1 without splits. The next operation can issue in the commit cycle.
      - One split, or the single step of a node without splits
    * - ``sp_keep``, ``sp_flip``
      - split to prune
-     - 16 MAX_L each
-     - Keep and flip penalties of slot s at ``[16s +: 16]``, valid with ``sp_valid`` or ``sp_zero``
+     - 7 MAX_L, 8 MAX_L
+     - Keep and flip penalties of slot s at ``[7s +: 7]`` and ``[8s +: 8]``, valid with
+       ``sp_valid`` or ``sp_zero``. A keep penalty is one LLR magnitude and a flip
+       penalty at most two, and ``ogc_dec`` widens both to 16 bits for ``ogc_prune``.
    * - ``node_busy``, ``node_active``
      - split to sched
      - 1, 1
@@ -1139,7 +1145,7 @@ c + 1 without splits. The next operation can issue in the commit cycle.
      - Commit of a rate-1 (``nc_spc`` 0) or SPC node, level and last leaf on ``nd_level`` and ``nd_index``
    * - ``nc_code``, ``nc_entry``
      - split to psum
-     - 16 MAX_L, 3 MAX_L
+     - 16 MAX_L, PW MAX_L
      - Beta and e of slot s, held after the commit until the next rate-1 or SPC node
    * - ``rows_busy``, ``rows_many``, ``rows_pending``
      - psum to sched
@@ -1173,7 +1179,13 @@ for the others. It raises ``tree_done`` only once the node has committed and
 every row is written.
 
 In downlink mode the decoder runs the same walk with the rules of the decoder
-specification, section "Downlink search". ``ogc_dl_walk`` reads the input
+specification, section "Downlink search". Everything in this part of the
+section exists only with ``ENABLE_SRCH`` = 1. ``ogc_dec`` passes the parameter
+to ``ogc_dec_sched``, ``ogc_psum`` and ``ogc_psum_trace``, and with
+``ENABLE_SRCH`` = 0 these build no pattern walk, no syndrome step, no walk
+hold, no early stop and no downlink verdict rule. The path state is then the
+CRC register alone, the survivor rows carry no pattern value, and the signals
+in the table below are constants. ``ogc_dl_walk`` reads the input
 interleaver pattern (``rtl/froz/ogc_ilv_table.vh``) two entries a cycle from
 ``dec_start`` on, keeps the values v >= 164 - K in a 16-entry FIFO, and looks
 up the two values at its head in a constant table of CRC columns
@@ -1267,7 +1279,7 @@ cycle.
      - Pulse at the start of a codeword: every path points at its own slots
    * - ``clone``, ``clone_parent``, ``clone_live``
      - in
-     - 1, 3 MAX_L, MAX_L
+     - 1, PW MAX_L, MAX_L
      - Each live slot copies the pointer row of its parent slot
    * - ``write``
      - in
@@ -1275,8 +1287,8 @@ cycle.
      - One-hot: every path now owns its slot of that level
    * - ``ptr_next``, ``ptr_reg``
      - out
-     - 3 MAX_L LEVELS each
-     - Table as it will be and as it is, path p level t at ``[3(p LEVELS + t) +: 3]``
+     - PW MAX_L LEVELS each
+     - Table as it will be and as it is, path p level t at ``[PW(p LEVELS + t) +: PW]``
 
 Sequencer
 ---------
