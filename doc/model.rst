@@ -188,6 +188,11 @@ the start syndrome, both with bit j the coefficient of x^(23 - j), so that
 bit j is CRC bit p_j. They are computed by polynomial division, not read
 from a table.
 
+The search is built only with the encoder. For a build without it
+(``Build.enable_enc`` False) ``job.run_job`` gives ``INVALID`` for every
+descriptor with opcode 4, whatever its other words hold, with no output, no
+decoded entry, ``HITS`` and ``EARLY`` 0, and without looking at the CORESET
+bytes, so a planned read or write error never takes effect there. Otherwise
 ``job.run_job`` hands opcode 4 to ``search.run_search``. It takes descriptor
 words 0 to 15 (``job.make_search_descriptor`` builds them from entries given
 as (CCE, ALC, SEL), the RNTIs and (A0, A1)) and the CORESET bytes from
@@ -213,14 +218,21 @@ the result's ``undefined``). A read error wins over a write error.
 aborted search may report, the first h records for every h up to the hits of
 the whole job. ``search.parse_record`` reads a record back.
 
+``job.Counters(build)`` holds ``CNT_STATUS`` of each status and the three
+search counters of one build. ``complete(result)`` counts a completion and,
+for a search, its entries, early stops and hits, saturating at 2^32 - 1.
+``write(name)`` clears a counter, whatever the data. Without the encoder the
+search counters do not exist: they stay 0 and ignore writes. The error
+counters (``CNT_FETCH_ERR``, ``CNT_RD_ERR``, ``CNT_WR_ERR``) count bursts at
+the master port and are left to the testbench.
+
 The model leaves out ``CYCLES`` and ``LAST_DEC_CYCLES`` of a search, as it
-does for decodes, and it does not model the counters themselves, the order
-of record writes against other jobs, or which entries an abort lets reach a
-verdict (``EARLY`` of an aborted search). ``gen_jobs.py`` writes no search
-jobs yet. A search descriptor given with fewer than 16 words is accepted
-only when word 0 already makes it invalid, so the existing cases that use
-opcode 4 as an invalid opcode (with ``NENT`` = 0) stay ``INVALID``. Any
-other short search descriptor raises an error.
+does for decodes, the order of record writes against other jobs, and which
+entries an abort lets reach a verdict (``EARLY`` of an aborted search). A
+search descriptor given with fewer than 16 words is accepted only when word
+0 already makes it invalid or the build has no encoder, so the existing
+cases that use opcode 4 as an invalid opcode (with ``NENT`` = 0) stay
+``INVALID``. Any other short search descriptor raises an error.
 
 Combining store
 ---------------
@@ -453,6 +465,19 @@ from TS 38.212 elsewhere.
        12-entry job against the DCIs placed in the CORESET (overlapping and
        repeated entries, a wrong size), ``FULL`` changing only ``EARLY``,
        ``READ_ERR`` at every entry, ``WRITE_ERR`` and the abort outputs
+   * - Search without the encoder
+     - On each of the four builds without the encoder: every valid and
+       invalid search descriptor of the tests above, the 12-entry job with
+       DCIs, 200 descriptors of random words and the same cut to 4 to 15
+       words, each alone and with a planned read or write error, all
+       ``INVALID`` with no output, no entry, ``HITS`` and ``EARLY`` 0 and
+       the CORESET never read, and the abort outputs of an untouched buffer
+   * - Counters
+     - ``CNT_STATUS`` and the search counters over two searches, an invalid
+       search and a decode: every entry, early stop and hit counted on the
+       default build, and on each build without the encoder the searches
+       counted as ``INVALID`` only and the search counters 0 before and
+       after a write
 
 py3gpp leaves out N selection from E, puncturing, shortening, the channel
 interleaver, parity-check bits and list decoding. Its rate recovery keeps only

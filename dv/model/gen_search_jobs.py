@@ -174,6 +174,8 @@ def make_search(name, fields, entries):
 
 def spec_invalid(words, build):
     """Return the INVALID rule of the interface specification that a search descriptor breaks, or None."""
+    if not build.enable_enc:
+        return "no search without the encoder"
     nent = (words[0] >> 24) & 0xF
     nrnti = (words[0] >> 28) & 0x7
     sizes = (words[2] & 0x7FF, (words[2] >> 16) & 0x7FF)

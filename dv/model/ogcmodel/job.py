@@ -318,6 +318,9 @@ def run_job(words, data, build=DEFAULT_BUILD, store=None, read_error=None, write
     """
     desc = parse_descriptor(words)
     if desc.opcode == OP_SEARCH:
+        # The search is built only with the encoder, so without it every search is INVALID
+        if not build.enable_enc:
+            return JobResult(ST_INVALID, 0, b"", [])
         return search.run_search(words, data, build.max_l, read_error, write_error)
     if desc.opcode == OP_DECODE:
         if decode_invalid(desc, build):
@@ -339,6 +342,49 @@ def run_job(words, data, build=DEFAULT_BUILD, store=None, read_error=None, write
         return JobResult(ST_OK, 0, pack_bits(coded), [])
 
     return JobResult(ST_INVALID, 0, b"", [])
+
+
+COUNTER_NAMES = ["CNT_STATUS_%d" % status for status in range(8)] + ["CNT_SRCH_ENT", "CNT_SRCH_EARLY",
+                                                                     "CNT_SRCH_HIT"]
+SEARCH_COUNTERS = ("CNT_SRCH_ENT", "CNT_SRCH_EARLY", "CNT_SRCH_HIT")
+COUNTER_MAX = (1 << 32) - 1
+
+
+class Counters:
+    """Status and search counters of one build, moved by completed jobs.
+
+    Without the encoder the search counters do not exist: they read 0 and
+    ignore writes. Any write clears a counter that exists.
+    """
+
+    def __init__(self, build=DEFAULT_BUILD):
+        self.build = build
+        self.values = dict.fromkeys(COUNTER_NAMES, 0)
+
+    def exists(self, name):
+        return name not in SEARCH_COUNTERS or self.build.enable_enc
+
+    def bump(self, name, amount=1):
+        if self.exists(name):
+            self.values[name] = min(self.values[name] + amount, COUNTER_MAX)
+
+    def complete(self, result):
+        """Count one completion and, for a search, the verdicts of its entries."""
+        self.bump("CNT_STATUS_%d" % result.status)
+        verdicts = [decoded for decoded in result.codewords if getattr(decoded, "dl_hit", None) is not None]
+        self.bump("CNT_SRCH_ENT", len(verdicts))
+        self.bump("CNT_SRCH_EARLY", sum(1 for decoded in verdicts if decoded.dl_early))
+        self.bump("CNT_SRCH_HIT", sum(1 for decoded in verdicts if decoded.dl_hit))
+
+    def write(self, name):
+        """Apply a register write, whatever its data."""
+        if name not in self.values:
+            raise KeyError(name)
+        if self.exists(name):
+            self.values[name] = 0
+
+    def read(self, name):
+        return self.values[name]
 
 
 def abort_outputs(result):

@@ -7,13 +7,19 @@ from ogcmodel import search
 from ogcmodel.construct import construct
 from ogcmodel.decoder import Downlink, decode
 from ogcmodel.encoder import encode_dci
-from ogcmodel.job import (DEFAULT_BUILD, OP_SEARCH, SMALL_BUILD, ST_INVALID, ST_OK, ST_READ_ERR, ST_WRITE_ERR,
-                          make_search_descriptor, parse_descriptor, record_key, run_job)
+from ogcmodel import job
+from ogcmodel.job import (DEFAULT_BUILD, OP_SEARCH, SMALL_BUILD, ST_INVALID, ST_OK, ST_READ_ERR, ST_WRITE_ERR, Build,
+                          Counters, make_search_descriptor, parse_descriptor, record_key, run_job)
 from ogcmodel.ratematch import rate_recover
 from helpers import bpsk_llrs
 
 CORESET_BYTES = search.CCES * search.CCE_LLRS
 RNTIS = [0x4A11, 0xFFFE, 0x0001, 0x8C3D]
+
+# Builds with the encoder at MAX_L = 4, and every build without it
+ENC_L4_BUILD = Build("enc1-comb0-l4", True, False, 4)
+NO_ENC_BUILDS = [SMALL_BUILD, Build("enc0-comb1-l8", False, True, 8), Build("enc0-comb1-l4", False, True, 4),
+                 Build("enc0-comb0-l8", False, False, 8)]
 
 
 def coreset(rng, sends, snr=8.0):
@@ -113,8 +119,88 @@ def test_valid_searches(name):
 
 
 def test_list_size_against_build():
-    assert run_job(_words(log2l=3), bytes(CORESET_BYTES), SMALL_BUILD).status == ST_INVALID
-    assert run_job(_words(log2l=2), bytes(CORESET_BYTES), SMALL_BUILD).status == ST_OK
+    assert run_job(_words(log2l=3), bytes(CORESET_BYTES), ENC_L4_BUILD).status == ST_INVALID
+    assert run_job(_words(log2l=2), bytes(CORESET_BYTES), ENC_L4_BUILD).status == ST_OK
+
+
+class NoData:
+    """A CORESET buffer that fails the test when anything reads it."""
+
+    def __getitem__(self, key):
+        raise AssertionError("the model read LLRs of a search that the build rejects")
+
+    def __len__(self):
+        raise AssertionError("the model sized the LLRs of a search that the build rejects")
+
+    def __bytes__(self):
+        raise AssertionError("the model read LLRs of a search that the build rejects")
+
+
+def _no_search_checks(words, build, **errors):
+    result = run_job(words, NoData(), build, **errors)
+    assert result.status == ST_INVALID, build.name
+    assert (result.crc, result.out, result.codewords, result.retry, result.hits, result.early, result.undefined) == (
+        0, b"", [], 0, 0, 0, ()), build.name
+    assert job.abort_outputs(result) == (None,) and search.abort_outputs(result) == [(0, b"")]
+    return result
+
+
+@pytest.mark.parametrize("build", NO_ENC_BUILDS, ids=[build.name for build in NO_ENC_BUILDS])
+def test_no_search_without_encoder(build):
+    rng = np.random.default_rng(90)
+
+    # Valid and invalid descriptors, with errors planned on their reads and writes
+    for words in list(VALID_SEARCHES.values()) + list(INVALID_SEARCHES.values()):
+        _no_search_checks(words, build)
+        _no_search_checks(words, build, read_error=0)
+        _no_search_checks(words, build, write_error=0)
+    words, data, _ = _mixed_job(rng)
+    assert run_job(words, data, DEFAULT_BUILD).hits >= 3
+    _no_search_checks(words, build)
+    _no_search_checks(words, build, read_error=5, write_error=1)
+
+    # Whatever the other fields hold: random words, and descriptors cut short
+    for _ in range(200):
+        words = [int(value) for value in rng.integers(0, 1 << 32, 16, dtype=np.uint64)]
+        words[0] = (words[0] & ~0xF) | OP_SEARCH
+        _no_search_checks(words, build)
+        _no_search_checks(words[:int(rng.integers(4, 16))], build)
+    _no_search_checks([OP_SEARCH, 0, 0, 0], build)
+
+
+def test_counters_without_encoder():
+    rng = np.random.default_rng(91)
+    words, data, _ = _mixed_job(rng)
+    invalid = INVALID_SEARCHES["no RNTI"]
+    decode = job.make_descriptor(job.OP_DECODE, A=40, E=200, log2l=1)
+    jobs = [(words, data), (invalid, b""), (decode, bytes(200)), (words, data)]
+    counters = {build.name: Counters(build) for build in [DEFAULT_BUILD] + NO_ENC_BUILDS}
+    for build_name, counter in counters.items():
+        build = counter.build
+        for descriptor, buffer in jobs:
+            counter.complete(run_job(descriptor, buffer, build))
+    whole = run_job(words, data, DEFAULT_BUILD)
+    decoded = run_job(decode, bytes(200), DEFAULT_BUILD).status
+
+    # The default build counts every entry of both searches
+    full = counters["default"]
+    assert full.read("CNT_SRCH_ENT") == 24
+    assert full.read("CNT_SRCH_EARLY") == 2 * whole.early and full.read("CNT_SRCH_HIT") == 2 * whole.hits
+    assert full.read("CNT_STATUS_0") == 2 + (decoded == ST_OK) and full.read("CNT_STATUS_2") == 1
+    full.write("CNT_SRCH_HIT")
+    assert full.read("CNT_SRCH_HIT") == 0 and full.read("CNT_SRCH_ENT") == 24
+
+    # Without the encoder both searches are INVALID, and the search counters stay 0 through writes
+    for build in NO_ENC_BUILDS:
+        counter = counters[build.name]
+        assert counter.read("CNT_STATUS_2") == 3 and counter.read("CNT_STATUS_%d" % decoded) == 1
+        assert sum(counter.read("CNT_STATUS_%d" % status) for status in range(8)) == 4
+        for name in job.SEARCH_COUNTERS:
+            assert counter.read(name) == 0
+            counter.write(name)
+            assert counter.read(name) == 0
+        counter.write("CNT_STATUS_2")
+        assert counter.read("CNT_STATUS_2") == 0
 
 
 def test_record_packing():
@@ -188,10 +274,11 @@ def test_search_job_records(leaf):
     assert result.early == sum(1 for decoded in result.codewords if decoded.dl_early)
     assert result.early >= 1
 
-    # FULL changes nothing but EARLY, and the small build agrees at L = 4
+    # FULL changes nothing but EARLY, a build with the encoder at MAX_L = 4 agrees, and the small build rejects it
     full = run_job([words[0] | (1 << 14)] + words[1:], data, DEFAULT_BUILD)
     assert full.out == result.out and full.hits == result.hits and full.early == 0
-    assert record_key(run_job(words, data, SMALL_BUILD)) == record_key(result)
+    assert record_key(run_job(words, data, ENC_L4_BUILD)) == record_key(result)
+    assert run_job(words, data, SMALL_BUILD).status == ST_INVALID
 
 
 def test_search_read_error():
