@@ -234,6 +234,13 @@ search descriptor given with fewer than 16 words is accepted only when word
 cases that use opcode 4 as an invalid opcode (with ``NENT`` = 0) stay
 ``INVALID``. Any other short search descriptor raises an error.
 
+``gen_search_jobs.py`` writes the search job files. A line of a
+``gen_jobs.py`` case list with ``op=search`` takes the fields of a search
+case list instead (the gate-level mix and the build mixes hold such lines),
+and ``gen_jobs.py`` writes it through the same search writer, with its
+records per build. A search that the default build runs is written once for
+each shipped build, the small build's copy ``INVALID``.
+
 Combining store
 ---------------
 
@@ -421,9 +428,14 @@ from TS 38.212 elsewhere.
        output, an invalid job nothing
    * - Job mixes of the build combinations
      - All eight read back and recomputed in file order on their own build,
-       the same descriptors and inputs in each, and every encode, combining
-       job and decode with L above ``MAX_L`` ``INVALID`` where its build
-       leaves the feature out
+       the same descriptors and inputs in each, every encode, search,
+       combining job and decode with L above ``MAX_L`` ``INVALID`` where its
+       build leaves the feature out, ``HITS``, ``EARLY`` and the entry
+       outcomes of each search, a search with hits in every build with the
+       encoder and only ``INVALID`` searches in every build without it
+   * - Gate-level mix
+     - One search, the same descriptor for both builds, with a hit on the
+       default build and ``INVALID`` with no output on the small build
    * - Step files
      - ``comb_transmissions`` replayed on a fresh store, record by record and
        context line by context line, every transmission decoded alone

@@ -74,6 +74,11 @@ def read_cases(path):
             if not line:
                 continue
             name, *items = line.split()
+            # Keep the fields of a search case for the search writer
+            if "op=search" in items:
+                cases.append((name, {"op": "search", "items": [item for item in items if item != "op=search"],
+                                     "where": f"{path}:{number}"}))
+                continue
             fields = dict(DEFAULTS)
             for item in items:
                 key, sep, value = item.partition("=")
@@ -238,6 +243,8 @@ def build_case(name, fields, seed, store=None):
     ``store`` is the combining store that the job will meet, for the
     combining outcomes.
     """
+    if fields["op"] == "search":
+        raise SystemExit(f"{fields['where']}: a search case is not allowed here")
     for attempt in range(WANT_ATTEMPTS):
         rng = np.random.default_rng([seed, zlib.crc32(name.encode()), attempt])
         words, data = make_job(fields, rng)
@@ -577,13 +584,26 @@ def write_steps(outdir, step_name):
     return target
 
 
+def search_writer(path, header):
+    """Return a job writer that also writes search jobs."""
+    # Import here, because gen_search_jobs imports this module
+    from gen_search_jobs import SearchWriter
+    return SearchWriter(path, header)
+
+
 def write_directed(outdir, list_name):
+    import gen_search_jobs
+
     path = os.path.join(CASES_DIR, list_name)
     stem = os.path.splitext(list_name)[0]
     target = os.path.join(outdir, f"{stem}.jobs")
-    writer = JobWriter(target, [f"Directed jobs from {list_name}, written by gen_jobs.py",
-                                f"COMB_BUILT={jobmodel.COMB_BUILT} SEG_BUILT={jobmodel.SEG_BUILT}"])
+    writer = search_writer(target, [f"Directed jobs from {list_name}, written by gen_jobs.py",
+                                    f"COMB_BUILT={jobmodel.COMB_BUILT} SEG_BUILT={jobmodel.SEG_BUILT}"])
     for name, fields in read_cases(path):
+        if fields["op"] == "search":
+            outcome = gen_search_jobs.write_case(writer, name, fields["items"], fields["where"])
+            print(f"[gen_jobs] {stem}: {name} -> {gen_search_jobs.describe(outcome)}", flush=True)
+            continue
         words, data = build_case(name, fields, seed_directed)
         result = writer.write(name, words, data, fields["ring"], fields["cycles"], bool(fields["cycle_twins"]))
         print(f"[gen_jobs] {stem}: {name} -> {jobmodel.STATUS_NAMES[result.status]}", flush=True)
@@ -607,20 +627,31 @@ def write_build_mixes(outdir, names):
     only, and its jobs are written under ``build any`` because the
     testbench knows only the two shipped builds by name.
     """
+    import gen_search_jobs
+
     builds = [combination(name) for name in names]
     path = os.path.join(CASES_DIR, BUILD_MIX_CASES)
     writers = []
     for name in names:
         enc, comb, max_l = COMBINATIONS[name]
-        writer = JobWriter(os.path.join(outdir, f"build_mix_{name}.jobs"),
-                           [f"Job mix of build {name} (ENABLE_ENC={enc} ENABLE_COMB={comb} MAX_L={max_l}) "
-                            f"from {BUILD_MIX_CASES}, written by gen_jobs.py", "For this build only"])
+        writer = search_writer(os.path.join(outdir, f"build_mix_{name}.jobs"),
+                               [f"Job mix of build {name} (ENABLE_ENC={enc} ENABLE_COMB={comb} MAX_L={max_l}) "
+                                f"from {BUILD_MIX_CASES}, written by gen_jobs.py", "For this build only"])
         writer.build = "any"
         writer.handle.write("build any\n")
         writers.append(writer)
     draw_store = jobmodel.CombStore()
     stores = [jobmodel.CombStore() for _ in names]
     for case_name, fields in read_cases(path):
+        if fields["op"] == "search":
+            words, data, ring = gen_search_jobs.case_job(case_name, fields["items"], fields["where"])
+            statuses = []
+            for build, writer in zip(builds, writers):
+                outcome = gen_search_jobs.SearchOutcome(words, data, build)
+                writer.emit_search(case_name, words, data, "any", outcome, ring, None)
+                statuses.append(f"{build.name} {gen_search_jobs.describe(outcome)}")
+            print(f"[gen_jobs] build mixes: {case_name} -> {', '.join(statuses)}", flush=True)
+            continue
         words, data = build_case(case_name, fields, seed_build_mix, draw_store)
         run_job(list(words), data, BUILDS["default"], draw_store)
         statuses = []

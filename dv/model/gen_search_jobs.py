@@ -67,6 +67,21 @@ class Entry:
         self.alc = AL_CODES.get(self.al, 7)
 
 
+def parse_case(items, where):
+    """Return (fields, entries) of the fields of one search case."""
+    fields = dict(DEFAULTS)
+    entries = []
+    for item in items:
+        key, sep, value = item.partition("=")
+        if key == "e" and sep:
+            entries.append(Entry(value, where))
+        elif sep and key in DEFAULTS:
+            fields[key] = parse_value(value)
+        else:
+            raise SystemExit(f"{where}: bad field '{item}'")
+    return fields, entries
+
+
 def read_cases(path):
     """Return (name, fields, entries) for every line of a search case list."""
     cases = []
@@ -75,19 +90,8 @@ def read_cases(path):
             line = line.split("#", 1)[0].strip()
             if not line:
                 continue
-            where = f"{path}:{number}"
             name, *items = line.split()
-            fields = dict(DEFAULTS)
-            entries = []
-            for item in items:
-                key, sep, value = item.partition("=")
-                if key == "e" and sep:
-                    entries.append(Entry(value, where))
-                elif sep and key in DEFAULTS:
-                    fields[key] = parse_value(value)
-                else:
-                    raise SystemExit(f"{where}: bad field '{item}'")
-            cases.append((name, fields, entries))
+            cases.append((name, *parse_case(items, f"{path}:{number}")))
     return cases
 
 
@@ -294,6 +298,26 @@ def check_placed(name, entries, placed, rntis, outcome):
 
 def describe(outcome):
     return f"{jobmodel.STATUS_NAMES[outcome.status]} entries {outcome.entries or '-'} word3 {outcome.word3:03x}"
+
+
+def case_job(name, items, where):
+    """Return (descriptor words, CORESET bytes, ring) of a search case in another case list.
+
+    A clean DCI placed on an entry must be a hit of the default build's
+    model with the payload sent.
+    """
+    fields, entries = parse_case(items, where)
+    words, data, placed = make_search(name, fields, entries)
+    outcome = SearchOutcome(words, data, BUILDS["default"])
+    nrnti = len(rnti_list(fields)) if fields["nrnti"] is None else fields["nrnti"]
+    check_placed(name, entries[:ENTRIES_MAX], placed, rnti_list(fields)[:nrnti], outcome)
+    return words, data, fields["ring"]
+
+
+def write_case(writer, name, items, where):
+    """Write a search case of another case list for both shipped builds; return the default build's outcome."""
+    words, data, ring = case_job(name, items, where)
+    return writer.write_search(name, words, data, ring)
 
 
 def write_list(outdir, list_name):

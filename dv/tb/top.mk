@@ -21,7 +21,8 @@ tb_sim = $(call sim_run,$(TB_FILES) $(call sim_rand_state,$(1),ogc_top) +seed=$(
 
 # Model job files, written once for every test that needs them
 TB_MODEL_STAMP := $(TB_JOBS)/.written
-$(TB_MODEL_STAMP): dv/model/gen_jobs.py $(wildcard dv/model/ogcmodel/*.py) $(wildcard $(TB_CASES)/*.txt) \
+$(TB_MODEL_STAMP): dv/model/gen_jobs.py dv/model/gen_search_jobs.py $(wildcard dv/model/ogcmodel/*.py) \
+                   $(wildcard $(TB_CASES)/*.txt) \
                    $(wildcard $(TB_CASES)/*.steps)
 	@echo "[tb] writing job files with the reference model"
 	@mkdir -p $(TB_DIR)

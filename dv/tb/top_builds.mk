@@ -15,7 +15,7 @@ seed_build_enc0-comb0-l8 := 306
 
 # Model job files, one per combination
 TBB_MODEL_STAMP := $(TBB_JOBS)/.written
-$(TBB_MODEL_STAMP): dv/model/gen_jobs.py $(wildcard dv/model/ogcmodel/*.py) $(TB_CASES)/build_mix.cases
+$(TBB_MODEL_STAMP): dv/model/gen_jobs.py dv/model/gen_search_jobs.py $(wildcard dv/model/ogcmodel/*.py) $(TB_CASES)/build_mix.cases
 	@echo "[tb] writing the job mixes of the build combinations with the reference model"
 	@mkdir -p $(TBB_JOBS)
 	@$(PYTHON) dv/model/gen_jobs.py $(TBB_JOBS) --build-mix $(TBB_BUILDS) >$(TB_DIR)/gen_build_jobs.log 2>&1 \

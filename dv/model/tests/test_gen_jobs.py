@@ -48,7 +48,7 @@ def read_jobs(path):
             assert 0 <= current["ring"] <= 3, where
         elif words[0] == "desc":
             current["desc"] = [int(word, 16) for word in words[1:]]
-            assert len(current["desc"]) == 4, where
+            assert len(current["desc"]) == 4 or (len(current["desc"]) == 16 and current["desc"][0] & 0xF == 4), where
         elif words[0] in ("in", "expect_out"):
             key = "in" if words[0] == "in" else "out"
             count = int(words[1])
@@ -63,8 +63,15 @@ def read_jobs(path):
         elif words[0] == "expect_abort":
             assert words[1] in ("full", "none"), where
             current[words[0]] = words[1]
+        elif words[0] == "expect_word3":
+            current[words[0]] = int(words[1], 16)
+        elif words[0] == "expect_entries":
+            assert set(words[1]) <= set("hme"), where
+            current[words[0]] = words[1]
         elif words[0] == "end":
-            for key in ("ring", "desc", "in", "out", "expect_status", "expect_crc", "expect_abort"):
+            search = len(current["desc"]) == 16
+            needed = ("ring", "desc", "in", "out", "expect_status", "expect_crc")
+            for key in needed + (("expect_word3",) if search else ("expect_abort",)):
                 assert key in current, f"{where}: {key} missing"
             jobs.append(current)
             current = None
@@ -155,18 +162,30 @@ def test_build_mixes(build_mix_dir):
             enc, comb, max_l = (int(part.lstrip("enccombl")) for part in name.split("-"))
             build = Build(name, bool(enc), bool(comb), max_l)
         store = CombStore()
+        searched = []
         for job in jobs:
             result = run_job(job["desc"], job["in"], build, store)
             assert (result.status, result.crc, result.out, result.retry) == (
                 job["expect_status"], job["expect_crc"], job["out"], job.get("expect_retry", 0)), (name, job["name"])
+            if len(job["desc"]) == 16:
+                assert job["expect_word3"] == result.hits | (result.early << 8), (name, job["name"])
+                assert job.get("expect_entries", "") == "".join(
+                    "h" if cw.dl_hit else ("e" if cw.dl_early else "m") for cw in result.codewords), (name, job["name"])
+                searched.append(result.status)
 
             # Check the build options against the descriptor directly
             desc = parse_descriptor(job["desc"])
-            if desc.opcode in (2, 3) and not build.enable_enc:
+            if desc.opcode in (2, 3, 4) and not build.enable_enc:
                 assert job["expect_status"] == ST_INVALID, (name, job["name"])
             if desc.opcode == OP_DECODE and ((1 << desc.log2l) > build.max_l
                                              or (desc.comb_op and not build.enable_comb)):
                 assert job["expect_status"] == ST_INVALID, (name, job["name"])
+
+        # A build with the encoder finds hits in at least one search, and one without rejects every search
+        if build.enable_enc:
+            assert 0 in searched, name
+        else:
+            assert searched and set(searched) == {ST_INVALID}, name
         mixes[name] = jobs
 
     # Every combination runs the same descriptors and inputs
@@ -177,3 +196,20 @@ def test_build_mixes(build_mix_dir):
     # The mix reaches every outcome that it is meant to on the default build
     statuses = {job["expect_status"] for job in mixes["default"]}
     assert statuses == {0, 1, 2, 7}
+
+
+def test_gate_mix(tmp_path):
+    from ogcmodel.job import ST_INVALID, ST_OK
+
+    # One short search: hits on the default build, INVALID on the small build
+    subprocess.run([sys.executable, os.path.join(HERE, "gen_jobs.py"), str(tmp_path), "--only", "gate_mix"],
+                   check=True, stdout=subprocess.DEVNULL)
+    jobs = read_jobs(os.path.join(tmp_path, "gate_mix.jobs"))
+    searches = {job["build"]: job for job in jobs if len(job["desc"]) == 16}
+    assert sorted(searches) == ["default", "small"]
+    assert searches["default"]["desc"] == searches["small"]["desc"]
+    assert searches["default"]["expect_status"] == ST_OK and searches["default"]["expect_word3"] & 0xF >= 1
+    assert len(searches["default"]["expect_entries"]) <= 2
+    assert searches["small"]["expect_status"] == ST_INVALID and searches["small"]["out"] == b""
+    for build, job in searches.items():
+        assert run_job(job["desc"], job["in"], BUILDS[build]).status == job["expect_status"]
