@@ -494,6 +494,7 @@ module tb_top #(
   string       def_loop[$];
   byte unsigned in_pool[$];
   byte unsigned out_pool[$];
+  int          search_defs = 0;
 
   // Steps of a step file, in file order: jobs and register steps
   localparam int ACT_JOB = 0;
@@ -652,6 +653,7 @@ module tb_top #(
     int out_start;
     int loaded = 0;
     int skipped = 0;
+    bit long_desc = 0;
     fd = $fopen(path, "r");
     if (fd == 0) abort_test($sformatf("cannot open job file %s", path));
     while (!$feof(fd)) begin
@@ -726,6 +728,7 @@ module tb_top #(
         // Read a short line again, because Verilator's $sscanf gives -1 when the
         // line ends before the format does
         if (value != 16) value = $sscanf(line, "desc %h %h %h %h", w0, w1, w2, w3);
+        long_desc = value == 16;
         if (value == 16) begin
           for (int k = 0; k < loop_8; k++) def_hi[def_name.size() - 1][32*k+:32] = hi[k];
         end else if (value != 4) begin
@@ -794,6 +797,7 @@ module tb_top #(
           def_abort_full[$] = (def_status[$] == ST_OK || def_status[$] == ST_CRC_FAIL) && def_out_len[$] > 0;
         if (build_ok) begin
           loaded++;
+          if (long_desc && def_search(def_name.size() - 1)) search_defs++;
           add_step(ACT_JOB, def_name.size() - 1, 0, 0, 0, 0, name);
         end else begin
           // Drop a job of the other build
@@ -1121,10 +1125,20 @@ module tb_top #(
     end
   endfunction
 
+  // Bursts answered with an error since the last reset, as the error counters count them
+  longint read_err_bursts = 0;
+  longint fetch_err_bursts = 0;
+  longint write_err_bursts = 0;
+  bit     read_burst_err[16];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reads_open <= 0;
       writes_open <= 0;
+      read_err_bursts = 0;
+      fetch_err_bursts = 0;
+      write_err_bursts = 0;
+      for (int i = 0; i < loop_16; i++) read_burst_err[i] = 0;
       id0_ar_addr.delete();
       id0_ar_len.delete();
       id0_aw_addr.delete();
@@ -1137,6 +1151,15 @@ module tb_top #(
         count_comb_burst(longint'(m_axi_araddr), 1'b0);
       if (m_axi_awvalid && m_axi_awready && m_axi_awid == `OGC_CLIENT_COMB)
         count_comb_burst(longint'(m_axi_awaddr), 1'b1);
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (m_axi_rresp[1]) read_burst_err[m_axi_rid] = 1;
+        if (m_axi_rlast && read_burst_err[m_axi_rid]) begin
+          read_err_bursts++;
+          if (m_axi_rid == 4'd0) fetch_err_bursts++;
+          read_burst_err[m_axi_rid] = 0;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) write_err_bursts++;
       if (m_axi_arvalid && m_axi_arready) begin
         bursts_read++;
         check_burst(int'(m_axi_arid), longint'(m_axi_araddr), int'(m_axi_arlen), DIR_READ);
@@ -1714,7 +1737,7 @@ module tb_top #(
     else exp_status = def_status[d];
     if (fetch_failed) fetch_mark[ring][index] = 0;
     check(status == exp_status, $sformatf("%s: status %0d, expected %0d", who, status, exp_status));
-    if (!def_search(d) || fetch_failed || exp_status inside {ST_INVALID, ST_FETCH_ERR})
+    if (!def_search(d) || fetch_failed || exp_status inside {ST_INVALID, ST_FETCH_ERR} || def_status[d] == ST_INVALID)
       check(word3 == 0, $sformatf("%s: word 3 0x%08h, expected 0", who, word3));
     // A record of a failed descriptor read carries tag 0, aborted or not
     check(word0 == (fetch_failed ? 32'd0 : inst_tag[inst]),
@@ -1722,7 +1745,8 @@ module tb_top #(
 
     // Search: CRC flags 0, HITS, EARLY and CYCLES by status
     srch_hits = 0;
-    if (def_search(d) && !(fetch_failed || exp_status inside {ST_INVALID, ST_FETCH_ERR})) begin
+    // A search that the model rejects is checked as any job that never decodes, aborted or not
+    if (def_search(d) && def_status[d] != ST_INVALID && !(fetch_failed || exp_status inside {ST_INVALID, ST_FETCH_ERR})) begin
       check(crc == 0 && retry == 0, $sformatf("%s: CRC and RETRY flags 0x%0h, expected 0", who, word1[28:24]));
       check_search_record(inst, exp_status, word2, word3, who, srch_hits);
       never_decoded = 0;
@@ -2116,6 +2140,23 @@ module tb_top #(
                     srch_hit_unsure));
   endtask
 
+  // Without the encoder the search counters read 0 and ignore writes, and the error counters hold exactly the
+  // bursts answered with an error
+  task automatic check_search_absent();
+    logic [15:0] addr[3] = '{`OGC_REG_CNT_SRCH_ENT, `OGC_REG_CNT_SRCH_EARLY, `OGC_REG_CNT_SRCH_HIT};
+    string name[3] = '{"CNT_SRCH_ENT", "CNT_SRCH_EARLY", "CNT_SRCH_HIT"};
+    for (int k = 0; k < 3; k++) begin
+      axil_expect(addr[k], 0, '1, $sformatf("%s without the search", name[k]));
+      axil_write(addr[k], $urandom | 32'h1);
+      axil_expect(addr[k], 0, '1, $sformatf("%s after a write, without the search", name[k]));
+    end
+    axil_expect(`OGC_REG_CNT_DESC_ERR, 32'(fetch_err_bursts), '1, "CNT_FETCH_ERR against the failed descriptor reads");
+    axil_expect(`OGC_REG_CNT_RD_ERR, 32'(read_err_bursts), '1, "CNT_RD_ERR against the failed read bursts");
+    axil_expect(`OGC_REG_CNT_WR_ERR, 32'(write_err_bursts), '1, "CNT_WR_ERR against the failed write bursts");
+    $display("[tb] search counters read without the search, failed bursts at the port: %0d descriptor reads, %0d reads, %0d writes",
+             fetch_err_bursts, read_err_bursts, write_err_bursts);
+  endtask
+
   // Check that the counters agree with the records seen
   task automatic check_status_counters();
     logic [31:0] data;
@@ -2126,6 +2167,7 @@ module tb_top #(
     // Search entries, early stops and hits, with what aborted searches may add. Runs without a search read
     // them in the register test only.
     if (srch_records_checked > 0) check_search_counters();
+    if (ENABLE_ENC == 0 && search_defs > 0) check_search_absent();
 
     // An aborted adaptive decode may have started a second pass that its record does not show
     axil_read(`OGC_REG_CNT_RETRY, data);
@@ -3496,6 +3538,11 @@ module tb_top #(
         load_jobs(jobs_path);
         invalid_defs = 0;
         while (invalid_defs < def_name.size() && def_status[invalid_defs] == ST_INVALID) invalid_defs++;
+        // Take every job of a second file as traffic, even one that completes INVALID
+        if ($value$plusargs("jobs2=%s", jobs2)) begin
+          invalid_defs = def_name.size();
+          load_jobs(jobs2);
+        end
         configure_memory(mem_latency, mem_stall, mem_reorder);
         test_reset(invalid_defs);
       end

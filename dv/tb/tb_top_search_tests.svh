@@ -28,10 +28,58 @@
     return def_search(d) && def_status[d] == ST_OK && def_entries[d].len() == def_nent(d);
   endfunction
 
+  // Search descriptors that a build without the encoder must reject whole, with entries to arm errors on
+  localparam int SEARCH_ENTRIES_MAX = 14;
+
+  function automatic bit search_rejected(int d);
+    return def_search(d) && def_status[d] == ST_INVALID && def_nent(d) >= 1 && def_nent(d) <= SEARCH_ENTRIES_MAX;
+  endfunction
+
+  // Without the search: arm an error on the LLRs of each entry, then on each record slot, of every list.
+  // The job reads and writes nothing, so it completes INVALID and no error is ever answered.
+  task automatic test_search_errors_absent();
+    int inst;
+    int lists = 0;
+    bit was_reset;
+    for (int d = 0; d < def_name.size(); d++) begin
+      if (!search_rejected(d)) continue;
+      lists++;
+      for (int n = 0; n < def_nent(d); n++) begin
+        for (int is_write = 0; is_write < loop_2; is_write++) begin
+          $display("[tb] %s: %s error armed on %s %0d of %0d, expecting INVALID", def_name[d],
+                   is_write ? "write" : "read", is_write ? "record" : "entry", n, def_nent(d));
+          reset_counts();
+          search_instance(d, 0, PLAN_NONE, 0, inst);
+          if (is_write)
+            add_error_range(inst_out_addr[inst] + `OGC_SRCH_REC_BYTES * n,
+                            inst_out_addr[inst] + `OGC_SRCH_REC_BYTES * (n + 1) - 1, 1, `OGC_RESP_SLVERR, inst);
+          else
+            add_error_range(inst_in_addr[inst] + entry_first(d, n),
+                            inst_in_addr[inst] + entry_first(d, n) + entry_bytes(d, n) - 1, 0, `OGC_RESP_SLVERR,
+                            inst);
+          run_jobs(0, was_reset);
+          drop_errors(inst);
+          search_runs++;
+          check(inst_status[inst] == ST_INVALID, $sformatf("%s: status %0d with an error armed, expected INVALID",
+                                                           def_name[d], inst_status[inst]));
+        end
+      end
+    end
+    if (lists == 0) abort_test("search_errors: no search list that this build rejects in the job file");
+    check(read_err_bursts == 0 && write_err_bursts == 0,
+          $sformatf("%0d read and %0d write bursts met an armed error, expected none", read_err_bursts,
+                    write_err_bursts));
+    $display("[tb] search errors without the search: %0d lists, %0d runs", lists, search_runs);
+  endtask
+
   // A read error on each entry of every short list, then a write error on each hit record
   task automatic test_search_errors();
     int inst;
     int lists = 0;
+    if (ENABLE_ENC == 0) begin
+      test_search_errors_absent();
+      return;
+    end
     for (int d = 0; d < def_name.size(); d++) begin
       if (!search_ok(d)) continue;
       lists++;
@@ -66,7 +114,8 @@
     int late = 0;
     void'($value$plusargs("sweep_points=%d", search_sweep_points));
     for (int d = 0; d < def_name.size(); d++) begin
-      if (!search_ok(d) || def_out_len[d] == 0) continue;
+      // Without the search every list completes INVALID, and an abort that finds it gives ABORTED with nothing
+      if (ENABLE_ENC == 0 ? !search_rejected(d) : (!search_ok(d) || def_out_len[d] == 0)) continue;
       lists++;
       search_alone(d, PLAN_NONE, 0, inst);
       length = inst_done_cycle[inst] - inst_post_cycle[inst];
@@ -86,7 +135,9 @@
                  inst_status[inst], srch_last_hits);
       end
     end
-    if (lists == 0) abort_test("search_abort: no search job with hits in the job file");
+    if (lists == 0)
+      abort_test(ENABLE_ENC == 0 ? "search_abort: no search list that this build rejects in the job file" :
+                                   "search_abort: no search job with hits in the job file");
     check(found > 0 && late > 0, $sformatf("search abort sweep: %0d aborts found the job and %0d came too late, expected some of each",
                                            found, late));
     $display("[tb] search abort sweep: %0d lists, %0d aborts found the job, %0d came after it", lists, found, late);

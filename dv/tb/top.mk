@@ -78,6 +78,10 @@ $(eval $(call top_test,top-review,default,113,+test=review +ring_mode=one $(TB_S
 $(eval $(call top_test,top-latency,default,114,+test=latency +ring_mode=one,$(TB_CASES)/zero_latency.jobs $(TB_JOBS)/top_latency.jobs,$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-load,default,115,+test=load +mem_stall=20 +watchdog=1000000,$(TB_JOBS)/top_load.jobs $(TB_JOBS)/search_load.jobs,$(TB_MODEL_STAMP) $(TB_JOBS)/.search_written))
 
+# The gate-level job mix on the RTL, with the seeds of the netlist runs
+$(eval $(call top_test,top-gate-mix,default,201,+test=jobs $(TB_STRESS),$(TB_JOBS)/gate_mix.jobs,$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-gate-mix-small,small,202,+test=jobs $(TB_STRESS),$(TB_JOBS)/gate_mix.jobs,$(TB_MODEL_STAMP)))
+
 # Model jobs that combine or segment, on their own so that the mixes above stay clean
 $(eval $(call top_test,top-landing,default,129,+test=jobs $(TB_STRESS),$(TB_JOBS)/landing_switches.jobs,$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-landing-small,small,128,+test=jobs $(TB_STRESS),$(TB_JOBS)/landing_switches.jobs,$(TB_MODEL_STAMP)))

@@ -31,6 +31,9 @@ seed_search_errmix := 614
 seed_search_abortmix := 615
 seed_search_cycles := 616
 
+# The small build has no search, so its tests run the same job streams and expect every search job to
+# complete INVALID with no data touched and the search counters at 0
+
 # Loopback of py3gpp DCIs at every level, nested candidates, noise-only entries and the INVALID rules,
 # each with and without FULL where the job list says so
 $(eval $(call top_test,top-search,default,$(seed_search),+test=jobs $(TB_STRESS),$(TBS_DIRECTED),$(TB_SEARCH_STAMP)))
@@ -43,7 +46,8 @@ $(eval $(call top_test,top-search-mixed-small,small,$(seed_search_mixed_small),+
 # Loopback through the block's own encoder
 $(eval $(call top_test,top-search-loop,default,$(seed_search_loop),+test=search_loop $(TB_STRESS),$(TB_JOBS)/search_loop.jobs,$(TB_SEARCH_STAMP)))
 
-# A read error on each entry of the short lists and a write error on each hit record
+# A read error on each entry of the short lists and a write error on each hit record, and in the small build
+# the same errors armed and never met
 $(eval $(call top_test,top-search-errors,default,$(seed_search_errors),+test=search_errors $(TBS_MEM),$(TB_JOBS)/search_errors.jobs,$(TB_SEARCH_STAMP)))
 $(eval $(call top_test,top-search-errors-small,small,$(seed_search_errors_small),+test=search_errors $(TBS_MEM),$(TB_JOBS)/search_errors.jobs,$(TB_SEARCH_STAMP)))
 
@@ -51,7 +55,7 @@ $(eval $(call top_test,top-search-errors-small,small,$(seed_search_errors_small)
 $(eval $(call top_test,top-search-abort,default,$(seed_search_abort),+test=search_abort $(TBS_MEM),$(TB_JOBS)/search_errors.jobs,$(TB_SEARCH_STAMP)))
 $(eval $(call top_test,top-search-abort-small,small,$(seed_search_abort_small),+test=search_abort $(TBS_MEM),$(TB_JOBS)/search_errors.jobs,$(TB_SEARCH_STAMP)))
 $(eval $(call top_test,top-search-reset,default,$(seed_search_reset),+test=reset $(TB_STRESS),$(TB_CASES)/invalid_descriptors.jobs $(TB_JOBS)/search_random.jobs,$(TB_SEARCH_STAMP)))
-$(eval $(call top_test,top-search-reset-small,small,$(seed_search_reset_small),+test=reset $(TB_STRESS),$(TB_CASES)/invalid_descriptors.jobs $(TB_JOBS)/search_random.jobs,$(TB_SEARCH_STAMP)))
+$(eval $(call top_test,top-search-reset-small,small,$(seed_search_reset_small),+test=reset $(TB_STRESS) +jobs2=$(TB_JOBS)/search_random.jobs,$(TB_CASES)/invalid_descriptors.jobs,$(TB_SEARCH_STAMP)))
 
 # Random searches beside decodes and encodes, with errors, and with aborts and ring toggles
 $(eval $(call top_test,top-search-mix,default,$(seed_search_mix),+test=jobs $(TB_STRESS) +ring_mode=spread,$(addprefix $(TB_JOBS)/,search_random.jobs random_decode.jobs random_encode.jobs),$(TB_SEARCH_STAMP) $(TB_MODEL_STAMP)))
