@@ -221,6 +221,17 @@ simulator of ``make test`` evaluates them but counts nothing, so
 "Cover points" column of this plan is missing from its data or was reached by
 no run.
 
+The downlink search is built only with the encoder, so its cover points
+(``cp_search_*``, ``cp_seq_srch_*``, ``cp_cnt_srch_*``, ``cp_val_srch_*`` and
+``cp_dl_*``) are counted only in runs of the default build and of the unit
+testbenches. The rules that say so are the ``builds`` and ``never`` lines of
+``dv/coverage/exclusions.txt``, and ``make coverage`` reads the build of each
+top-level run from the make file. A run of the small build that reaches a
+cover point of the search logic itself (all but ``cp_val_srch_*``, which the
+checker takes from the descriptor words alone) fails the report, because
+that build must leave the logic out. No row of a small-build test names a
+search cover point.
+
 Tests
 -----
 
@@ -878,7 +889,8 @@ stalls and reordering (``+test=jobs``). ``gen_jobs.py --build-mix`` writes
 one job file per combination into ``build/tb/build_jobs``, with the status,
 CRC flags and output that the model gives for that build. The jobs are drawn
 once, so every combination runs the same descriptors and inputs, and each
-file must only be run on its own build. The testbench takes the build from
+file must only be run on its own build. A search line of the case list
+(``op=search``) takes the fields of a search case list. The testbench takes the build from
 its ``-G`` parameters.
 
 .. list-table::
@@ -890,15 +902,19 @@ its ``-G`` parameters.
    * - ``test-top-build-enc1-comb1-l4``, ``test-top-build-enc1-comb0-l8``,
        ``test-top-build-enc1-comb0-l4``, ``test-top-build-enc0-comb1-l8``,
        ``test-top-build-enc0-comb1-l4``, ``test-top-build-enc0-comb0-l8``
-     - 26 jobs of ``build_mix.cases`` on four rings: decodes at L = 1, 2, 4
+     - 28 jobs of ``build_mix.cases`` on four rings: decodes at L = 1, 2, 4
        and 8 (``INVALID`` where ``MAX_L`` = 4), CRC6 with parity checks and
        CRC11, a decode that fails its CRC, one with several paths passing,
        segmented decodes at L = 4 and 8, DCI and broadcast encodes
        (``INVALID`` without the encoder), a first transmission that fails
        alone followed by an accumulate on the same context that passes, a
        first transmission at L = 8, an accumulate on an invalid context
-       (``COMB_ERR``, or ``INVALID`` without the store), and eight
-       descriptors that every build rejects
+       (``COMB_ERR``, or ``INVALID`` without the store), eight
+       descriptors that every build rejects, and two searches: one at L = 4
+       with a DCI and a noise-only entry, and one at L = 8 with ``FULL``.
+       With the encoder both are checked as in Search job tests (the second
+       is ``INVALID`` where ``MAX_L`` = 4), and without it both must
+       complete ``INVALID`` with the checks of Searches in the small build
      - ``cp_val_enc_missing``, ``cp_val_comb_missing``, ``cp_val_dec_list``
        (counted in the shipped builds only)
 
@@ -921,6 +937,9 @@ The testbench takes these plusargs:
      - ``regs``, ``jobs``, ``reset``, ``fatal``, ``review``, ``latency``, ``load``, ``abort_seg``, ``abort_sweep``
    * - ``+jobs=FILE``
      - Job file
+   * - ``+jobs2=FILE``
+     - A second job file. In ``+test=reset`` every job of it is traffic, also
+       one that completes ``INVALID``
    * - ``+seed=N``
      - Seed of the testbench and the memory model
    * - ``+mem_latency=N``, ``+mem_stall=P``, ``+mem_reorder=1``
@@ -1239,8 +1258,12 @@ testbench on the synthesized netlist of each build, and
 ``signoff-gate-routed-default`` and ``signoff-gate-routed-small`` on the routed
 ones. ``OGC_NETLIST`` is defined, so that the netlist is instantiated without
 parameters. The test runs the jobs of ``gate_mix.txt`` (decodes at every L, a
-CRC failure, DCI and broadcast encodes) with the memory stalls of the other job
-tests, from X rather than from a random start. Only ``ogc_top_chk`` and
+CRC failure, DCI and broadcast encodes, and one search of two entries at L =
+4, a DCI and a noise-only entry) with the memory stalls of the other job
+tests, from X rather than from a random start. In the small build the
+encodes and the search complete ``INVALID``. ``make test-top-gate-mix`` and
+``make test-top-gate-mix-small`` run the same job file on the RTL with the
+seeds of the netlist runs. Only ``ogc_top_chk`` and
 ``ogc_axi_chk`` are bound (``dv/gate/ogc_gate_binds.sv``). The reset test of
 the netlists is described in ``syn/README.rst``, section Netlist sign-off.
 
@@ -1259,9 +1282,12 @@ depends on whether the prefetch had started.
 Search job tests
 ----------------
 
-These tests run search jobs (opcode 4) through the whole block, in both
-builds. Their procedures are in ``dv/tb/tb_top_search_tests.svh`` and their
-make targets in ``dv/tb/top_search.mk``. The writer
+These tests run search jobs (opcode 4) through the whole block. The search
+is built only with the encoder, so in the default build they check the
+search itself, and in the small build the same job streams check that every
+search completes ``INVALID`` (see Searches in the small build). Their
+procedures are in ``dv/tb/tb_top_search_tests.svh`` and their make targets in
+``dv/tb/top_search.mk``. The writer
 ``dv/model/gen_search_jobs.py`` reads the case lists
 ``dv/tests/cases/search_*.srch`` and writes ``build/tb/jobs/search_*.jobs``.
 A case line gives the list size, the sizes ``A0`` and ``A1``, the RNTIs and
@@ -1316,7 +1342,7 @@ record writes as ID 3 bursts.
    * - Target
      - What it checks
      - Cover points
-   * - ``test-top-search``, ``test-top-search-small``
+   * - ``test-top-search``
      - ``search_loopback.srch``: noiseless and noisy DCIs at every level with
        A from 12 to 140, one to four RNTIs with hits on each index, an RNTI
        given twice, and DCIs sent with an RNTI outside the list (misses), at
@@ -1334,11 +1360,19 @@ record writes as ID 3 bursts.
        ``cp_search_hit_rnti2``, ``cp_search_hit_rnti3``,
        ``cp_search_nrnti1``, ``cp_search_nrnti2``, ``cp_search_nrnti3``,
        ``cp_search_nrnti4``, ``cp_search_nent14``, ``cp_search_early``
-   * - ``test-top-search-mixed``, ``test-top-search-mixed-small``
+   * - ``test-top-search-small``
+     - The job stream of ``test-top-search``, every search ``INVALID`` with
+       the checks of Searches in the small build below
+     - None
+   * - ``test-top-search-mixed``
      - 14 entries of both sizes at every level, half of them holding DCIs,
        at L = 1, 2, 4 and 8, with and without ``LEAF`` and ``FULL``, and A =
        140 at AL 8 and 16 with L = 8 (the case of design-review finding 27)
      - ``cp_search_nent14``
+   * - ``test-top-search-mixed-small``
+     - The 14-entry searches of ``test-top-search-mixed``, every one
+       ``INVALID``
+     - None
    * - ``test-top-search-loop``
      - Default build. Each DCI of ``search_loop.srch`` is first encoded by a
        DCI encode job of the block (checked against the model), and the
@@ -1347,7 +1381,7 @@ record writes as ID 3 bursts.
        to 140, one, two and four RNTIs, a wrong RNTI, and L = 1 with
        ``LEAF``
      - None
-   * - ``test-top-search-errors``, ``test-top-search-errors-small``
+   * - ``test-top-search-errors``
      - For each list of ``search_errors.srch`` (four to six entries, hits
        and misses, a CCE apart), one run with a read error on each entry in
        turn, which must complete ``READ_ERR`` with the records of the
@@ -1356,22 +1390,42 @@ record writes as ID 3 bursts.
        ``WRITE_ERR`` with every other record written and ``HITS`` counting
        all of them
      - None
-   * - ``test-top-search-abort``, ``test-top-search-abort-small``
+   * - ``test-top-search-errors-small``
+     - The same lists, each run alone once per entry with an error armed on
+       that entry's LLRs and once per record slot with an error armed on its
+       32 bytes. Every run must complete ``INVALID`` and no burst may meet an
+       armed error, so the error counters stay 0
+     - None
+   * - ``test-top-search-abort``
      - Each list of ``search_errors.srch`` is run once to measure it, then
        aborted at 25 points spread from its doorbell to past its record.
        Each abort found must leave only whole records of the first ``HITS``
        hits, and each job exactly one record. The run fails unless some
        aborts find the job and some come too late
      - None
-   * - ``test-top-search-reset``, ``test-top-search-reset-small``
+   * - ``test-top-search-abort-small``
+     - The same sweep over the same lists, each of which completes
+       ``INVALID``. An abort found must give ``ABORTED`` with nothing
+       written, one not found ``INVALID``, and the run fails unless some
+       aborts find the job and some come too late
+     - None
+   * - ``test-top-search-reset``
      - The reset test of ``test-top-reset`` on 16 random searches, so the
        resets land in the middle of searches
      - None
-   * - ``test-top-search-mix``, ``test-top-search-mix-small``
+   * - ``test-top-search-reset-small``
+     - The reset test with the 16 random searches, all ``INVALID``, as the
+       traffic (``+jobs2``), so the resets land among their descriptor reads
+       and record writes
+     - None
+   * - ``test-top-search-mix``
      - 16 random searches (1 to 14 entries, one to four RNTIs, random
        levels, sizes, L, ``LEAF`` and ``FULL``, 40% of the entries holding
-       DCIs at Es/N0 of 2 to 8 dB) beside the random decodes and (default
-       build) encodes, spread over the rings with memory stalls
+       DCIs at Es/N0 of 2 to 8 dB) beside the random decodes and encodes,
+       spread over the rings with memory stalls
+     - None
+   * - ``test-top-search-mix-small``
+     - The 16 random searches, all ``INVALID``, beside the random decodes
      - None
    * - ``test-top-search-errmix``
      - The random searches and encodes with random read, write and
@@ -1396,6 +1450,39 @@ in two more timed slots after the two slots of decodes and encodes alone: on
 a ring of their own beside the decodes and the encodes, and behind them on
 one ring. The soak list takes the search mixes,
 the error, abort and reset tests.
+
+Searches in the small build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Without the encoder the model gives ``INVALID`` for every search descriptor,
+whatever its other fields hold, so the writers put each search that the
+default build runs into the job file twice: under ``build default`` with its
+records and under ``build small`` with status ``INVALID``, no output,
+``expect_word3 00000000`` and no entry outcomes. The testbench checks such a
+job as one that never decodes:
+
+* the record: status ``INVALID``, the job's tag, ring and index, ``CRC0``,
+  ``CRC1``, ``SEG``, ``RETRY0`` and ``RETRY1`` 0, ``CYCLES`` 0 and word 3 0;
+* no access to the job's data: the master port monitor fails any burst that
+  touches the CORESET buffer or the output buffer of the job, from the moment
+  the buffers are placed, and any burst outside every buffer;
+* the output buffer and the guard bytes around it (32 ``NENT`` + 16 bytes)
+  keep their random fill pattern;
+* the counters at the end of each run that holds a search job of 16 words
+  (every run of these tests and of the build mixes without the encoder):
+  ``CNT_STATUS`` of every status
+  against the records, ``CNT_SRCH_ENT``, ``CNT_SRCH_EARLY`` and
+  ``CNT_SRCH_HIT`` 0 before and after a write of a nonzero value, and
+  ``CNT_FETCH_ERR``, ``CNT_RD_ERR`` and ``CNT_WR_ERR`` equal to the
+  descriptor reads, read bursts and write bursts that the monitor saw
+  answered with an error since the last reset.
+
+An abort of such a job follows the Abort section of the interface
+specification. Found while the job is still in its ring or waiting, it
+completes ``ABORTED`` with word 3 0, ``CYCLES`` 0 and the output buffer as it
+was. Once the job has been found invalid it has finished, so the abort
+reports "not found" and the job completes ``INVALID``. The testbench accepts
+either, as long as the record agrees with what the abort reported.
 
 Job queue, counter and DMA tests
 --------------------------------
