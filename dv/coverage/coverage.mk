@@ -148,7 +148,8 @@ coverage:
 	  $(MAKE) --no-print-directory -k $(cov_jobs) coverage-runs; \
 	  echo "[coverage] merging $(words $(COV_RUN_FILES)) runs"; \
 	  verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_RUN_FILES) >$(COV_DIR)/merge.log 2>&1 || cat $(COV_DIR)/merge.log; \
+	  printf '%s\n' $(foreach run,$(COV_TOP_RUNS),"$(run) $(TOP_BUILD_$(run))") >$(COV_DIR)/run_builds.txt; \
 	  $(PYTHON) dv/coverage/report.py --info $(COV_DIR)/coverage.info --runs $(COV_RUNS) \
 	    --exclusions dv/coverage/exclusions.txt --missed $(COV_DIR)/missed.txt --plan doc/testplan.rst \
-	    $(COV_RUN_FILES); rc=$$?; \
+	    --run-builds $(COV_DIR)/run_builds.txt $(COV_RUN_FILES); rc=$$?; \
 	  echo "[coverage] run time $$(( $$(date +%s) - start )) s"; exit $$rc

@@ -130,11 +130,58 @@ def read_cover_data(dats):
     return points
 
 
-def check_cover_points(plan, points, rules):
+def build_rule_of(label, build_rules, kind):
+    """Return the first build rule of a kind that matches a cover point."""
+    for rule in build_rules:
+        if rule[0] == kind and fnmatch.fnmatchcase(label, rule[1]):
+            return rule
+    return None
+
+
+def apply_build_rules(points, build_rules, run_builds):
+    """Apply the rules on cover points that exist only in some builds, and return the failures.
+
+    A "builds" rule keeps the counts of the runs of its builds only, so that
+    a point is reached only by a run of a build that has it. A "never" rule
+    fails the report when a run of one of its builds reaches the point, for
+    logic that such a build must leave out. A rule that matches no point in
+    the data fails too. Runs missing from the run list are unit runs.
+    """
+    failures = 0
+    used = set()
+    for key, entry in points.items():
+        label = key[0] + (f".{key[1]}" if key[1] else "")
+        never = build_rule_of(label, build_rules, "never")
+        if never:
+            used.add(never[4])
+            for run, count in sorted(entry[1].items()):
+                build = run_builds.get(run, "unit")
+                if count and build in never[2]:
+                    print(f"[coverage] error: {label} must not be reached in the {build} build ({never[3]}), "
+                          f"but run {run} reached it {count} times")
+                    failures += 1
+        rule = build_rule_of(label, build_rules, "builds")
+        if not rule:
+            continue
+        used.add(rule[4])
+        kept = {run: count for run, count in entry[1].items() if run_builds.get(run, "unit") in rule[2]}
+        dropped = sum(entry[1].values()) - sum(kept.values())
+        if dropped:
+            print(f"[coverage] {label}: {dropped} hits of runs outside the builds {', '.join(rule[2])} not counted")
+        entry[0] = sum(kept.values())
+        entry[1] = kept
+    for kind, pattern, builds, reason, number in build_rules:
+        if number not in used:
+            print(f"[coverage] error: {kind} rule {number} matches no cover point in the data: {pattern}")
+            failures += 1
+    return failures
+
+
+def check_cover_points(plan, points, rules, build_rules=(), run_builds=None):
     """Print every cover point of the test plan and return the number of failures."""
     names = plan_cover_points(plan)
     excluded = {name: (reason, number) for name, reason, number in rules}
-    failures = 0
+    failures = apply_build_rules(points, build_rules, run_builds or {})
     resolved = []
     seen = set()
     for name, row in names:
@@ -190,10 +237,12 @@ def check_cover_points(plan, points, rules):
 
 
 def read_exclusions(path):
-    """Return the line rules (file, first text, last text, reason, line number) and the
-    cover point rules (name, reason, line number)."""
+    """Return the line rules (file, first text, last text, reason, line number), the
+    cover point rules (name, reason, line number) and the build rules (kind, name
+    pattern, builds, reason, line number)."""
     rules = []
     covers = []
+    builds = []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             text = text.rstrip("\n")
@@ -205,12 +254,32 @@ def read_exclusions(path):
                     fail(f"{path}:{number}: expected 'cover | name | reason': {text}")
                 covers.append((fields[1], fields[2], number))
                 continue
+            if fields[0] in ("builds", "never"):
+                names = [name.strip() for name in fields[2].split(",")] if len(fields) == 4 else []
+                if len(fields) != 4 or not fields[1] or not all(names) or not fields[3]:
+                    fail(f"{path}:{number}: expected '{fields[0]} | name pattern | build, build | reason': {text}")
+                builds.append((fields[0], fields[1], tuple(names), fields[3], number))
+                continue
             if len(fields) == 3:
                 fields.insert(2, "")
             if len(fields) != 4 or not all(fields[:2]) or not fields[3]:
                 fail(f"{path}:{number}: expected 'file | text | [last text |] reason': {text}")
             rules.append((*fields, number))
-    return rules, covers
+    return rules, covers, builds
+
+
+def read_run_builds(path):
+    """Return {run: build} from lines of a run name and its build."""
+    run_builds = {}
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            fields = text.split()
+            if not fields:
+                continue
+            if len(fields) != 2:
+                fail(f"{path}:{number}: expected 'run build': {text.strip()}")
+            run_builds[fields[0]] = fields[1]
+    return run_builds
 
 
 def excluded_lines(source, first, last):
@@ -272,6 +341,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--missed", help="write the unreached lines and branches here")
     parser.add_argument("--plan", required=True, help="test plan whose cover points must be reached")
+    parser.add_argument("--run-builds", required=True, help="file of lines 'run build' for the top-level runs")
     parser.add_argument("dats", nargs="+")
     args = parser.parse_args()
 
@@ -300,7 +370,8 @@ def main():
     rtl = {name: data for name, data in files.items() if name.startswith("rtl/")}
     if not rtl:
         fail("no RTL file in the merged coverage")
-    line_rules, cover_rules = read_exclusions(args.exclusions)
+    line_rules, cover_rules, build_rules = read_exclusions(args.exclusions)
+    run_builds = read_run_builds(args.run_builds)
     dropped = apply_exclusions(rtl, line_rules)
     points = read_cover_data(args.dats)
 
@@ -369,7 +440,7 @@ def main():
         print(f"[coverage] {len(missed)} unreached lines and branches listed in {args.missed}")
 
     # Check the cover points last, so that the figures above are printed either way
-    failures = check_cover_points(args.plan, points, cover_rules)
+    failures = check_cover_points(args.plan, points, cover_rules, build_rules, run_builds)
     if failures:
         print(f"[coverage] error: {failures} cover point checks failed")
     if line_total < TARGET or branch_total < TARGET:
