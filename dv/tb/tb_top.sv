@@ -685,6 +685,7 @@ module tb_top #(
         if (in_job) abort_test($sformatf("%s:%0d: job without end", path, line_no));
         void'($sscanf(line, "job %s", name));
         in_job = 1;
+        long_desc = 0;
         ring = 0;
         w0 = 0;
         w1 = 0;
