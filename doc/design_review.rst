@@ -369,3 +369,63 @@ none, and the test or run that covers it.
        the model's records and count), ``cp_seq_srch_rd_err_first``,
        ``cp_seq_srch_rd_err_middle``, ``cp_seq_srch_rd_err_last``,
        ``cp_seq_srch_wr_err`` and the ``cp_seq_srch_abort_*`` points
+   * - The small build with the search, 72,023 cells after synthesis,
+       holds 82,273 after layout (1,750 tie cells, 624 clock-tree cells,
+       the rest repair buffers), over its target of 80,000. The margins of
+       the area budget had been counted on synthesis.
+     - Serious
+     - The block targets are counted on the routed netlist. The search is
+       built only with the encoder, so the uplink-only small build leaves it
+       out. The cells that layout adds are counted by kind in every layout
+       run and cut at their causes: no constant on a RAM macro's write mask
+       or spare columns, a netlist optimized over the unit borders, hold
+       cells for hold repair, a clock tree of fewer levels, placement by
+       wire length, and a registered reset and register write path so that
+       fewer ports reach registers straight.
+     - ``make pnr`` of both builds, whose check prints the cells that
+       layout adds by kind and fails on a missing or unreadable figure
+   * - Caps after layout of 143,000 and 73,000 cells, plus the short codes'
+       6,000 synthesized cells at 15 % growth, leave about 100 cells in the
+       small build, and the search cost 1.5 times its synthesized cells
+       after layout there.
+     - Minor
+     - Before short codes the builds must hold at most 141,000 and 71,000
+       cells after layout, and ``make pnr`` is run again when they land.
+     - ``make pnr`` of both builds (figures in the synthesis guide, section
+       Layout)
+   * - The area paragraph of the plan still gave the search 5,000 cells in
+       the small build, so a designer could budget for logic that the build
+       no longer has.
+     - Minor
+     - The search has 8,000 cells in the default build and none in the
+       small build (``syn/budget.tsv``).
+     - ``make synth``, whose summary shows the search's line as not in the
+       small build's netlist
+   * - An opcode-4 descriptor fetched by a build without the encoder had
+       three outcomes in three places of the plan (a missing-feature status,
+       ``INVALID``, an error status), so model, tests and RTL could
+       disagree on the status and the counters.
+     - Minor
+     - It completes ``INVALID`` whatever its other fields hold, touches no
+       data and counts only in ``CNT_STATUS`` of ``INVALID``. The search
+       counters read 0 and ignore writes in such a build. The interface
+       specification states it once.
+     - ``test-jobq-small`` (valid and invalid searches between decodes),
+       ``formal-jobq-small``, the model tests of the four builds without the
+       encoder, ``test-top-search-small`` and the other small-build search
+       tests, the ``test-top-build-enc0-*`` mixes and
+       ``test-top-gate-mix-small``
+   * - The small build's search tests, written for a build with the search,
+       would receive ``INVALID``, and a combined load mix with encodes and
+       searches would be rejected by the small build, so its load would
+       never be measured.
+     - Minor
+     - The search tests of the small build keep their names and job streams
+       and check the ``INVALID`` rule (each record, memory untouched, every
+       counter). Every other build with the encoder runs a search in its job
+       mix, and the gate-level mix holds a search. The small build's load mix
+       holds only job kinds it has.
+     - ``test-top-search-small``, ``-mixed-small``, ``-errors-small``,
+       ``-abort-small``, ``-reset-small``, ``-mix-small``, the
+       ``test-top-build-*`` mixes, ``test-top-gate-mix`` and
+       ``test-top-gate-mix-small``, and the sign-off gate-level test
