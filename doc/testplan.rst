@@ -1602,10 +1602,13 @@ other abort waits for its answer: a job reported found must complete
        with every engine status and after aborts of a waiting and a running
        search, searches never held behind busy contexts, and the three
        search counters beside completions and retries, cleared in the cycle
-       of an event, saturating and in the sweep after reset. L above
-       ``MAX_L`` has its cover point ``cp_val_srch_list`` only in a build
-       with ``MAX_L`` below 8, which ``test-jobq-small`` runs and ``make
-       coverage`` does not.
+       of an event, saturating and in the sweep after reset. In the small
+       build, valid and invalid searches between decodes complete
+       ``INVALID`` without a dispatch or a data access, and the search
+       counters read 0 and ignore writes. L above ``MAX_L`` has its cover
+       point ``cp_val_srch_list`` only in a build with the encoder and
+       ``MAX_L`` below 8, which neither shipped build is, so no run of
+       ``make coverage`` has it.
      - ``cp_cnt_retry_beside_cpl``, ``cp_cnt_retry_clear_same``,
        ``cp_cnt_retry_held_clear``, ``cp_val_srch_nent_zero``,
        ``cp_val_srch_nent_over``, ``cp_val_srch_nrnti_zero``,
@@ -1613,7 +1616,8 @@ other abort waits for its answer: a job reported found must complete
        ``cp_val_srch_size``, ``cp_val_srch_al1``, ``cp_val_srch_beyond_nent``,
        ``cp_val_srch_size_unselected``, ``cp_cnt_srch_beside_cpl``,
        ``cp_cnt_srch_ent_clear_same``, ``cp_cnt_srch_early_clear_same``,
-       ``cp_cnt_srch_hit_clear_same``, ``cp_cnt_srch_hit_held_clear``
+       ``cp_cnt_srch_hit_clear_same``, ``cp_cnt_srch_hit_held_clear``,
+       ``cp_val_srch_missing``
    * - ``test-regs-header``
      - Compiles ``sw/ogc_regs.h`` with the C compiler into a program that
        prints every value, every helper at every ring, counter and context
