@@ -18,12 +18,15 @@ Clock, reset and build parameters
 ---------------------------------
 
 The block has one clock, ``clk``, with a target of 320 MHz. ``rst_n`` is
-active low and sampled on the rising edge of ``clk``. While ``rst_n`` is low,
-every valid and ready output is low, so no port accepts or offers a
-transfer. The first cycle with ``rst_n`` high is an ordinary cycle, and a
-register access or an AXI response may arrive in it. For 32 cycles after a
-reset the block clears its internal state of the rings, and descriptor reads
-and abort requests made in that time start once it has finished.
+active low and sampled on the rising edge of ``clk``. The block registers
+``rst_n`` once before it reaches the logic, so the logic leaves reset one
+cycle after ``rst_n`` rises. While ``rst_n`` is low, and in the first cycle
+with ``rst_n`` high, every valid and ready output is low, so no port accepts
+or offers a transfer while the logic behind it is in reset. You may offer a
+register access in the first cycle with ``rst_n`` high. It is accepted in
+the second cycle at the earliest. For 32 cycles after the logic leaves reset
+the block clears its internal state of the rings, and descriptor reads and
+abort requests made in that time start once it has finished.
 
 A reset returns every register, ring and job to its reset state and forgets
 every AXI transaction in flight. Because an AXI interface has one reset for
@@ -187,7 +190,7 @@ and it never crosses a 4 KiB boundary. Addresses of bursts are 16-byte
 aligned. Writes to a buffer that starts or ends inside a 16-byte word use
 ``WSTRB`` so that no byte outside the buffer is written. At most eight read
 bursts are outstanding. ``m_axi_rready`` and ``m_axi_bready`` are held high
-outside reset. A read burst is issued only when its data has room, so the
+outside reset, from the second cycle with ``rst_n`` high. A read burst is issued only when its data has room, so the
 block never stalls the R or B channel.
 
 Each internal client uses one fixed ID, so responses of one client return in

@@ -19,6 +19,16 @@ pulse is high for exactly one cycle. RAM reads have one cycle of latency.
                                    v     v            v            v
                                  ogc_dma (clients: jobq, rrec, comb, result, enc) --> m_axi
 
+Reset of the units
+------------------
+
+``ogc_top`` registers ``rst_n`` in one flop, ``rst_n_reg``, and every unit
+takes ``rst_n_reg`` as its ``rst_n``. The port then drives one flop, and no
+register of a unit has a hold path from it. The units leave reset one cycle
+after the port, so the top gates each valid and ready output with both
+``rst_n`` and ``rst_n_reg``. In the first reset cycle the units still run,
+and what they do then is cleared in the next cycle and never reaches a port.
+
 Build parameters of the units
 -----------------------------
 

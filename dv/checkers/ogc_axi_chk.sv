@@ -75,9 +75,16 @@ module ogc_axi_chk #(
   a_aw_4k: assert property (m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:4]} + {1'b0, m_axi_awlen} < 9'd256);
   a_ar_4k: assert property (m_axi_arvalid |-> {1'b0, m_axi_araddr[11:4]} + {1'b0, m_axi_arlen} < 9'd256);
 
-  // Ready on R and B outside reset
-  a_rready: assert property (rst_n |-> m_axi_rready);
-  a_bready: assert property (rst_n |-> m_axi_bready);
+  // Ready on R and B outside reset, from the second cycle after it
+  // The top holds both low in the first cycle after rst_n rises, while its units are still in
+  // reset.
+  reg rst_n_last_reg;
+  always @(posedge clk) begin
+    rst_n_last_reg <= rst_n;
+  end
+
+  a_rready: assert property (rst_n && rst_n_last_reg |-> m_axi_rready);
+  a_bready: assert property (rst_n && rst_n_last_reg |-> m_axi_bready);
 
   // Nothing offered once a reset edge has been seen
   bit reset_edge_seen = 1'b0;

@@ -73,20 +73,28 @@ module ogc_top_chk #(
     $error("%s", msg);
   endfunction
 
-  // No port offers or accepts a transfer in reset
+  // Delay rst_n by one cycle
+  // The units take rst_n through one flop, so they are still in reset in the first cycle after
+  // rst_n rises. The copy is kept here to watch the ports of a netlist too.
+  reg rst_n_last_reg;
+  always @(posedge clk) begin
+    rst_n_last_reg <= rst_n;
+  end
+
+  // No port offers or accepts a transfer in reset, nor in the cycle after it
   a_reset_quiet: assert property (
-      !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready ||
+      !(rst_n && rst_n_last_reg) |-> !(s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready ||
                    s_axil_rvalid || m_axi_awvalid || m_axi_wvalid || m_axi_bready ||
                    m_axi_arvalid || m_axi_rready))
   else
-    report($sformatf({"ogc_top_chk: valid or ready output high while rst_n is low (axil aw %0d w %0d b %0d ar %0d r %0d,",
+    report($sformatf({"ogc_top_chk: valid or ready output high in reset (axil aw %0d w %0d b %0d ar %0d r %0d,",
                       " axi aw %0d w %0d b %0d ar %0d r %0d)"}, $sampled(s_axil_awready), $sampled(s_axil_wready),
                      $sampled(s_axil_bvalid), $sampled(s_axil_arready), $sampled(s_axil_rvalid),
                      $sampled(m_axi_awvalid), $sampled(m_axi_wvalid), $sampled(m_axi_bready),
                      $sampled(m_axi_arvalid), $sampled(m_axi_rready)));
 
   // R and B are never stalled
-  a_rready_high: assert property (rst_n |-> m_axi_rready && m_axi_bready)
+  a_rready_high: assert property (rst_n && rst_n_last_reg |-> m_axi_rready && m_axi_bready)
   else report("ogc_top_chk: m_axi_rready or m_axi_bready low outside reset");
 
   // Count outstanding read bursts

@@ -301,17 +301,27 @@ module ogc_top #(
   wire                         tb_bit;
   wire                         tb_done;
 
-  // Hold every handshake output low in reset, also in the first reset cycle
-  assign s_axil_awready = s_axil_awready_int && rst_n;
-  assign s_axil_wready  = s_axil_wready_int && rst_n;
-  assign s_axil_bvalid  = s_axil_bvalid_int && rst_n;
-  assign s_axil_arready = s_axil_arready_int && rst_n;
-  assign s_axil_rvalid  = s_axil_rvalid_int && rst_n;
-  assign m_axi_awvalid  = m_axi_awvalid_int && rst_n;
-  assign m_axi_wvalid   = m_axi_wvalid_int && rst_n;
-  assign m_axi_bready   = m_axi_bready_int && rst_n;
-  assign m_axi_arvalid  = m_axi_arvalid_int && rst_n;
-  assign m_axi_rready   = m_axi_rready_int && rst_n;
+  // Register the reset once
+  // The units take the registered reset, so that the port drives one flop and
+  // no register of the block starts a hold path at the port.
+  reg rst_n_reg;
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
+  // Hold every handshake output low in reset, also in the first reset cycle and
+  // in the cycle after reset ends, while the units are still in reset
+  wire port_live = rst_n && rst_n_reg;
+  assign s_axil_awready = s_axil_awready_int && port_live;
+  assign s_axil_wready  = s_axil_wready_int && port_live;
+  assign s_axil_bvalid  = s_axil_bvalid_int && port_live;
+  assign s_axil_arready = s_axil_arready_int && port_live;
+  assign s_axil_rvalid  = s_axil_rvalid_int && port_live;
+  assign m_axi_awvalid  = m_axi_awvalid_int && port_live;
+  assign m_axi_wvalid   = m_axi_wvalid_int && port_live;
+  assign m_axi_bready   = m_axi_bready_int && port_live;
+  assign m_axi_arvalid  = m_axi_arvalid_int && port_live;
+  assign m_axi_rready   = m_axi_rready_int && port_live;
 
   // Serve the register slave
   ogc_regs #(
@@ -321,7 +331,7 @@ module ogc_top #(
       .MAX_L      (MAX_L)
   ) u_regs (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_reg),
       .s_axil_awaddr   (s_axil_awaddr),
       .s_axil_awvalid  (s_axil_awvalid),
       .s_axil_awready  (s_axil_awready_int),
@@ -388,7 +398,7 @@ module ogc_top #(
       .MAX_L      (MAX_L)
   ) u_jobq (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_reg),
       .ring_base       (ring_base),
       .ring_log2size   (ring_log2size),
       .ring_prod       (ring_prod),
@@ -502,7 +512,7 @@ module ogc_top #(
       .WR_CLIENTS(DMA_WR_CLIENTS)
   ) u_dma (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_n_reg),
       .rd_cmd_valid (rd_cmd_valid),
       .rd_cmd_ready (rd_cmd_ready),
       .rd_cmd_addr  (rd_cmd_addr),
@@ -562,7 +572,7 @@ module ogc_top #(
       .ENABLE_SRCH(ENABLE_SRCH)
   ) u_seq (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_reg),
       .dec_job_valid   (dec_job_valid),
       .dec_job_ready   (dec_job_ready),
       .dec_job_id      (dec_job_id),
@@ -730,7 +740,7 @@ module ogc_top #(
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_rrec (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_reg),
       .rr_start_valid(rr_start_valid),
       .rr_start_ready(rr_start_ready),
       .rr_slot       (rr_slot),
@@ -774,7 +784,7 @@ module ogc_top #(
           .ADDR_WIDTH(ADDR_WIDTH)
       ) u_comb (
           .clk             (clk),
-          .rst_n           (rst_n),
+          .rst_n           (rst_n_reg),
           .claim_valid     (dec_job_valid && dec_job_ready && dec_job_comb_op != `OGC_COMB_NONE),
           .claim_ctx       (dec_job_comb_ctx),
           .comb_busy       (comb_busy),
@@ -869,7 +879,7 @@ module ogc_top #(
       .ENABLE_ENC(ENABLE_ENC)
   ) u_froz (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_reg),
       .cc_req_valid   (cc_req_valid),
       .cc_req_ready   (cc_req_ready),
       .cc_req_target  (cc_req_target),
@@ -894,7 +904,7 @@ module ogc_top #(
       .ENABLE_SRCH(ENABLE_SRCH)
   ) u_dec (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_n_reg),
       .dec_start    (dec_start),
       .dec_log2n    (dec_log2n),
       .dec_log2l    (dec_log2l),
@@ -935,7 +945,7 @@ module ogc_top #(
           .ADDR_WIDTH(ADDR_WIDTH)
       ) u_enc (
           .clk             (clk),
-          .rst_n           (rst_n),
+          .rst_n           (rst_n_reg),
           .enc_job_valid   (enc_job_valid),
           .enc_job_ready   (enc_job_ready),
           .enc_job_id      (enc_job_id),
