@@ -177,9 +177,12 @@ Ports
 
 The register slave accepts one read and one write at a time. A read and a
 write may be in progress together, and their order is free. The slave takes
-the address and data of a write in the same cycle, once both are offered.
-The write takes effect in that cycle, which is the cycle before its write
-response is given. A read returns the register as it stands in the cycle its
+the address and data of a write in the same cycle, at the earliest in the
+cycle after both are offered. In the first cycle that both are offered the
+slave copies them into holding registers, and it writes the register from
+that copy, so that the write inputs reach a few registers and not the whole
+register file. The write takes effect in the cycle it is taken, which is the
+cycle before its write response is given. A read returns the register as it stands in the cycle its
 address is accepted.
 
 Master port rules

@@ -317,6 +317,13 @@ entry, early stop, hit takes the RAM. A register read waits while a RAM
 counter is updated or a flag is held, and a clear of a RAM counter waits
 while an increment is written.
 
+``ogc_regs`` copies the write address, data and strobes into holding
+registers in the first cycle that both AW and W are offered, and raises
+``s_axil_awready`` and ``s_axil_wready`` from the held copy in a later
+cycle. Every register, pulse and counter clear is written from the copy,
+which equals what the port still offers because AXI holds it until the
+handshake. ``ogc_regs_chk`` asserts that equality at every handshake.
+
 The held flags keep the clear-first rule of the register map. A clear taken
 in the cycle of an event leaves 1, and a clear taken while an earlier event
 of that counter is still held drops it, because that event came first. An

@@ -5,8 +5,11 @@ module ogc_regs_chk #(
 ) (
     input wire        clk,
     input wire        rst_n,
+    input wire [15:0] s_axil_awaddr,
     input wire        s_axil_awvalid,
     input wire        s_axil_awready,
+    input wire [31:0] s_axil_wdata,
+    input wire [ 3:0] s_axil_wstrb,
     input wire        s_axil_wvalid,
     input wire        s_axil_wready,
     input wire        s_axil_bvalid,
@@ -18,6 +21,10 @@ module ogc_regs_chk #(
     input wire        s_axil_rready,
     input wire [ 1:0] s_axil_rresp,
     input wire [31:0] s_axil_rdata,
+    input wire        write_held_reg,
+    input wire [15:0] write_addr_reg,
+    input wire [31:0] write_data_reg,
+    input wire [ 3:0] write_strb_reg,
     input wire [ 6:0] irq_status_reg,
     input wire [ 6:0] irq_mask_reg,
     input wire [ 6:0] irq_set,
@@ -54,6 +61,12 @@ module ogc_regs_chk #(
   ) && $stable(
       s_axil_rdata
   ));
+
+  // Take a write only from the held copy of what the port still offers
+  a_write_held :
+  assert property (s_axil_awready |-> write_held_reg && s_axil_awvalid && s_axil_wvalid &&
+      s_axil_wready && s_axil_awaddr == write_addr_reg && s_axil_wdata == write_data_reg &&
+      s_axil_wstrb == write_strb_reg);
 
   // One read and one write at a time
   a_one_write :

@@ -164,11 +164,40 @@ module ogc_regs #(
 
   wire ar_fire = s_axil_arvalid && s_axil_arready;
 
-  // Take a write once both its address and data are offered
-  // The write takes effect in the cycle that it is taken.
-  wire [`OGC_AXIL_ADDR_W-1:0] write_addr = s_axil_awaddr;
-  wire [`OGC_AXIL_DATA_W-1:0] write_data = s_axil_wdata;
-  wire [3:0] write_strb = s_axil_wstrb;
+  // Hold the offered write
+  // The write is taken a cycle after both its address and data are offered, from these
+  // flops, so that the port reaches them alone and not the register file. The master holds
+  // the address and data until the handshake, so the held copy is the one offered.
+  reg                         write_held_reg;
+  reg  [`OGC_AXIL_ADDR_W-1:0] write_addr_reg;
+  reg  [`OGC_AXIL_DATA_W-1:0] write_data_reg;
+  reg  [                 3:0] write_strb_reg;
+  wire                        write_go;
+  wire                        write_offered = s_axil_awvalid && s_axil_wvalid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_held_reg <= 1'b0;
+    end else if (write_go) begin
+      write_held_reg <= 1'b0;
+    end else if (write_offered) begin
+      write_held_reg <= 1'b1;
+    end
+  end
+
+  // Capture the address, data and strobes
+  always @(posedge clk) begin
+    if (write_offered && !write_held_reg) begin
+      write_addr_reg <= s_axil_awaddr;
+      write_data_reg <= s_axil_wdata;
+      write_strb_reg <= s_axil_wstrb;
+    end
+  end
+
+  // Take the held write, which takes effect in the cycle that it is taken
+  wire [`OGC_AXIL_ADDR_W-1:0] write_addr = write_addr_reg;
+  wire [`OGC_AXIL_DATA_W-1:0] write_data = write_data_reg;
+  wire [3:0] write_strb = write_strb_reg;
   wire [31:0] strb_mask = {
     {8{write_strb[3]}}, {8{write_strb[2]}}, {8{write_strb[1]}}, {8{write_strb[0]}}
   };
@@ -255,7 +284,7 @@ module ogc_regs #(
   wire [3:0] write_counter = write_addr[5:2];
   wire write_ram_counter = (write_select == SEL_COUNTER) &&
       (!write_counter[3] || (write_counter >= COUNT_HELD_FIRST && write_counter <= COUNT_LAST_WORD));
-  wire write_go = rst_n && s_axil_awvalid && s_axil_wvalid && !b_valid_reg &&
+  assign write_go = rst_n && write_held_reg && !b_valid_reg &&
       (write_select != SEL_ABORT_REQ || abort_req_ready) && !(write_ram_counter && count_write_reg);
 
   assign s_axil_awready = write_go;
