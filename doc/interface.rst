@@ -182,8 +182,8 @@ cycle after both are offered. In the first cycle that both are offered the
 slave copies them into holding registers, and it writes the register from
 that copy, so that the write inputs reach a few registers and not the whole
 register file. The write takes effect in the cycle it is taken, which is the
-cycle before its write response is given. A read returns the register as it stands in the cycle its
-address is accepted.
+cycle before its write response is given. A read returns the register as it
+stands in the cycle its address is accepted.
 
 Master port rules
 ~~~~~~~~~~~~~~~~~
@@ -193,8 +193,10 @@ and it never crosses a 4 KiB boundary. Addresses of bursts are 16-byte
 aligned. Writes to a buffer that starts or ends inside a 16-byte word use
 ``WSTRB`` so that no byte outside the buffer is written. At most eight read
 bursts are outstanding. ``m_axi_rready`` and ``m_axi_bready`` are held high
-outside reset, from the second cycle with ``rst_n`` high. A read burst is issued only when its data has room, so the
-block never stalls the R or B channel.
+outside reset, from the second cycle with ``rst_n`` high. A read burst is
+issued only when its data has room, so the block never stalls the R or B
+channel. W beats may be offered before the AW of their burst is accepted,
+for at most two bursts whose AW is still waiting.
 
 Each internal client uses one fixed ID, so responses of one client return in
 order and responses of different clients may be reordered by the memory
