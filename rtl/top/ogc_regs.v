@@ -162,7 +162,7 @@ module ogc_regs #(
   assign s_axil_rresp = r_resp_reg;
   assign s_axil_rdata = r_data_reg;
 
-  wire ar_fire = s_axil_arvalid && s_axil_arready;
+  wire                        ar_fire = s_axil_arvalid && s_axil_arready;
 
   // Hold the offered write
   // The write is taken a cycle after both its address and data are offered, from these
@@ -288,7 +288,7 @@ module ogc_regs #(
       (write_select != SEL_ABORT_REQ || abort_req_ready) && !(write_ram_counter && count_write_reg);
 
   assign s_axil_awready = write_go;
-  assign s_axil_wready  = write_go;
+  assign s_axil_wready = write_go;
   wire [`OGC_RING_W-1:0] write_ring = write_addr[6:5];
   wire [            4:0] write_field = write_addr[4:0];
   wire                   write_ok = (write_select != SEL_NONE);

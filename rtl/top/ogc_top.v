@@ -304,7 +304,7 @@ module ogc_top #(
   // Register the reset once
   // The units take the registered reset, so that the port drives one flop and
   // no register of the block starts a hold path at the port.
-  reg rst_n_reg;
+  reg                          rst_n_reg;
   always @(posedge clk) begin
     rst_n_reg <= rst_n;
   end
