@@ -19,6 +19,16 @@ pulse is high for exactly one cycle. RAM reads have one cycle of latency.
                                    v     v            v            v
                                  ogc_dma (clients: jobq, rrec, comb, result, enc) --> m_axi
 
+Reset of the units
+------------------
+
+``ogc_top`` registers ``rst_n`` in one flop, ``rst_n_reg``, and every unit
+takes ``rst_n_reg`` as its ``rst_n``. The port then drives one flop, and no
+register of a unit has a hold path from it. The units leave reset one cycle
+after the port, so the top gates each valid and ready output with both
+``rst_n`` and ``rst_n_reg``. In the first reset cycle the units still run,
+and what they do then is cleared in the next cycle and never reaches a port.
+
 Build parameters of the units
 -----------------------------
 
@@ -306,6 +316,13 @@ search pulses are each held in a one-count flag. In every cycle without a
 entry, early stop, hit takes the RAM. A register read waits while a RAM
 counter is updated or a flag is held, and a clear of a RAM counter waits
 while an increment is written.
+
+``ogc_regs`` copies the write address, data and strobes into holding
+registers in the first cycle that both AW and W are offered, and raises
+``s_axil_awready`` and ``s_axil_wready`` from the held copy in a later
+cycle. Every register, pulse and counter clear is written from the copy,
+which equals what the port still offers because AXI holds it until the
+handshake. ``ogc_regs_chk`` asserts that equality at every handshake.
 
 The held flags keep the clear-first rule of the register map. A clear taken
 in the cycle of an event leaves 1, and a clear taken while an earlier event
@@ -1808,3 +1825,10 @@ realign scheduler and the shared realign stage. ``ogc_dma_wr_client`` holds
 one write client's command state, burst gather and done reporting.
 ``ogc_dma_wr`` holds the slot pool, the slot buffer, and the AW, W and B
 stages. Synthesis flattens both client modules into their engines.
+
+AW leaves ``ogc_dma_wr`` through a two-entry queue (``ogc_fifo``), which is
+loaded on its own registered room, so that ``m_axi_awready`` reaches only the
+queue's pointers and count. A burst's W beats may therefore lead its AW by up
+to two bursts. W comes straight from the slot buffer's read port and the
+carry register, so ``m_axi_wready`` still reaches the buffer read, the carry
+and the W state.
