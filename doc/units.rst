@@ -1825,10 +1825,3 @@ realign scheduler and the shared realign stage. ``ogc_dma_wr_client`` holds
 one write client's command state, burst gather and done reporting.
 ``ogc_dma_wr`` holds the slot pool, the slot buffer, and the AW, W and B
 stages. Synthesis flattens both client modules into their engines.
-
-AW leaves ``ogc_dma_wr`` through a two-entry queue (``ogc_fifo``), which is
-loaded on its own registered room, so that ``m_axi_awready`` reaches only the
-queue's pointers and count. A burst's W beats may therefore lead its AW by up
-to two bursts. W comes straight from the slot buffer's read port and the
-carry register, so ``m_axi_wready`` still reaches the buffer read, the carry
-and the W state.

@@ -101,10 +101,10 @@ module ogc_dma_wr #(
   integer slot;
 
   // AW stage
-  localparam AW_REC_W = CLIENT_W + BEAT_AW + 4;
-  wire aw_queue_ready;
-  wire [AW_REC_W-1:0] aw_queue_out;
-  wire [1:0] aw_queue_count;
+  reg awvalid_reg;
+  reg [CLIENT_W-1:0] awid_reg;
+  reg [BEAT_AW-1:0] awaddr_reg;
+  reg [3:0] awlen_reg;
   wire [SLOT_W-1:0] aw_slot;
   wire [META_W-1:0] aw_meta;
   wire [CLIENT_W-1:0] awid_next;
@@ -323,31 +323,29 @@ module ogc_dma_wr #(
   assign aw_meta = meta_reg[aw_slot];
   assign awid_next = aw_meta[M_CLIENT+:CLIENT_W];
   assign aw_pending = (aw_ptr_reg != tail_ptr_reg);
-  assign aw_load = aw_pending && b_room && aw_queue_ready;
+  assign aw_load = aw_pending && b_room && (!awvalid_reg || m_axi_awready);
   assign aw_step_addr = aw_sel_addr + {{(BEAT_AW - 4) {1'b0}}, aw_meta[M_BEATS+:4]} + 1'b1;
 
-  // Queue AW in two entries
-  // The load waits on the queue's registered room and not on AWREADY, so that
-  // AWREADY reaches only the queue's pointers and count. Two entries keep one
-  // AW a cycle while the slave is ready.
-  ogc_fifo #(
-      .WIDTH(AW_REC_W),
-      .DEPTH(2)
-  ) u_aw_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (aw_load),
-      .in_ready (aw_queue_ready),
-      .in_data  ({awid_next, aw_sel_addr, aw_meta[M_BEATS+:4]}),
-      .out_valid(m_axi_awvalid),
-      .out_ready(m_axi_awready),
-      .out_data (aw_queue_out),
-      .count    (aw_queue_count)
-  );
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awvalid_reg <= 1'b0;
+    end else if (!awvalid_reg || m_axi_awready) begin
+      awvalid_reg <= aw_load;
+    end
+  end
 
-  assign m_axi_awid    = {{(ID_W - CLIENT_W) {1'b0}}, aw_queue_out[AW_REC_W-1-:CLIENT_W]};
-  assign m_axi_awaddr  = {aw_queue_out[4+:BEAT_AW], 4'd0};
-  assign m_axi_awlen   = {4'd0, aw_queue_out[3:0]};
+  always @(posedge clk) begin
+    if (aw_load) begin
+      awid_reg   <= awid_next;
+      awaddr_reg <= aw_sel_addr;
+      awlen_reg  <= aw_meta[M_BEATS+:4];
+    end
+  end
+
+  assign m_axi_awvalid = awvalid_reg;
+  assign m_axi_awid    = {{(ID_W - CLIENT_W) {1'b0}}, awid_reg};
+  assign m_axi_awaddr  = {awaddr_reg, 4'd0};
+  assign m_axi_awlen   = {4'd0, awlen_reg};
   assign m_axi_awsize  = 3'd4;
   assign m_axi_awburst = 2'b01;
 
@@ -531,6 +529,6 @@ module ogc_dma_wr #(
   assign wr_err_event = wr_err_event_reg;
 
   // Mark unused bits
-  wire unused_resp = ^{m_axi_bresp[0], gather_rot[DATA_W-1:0], w_upto[STRB_W], aw_queue_count};
+  wire unused_resp = ^{m_axi_bresp[0], gather_rot[DATA_W-1:0], w_upto[STRB_W]};
 
 endmodule
