@@ -195,8 +195,7 @@ aligned. Writes to a buffer that starts or ends inside a 16-byte word use
 bursts are outstanding. ``m_axi_rready`` and ``m_axi_bready`` are held high
 outside reset, from the second cycle with ``rst_n`` high. A read burst is
 issued only when its data has room, so the block never stalls the R or B
-channel. W beats may be offered before the AW of their burst is accepted,
-for at most two bursts whose AW is still waiting.
+channel.
 
 Each internal client uses one fixed ID, so responses of one client return in
 order and responses of different clients may be reordered by the memory

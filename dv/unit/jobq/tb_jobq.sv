@@ -692,6 +692,12 @@ module tb_jobq;
     a_wstrb   = 4'hF;
     a_wvalid  = 1'b1;
     a_bready  = 1'b1;
+    // Wait for the handshake, which comes a cycle after the offer at the earliest
+    #1;
+    while (!(a_awready && a_wready)) begin
+      @(negedge clk);
+      #1;
+    end
     case (which)
       0: a_cpl_event = 1'b1;
       1: a_halt_event = 4'b0001;
@@ -3068,6 +3074,12 @@ module tb_jobq;
     a_wstrb   = 4'hF;
     a_wvalid  = 1'b1;
     a_bready  = 1'b1;
+    // Wait for the handshake, which comes a cycle after the offer at the earliest
+    #1;
+    while (!(a_awready && a_wready)) begin
+      @(negedge clk);
+      #1;
+    end
     a_srch_ent_event = 1'b1;
     a_srch_early_event = early;
     a_srch_hit_event = hit;
