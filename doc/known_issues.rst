@@ -191,16 +191,47 @@ Weaknesses
        default testbench runs for about 25 minutes beside the tests and the
        mutants, where it takes about 7 minutes alone. A schedule that starts the coverage builds before the other
        stages take the cores was not tried.
-   * - Walk state loaded at start
-     - ``ogc_dl_walk`` loads its pair counter, half flag and lower bound at
-       the start of every downlink entry and has no reset for them. They are
-       read only while the walk runs, which a reset stops, and the reset from
-       unknown values of ``make signoff`` passes, but the house rule resets
-       every control register.
-   * - Sign-off test without a search
-     - The gate-level test of ``make signoff`` runs the jobs of
-       ``dv/tests/cases/gate_mix.txt``, which hold no search job, so the
-       netlists are checked for search jobs by equivalence only.
+   * - Cells per unit from a second synthesis
+     - The netlist that layout takes is optimized over the unit borders,
+       so its cells cannot be given to units. ``make synth`` therefore runs a
+       second synthesis that keeps the units apart and reports the cells per
+       unit from it. That run holds about 4,000 more cells than the netlist
+       of layout in each build, and a unit's allocation is checked against
+       it, not against the cells that the unit holds in the layout.
+   * - Census of the cells that layout adds
+     - ``syn/layout/census.tcl`` sorts new cells by the names that the
+       router gives them and learns the running step from the name of the
+       flow's log file. A renamed kind would show as other new cells or as
+       synthesized cells. Global route runs setup and design repair
+       together, so its line is not split by cause. Cell counts of layout
+       move by a few hundred between netlists that differ a little, so a
+       figure of one run is not a bound.
+   * - Layout settings that follow the platform by hand
+     - ``syn/layout/config.mk`` replaces the platform's list of cells not to
+       use, to let hold repair take the delay cells ``HB3xp67`` and
+       ``HB4xp67``, so a later change of the platform's list is not taken
+       over. The clock-tree setting that cut its levels (load ratio 1.5) is
+       an option of the router that OpenROAD lacks, so it sits in
+       ``tools/layout.mk``.
+   * - Reset lag of the units
+     - The units take ``rst_n`` through one flop in ``ogc_top``, so they see
+       one cycle less of reset than the port and leave it one cycle later.
+       The ports are held idle in that cycle. ``ogc_top_chk`` asserts that no
+       port accepts a transfer in the first cycle after ``rst_n`` rises, but
+       no top-level test checks that an access offered in that cycle is
+       accepted exactly in the second.
+   * - Search descriptors in the small build
+     - The testbench cannot see when the job queues find an opcode-4
+       descriptor invalid, so an abort that reports "found" after that point
+       would pass as long as the record matches ``ABORT_STATUS``. The exact
+       check of the error counters against the error bursts on the port runs
+       only in the builds without the encoder. No cover point of the top
+       level marks an opcode-4 descriptor rejected for the missing encoder
+       beside ``cp_val_srch_missing`` of the job queues.
+   * - Pointer-table and pruning proofs at MAX_L = 4
+     - The slot index is now log2 ``MAX_L`` bits wide, so the proofs at
+       ``MAX_L`` = 4 run with 2-bit slots. A 3-bit slot index at ``MAX_L`` =
+       4, which no build has, is no longer proved.
    * - Case seeds of the decoder unit tests
      - ``dv/unit/dec/gen_cases.py`` seeds its random streams from the first
        four characters of a seed name, so every ``dec_*`` seed, those of the

@@ -4,7 +4,7 @@ Mutants
 The mutants are deliberate test bugs. Each is a one-line fault in the RTL,
 planted in a copy of the RTL under ``build/mutants/<id>/`` and never in
 ``rtl/`` itself, and the test named for it must fail. The table
-``dv/mutants/mutants.tsv`` holds 63 of them. The first draw gave 30, 15 in
+``dv/mutants/mutants.tsv`` holds 93 of them. The first draw gave 30, 15 in
 control logic and 15 in the datapath, later draws added rows of the
 combining store, of adaptive list size and of the top-L filter, and the last
 one added 16 rows over the lines of simplified-node decoding.
@@ -142,7 +142,8 @@ Results
 The table's status column holds the result of each row from ``make mutants``.
 Rows m73 to m91 were run on their own with the runner's ``--update-table``
 before they were committed, and each of them was killed (m77 once the
-search mixes joined its tests).
+search mixes joined its tests). Rows m92 to m107 were run on their own with
+the runner's ``--ids`` and each of them was killed.
 
 .. list-table::
    :header-rows: 1
@@ -150,7 +151,7 @@ search mixes joined its tests).
    * - Result
      - Rows
    * - killed
-     - 78
+     - 90
    * - equivalent (eqy)
      - 2 (m03, m14)
    * - survived, waived
@@ -216,6 +217,19 @@ m24 left the table because its line in ``ogc_psum_trace.v`` moved into the
 wire ``scan_pass`` (a ``.ci/run`` on a clean clone stopped on it as
 line-gone), and m91 was drawn in its place with ``--drop m24 --add 1 --since
 8dc291a`` and killed by ``test-top-dec-mix``.
+
+Rows m92 to m107 were drawn with ``--drop m72 m75 m80 m83 --add 16 --since
+ef498c6`` over the lines that changed when the search was left out of the
+builds without the encoder and the decoder, job queues and sequencer were
+trimmed, eight in control logic and eight in the datapath. Rows m72 and m75
+left because the trims rewrote their lines (the split penalties are now
+narrower, and a slot's CRC register is built apart from its search state),
+and rows m80 and m83 because their lines moved unchanged from
+``ogc_seq_front.v`` to ``ogc_seq.v``. From then on a row of code construction
+also names ``test-froz-uplink``, which builds the unit without the encoder.
+Two rows (m93, m107) invert the condition of a generate block, so that a
+build compiles the branch of the other kind of build, and the decoder unit
+tests kill both.
 
 Rows m05 and m25 name ``ogc_dma_wr_client.v`` and ``ogc_dma_rd_client.v``.
 Their lines moved there unchanged when the DMA engines were split at their

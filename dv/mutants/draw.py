@@ -20,7 +20,7 @@ UNITS = [
      "test-dec-l8 test-dec-l4 test-dec-nodes-l8 test-dec-nodes-l4 test-dec-split-l8 test-dec-split-l4 "
      "test-dec-dl-l8 test-dec-dl-l4"),
     ("froz", r"rtl/froz/ogc_froz_rel_rom\.v", "test-froz-tables test-froz"),
-    ("froz", r"rtl/froz/\w+\.v", "test-froz"),
+    ("froz", r"rtl/froz/\w+\.v", "test-froz test-froz-uplink"),
     ("enc", r"rtl/enc/\w+\.v", "test-enc"),
     ("dma", r"rtl/dma/\w+\.v",
      "test-dma-random test-dma-errors test-dma-rd-stalled-client "

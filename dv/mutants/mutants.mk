@@ -1,7 +1,7 @@
 # Mutant runs
 
 # Test targets whose mutants run in CI, added as each unit's own tests pass
-MUTANT_TARGETS ?= test-prune-l8 test-prune-l4 test-froz test-froz-tables test-enc \
+MUTANT_TARGETS ?= test-prune-l8 test-prune-l4 test-froz test-froz-tables test-froz-uplink test-enc \
 	test-dma-random test-dma-errors test-dma-rd-stalled-client test-dma-outstanding \
 	test-dma-throughput test-dma-reset test-jobq test-jobq-small test-rrec \
 	test-enc-backpressure test-dec-l8 test-dec-l4 test-dec-nodes-l8 test-dec-nodes-l4 \
