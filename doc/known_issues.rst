@@ -43,69 +43,89 @@ added about 26,500 and 12,300 cells. The second cut the node LLR register
 to raw LLRs whose halves swap, searched eight lanes a cycle, summed P0 and P1
 in one adder tree per path and wrote survivor rows two a cycle. The node
 registers of every slot with their clone selects, the ranking searches of
-every entry slot and the node LLR register still take most of it. Both
-block targets are met (120,866 cells under 150,000, 66,477 under 80,000),
-and ``ogc_psum``, ``ogc_prune`` with ``ogc_dec_sched``, and ``ogc_seq``
-with ``ogc_rrec_join`` are over their allocations by their
-growth (see the unit interfaces, section "Area").
+every entry slot and the node LLR register still take most of it. These
+figures are from the revision that added simplified nodes. On this revision
+the node units hold 13,993 and 6,470 cells (``make synth-default``, ``make
+synth-small``), and both block targets are met.
 
-Every other target is met, except those of the downlink search below. Both
-builds meet 320 MHz at the slow corner in
+Units over their allocations
+----------------------------
+
+The allocations of the unit interfaces (section "Area") are checked against
+the synthesis that keeps the units apart (``make synth-default``, ``make
+synth-small``). These are over, by what simplified nodes and the downlink
+search added to them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Default build (allocation)
+     - Small build (allocation)
+   * - ``ogc_psum``
+     - 15,234 (12,000)
+     - 7,818 (6,700)
+   * - ``ogc_prune``, ``ogc_dec_sched``
+     - 9,293 (8,000)
+     - 3,860 (3,000)
+   * - ``ogc_seq``, ``ogc_rrec_join``
+     - 6,156 (4,000)
+     - 4,578 (4,000)
+   * - Simplified nodes
+     - 13,993 (12,000)
+     - 6,470 (6,000)
+   * - ``ogc_regs``
+     - 3,139 (3,000)
+     - within
+   * - Glue in ``ogc_dec`` and ``ogc_top``
+     - 652 (500)
+     - within
+
+The trims of this revision took the slot index of the small build to 2 bits,
+the split penalties to their value widths, the encode dispatch and the
+search out of the small build's job queues, and one buffer per constant port
+bit out of the sequencer. The syndrome and RNTI-mask registers of every path
+with their clone selects, the node registers and ranking searches of every
+slot, and the sequencer's record and entry state still hold most of the
+excess. Every block target is met in synthesis and after layout.
+
+Every other target is met. Both builds meet 320 MHz at the slow corner in
 synthesis and after layout, lay out with no DRC violation and pass sign-off
-(``make pnr``, ``make signoff``, see the synthesis guide). The latency job
-decodes in 2,232 cycles with simplified nodes and 4,009 with ``LEAF``
+(``make pnr``, ``make signoff``, see the synthesis guide). After layout the
+default build holds 134,552 standard cells and the small build 66,428, under
+the caps of 141,000 and 71,000 set before short-code decoding and the block
+targets of 150,000 and 80,000 (``make pnr``). The latency job decodes in
+2,232 cycles with simplified nodes and 4,009 with ``LEAF``
 (``make test-top-latency``, targets 2,300 and 4,600).
 
 Downlink search
 ---------------
 
-The search is over the cells set aside for it in the small build. Against a
-synthesis of the revision before it (121,291 cells in the default build and
-66,649 in the small build) it adds 6,292 cells to the default build, within
-its 8,000, and 5,374 to the small build, over its 5,000 (``make
-synth-default``, ``make synth-small``):
+The search is built only with the encoder. Against a synthesis of the
+revision before it (121,291 cells with the units kept apart) the default
+build holds 5,737 more cells, within the search's 8,000 (``make
+synth-default``). That difference also holds this revision's other changes.
+When the search landed, it added 6,292 cells to the default build and 5,374
+to the small build, which no longer has it:
 
 .. list-table::
    :header-rows: 1
 
    * - Part
-     - Default build
-     - Small build
+     - Default build, when the search landed
    * - ``ogc_dl_walk`` (pattern walk, its FIFO and the two column-table reads), new
      - 1,510
-     - 1,498
    * - ``ogc_dl_syn`` (syndrome and mask steps of every slot), new
      - 1,384
-     - 756
    * - ``ogc_jobq_search`` (entry checks and store), new
      - 480
-     - 487
    * - Growth of ``ogc_seq`` and ``ogc_rrec_join`` (entries, search fields,
        records)
      - 1,464
-     - 1,538
    * - Growth of ``ogc_psum``, ``ogc_jobq``, ``ogc_regs`` and the glue
        (syndrome and mask registers with their clone selects, row values,
        counters)
      - 1,454
-     - 1,095
-
-This is the best of two attempts: the decoder's part was built once and then
-trimmed (one syndrome step shared by leaves and commits, the walk FIFO in
-two banks, the checked syndrome bit read before the parent select). Synthesis
-of the same revision moved by about 500 cells between runs. Both block
-targets are met in synthesis (127,583 cells under 150,000, 72,023 under
-80,000) and both builds meet 320 MHz (worst setup slack +107.9 ps and +256.5
-ps, ideal clock). ``ogc_psum``, ``ogc_seq`` with ``ogc_rrec_join``,
-``ogc_jobq`` and ``ogc_regs`` are over their allocations by what the search
-and simplified nodes added to them.
-
-After layout the small build holds 82,273 standard cells, over the 80,000 of
-the block target, where release 1.2 held 74,215 (``make pnr``). Layout adds
-10,250 cells to the 72,023 of synthesis, among them 1,750 tie cells, 624
-clock buffers and the buffers of timing repair. The default build holds
-142,983 after layout, under its 150,000. The causes of the small build's
-growth in layout were not analysed further on this revision.
 
 Soak runs
 ---------
@@ -296,10 +316,11 @@ Weaknesses
        placer can still put two macros with their pin edges facing across a
        narrow channel, which no run of this revision showed.
    * - Timing margin before placement
-     - The default build meets the clock before placement by 46.6 ps
-       (``make synth-default``). Synthesis trades spare time for area, so a
-       small change in the decoder can show a miss here. After layout the
-       worst setup slack at WC is 116.0 ps (``make pnr``).
+     - The default build meets the clock before placement by 184.7 ps
+       (``make synth-default``), and the same logic has shown 34.1 ps in
+       another run. Synthesis trades spare time for area, so a small change
+       in the decoder can show a miss here. After layout the worst setup
+       slack at WC is 450.3 ps (``make pnr``).
    * - Descriptor reads after a fatal error
      - A descriptor read requested before a completion-record write is
        answered with an error can still start on the master port after the
