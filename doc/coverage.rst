@@ -125,6 +125,15 @@ cases of ``test-prune-l8`` and ``test-dec-l8`` and the search cases of
 cover properties of the other checkers that the plan does not name are listed
 by name at the end of the report, and unnamed ones are left out.
 
+Some cover points exist only in some builds, such as those of the downlink
+search, which only the builds with the encoder have. A line ``builds |
+pattern | builds | reason`` counts a point that matches the pattern only from
+runs of the named builds (``default``, ``small``, or ``unit`` for the unit
+testbenches), and a line ``never | pattern | builds | reason`` fails the
+report when a run of a named build reaches the point. The first line of each
+kind that matches a point applies. ``make coverage`` writes the build of every
+top-level run into ``run_builds.txt`` beside the merged data.
+
 Runs
 ----
 

@@ -1676,9 +1676,10 @@ Area
 ----
 
 The block must stay under 150,000 standard cells in the default build and
-under 80,000 in the small build, RAM macros excluded. Each unit has an
-allocation of cells within those targets, which ``make synth`` prints beside
-its measured cells (the table is read from ``syn/budget.tsv``):
+under 80,000 in the small build, RAM macros excluded, counted on the routed
+netlist of ``make pnr``. Each unit has an allocation of cells, which ``make
+synth`` prints beside its cells in the synthesis that keeps the units apart
+(the table is read from ``syn/budget.tsv``):
 
 .. list-table:: Cell allocations
    :header-rows: 1
@@ -1725,12 +1726,18 @@ its measured cells (the table is read from ``syn/budget.tsv``):
    * - Simplified-node decoding (``ogc_dec_node``, ``ogc_dec_split``)
      - 12,000
      - 6,000
+   * - Downlink search (``ogc_dl_walk``, ``ogc_dl_syn``, ``ogc_jobq_search``)
+     - 8,000
+     - 0
    * - Total
-     - 120,000
+     - 128,000
      - 68,200
 
-The totals leave about 30,000 cells of the default target and 11,800 of the
-small one for the buffers and resizing that layout adds. ``ogc_dma`` has
+Layout adds cells of its own (tie cells, buffers, clock-tree and hold
+cells), and the netlist of layout is optimized over the unit borders, so the
+allocations are a guide to each unit's share and the block targets are
+checked after layout. Before short-code decoding lands, the builds must hold
+at most 141,000 and 71,000 cells after layout. ``ogc_dma`` has
 12,500 cells in the default build, because each of its client ports keeps an
 output register, a two-entry command queue and its address in flops.
 ``ogc_psum`` has 6,700 cells in the small build, because at L = 4 its stores
