@@ -511,9 +511,9 @@ The downlink mode (section "Downlink search") added 4,093 cells to the default
 build (125,384 against 121,291) and 3,417 to the small build (70,066 against
 66,649), measured by ``make synth-default`` and ``make synth-small`` on the
 revision that brought it and on the revision before it. The small build has
-since left the search out, which took it from 72,023 to 68,526 cells in
-``make synth-small``. The whole search feature may add 8,000 and 5,000 cells, so
-3,907 and 1,583 are left for its other units. Of the added cells,
+since left the search out, and the whole search feature may add 8,000 cells
+to the default build, so 3,907 are left for its other units. Of the added
+cells,
 ``ogc_dl_walk`` takes about 1,500 in both builds (the pattern table, the FIFO
 and two reads of the CRC column table), ``ogc_dl_syn`` 1,447 and 791, and
 ``ogc_psum`` 1,161 and 507 (the 17 added bits of the CRC register of every
