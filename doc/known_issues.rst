@@ -239,7 +239,13 @@ Weaknesses
        The ports are held idle in that cycle. ``ogc_top_chk`` asserts that no
        port accepts a transfer in the first cycle after ``rst_n`` rises, but
        no top-level test checks that an access offered in that cycle is
-       accepted exactly in the second.
+       accepted exactly in the second. The registered copy holds no known
+       value before the first clock edge, so in a simulation from a random
+       start state the units can run one cycle from that state while
+       ``rst_n`` is already low. The bound checkers therefore check nothing
+       until their reset input has been low once. The first coverage run of
+       this revision showed the fault as assertions of many checkers firing
+       at the first edge of ``top-abort-held``.
    * - Search descriptors in the small build
      - The testbench cannot see when the job queues find an opcode-4
        descriptor invalid, so an abort that reports "found" after that point

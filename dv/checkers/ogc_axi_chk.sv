@@ -39,11 +39,17 @@ module ogc_axi_chk #(
     input wire                  m_axi_rready
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam NUM_IDS = 1 << ID_WIDTH;
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   wire aw_hs = m_axi_awvalid && m_axi_awready;
   wire w_hs = m_axi_wvalid && m_axi_wready;

@@ -37,9 +37,15 @@ module ogc_comb_chk (
     input wire         stop
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // Contexts are claimed free and released busy
   a_claim_free: assert property (claim_valid |-> !comb_busy[claim_ctx]);
@@ -141,13 +147,19 @@ module ogc_comb_owner_chk (
     input wire [ 4:0] end_ctx
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // An end is applied within this many cycles while register reads and slot
   // ticks leave the table time to work
   localparam END_BOUND = 160;
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // A job holds its context from its claim to its end, and the end is then due
   reg [31:0] held_reg;

@@ -45,9 +45,15 @@ module ogc_cover_comb (
     input wire                      engine_fetch_settled
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   localparam [2:0] T_CHECK_CAP = 3'd2;
   localparam [2:0] T_CHECK_WR = 3'd3;

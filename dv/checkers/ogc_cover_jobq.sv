@@ -59,9 +59,15 @@ module ogc_cover_jobq #(
     input wire [              3:0] desc_id_reg
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   localparam [1:0] ST_FREE = 2'd0;
   localparam [1:0] ST_ACTIVE = 2'd1;

@@ -40,6 +40,12 @@ module ogc_cover_node #(
     input wire                             walk_hold
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // Hold the disable one cycle past an abort, whose effect shows a cycle later
   reg abort_reg;
 
@@ -49,7 +55,7 @@ module ogc_cover_node #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   localparam PM_W = `OGC_PM_W;
   localparam PEN_W = `OGC_NODE_PEN_W;
@@ -150,7 +156,7 @@ module ogc_cover_node #(
 
   // An abort drops a step in flight, so the checks skip the cycles around one
   a_node_rate0_metric :
-  assert property (disable iff (!rst_n || dec_abort || abort_reg) plain_check_reg |-> (live == plain_live_reg) &&
+  assert property (disable iff (!rst_n || !reset_seen || dec_abort || abort_reg) plain_check_reg |-> (live == plain_live_reg) &&
                    ((pm ^ plain_expect_reg) & live_bits(live)) == 0);
 
   // Check every split: each survivor holds the keep or the flip metric of its parent
@@ -191,7 +197,7 @@ module ogc_cover_node #(
   endfunction
 
   a_node_split_metric :
-  assert property (disable iff (!rst_n || dec_abort || abort_reg) split_check_reg |-> live == survivor_reg &&
+  assert property (disable iff (!rst_n || !reset_seen || dec_abort || abort_reg) split_check_reg |-> live == survivor_reg &&
                    split_metrics_ok(pm, live, parent_reg, keep_reg, flip_reg));
 
   // Kind of the rate-1 or SPC node that has entered and not committed

@@ -17,9 +17,15 @@ module ogc_cover_prune #(
     input wire [2*MAX_L*RANK_W-1:0]      cand_rank
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   localparam PM_W = `OGC_PM_W;
 

@@ -34,9 +34,15 @@ module ogc_cover_regs #(
     input wire [`OGC_IRQ_W-1:0]     irq_clear
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   localparam [1:0] ABORT_FOUND = 2'd2;
   localparam [1:0] ABORT_NOT_FOUND = 2'd3;

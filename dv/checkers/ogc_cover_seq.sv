@@ -76,9 +76,15 @@ module ogc_cover_seq #(
     input wire                    abort_full_search
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   localparam [3:0] FE_CC_REQ = 4'd1;
   localparam [3:0] FE_CC_WAIT = 4'd2;

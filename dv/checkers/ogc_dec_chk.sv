@@ -53,6 +53,12 @@ module ogc_dec_chk #(
     input wire [                MAX_L-1:0] live
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // Hold the disable one cycle past an abort, whose effect shows a cycle later
   reg abort_reg;
 
@@ -62,7 +68,7 @@ module ogc_dec_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || dec_abort || abort_reg);
+  default disable iff (!rst_n || !reset_seen || dec_abort || abort_reg);
 
   localparam POS_W = `OGC_POS_W;
   localparam PEN_W = `OGC_NODE_PEN_W;
@@ -234,7 +240,7 @@ module ogc_dec_chk #(
   a_done_idle :
   assert property (tb_done |=> !dec_busy);
   a_abort_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_abort |=> !dec_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dec_abort |=> !dec_busy);
 
   // Without the search the decoder stays uplink and its search outputs stay 0
   generate

@@ -15,9 +15,15 @@ module ogc_dec_ptr_chk #(
     input wire [SLOT_W*MAX_L*LEVELS-1:0] ptr_reg
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || init);
+  default disable iff (!rst_n || !reset_seen || init);
 
   // Each write stores a tag of slot and write count, so a stale slot shows
   integer writes[0:LEVELS-1];

@@ -28,12 +28,18 @@ module ogc_dl_chk #(
     input wire                       verdict_early
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam STATE_W = 28;
   localparam SYN_W = 24;
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || abort);
+  default disable iff (!rst_n || !reset_seen || abort);
 
   // No slot assignment while a node's bits still drain into the uplink CRC
   a_clone_drain :

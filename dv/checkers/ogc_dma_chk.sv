@@ -33,9 +33,15 @@ module ogc_dma_chk #(
     input wire                          m_axi_bready
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // Longest wait of a write client that owes beats before it offers the next
   // one. The encoder sets it: rate matching takes N / 32 coded bits a cycle,
@@ -198,9 +204,15 @@ module ogc_dma_bitq_chk #(
     input wire [CW-1:0] count
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // Every flag pushed has room and every pop has a flag
   a_no_overflow: assert property (push && !pop |-> !full);

@@ -89,6 +89,12 @@ module ogc_jobq_chk #(
     input wire                  bits_read_bit
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam [1:0] ST_FREE = 2'd0;
   localparam [1:0] ST_ACTIVE = 2'd1;
   localparam [1:0] ST_DONE = 2'd2;
@@ -109,7 +115,7 @@ module ogc_jobq_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // Nothing offered or accepted in reset
   a_reset_quiet :

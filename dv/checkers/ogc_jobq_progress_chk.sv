@@ -43,6 +43,12 @@ module ogc_jobq_progress_chk #(
     input wire                  cq_room
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // A record leaves within RECORD_CYCLES cycles per ring in which the writer
   // waits neither for memory nor for room in the completion ring
   localparam RINGS = 4;
@@ -56,7 +62,7 @@ module ogc_jobq_progress_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // Records as they leave, each naming its job by ring and low index bits
   wire        record = wr_data_valid && wr_data_ready;

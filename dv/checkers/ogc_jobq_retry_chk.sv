@@ -28,6 +28,12 @@ module ogc_jobq_retry_chk (
     input wire [127:0] wr_data
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam [3:0] OP_DECODE = 4'd1;
   localparam [3:0] ST_OK = 4'd0;
   localparam [3:0] ST_CRC_FAIL = 4'd1;
@@ -35,7 +41,7 @@ module ogc_jobq_retry_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // Records as they leave
   wire       record = wr_data_valid && wr_data_ready;

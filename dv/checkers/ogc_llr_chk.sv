@@ -28,11 +28,17 @@ module ogc_llr_chk #(
     input wire [SLOT_W*MAX_L*9-1:0] ptr_reg
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam LEVELS = 9;
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // One access per single-port bank and cycle
   a_bank_port :

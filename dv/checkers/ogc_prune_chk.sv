@@ -28,6 +28,12 @@ module ogc_prune_chk #(
     input wire [                MAX_L-1:0] below_l_reg
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam PM_W = `OGC_PM_W;
   localparam LLR_W = `OGC_LLR_W;
   localparam PEN_W = `OGC_NODE_PEN_W;
@@ -35,7 +41,7 @@ module ogc_prune_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   wire [31:0] l_size = $countones(below_l_reg);
   wire leaf_info = leaf_valid && leaf_kind == `OGC_LEAF_INFO;
@@ -217,18 +223,18 @@ module ogc_prune_chk #(
 
   // No leaf or node while a decision step is in flight, and never both in one cycle
   a_info_gap :
-  assert property (disable iff (!rst_n || init) info_step |=> !(leaf_valid || node_valid) [* 3]);
+  assert property (disable iff (!rst_n || !reset_seen || init) info_step |=> !(leaf_valid || node_valid) [* 3]);
   a_node_alone :
   assert property (node_valid |-> !leaf_valid);
 
   // Slot outputs only three cycles after an information leaf or a repetition node
   a_info_done :
-  assert property (disable iff (!rst_n || init) info_done |-> $past(info_step, 3));
+  assert property (disable iff (!rst_n || !reset_seen || init) info_done |-> $past(info_step, 3));
 
   // A rate-0 node adds P0 to every live metric and keeps the live mask. An init in the
   // node's own cycle, as an abort gives, restarts the metrics instead.
   a_zero_node :
-  assert property (disable iff (!rst_n) node_zero && !init |=> pm == $past(
+  assert property (disable iff (!rst_n || !reset_seen) node_zero && !init |=> pm == $past(
       zero_node_pm(pm, live, norm_reg, node_p0)
   ) && live == $past(
       live

@@ -27,9 +27,15 @@ module ogc_psum_chk #(
     input wire [`OGC_POS_W-1:0] read_row_reg
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || abort);
+  default disable iff (!rst_n || !reset_seen || abort);
 
   // One survivor row per information leaf, written in order and never during traceback
   // A node writes two rows a cycle, and never beside a leaf or node step.

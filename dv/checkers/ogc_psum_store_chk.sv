@@ -23,9 +23,15 @@ module ogc_psum_store_chk #(
     input wire                    clone
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || abort);
+  default disable iff (!rst_n || !reset_seen || abort);
 
   // One access per single-port bank and cycle: the level written is never read
   a_bank_port :

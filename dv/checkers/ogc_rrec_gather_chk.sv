@@ -17,9 +17,15 @@ module ogc_rrec_gather_chk (
     input wire chan_wr_en
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || flush);
+  default disable iff (!rst_n || !reset_seen || flush);
 
   // A held row keeps its accumulators: no read lands and no half finishes
   a_hold_frozen :

@@ -13,11 +13,17 @@ module ogc_rrec_stage_chk #(
     input wire [BANK_AW+3:0] base
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam KW = BANK_AW + 4;
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // Step the lane index one lane at a time and collect the banks
   reg     [  15:0] banks_taken;

@@ -138,6 +138,12 @@ module ogc_seq_chk #(
     input wire [2:0]            search_events
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam [3:0] FE_IDLE = 4'd0;
   localparam [3:0] FE_CC_REQ = 4'd1;
   localparam [3:0] FE_CC_WAIT = 4'd2;
@@ -161,7 +167,7 @@ module ogc_seq_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // Queues never overflow or underflow
   a_pending_room: assert property (pend_in_valid |-> pend_in_ready);

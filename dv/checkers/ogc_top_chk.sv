@@ -54,6 +54,12 @@ module ogc_top_chk #(
     input wire                  irq
 );
 
+  // Wait for the first reset
+  // The units take a registered copy of rst_n, which holds no known value
+  // before the first clock edge, so nothing is checked until it has been low.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam [13:0] REG_IRQ_STATUS = 14'h0004;
   localparam [13:0] REG_IRQ_MASK = 14'h0005;
   localparam [13:0] REG_CQ_BASE_LO = 14'h0008;
@@ -108,7 +114,7 @@ module ogc_top_chk #(
     end
   end
 
-  a_reads_open: assert property (disable iff (!rst_n) reads_open <= 8)
+  a_reads_open: assert property (disable iff (!rst_n || !reset_seen) reads_open <= 8)
   else report("ogc_top_chk: more than eight read bursts outstanding");
 
   // Keep every stored-sum burst inside one 2 KiB context
@@ -116,13 +122,13 @@ module ogc_top_chk #(
   wire [ADDR_WIDTH-1:0] comb_aw_last = m_axi_awaddr + {{(ADDR_WIDTH - 12) {1'b0}}, m_axi_awlen, 4'hF};
 
   a_comb_read_in_context: assert property (
-      disable iff (!rst_n) m_axi_arvalid && m_axi_arid == 4'd2 |->
+      disable iff (!rst_n || !reset_seen) m_axi_arvalid && m_axi_arid == 4'd2 |->
       comb_ar_last[ADDR_WIDTH-1:11] == m_axi_araddr[ADDR_WIDTH-1:11])
   else report($sformatf("ogc_top_chk: stored-sum read at 0x%0h of %0d beats crosses a context boundary",
                         $sampled(m_axi_araddr), $sampled(m_axi_arlen) + 1));
 
   a_comb_write_in_context: assert property (
-      disable iff (!rst_n) m_axi_awvalid && m_axi_awid == 4'd2 |->
+      disable iff (!rst_n || !reset_seen) m_axi_awvalid && m_axi_awid == 4'd2 |->
       comb_aw_last[ADDR_WIDTH-1:11] == m_axi_awaddr[ADDR_WIDTH-1:11])
   else report($sformatf("ogc_top_chk: stored-sum write at 0x%0h of %0d beats crosses a context boundary",
                         $sampled(m_axi_awaddr), $sampled(m_axi_awlen) + 1));
@@ -304,7 +310,7 @@ module ogc_top_chk #(
     end
   end
 
-  a_irq_masked: assert property (disable iff (!rst_n) mask_quiet_reg && $past(mask_quiet_reg) |-> !irq)
+  a_irq_masked: assert property (disable iff (!rst_n || !reset_seen) mask_quiet_reg && $past(mask_quiet_reg) |-> !irq)
   else report("ogc_top_chk: irq high with IRQ_MASK zero");
 
 endmodule
