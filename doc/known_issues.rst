@@ -190,9 +190,27 @@ Weaknesses
      - ``cp_cnt_cpl_beside_err`` is reached only when a completion and an
        error response happen to meet in one cycle. With simplified nodes the
        seed of ``top-queue-counters`` that reached it (215) no longer did, and
-       with the search's register changes 223 no longer did either. Its seed
-       is now 225, the first above 223 that reaches it in the coverage
+       with the search's register changes 223 no longer did either, nor did
+       225 once the reset and the register writes were registered. Its seed
+       is now 228, the first above 225 that reaches it in the coverage
        build. A later change of timing can lose it again.
+   * - Abort points met by spacing
+     - The registered reset and register writes moved every abort of the
+       sweeps by a cycle, and ``cp_seq_abort_check`` (an abort during a
+       context check, a window of about one cycle) and
+       ``cp_seq_srch_abort_record`` (an abort while a hit record is written)
+       were no longer reached. ``test-top-abort-sweep-spill`` now aborts
+       every 26 cycles before its dense window instead of every 32, and
+       ``test-top-search-abort`` sweeps 30 points of each list instead of
+       24, the spacings that reach them in the coverage build. Neither is
+       aimed at the state, so a change of timing can lose them again.
+   * - Early aborts of a search that are not found
+     - In ``test-top-search-abort`` some aborts early in a search (152
+       cycles after the post of ``err_four_l2``, for example) report the job
+       not found, and the search completes ``OK`` with every record. The
+       same happens on the revision before this one. The test accepts either
+       outcome of each abort and checks the records, but does not check that
+       an abort of a running search is found. The cause was not analysed.
    * - Survivor-row stalls
      - A rate-1 or SPC node writes its rows two a cycle after the commit, and
        the walk holds the next decision step while more than 8 or 12 rows

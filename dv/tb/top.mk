@@ -121,5 +121,5 @@ $(eval $(call top_test,top-abort-seg-small,small,142,+test=abort_seg $(TB_SWEEP_
 $(eval $(call top_test,top-abort-sweep-enc,default,143,+test=abort_sweep +sweep=enc $(TB_SWEEP_MEM),$(TB_SWEEP),$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-abort-sweep-dec,default,144,+test=abort_sweep +sweep=dec $(TB_SWEEP_MEM),$(TB_SWEEP),$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-abort-sweep-dec-small,small,145,+test=abort_sweep +sweep=dec $(TB_SWEEP_MEM),$(TB_SWEEP),$(TB_MODEL_STAMP)))
-$(eval $(call top_test,top-abort-sweep-spill,default,146,+test=abort_sweep +sweep=spill $(TB_SWEEP_MEM),$(TB_SWEEP),$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-abort-sweep-spill,default,146,+test=abort_sweep +sweep=spill +sweep_coarse=26 $(TB_SWEEP_MEM),$(TB_SWEEP),$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-abort-sweep-decspill,default,149,+test=abort_sweep +sweep=decspill $(TB_SWEEP_MEM),$(TB_SWEEP),$(TB_MODEL_STAMP)))

@@ -52,7 +52,7 @@ $(eval $(call top_test,top-search-errors,default,$(seed_search_errors),+test=sea
 $(eval $(call top_test,top-search-errors-small,small,$(seed_search_errors_small),+test=search_errors $(TBS_MEM),$(TB_JOBS)/search_errors.jobs,$(TB_SEARCH_STAMP)))
 
 # Aborts swept over the short lists, and a reset in mid-search
-$(eval $(call top_test,top-search-abort,default,$(seed_search_abort),+test=search_abort $(TBS_MEM),$(TB_JOBS)/search_errors.jobs,$(TB_SEARCH_STAMP)))
+$(eval $(call top_test,top-search-abort,default,$(seed_search_abort),+test=search_abort +sweep_points=30 $(TBS_MEM),$(TB_JOBS)/search_errors.jobs,$(TB_SEARCH_STAMP)))
 $(eval $(call top_test,top-search-abort-small,small,$(seed_search_abort_small),+test=search_abort $(TBS_MEM),$(TB_JOBS)/search_errors.jobs,$(TB_SEARCH_STAMP)))
 $(eval $(call top_test,top-search-reset,default,$(seed_search_reset),+test=reset $(TB_STRESS),$(TB_CASES)/invalid_descriptors.jobs $(TB_JOBS)/search_random.jobs,$(TB_SEARCH_STAMP)))
 $(eval $(call top_test,top-search-reset-small,small,$(seed_search_reset_small),+test=reset $(TB_STRESS) +jobs2=$(TB_JOBS)/search_random.jobs,$(TB_CASES)/invalid_descriptors.jobs,$(TB_SEARCH_STAMP)))
