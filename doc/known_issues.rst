@@ -222,13 +222,11 @@ Weaknesses
        undefined. After an early stop, the steps that the decoder had
        already started are not compared.
    * - CI time
-     - ``.ci/run`` now runs its stages side by side. On a clean clone of
-       this revision it took 35m26s on 8 cores (36m55s on a first
-       candidate), against about 42 minutes before and the aim of about half
-       an hour. The coverage builds took 33m01s of it: the verilation of the
-       default testbench runs for about 25 minutes beside the tests and the
-       mutants, where it takes about 7 minutes alone. A schedule that starts the coverage builds before the other
-       stages take the cores was not tried.
+     - ``.ci/run`` runs its stages side by side. On a clean clone of this
+       revision with an empty ``HOME`` it took 21m01s on 8 cores, against
+       35m26s on the revision before and the aim of about half an hour. The
+       coverage builds (19m15s) are the critical path. On a machine with 2
+       cores it will take far longer, and no run there was made.
    * - Cells per unit from a second synthesis
      - The netlist that layout takes is optimized over the unit borders,
        so its cells cannot be given to units. ``make synth`` therefore runs a
