@@ -496,6 +496,18 @@ module ogc_psum #(
     end
   end
 
+  // Step the CRC of every slot at an information leaf
+  reg     [CRC_W*MAX_L-1:0] crc_leaf;
+  integer                   leaf_slot;
+
+  always @(*) begin
+    for (leaf_slot = 0; leaf_slot < MAX_L; leaf_slot = leaf_slot + 1) begin
+      crc_leaf[leaf_slot*CRC_W+:CRC_W] = crc_step(
+          crc_parent[leaf_slot*STATE_W+:CRC_W], info_bit[leaf_slot], crc11
+      );
+    end
+  end
+
   // Shift the CRC at every information leaf and node bit
   // In downlink mode the path state widens to the syndrome and the RNTI mask, whose bits
   // above the CRC exist only with the search built.
@@ -520,9 +532,7 @@ module ogc_psum #(
           end
         end else if (info_done) begin
           for (state_slot = 0; state_slot < MAX_L; state_slot = state_slot + 1) begin
-            state_reg[state_slot*STATE_W+:CRC_W] <= crc_step(
-                crc_parent[state_slot*STATE_W+:CRC_W], info_bit[state_slot], crc11
-            );
+            state_reg[state_slot*STATE_W+:CRC_W] <= crc_leaf[state_slot*CRC_W+:CRC_W];
           end
         end
       end
@@ -542,11 +552,7 @@ module ogc_psum #(
         end else if (nc_valid || drain_valid) begin
           crc_only_reg <= crc_commit;
         end else if (info_done) begin
-          for (crc_slot = 0; crc_slot < MAX_L; crc_slot = crc_slot + 1) begin
-            crc_only_reg[crc_slot*CRC_W+:CRC_W] <= crc_step(
-                crc_parent[crc_slot*STATE_W+:CRC_W], info_bit[crc_slot], crc11
-            );
-          end
+          crc_only_reg <= crc_leaf;
         end
       end
 
