@@ -308,6 +308,11 @@ search".
      - 20:16
      - ``COMB_CTX``
      - Decode: combining context 0 to 31
+   * - 0
+     - 27:24
+     - ``QM``
+     - Short-code decode with A of 1 or 2: modulation order Qm (1, 2, 4, 6
+       or 8), which sets the placeholder pattern (see Short-code decoding)
    * - 1
      - 31:0
      - ``TAG``
@@ -347,16 +352,21 @@ any of these holds:
 
 * the opcode is not 1, 2, 3 or 4, or names a unit that the build leaves out
   (2, 3 and 4 with ``ENABLE_ENC`` = 0);
-* decode with A < 12, A > 1706, E < 1, E > 8192, L > ``MAX_L``, ``COMB_OP``
-  = 3, or ``COMB_OP`` nonzero with ``ENABLE_COMB`` = 0;
-* decode with K + n_PC > E, where for a segmented job K, n_PC and E are those
-  of one codeword (K_r = ceil(A / 2) + 11, E_r = floor(E / 2));
+* decode with A = 0, A > 1706, E < 1 or E > 8192;
+* polar decode (A >= 12) with L > ``MAX_L``, ``COMB_OP`` = 3, or ``COMB_OP``
+  nonzero with ``ENABLE_COMB`` = 0;
+* polar decode with K + n_PC > E, where for a segmented job K, n_PC and E are
+  those of one codeword (K_r = ceil(A / 2) + 11, E_r = floor(E / 2));
+* short-code decode (1 <= A <= 11) with E < A, with ``COMB_OP`` nonzero, or
+  with A <= 2 and a ``QM`` other than 1, 2, 4, 6 and 8;
 * DCI encode with A < 12, A > 140, E < A + 24 or E > 8192;
 * broadcast encode with A other than 32, E < 56 or E > 8192;
 * search with any of the rules of section "Downlink blind search".
 
 ``LEAF`` and ``ADAPT`` never make a descriptor invalid. An encode ignores
-both.
+both. A short-code decode ignores ``LOG2L``, ``IBIL``, ``LEAF``, ``ADAPT``
+and ``COMB_CTX``, and with A >= 3 also ``QM``, so an L above ``MAX_L`` does
+not make it invalid. A polar decode ignores ``QM``.
 
 Completion records
 ------------------
@@ -412,8 +422,9 @@ A completion record is 16 bytes (four words) at ``CQ_BASE + 16 * CQ_PROD``.
      - ``CYCLES``
      - Decode cycles, from the start of decoding on a full channel buffer to
        the CRC verdict, summed over the codewords and, for a codeword that
-       was decoded twice, over both passes. 0 for encodes and for jobs that
-       never decoded.
+       was decoded twice, over both passes. For a short-code decode, the
+       cycles from the end of its LLR sums to its decision (see Short-code
+       decoding). 0 for encodes and for jobs that never decoded.
    * - 3
      - 3:0
      - ``HITS``
@@ -423,11 +434,24 @@ A completion record is 16 bytes (four words) at ``CQ_BASE + 16 * CQ_PROD``.
      - 11:8
      - ``EARLY``
      - Search: entries whose decode stopped early. 0 for other opcodes.
+   * - 3
+     - 10:0
+     - ``CORR``
+     - Short-code decode: correlation of the decided codeword. 0 for other
+       decodes.
+   * - 3
+     - 26:16
+     - ``MARGIN``
+     - Short-code decode: ``CORR`` minus the largest correlation of a
+       codeword with a different payload. 0 for other decodes.
 
-Other bits of words 1 and 3 are 0. A decode that completes ``WRITE_ERR`` keeps its
-CRC flags, ``SEG``, ``RETRY0``, ``RETRY1`` and ``CYCLES``. Records with
+Other bits of words 1 and 3 are 0. A short-code decode completes ``OK``
+with ``CRC0``, ``CRC1``, ``SEG``, ``RETRY0`` and ``RETRY1`` 0. A decode that
+completes ``WRITE_ERR`` keeps its CRC flags, ``SEG``, ``RETRY0``,
+``RETRY1``, ``CYCLES``, ``CORR`` and ``MARGIN``. Records with
 status ``INVALID``, ``FETCH_ERR``, ``READ_ERR``, ``ABORTED`` or ``COMB_ERR``
-carry ``CRC0``, ``CRC1``, ``SEG``, ``RETRY0`` and ``RETRY1`` 0.
+carry ``CRC0``, ``CRC1``, ``SEG``, ``RETRY0``, ``RETRY1``, ``CORR`` and
+``MARGIN`` 0.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -437,8 +461,9 @@ carry ``CRC0``, ``CRC1``, ``SEG``, ``RETRY0`` and ``RETRY1`` 0.
      - Meaning
    * - 0
      - ``OK``
-     - Done. For a decode, every CRC passed. For a search, every entry was
-       searched, with or without hits.
+     - Done. For a polar decode, every CRC passed. A short-code decode has no
+       CRC and completes ``OK`` at its decision. For a search, every entry
+       was searched, with or without hits.
    * - 1
      - ``CRC_FAIL``
      - Decode done, and a CRC failed. The payload of the best-metric path was written.
@@ -492,7 +517,7 @@ in the shipped builds), and their other bits read as 0.
      - ``BUILD``
      - RO
      - build
-     - Bit 0 ``ENABLE_ENC``, bit 1 ``ENABLE_COMB``, bits 7:4 ``MAX_L``, bits 31:16 register map version (3)
+     - Bit 0 ``ENABLE_ENC``, bit 1 ``ENABLE_COMB``, bits 7:4 ``MAX_L``, bits 31:16 register map version (4)
    * - 0x0010
      - ``IRQ_STATUS``
      - RW1C
@@ -569,7 +594,8 @@ in the shipped builds), and their other bits read as 0.
      - 0
      - Decode cycles of the latest codeword verdict (one codeword of a
        segmented job). For a codeword decoded twice it is set once, at the
-       second verdict, to the cycles of both passes.
+       second verdict, to the cycles of both passes. Short-code decodes
+       leave it unchanged.
    * - 0x0400 + 8 c
      - ``COMB_CTX_STATE``
      - RO
@@ -661,6 +687,13 @@ in the shipped builds), and their other bits read as 0.
      - 0
      - Search entries with a hit, counted at the verdict, whether or not the
        record write succeeds. Saturates, a write clears it.
+   * - 0x023C
+     - ``CNT_SHORT``
+     - RW
+     - 0
+     - Short-code decodes that reached their decision, counted at the
+       decision, whether or not the payload write succeeds. Saturates at
+       2^32 - 1. A write clears it. Present in every build.
 
 .. list-table:: Interrupt sources
    :header-rows: 1
@@ -711,7 +744,10 @@ highest-priority enabled ring that has unfetched descriptors, a free place it
 may use, and fewer than four waiting jobs. Each engine (decoder, encoder)
 takes the oldest waiting job of its type from the highest-priority ring that
 has one, so a job of one type never waits behind a job of the other type.
-A job that has finished but waits to complete in index order keeps its place.
+Polar and short-code decodes are one type and go to the decoder side in
+order. A short-code decode runs beside the polar decoder core, so it can
+finish before a polar decode that was taken before it. A job that has
+finished but waits to complete in index order keeps its place.
 
 Completion
 ~~~~~~~~~~
@@ -802,6 +838,125 @@ input read and rate recovery go on meanwhile. An abort in either pass, or
 between them, completes the job ``ABORTED`` with the output rule of Abort
 below, and an abort of a segmented job's second codeword behaves the same
 whether or not its first codeword was decoded twice.
+
+Short-code decoding
+~~~~~~~~~~~~~~~~~~~
+
+A decode with A from 1 to 11 is too short for polar coding and is decoded
+with the codes of TS 38.212 section 5.3.3: repetition for A = 1, the (3, 2)
+simplex code for A = 2 and the (32, A) block code for A = 3 to 11. Rate
+matching is the cyclic repetition of section 5.4.3, so received LLR k (k from
+0 to E - 1) carries coded position k mod P, where P is the length of the
+coded sequence: Qm for A = 1, 3 Qm for A = 2 and 32 for the block code.
+There is no CRC, segmentation, channel interleaver or soft combining. The job
+reads its E LLRs from ``IN_ADDR`` once, in order, and writes ceil(A / 8)
+payload bytes at ``OUT_ADDR``.
+
+The block first sums the LLRs of each coded position p, exactly, and then
+shifts and saturates each sum once::
+
+    sum_p    = sum of llr_k over every k < E with k mod P = p
+    lambda_p = sat(sum_p >> SCALE, 31)
+
+Here ``>>`` is an arithmetic shift, which rounds toward minus infinity, and
+``sat(x, 31)`` clips x to -31 to +31. A position that E does not reach (p >=
+E) has lambda_p = 0.
+
+For A of 1 or 2 the coded sequence holds placeholders (section 5.3.3.1 and
+5.3.3.2). An x position carries no information and its LLR is ignored. A y
+position repeats the bit before it, and you must deliver its LLR descrambled
+so that it is an LLR of that bit. The patterns are:
+
+.. list-table:: Coded sequences with placeholders
+   :header-rows: 1
+
+   * - A
+     - ``QM``
+     - P
+     - Coded positions 0 to P - 1
+   * - 1
+     - 1
+     - 1
+     - c0
+   * - 1
+     - 2
+     - 2
+     - c0 y
+   * - 1
+     - 4
+     - 4
+     - c0 y x x
+   * - 1
+     - 6
+     - 6
+     - c0 y x x x x
+   * - 1
+     - 8
+     - 8
+     - c0 y x x x x x x
+   * - 2
+     - 1
+     - 3
+     - c0 c1 c2
+   * - 2
+     - 2
+     - 6
+     - c0 c1 c2 c0 c1 c2
+   * - 2
+     - 4
+     - 12
+     - c0 c1 x x c2 c0 x x c1 c2 x x
+   * - 2
+     - 6
+     - 18
+     - c0 c1 x x x x c2 c0 x x x x c1 c2 x x x x
+   * - 2
+     - 8
+     - 24
+     - c0 c1 x x x x x x c2 c0 x x x x x x c1 c2 x x x x x x
+
+For A = 1, c0 = a0 and each y carries c0. For A = 2, c0 = a0, c1 = a1 and c2
+= a0 XOR a1. S_j is the sum of lambda_p over the positions that carry c_j (y
+positions included). For the block code, c_i = (a_0 M(i, 0) + ... +
+a_(A-1) M(i, A - 1)) mod 2 for i from 0 to 31, with the basis sequences M of
+TS 38.212 Table 5.3.3.3-1. py3gpp has no short block codes, so the
+reference model's copy of that table is checked entry by entry against a
+transcription of the standard's table.
+
+The payload value is v = a_0 + 2 a_1 + ... + 2^(A-1) a_(A-1), the payload
+bytes read as a little-endian integer. The correlation of payload v is:
+
+.. list-table:: Correlation of a payload
+   :header-rows: 1
+
+   * - A
+     - corr(v)
+   * - 1
+     - (1 - 2 a_0) S_0
+   * - 2
+     - (1 - 2 c0) S_0 + (1 - 2 c1) S_1 + (1 - 2 c2) S_2
+   * - 3 to 11
+     - sum over i from 0 to 31 of (1 - 2 c_i) lambda_i
+
+The decoded payload is the one with the largest correlation, and the lowest
+v among payloads whose correlations are equal. ``CORR`` is its correlation
+and ``MARGIN`` is ``CORR`` minus the largest correlation of any other
+payload. Both are 0 or more, because every code holds the complement of each
+codeword or, for A = 2, four codewords whose correlations add up to 0.
+``CORR`` is at most 992 and ``MARGIN`` at most 1984. A ``MARGIN`` of 0
+means that a tie was broken. The block applies no DTX threshold. You compare
+``CORR`` or ``MARGIN`` with your own.
+
+A short-code decode takes no channel-buffer slot. Its input read follows
+the input reads of the decodes taken before it, and it is decided and
+written beside the polar decoder core, so it can finish before a polar
+decode taken earlier. Completions stay in index order within each ring.
+``CYCLES`` counts from the cycle after the job's last LLR arrives to its
+decision. It depends only on A and is at most 300. The job completes ``OK``
+with ``CRC0``, ``CRC1``, ``SEG``, ``RETRY0`` and ``RETRY1`` 0, ``CORR`` and
+``MARGIN`` in word 3, and counts in ``CNT_SHORT`` at its decision.
+``LAST_DEC_CYCLES`` is left unchanged. An input read error completes the job
+``READ_ERR`` with no output, and a payload write error ``WRITE_ERR``.
 
 Downlink blind search
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1027,7 +1182,7 @@ the abort took effect:
    * - Running, before its output write has started (code construction,
        input read, rate recovery, a combining check or spill, decoding,
        either pass of an adaptive decode and the restart between them,
-       traceback, encoding)
+       traceback, encoding, the sums and decision of a short-code decode)
      - Unchanged
    * - Output write started, or finished with the record not yet written
      - The whole output
@@ -1047,7 +1202,8 @@ Soft combining
 
 Context c keeps the stored 8-bit sums of a transmission in memory at
 ``COMB_BASE + 2048 c``, and those of the second codeword of a segmented job
-at offset 1024.
+at offset 1024. Only polar decodes combine. A short-code decode with
+``COMB_OP`` nonzero completes ``INVALID`` and leaves every context as it was.
 A decode with ``COMB_OP`` = 1 overwrites the context. One with ``COMB_OP`` = 2
 adds the stored sums to the new ones (saturating to 8 bits), decodes the
 result and stores it back. With ``ADAPT``, the context stays busy through the

@@ -296,18 +296,22 @@ Registers and job queues
        to ``ABORT_REQ`` while it is low.
 
 ``ogc_regs`` also takes ``dec_cycles_valid`` (pulse), ``dec_cycles`` (32)
-and ``retry_event`` (pulse as a second pass starts) from ``ogc_seq``,
+and ``retry_event`` (pulse as a second pass starts) and ``short_event``
+(pulse at a short-code decision) from ``ogc_seq``,
 and ``srch_ent_event``, ``srch_early_event`` and ``srch_hit_event`` (pulses
 at a search entry's verdict, the last two with the first when it stopped
 early or hit),
 ``rd_err_event`` and ``wr_err_event`` from ``ogc_dma``, and gives
 ``comb_base``, ``comb_timeout`` and ``slot_tick`` to ``ogc_comb``.
 
-The eight completion counters (``CNT_STATUS``), ``CNT_RETRY`` and the three
-search counters sit in a 16 × 32 RAM, at the words of their register offsets
-(0 to 7, 11, and 12 to 14 for ``CNT_SRCH_ENT``, ``CNT_SRCH_EARLY`` and
-``CNT_SRCH_HIT``). A sweep of 15 cycles after reset clears words 0 to 14, and
-a counter read in that time returns 0. An increment reads its word and
+The eight completion counters (``CNT_STATUS``), ``CNT_RETRY``, the three
+search counters and ``CNT_SHORT`` sit in a 16 × 32 RAM, at the words of their
+register offsets (0 to 7, 11, 12 to 14 for ``CNT_SRCH_ENT``,
+``CNT_SRCH_EARLY`` and ``CNT_SRCH_HIT``, and 15 for ``CNT_SHORT``). A sweep
+of 16 cycles after reset clears words 0 to 15, and a counter read in that
+time returns 0. ``short_event`` is held in a one-count flag like
+``retry_event`` and takes the RAM after the search flags. Short-code
+decisions are at least one LLR beat and the decision time apart. An increment reads its word and
 writes it back incremented in the next cycle, so all twelve counters share
 one incrementer. A ``cpl_event`` takes the RAM in its own cycle, which is
 safe because a completion has only one status. ``retry_event`` and the three
@@ -388,9 +392,19 @@ Dispatch and completion
    * - ``dec_job_in_addr``, ``dec_job_out_addr``
      - AW, AW
      - Buffer addresses
+   * - ``dec_job_short``
+     - 1
+     - The job is a short-code decode (A from 1 to 11)
+   * - ``dec_job_qm``
+     - 4
+     - ``QM`` of the descriptor, valid with ``dec_job_short`` and A of 1 or 2
 
 Only validated jobs are dispatched. ``ogc_jobq`` completes invalid
-descriptors itself.
+descriptors itself. A short-code decode is dispatched like a polar decode,
+in the same order, with ``dec_job_seg``, ``dec_job_adapt``,
+``dec_job_comb_op`` and ``dec_job_search`` 0. Its ``dec_job_k``,
+``dec_job_npc``, ``dec_job_log2l``, ``dec_job_ibil``, ``dec_job_leaf`` and
+``dec_job_comb_ctx`` are not read.
 
 With ``ENABLE_ENC`` = 1 a search job (opcode 4) is dispatched on the same
 port with these fields beside the others: ``dec_job_a`` carries ``A0``,
@@ -559,6 +573,21 @@ handshake.
    * - ``dec_done_hits``, ``dec_done_early``
      - 4, 4
      - Search: ``HITS`` and ``EARLY`` of the record. 0 for decodes.
+   * - ``dec_done_corr``, ``dec_done_margin``
+     - 11, 11
+     - Short-code decode: ``CORR`` and ``MARGIN`` of the record. 0 for
+       every other job and for a short-code decode that did not reach its
+       decision.
+
+A short-code decode gives ``dec_done_crc``, ``dec_done_seg`` and
+``dec_done_retry`` 0, and ``dec_done_cycles`` below 2^10
+(``OGC_SHORT_CYC_W``). ``ogc_jobq`` keeps a short bit per job beside the
+tag, and stores ``CORR``, ``MARGIN`` and the cycles of a short-code decode
+packed in the 32 cycle bits of the result store (cycles in bits 9:0,
+``CORR`` in 20:10, ``MARGIN`` in 31:21), so the store keeps its width. The
+record of a short-code decode takes word 2 from bits 9:0 with every status,
+and word 3 from the packed ``CORR`` and ``MARGIN`` only when its status is
+``OK`` or ``WRITE_ERR``, and 0 otherwise.
 
 ``ADAPT`` is kept in the descriptor store beside ``LOG2L`` and ``SCALE`` and
 is offered as ``dec_job_adapt`` with the other fields. It plays no part in
@@ -1672,6 +1701,128 @@ Each codeword of the job acts on it where it stands:
 The output buffer of an aborted job is thus unchanged unless the abort comes
 after the write command was raised. In that case it holds the whole payload.
 
+Short-code decoder
+------------------
+
+``ogc_rmd`` decodes short-code jobs (A from 1 to 11) for ``ogc_seq``, which
+instantiates it beside its front and back ends. It has its own read and
+write client ports, which ``ogc_seq`` multiplexes onto the read client of
+rate recovery (``OGC_CLIENT_RREC``) and the result writer
+(``OGC_CLIENT_RES``). It holds one job at a time, from its start to the
+handshake of its completion.
+
+.. list-table:: ogc_rmd ports
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``start_valid``, ``start_ready``
+     - 1
+     - Job handshake. Ready while the unit holds no job.
+   * - ``start_id``
+     - 4
+     - Job table entry
+   * - ``start_a``, ``start_qm``
+     - 4, 4
+     - A (1 to 11) and ``QM``. ``QM`` is valid for A of 1 or 2.
+   * - ``start_e``, ``start_scale``
+     - 14, 3
+     - E (A to 8192) and ``SCALE``
+   * - ``start_in_addr``, ``start_out_addr``
+     - AW, AW
+     - Buffer addresses
+   * - ``abort_valid``, ``abort_id``
+     - 1, 4
+     - Engine abort, acted on when ``abort_id`` names the job held
+   * - ``fetching``
+     - 1
+     - High from the start handshake until the read of the job has given
+       its last beat (or ended with an error or abort), while the unit owns
+       the read client
+   * - ``rd_cmd_*``, ``rd_data_*``
+     - 
+     - DMA read client port (section "DMA client ports"). One command of E
+       bytes. ``rd_data_ready`` is high in every cycle of ``fetching``
+       after the command, so the unit takes one beat a cycle.
+   * - ``wr_cmd_*``, ``wr_data_*``, ``wr_done_*``
+     - 
+     - DMA write client port. One command of ceil(A / 8) bytes at the
+       output address, one beat.
+   * - ``done_valid``, ``done_ready``
+     - 1
+     - Completion handshake, after the write response
+   * - ``done_id``, ``done_status``
+     - 4, 4
+     - ``OK``, ``READ_ERR``, ``WRITE_ERR`` or ``ABORTED``
+   * - ``done_cycles``
+     - 10
+     - Cycles from the one after the last beat to the decision
+   * - ``done_corr``, ``done_margin``
+     - 11, 11
+     - ``CORR`` and ``MARGIN``, 0 without a decision
+   * - ``decide_event``
+     - 1
+     - Pulse at the decision
+
+The unit sums each beat in the cycle it arrives, into 32 accumulators of 21
+bits (``OGC_SHORT_ACC_W``) at positions k mod P. A beat with P below 16
+carries several copies of one position, which an adder tree folds before
+the accumulators. Lanes of the last beat at and above E are dropped. After
+the last beat each sum is shifted by ``SCALE`` and saturated to 6 bits,
+positions that hold placeholders x are zeroed, and the decision runs as the
+interface specification gives it: the sign of S_0 for A = 1, the four
+correlations for A = 2, and for the block code, for each of the 2^max(0, A
+- 6) combinations of basis sequences 6 to 10, a sign flip of the LLRs by
+that combination, their permutation into label order (basis sequences 1 to
+5 give each position a 5-bit label), a 32-point fast Hadamard transform,
+and the largest magnitude among the outputs whose unused label bits are 0.
+The sign of the chosen output gives payload bit 0 and its index payload
+bits 1 to 5. The unit keeps the best and second-best correlations over every
+combination for ``CORR`` and ``MARGIN``, and breaks ties toward the lowest
+payload value. The decision comes at most 300 cycles after the last beat
+for every A, in a number of cycles that depends only on A. The payload
+write follows the decision.
+
+.. list-table:: Abort of a short-code job in ogc_rmd
+   :header-rows: 1
+
+   * - Job at the abort
+     - Action
+   * - Read command not yet taken
+     - The command is dropped and the job completes ``ABORTED``.
+   * - Reading and summing
+     - The remaining beats of the command are taken and dropped, then the
+       job completes ``ABORTED``. ``fetching`` stays high until the last
+       beat.
+   * - Deciding, or decided with the write command not yet raised
+     - The decision stops and the job completes ``ABORTED`` with no write.
+       ``decide_event`` is not given if the decision had not been made.
+   * - Write command raised, or data sent
+     - The write runs to its response and the job completes with its own
+       status, which ``ogc_jobq`` records as ``ABORTED``.
+
+A read answered with an error completes the job ``READ_ERR`` after the last
+beat, with no decision and no write. A write answered with an error
+completes it ``WRITE_ERR`` with its cycles, ``CORR`` and ``MARGIN``.
+
+``ogc_seq`` gives a dispatched short-code job to ``ogc_rmd`` and takes no
+channel-buffer slot or code construction for it. It raises
+``dec_job_ready`` for a short-code job when ``ogc_rmd`` is ready and no
+polar job holds the read client or waits in the front end to start its
+rate recovery, and for a polar job only while ``ogc_rmd`` is not fetching,
+so the read client serves the jobs in dispatch order. ``ogc_seq`` carries
+the read port of ``ogc_rrec`` (``rr_rd_cmd_valid``, ``rr_rd_cmd_ready``,
+``rr_rd_cmd_addr``, ``rr_rd_cmd_len``, ``rr_rd_data_valid``,
+``rr_rd_data_ready``) to the DMA read client port (``rd_cmd_*``,
+``rd_data_valid``, ``rd_data_ready``) and selects ``ogc_rmd`` while it is
+fetching. ``rd_data``, ``rd_data_last`` and ``rd_data_err`` go from the DMA
+to ``ogc_rrec`` and ``ogc_seq`` both. The result writer takes one command at
+a time from the back end or ``ogc_rmd`` and keeps it until its response.
+Completions of the back end and of ``ogc_rmd`` meet at ``dec_done``, with
+the back end first in a cycle where both are offered. ``short_event`` is
+``ogc_rmd``'s ``decide_event``.
+
 Area
 ----
 
@@ -1729,15 +1880,20 @@ synth`` prints beside its cells in the synthesis that keeps the units apart
    * - Downlink search (``ogc_dl_walk``, ``ogc_dl_syn``, ``ogc_jobq_search``)
      - 8,000
      - 0
+   * - Short-code decoding (``ogc_rmd``)
+     - 6,000
+     - 6,000
    * - Total
-     - 128,000
-     - 68,200
+     - 134,000
+     - 74,200
 
 Layout adds cells of its own (tie cells, buffers, clock-tree and hold
 cells), and the netlist of layout is optimized over the unit borders, so the
 allocations are a guide to each unit's share and the block targets are
-checked after layout. Before short-code decoding lands, the builds must hold
-at most 141,000 and 71,000 cells after layout. ``ogc_dma`` has
+checked after layout. Short-code decoding has one allocation for
+``ogc_rmd`` and for what it adds to ``ogc_seq``, ``ogc_jobq`` and
+``ogc_regs``. The block targets after layout are under 150,000 and 80,000
+cells. ``ogc_dma`` has
 12,500 cells in the default build, because each of its client ports keeps an
 output register, a two-entry command queue and its address in flops.
 ``ogc_psum`` has 6,700 cells in the small build, because at L = 4 its stores

@@ -44,6 +44,8 @@
 `define OGC_D0_ADAPT 11
 `define OGC_D0_COMB_OP 13:12
 `define OGC_D0_COMB_CTX 20:16
+// Short-code decode (opcode 1, A of 11 or less), word 0: modulation order
+`define OGC_D0_QM 27:24
 // Search descriptor (opcode 4), word 0
 `define OGC_D0_FULL 14
 `define OGC_D0_NENT 27:24
@@ -87,6 +89,9 @@
 // Completion record word 3 (search jobs)
 `define OGC_C3_HITS 3:0
 `define OGC_C3_EARLY 11:8
+// Completion record word 3 (short-code decodes)
+`define OGC_C3_CORR 10:0
+`define OGC_C3_MARGIN 26:16
 // Search hit record: word 0 and word 1 fields, payload from byte 8
 `define OGC_HR0_ENTRY 3:0
 `define OGC_HR0_RNTI 9:8
@@ -127,6 +132,14 @@
 `define OGC_POS_W 10
 `define OGC_E_MAX 8192
 `define OGC_DEC_A_MIN 12
+`define OGC_SHORT_A_MIN 1
+`define OGC_SHORT_A_MAX 11
+`define OGC_SHORT_A_W 4
+`define OGC_QM_W 4
+`define OGC_SHORT_CORR_W 11
+`define OGC_SHORT_CYC_W 10
+`define OGC_SHORT_ACC_W 21
+`define OGC_SHORT_POS 32
 `define OGC_DEC_A_MAX 1706
 `define OGC_DCI_A_MIN 12
 `define OGC_DCI_A_MAX 140
@@ -228,7 +241,8 @@
 `define OGC_REG_CNT_SRCH_ENT 16'h0230
 `define OGC_REG_CNT_SRCH_EARLY 16'h0234
 `define OGC_REG_CNT_SRCH_HIT 16'h0238
-`define OGC_REG_MAP_VERSION 16'd3
+`define OGC_REG_CNT_SHORT 16'h023C
+`define OGC_REG_MAP_VERSION 16'd4
 `define OGC_ID_VALUE 32'h4F474353
 
 // Interrupt status bits

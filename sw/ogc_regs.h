@@ -70,6 +70,7 @@
 #define OGC_REG_CNT_SRCH_ENT        0x0230u
 #define OGC_REG_CNT_SRCH_EARLY      0x0234u
 #define OGC_REG_CNT_SRCH_HIT        0x0238u
+#define OGC_REG_CNT_SHORT           0x023Cu
 #define OGC_CNT_MAX                 0xFFFFFFFFu
 
 /* ID and BUILD */
@@ -82,7 +83,7 @@
 #define OGC_BUILD_MAX_L_MASK        0x000000F0u
 #define OGC_BUILD_VERSION_SHIFT     16u
 #define OGC_BUILD_VERSION_MASK      0xFFFF0000u
-#define OGC_MAP_VERSION             3u
+#define OGC_MAP_VERSION             4u
 
 /* Interrupt sources in IRQ_STATUS and IRQ_MASK */
 #define OGC_IRQ_CPL                 (1u << 0)
@@ -154,6 +155,10 @@
 #define OGC_DESC_W0_COMB_OP_MASK    0x00003000u
 #define OGC_DESC_W0_COMB_CTX_SHIFT  16u
 #define OGC_DESC_W0_COMB_CTX_MASK   0x001F0000u
+/* Short-code decode (A of 11 or less): modulation order for A of 1 or 2 */
+#define OGC_DESC_W0_QM_SHIFT        24u
+#define OGC_DESC_W0_QM_MASK         0x0F000000u
+#define OGC_SHORT_A_MAX             11u
 #define OGC_DESC_W1_TAG             1u
 #define OGC_DESC_W2_A_SHIFT         0u
 #define OGC_DESC_W2_A_MASK          0x000007FFu
@@ -243,6 +248,10 @@
 #define OGC_CPL_W3_HITS_MASK        0x0000000Fu
 #define OGC_CPL_W3_EARLY_SHIFT      8u
 #define OGC_CPL_W3_EARLY_MASK       0x00000F00u
+#define OGC_CPL_W3_CORR_SHIFT       0u
+#define OGC_CPL_W3_CORR_MASK        0x000007FFu
+#define OGC_CPL_W3_MARGIN_SHIFT     16u
+#define OGC_CPL_W3_MARGIN_MASK      0x07FF0000u
 
 /* Field helpers */
 #define OGC_FIELD_GET(value, field) (((uint32_t)(value) & field##_MASK) >> field##_SHIFT)
@@ -257,7 +266,7 @@ struct ogc_cpl {
   uint32_t tag;
   uint32_t info;
   uint32_t cycles;
-  uint32_t search;
+  uint32_t result;
 };
 
 struct ogc_srch_rec {

@@ -33,7 +33,7 @@ MACRO_ARGS = {
 # Structures and their members, read with sizeof and offsetof
 STRUCTS = {
     "ogc_desc": ["word"],
-    "ogc_cpl": ["tag", "info", "cycles", "search"],
+    "ogc_cpl": ["tag", "info", "cycles", "result"],
     "ogc_srch_rec": ["info", "metric", "payload"],
 }
 
@@ -54,7 +54,7 @@ def width(value):
 
 
 # Register map version of BUILD bits 31:16
-SPEC_MAP_VERSION = 3
+SPEC_MAP_VERSION = 4
 
 # Header names with no define, each with its reason, and the value that doc/interface.rst gives
 SPEC_ONLY = {
@@ -96,7 +96,7 @@ SPEC_ONLY = {
     "OGC_CPL_W0_TAG": ("completion record word 0, TAG", 0),
     "OGC_CPL_W1": ("completion record word 1", 1),
     "OGC_CPL_W2_CYCLES": ("completion record word 2, CYCLES", 2),
-    "OGC_CPL_W3": ("completion record word 3, HITS and EARLY", 3),
+    "OGC_CPL_W3": ("completion record word 3, HITS and EARLY or CORR and MARGIN", 3),
     "OGC_DESC_W_ENTRIES": ("search descriptor words 8 to 14, entries", 8),
     "OGC_DESC_W_RNTI23": ("search descriptor word 15, RNTI2 and RNTI3", 15),
     "OGC_DESC_W15_RNTI2_SHIFT": ("search descriptor word 15 bits 15:0, RNTI2", 0),
@@ -133,6 +133,8 @@ for _name in ("OGC_LLR_IN_W", "OGC_LLR_CH_W", "OGC_LLR_CH_MAX", "OGC_LLR_W", "OG
 RTL_ONLY["OGC_OP_NOP"] = "opcode 0 is invalid and has no header name"
 for _name in ("OGC_SENT_W", "OGC_SENT_CCE", "OGC_SENT_ALC", "OGC_SENT_SEL", "OGC_SRCH_ENT_W"):
     RTL_ONLY[_name] = "search entry as the job queues give it to the sequencer, not a memory layout"
+for _name in ("OGC_SHORT_A_MIN", "OGC_SHORT_A_W", "OGC_SHORT_CYC_W", "OGC_SHORT_ACC_W", "OGC_SHORT_POS"):
+    RTL_ONLY[_name] = "short-code datapath width or limit, not a register or memory layout"
 RTL_ONLY["OGC_CRC24_W"] = "code parameter of the DCI CRC, not a register or memory layout"
 
 
@@ -279,7 +281,7 @@ def compare(header, defines):
     check.same("OGC_REG_LAST_DEC_CYCLES", "OGC_REG_LAST_DEC_CYC")
     check.same("OGC_REG_CNT_FETCH_ERR", "OGC_REG_CNT_DESC_ERR")
     check.same("OGC_REG_CNT_RETRY")
-    for name in ("OGC_REG_CNT_SRCH_ENT", "OGC_REG_CNT_SRCH_EARLY", "OGC_REG_CNT_SRCH_HIT"):
+    for name in ("OGC_REG_CNT_SRCH_ENT", "OGC_REG_CNT_SRCH_EARLY", "OGC_REG_CNT_SRCH_HIT", "OGC_REG_CNT_SHORT"):
         check.same(name)
 
     # Map version, in both files and as the specification gives it
@@ -371,6 +373,9 @@ def compare(header, defines):
     check.bit("OGC_DESC_W0_ADAPT", "OGC_D0_ADAPT")
     check.field("OGC_DESC_W0_COMB_OP", "OGC_D0_COMB_OP")
     check.field("OGC_DESC_W0_COMB_CTX", "OGC_D0_COMB_CTX")
+    check.field("OGC_DESC_W0_QM", "OGC_D0_QM")
+    check.field_width("OGC_DESC_W0_QM_MASK", "OGC_QM_W")
+    check.same("OGC_SHORT_A_MAX")
     check.field("OGC_DESC_W2_A", "OGC_D2_A")
     check.field("OGC_DESC_W2_E", "OGC_D2_E")
     check.field("OGC_DESC_W3_RNTI", "OGC_D3_RNTI")
@@ -417,6 +422,10 @@ def compare(header, defines):
         check.bit(f"OGC_CPL_W1_{name}", f"OGC_C1_{name}")
     check.field("OGC_CPL_W3_HITS", "OGC_C3_HITS")
     check.field("OGC_CPL_W3_EARLY", "OGC_C3_EARLY")
+    check.field("OGC_CPL_W3_CORR", "OGC_C3_CORR")
+    check.field("OGC_CPL_W3_MARGIN", "OGC_C3_MARGIN")
+    check.field_width("OGC_CPL_W3_CORR_MASK", "OGC_SHORT_CORR_W")
+    check.field_width("OGC_CPL_W3_MARGIN_MASK", "OGC_SHORT_CORR_W")
 
     # Header names with no define, against the specification
     for name, (_, value) in SPEC_ONLY.items():
