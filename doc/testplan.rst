@@ -2030,6 +2030,108 @@ mark the downlink cases, and ``make coverage`` counts them from the cases of
      - A step held until the pattern walk has found a value for each of its
        rows
 
+Short-code decoder tests
+------------------------
+
+The short-code testbench (``dv/unit/rmd/tb_rmd.sv``) runs ``ogc_rmd`` alone
+with its bound checker. It plays ``ogc_seq`` on the start and abort ports,
+the DMA on both client ports and the job queue on the completion port. The
+case writer ``dv/unit/rmd/rmd_cases.py`` draws the cases from the seed
+``rmd-cases`` and takes the payload, ``CORR`` and ``MARGIN`` of each from
+the reference model (``dv/model/ogcmodel/short.py``). It writes them to
+``build/rmd``, with ``names.txt`` listing each case and its expected result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``test-rmd``
+     - Every case below with seed 1
+   * - ``test-rmd-random-state``
+     - The same cases with seed 7, from a random two-state start of
+       ``ogc_rmd``
+
+The cases are:
+
+* every A from 1 to 11, and every ``QM`` for A of 1 and 2, on a codeword
+  with noise;
+* E below 32 with E = A, E = P - 1 and E = 32, for each of these codes;
+* full-scale LLRs (all +127, all -128 and alternating signs) at E = 8,192
+  with P = 1, 3 and 32 at ``SCALE`` 0 and 7, and the 40 LLRs of +127 at A =
+  1 and ``QM`` = 1 that once wrapped a 13-bit sum;
+* ties: zero LLRs at every A and ``QM``, LLRs that cancel, the A = 2 tie of
+  payloads 1 and 2, and sparse LLRs at A = 3 to 11 that leave many payloads
+  on the largest correlation;
+* random E (mostly below 64, up to 8,192), ``SCALE`` and LLRs at every A,
+  half of them full-range noise that saturates, and for A of 3 or more any
+  ``QM`` value, which the unit must ignore;
+* back-to-back beats at E near 8,192, and unaligned addresses, including
+  the top and the bottom of the 40-bit range;
+* read and write errors, aborts, aborts that name another job and resets,
+  each followed by a plain job.
+
+The read port takes the one command, checks its address and its length of E
+bytes, and returns ceil(E / 16) beats with random gaps, ``rd_data_last`` on
+the last and the error flag there when the case asks. In every cycle of
+``fetching`` after the command, ``rd_data_ready`` must be high. ``fetching``
+must be high from the cycle after the start to the last beat and low from
+the cycle after it (or after an abort that came before the command was
+taken). The write port must see one command of ceil(A / 8) bytes at the
+output address and one beat with ``wr_data_last``, never in the cycle of its
+own command handshake. Its payload bytes must equal the model's, unused bits
+included. The testbench answers the write after a random delay, and takes the
+completion with random backpressure. It checks every held handshake for
+stable payloads, the status and id, ``CORR`` and ``MARGIN`` against the
+model, and one ``decide_event`` per decided job. ``done_cycles`` must equal
+the cycles from the last beat to ``decide_event``, be at most 300 and be the
+same for every job of one A. The log ends with the decision cycles of each A.
+
+An abort is raised when the job reaches the point that its case names, and
+the testbench holds the port that would move the job past that point until
+the abort is sent. The point where the abort landed, judged from the ports,
+must be the one asked for, and the outcome must follow the abort table of
+the unit interfaces (section "Short-code decoder"):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Expected
+   * - Before the read command is taken (the cycle after the start, and
+       three cycles later)
+     - ``ABORTED``, no read command after the abort, ``fetching`` low from
+       the next cycle, no decision and no write
+   * - During the beats (after 0, 1, 20, 55 and 511 beats)
+     - ``ABORTED`` after every beat was taken, ``fetching`` high until the
+       last beat, no decision and no write
+   * - After the last beat, before the decision (1 to 3 cycles after it)
+     - ``ABORTED``, no ``decide_event`` and no write
+   * - In the cycle of ``decide_event``, before the write command
+     - ``ABORTED`` with one ``decide_event`` and no write
+   * - Write command raised, data sent, or completion waiting for its
+       handshake
+     - The write runs to its response and the job completes ``OK`` or
+       ``WRITE_ERR`` with the model's payload, ``CORR`` and ``MARGIN``
+   * - No job held, naming the next job's id
+     - Ignored
+   * - Any of the points above, naming another id
+     - Ignored
+
+``READ_ERR`` must come after the last beat with no decision and no write,
+and ``CORR`` and ``MARGIN`` 0. ``WRITE_ERR`` keeps the cycles, ``CORR`` and
+``MARGIN``. An aborted job that has not decided must report ``CORR`` and
+``MARGIN`` 0. After its decision the unit interfaces give no rule, so the
+testbench accepts 0 or the model's values. The job is reset during the
+beats, after the last beat before the decision, and while its write waits
+for the response. The next job starts in the first cycle out of reset, and
+the testbench checks that the unit is idle and ready then. A job that does
+not complete within 40,000 cycles of its start stops the run as a failure.
+
+The DMA read port fills the lanes of the last beat at and above E with 0, as
+the DMA does, so the test cannot see whether the unit drops those lanes or
+sums them.
+
 Formal proofs
 -------------
 

@@ -70,13 +70,14 @@ COV_TOP_RUNS := $(filter-out $(COV_LEFT_OUT),$(TOP_RUNS))
 $(foreach run,$(COV_TOP_RUNS),$(eval $(call cov_test,$(run))))
 
 # Build the unit testbenches that read their cases from this folder, one parameter set each
-COV_UNITS := dma jobq prune dec
+COV_UNITS := dma jobq prune dec rmd
 COV_UNIT_FILES_dma   := -Irtl -f rtl/common/common.f -f $(DMA_RTL_F) -f dv/unit/dma/dma.f
 COV_UNIT_FILES_jobq  := $(JOBQ_SRCS)
 # The decoder units also carry the cover points of the path metrics and the verdict
 COV_UNIT_COVER       := dv/checkers/ogc_cover_prune.sv dv/checkers/ogc_cover_verdict.sv
 COV_UNIT_FILES_prune := $(PRUNE_SIM_FILES) $(COV_UNIT_COVER) -GMAX_L=8
 COV_UNIT_FILES_dec   := $(DEC_FILES) $(COV_UNIT_COVER) dv/checkers/ogc_cover_node.sv +define+OGC_TB_SPLIT -GMAX_L=8
+COV_UNIT_FILES_rmd   := $(RMD_FILES)
 
 $(COV_DIR)/unit-%/Vtb: dv/coverage/cov_stop.cpp $(wildcard dv/unit/*/*.sv dv/unit/*/*.f) $(TB_CHECKERS) $(wildcard rtl/*/*.v rtl/*/*.vh rtl/*.vh rtl/*/*.f)
 	@echo "[coverage] building the $* unit testbench"
@@ -120,6 +121,8 @@ $(eval $(call cov_unit_test,jobq-random-state,jobq,7,))
 $(eval $(call cov_unit_test,prune-l8,prune,1,))
 $(eval $(call cov_unit_test,dec-l8,dec,1,+dir=$(COV_DIR)/dec-cases8,$(COV_DIR)/dec-cases8/count.hex))
 $(eval $(call cov_unit_test,dec-dl-l8,dec,1,+dir=$(COV_DIR)/dec-dl8,$(COV_DIR)/dec-dl8/count.hex))
+$(eval $(call cov_unit_test,rmd,rmd,1,+dir=$(RMD_BUILD),$(RMD_CASES)))
+$(eval $(call cov_unit_test,rmd-random-state,rmd,7,+dir=$(RMD_BUILD),$(RMD_CASES)))
 
 COV_BINARIES := $(addprefix $(COV_DIR)/,$(addsuffix /Vtb_top,$(COV_BUILDS)) $(addsuffix /Vtb,$(addprefix unit-,$(COV_UNITS))))
 
