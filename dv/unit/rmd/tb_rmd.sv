@@ -36,55 +36,55 @@ module tb_rmd;
   always #1 clk = !clk;
 
   // Test data from the reference model
-  reg  [                 31:0] case_mem               [0:MAX_WORDS-1];
-  reg  [                  7:0] llr_mem                [ 0:MAX_LLRS-1];
+  reg  [              31:0] case_mem                    [0:MAX_WORDS-1];
+  reg  [               7:0] llr_mem                     [ 0:MAX_LLRS-1];
 
   // Start and abort
-  reg                          start_valid = 1'b0;
-  wire                         start_ready;
-  reg  [                  3:0] start_id = 4'd0;
-  reg  [                  3:0] start_a = 4'd0;
-  reg  [                  3:0] start_qm = 4'd0;
-  reg  [                 13:0] start_e = 14'd0;
-  reg  [                  2:0] start_scale = 3'd0;
-  reg  [               AW-1:0] start_in_addr = {AW{1'b0}};
-  reg  [               AW-1:0] start_out_addr = {AW{1'b0}};
-  reg                          abort_valid = 1'b0;
-  reg  [                  3:0] abort_id = 4'd0;
-  wire                         fetching;
+  reg                       start_valid = 1'b0;
+  wire                      start_ready;
+  reg  [               3:0] start_id = 4'd0;
+  reg  [               3:0] start_a = 4'd0;
+  reg  [               3:0] start_qm = 4'd0;
+  reg  [              13:0] start_e = 14'd0;
+  reg  [               2:0] start_scale = 3'd0;
+  reg  [            AW-1:0] start_in_addr = {AW{1'b0}};
+  reg  [            AW-1:0] start_out_addr = {AW{1'b0}};
+  reg                       abort_valid = 1'b0;
+  reg  [               3:0] abort_id = 4'd0;
+  wire                      fetching;
 
   // DMA read client
-  wire                         rd_cmd_valid;
-  reg                          rd_cmd_ready = 1'b0;
-  wire [               AW-1:0] rd_cmd_addr;
-  wire [ `OGC_DMA_LEN_W-1:0]   rd_cmd_len;
-  reg                          rd_data_valid = 1'b0;
-  wire                         rd_data_ready;
-  reg  [                127:0] rd_data = 128'd0;
-  reg                          rd_data_last = 1'b0;
-  reg                          rd_data_err = 1'b0;
+  wire                      rd_cmd_valid;
+  reg                       rd_cmd_ready = 1'b0;
+  wire [            AW-1:0] rd_cmd_addr;
+  wire [`OGC_DMA_LEN_W-1:0] rd_cmd_len;
+  reg                       rd_data_valid = 1'b0;
+  wire                      rd_data_ready;
+  reg  [             127:0] rd_data = 128'd0;
+  reg                       rd_data_last = 1'b0;
+  reg                       rd_data_err = 1'b0;
 
   // DMA write client
-  wire                         wr_cmd_valid;
-  reg                          wr_cmd_ready = 1'b0;
-  wire [               AW-1:0] wr_cmd_addr;
-  wire [ `OGC_DMA_LEN_W-1:0]   wr_cmd_len;
-  wire                         wr_data_valid;
-  reg                          wr_data_ready = 1'b0;
-  wire [                127:0] wr_data;
-  wire                         wr_data_last;
-  reg                          wr_done_valid = 1'b0;
-  reg                          wr_done_err = 1'b0;
+  wire                      wr_cmd_valid;
+  reg                       wr_cmd_ready = 1'b0;
+  wire [            AW-1:0] wr_cmd_addr;
+  wire [`OGC_DMA_LEN_W-1:0] wr_cmd_len;
+  wire                      wr_data_valid;
+  reg                       wr_data_ready = 1'b0;
+  wire [             127:0] wr_data;
+  wire                      wr_data_last;
+  reg                       wr_done_valid = 1'b0;
+  reg                       wr_done_err = 1'b0;
 
   // Completion
-  wire                         done_valid;
-  reg                          done_ready = 1'b0;
-  wire [                  3:0] done_id;
-  wire [                  3:0] done_status;
-  wire [                  9:0] done_cycles;
-  wire [                 10:0] done_corr;
-  wire [                 10:0] done_margin;
-  wire                         decide_event;
+  wire                      done_valid;
+  reg                       done_ready = 1'b0;
+  wire [               3:0] done_id;
+  wire [               3:0] done_status;
+  wire [               9:0] done_cycles;
+  wire [              10:0] done_corr;
+  wire [              10:0] done_margin;
+  wire                      decide_event;
 
   ogc_rmd #(
       .ADDR_WIDTH(AW)
@@ -133,96 +133,97 @@ module tb_rmd;
   );
 
   // Current case
-  integer            case_index = 0;
-  integer            job_a = 1;
-  integer            job_qm = 1;
-  integer            job_e = 1;
-  integer            job_scale = 0;
-  integer            job_id = 0;
-  integer            job_llr_base = 0;
-  reg     [AW-1:0]   job_in_addr = {AW{1'b0}};
-  reg     [AW-1:0]   job_out_addr = {AW{1'b0}};
-  integer            job_flags = 0;
-  integer            job_abort_point = 0;
-  integer            job_abort_param = 0;
-  integer            job_reset_point = 0;
-  integer            job_reset_param = 0;
-  integer            job_value = 0;
-  integer            job_corr = 0;
-  integer            job_margin = 0;
-  integer            job_beats = 1;
-  integer            job_bytes = 1;
-  integer            stall_percent = 30;
-  integer            done_delay = 0;
+  integer case_index = 0;
+  integer job_a = 1;
+  integer job_qm = 1;
+  integer job_e = 1;
+  integer job_scale = 0;
+  integer job_id = 0;
+  integer job_llr_base = 0;
+  reg [AW-1:0] job_in_addr = {AW{1'b0}};
+  reg [AW-1:0] job_out_addr = {AW{1'b0}};
+  integer job_flags = 0;
+  integer job_abort_point = 0;
+  integer job_abort_param = 0;
+  integer job_reset_point = 0;
+  integer job_reset_param = 0;
+  integer job_value = 0;
+  integer job_corr = 0;
+  integer job_margin = 0;
+  integer job_beats = 1;
+  integer job_bytes = 1;
+  integer stall_percent = 30;
+  integer done_delay = 0;
 
-  integer            errors = 0;
-  integer            checks = 0;
-  integer            cycle = 0;
+  integer errors = 0;
+  integer checks = 0;
+  integer cycle = 0;
 
   // Job progress as seen on the ports, updated at each rising edge
-  reg                holding = 1'b0;
-  reg                fetch_expected = 1'b0;
-  reg                started = 1'b0;
-  integer            start_cycle = 0;
-  reg                cmd_taken = 1'b0;
-  integer            cmd_count = 0;
-  integer            beats_due = 0;
-  integer            beats_sent = 0;
-  integer            beats_taken = 0;
-  reg                last_taken = 1'b0;
-  integer            last_cycle = 0;
-  integer            decide_count = 0;
-  integer            decide_cycle = 0;
-  reg                wr_cmd_seen = 1'b0;
-  reg                wr_cmd_taken = 1'b0;
-  integer            wr_cmd_count = 0;
-  integer            wr_cmd_cycle = 0;
-  integer            wr_beats_taken = 0;
-  integer            wr_data_cycle = 0;
-  integer            wr_idle_run = 0;
-  reg                wr_done_sent = 1'b0;
-  reg                done_seen = 1'b0;
-  reg     [     3:0] seen_id = 4'd0;
-  reg     [     3:0] seen_status = 4'd0;
-  integer            seen_cycles = 0;
-  integer            seen_corr = 0;
-  integer            seen_margin = 0;
+  reg holding = 1'b0;
+  reg fetch_expected = 1'b0;
+  reg started = 1'b0;
+  integer start_cycle = 0;
+  reg cmd_taken = 1'b0;
+  integer cmd_count = 0;
+  integer beats_due = 0;
+  integer beats_sent = 0;
+  integer beats_taken = 0;
+  reg last_taken = 1'b0;
+  integer last_cycle = 0;
+  integer decide_count = 0;
+  integer decide_cycle = 0;
+  reg wr_cmd_seen = 1'b0;
+  reg wr_cmd_taken = 1'b0;
+  integer wr_cmd_count = 0;
+  integer wr_cmd_cycle = 0;
+  integer wr_beats_taken = 0;
+  integer wr_data_cycle = 0;
+  integer wr_idle_run = 0;
+  reg wr_done_sent = 1'b0;
+  reg done_seen = 1'b0;
+  reg [3:0] seen_id = 4'd0;
+  reg [3:0] seen_status = 4'd0;
+  integer seen_cycles = 0;
+  integer seen_corr = 0;
+  integer seen_margin = 0;
 
   // Aborts as they landed, and the holds that let them land where the case asks
-  reg                abort_fired = 1'b0;
-  integer            abort_landed = 0;
-  integer            other_landed = 0;
-  integer            abort_cycle = 0;
-  integer            landed_count[0:NUM_POINTS-1];
-  integer            other_count[0:NUM_POINTS-1];
-  integer            reset_count = 0;
-  wire               hold_cmd = !abort_fired && job_abort_point == P_BEFORE_CMD;
-  wire               hold_wr_cmd = !abort_fired && job_abort_point == P_WRITE_CMD && job_abort_param == 0;
-  wire               hold_wr_data = !abort_fired && job_abort_point == P_WRITE_CMD && job_abort_param != 0;
+  reg abort_fired = 1'b0;
+  integer abort_landed = 0;
+  integer other_landed = 0;
+  integer abort_cycle = 0;
+  integer landed_count[0:NUM_POINTS-1];
+  integer other_count[0:NUM_POINTS-1];
+  integer reset_count = 0;
+  wire hold_cmd = !abort_fired && job_abort_point == P_BEFORE_CMD;
+  wire hold_wr_cmd = !abort_fired && job_abort_point == P_WRITE_CMD && job_abort_param == 0;
+  wire hold_wr_data = !abort_fired && job_abort_point == P_WRITE_CMD && job_abort_param != 0;
   wire               hold_wr_done = (!abort_fired && job_abort_point == P_WRITE_SENT) ||
                                      job_reset_point == P_WRITE_SENT;
-  wire               hold_done = !abort_fired && job_abort_point == P_DONE_WAIT;
+  wire hold_done = !abort_fired && job_abort_point == P_DONE_WAIT;
 
   // Handshakes of the cycle before, for the stability checks
-  reg                rd_cmd_held = 1'b0;
-  reg     [AW-1:0]   rd_cmd_addr_prev;
-  reg     [    15:0] rd_cmd_len_prev;
-  reg                wr_cmd_held = 1'b0;
-  reg     [AW-1:0]   wr_cmd_addr_prev;
-  reg     [    15:0] wr_cmd_len_prev;
-  reg                wr_data_held = 1'b0;
-  reg     [   127:0] wr_data_prev;
-  reg                done_held = 1'b0;
-  reg     [    40:0] done_prev;
+  reg rd_cmd_held = 1'b0;
+  reg [AW-1:0] rd_cmd_addr_prev;
+  reg [15:0] rd_cmd_len_prev;
+  reg wr_cmd_held = 1'b0;
+  reg [AW-1:0] wr_cmd_addr_prev;
+  reg [15:0] wr_cmd_len_prev;
+  reg wr_data_held = 1'b0;
+  reg [127:0] wr_data_prev;
+  reg done_held = 1'b0;
+  reg [40:0] done_prev;
 
   // Decision cycles of the first decided job of each A
-  integer            cycles_of_a[1:11];
+  integer cycles_of_a[1:11];
 
   function automatic integer point_now(input reg decided_now, input reg wr_cmd_now);
     if (!holding) return P_IDLE;
     if (!cmd_taken) return P_BEFORE_CMD;
     if (!last_taken) return P_IN_BEATS;
-    if (!wr_cmd_seen && !wr_cmd_now) return (decide_count > 0 || decided_now) ? P_DECIDED : P_DECIDING;
+    if (!wr_cmd_seen && !wr_cmd_now)
+      return (decide_count > 0 || decided_now) ? P_DECIDED : P_DECIDING;
     if (wr_beats_taken == 0) return P_WRITE_CMD;
     if (!wr_done_sent) return P_WRITE_SENT;
     return P_DONE_WAIT;
@@ -239,15 +240,15 @@ module tb_rmd;
   reg [127:0] expected_beat;
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_cmd_ready   <= 1'b0;
-      rd_data_valid  <= 1'b0;
-      rd_data_last   <= 1'b0;
-      rd_data_err    <= 1'b0;
-      wr_cmd_ready   <= 1'b0;
-      wr_data_ready  <= 1'b0;
-      wr_done_valid  <= 1'b0;
-      wr_done_err    <= 1'b0;
-      done_ready     <= 1'b0;
+      rd_cmd_ready  <= 1'b0;
+      rd_data_valid <= 1'b0;
+      rd_data_last  <= 1'b0;
+      rd_data_err   <= 1'b0;
+      wr_cmd_ready  <= 1'b0;
+      wr_data_ready <= 1'b0;
+      wr_done_valid <= 1'b0;
+      wr_done_err   <= 1'b0;
+      done_ready    <= 1'b0;
       beats_due      = 0;
       holding        = 1'b0;
       fetch_expected = 1'b0;
@@ -259,11 +260,17 @@ module tb_rmd;
     end else begin
       // Check the unit's state against the job
       checks = checks + 1;
-      if (start_ready !== !holding) fail($sformatf("start_ready %b while %0s a job", start_ready,
-                                                   holding ? "holding" : "not holding"));
+      if (start_ready !== !holding)
+        fail($sformatf(
+             "start_ready %b while %0s a job", start_ready, holding ? "holding" : "not holding"));
       if (!(start_valid && start_ready) && fetching !== fetch_expected) begin
-        fail($sformatf("fetching %b, expected %b (%0d of %0d beats taken)", fetching,
-                       fetch_expected, beats_taken, job_beats));
+        fail($sformatf(
+             "fetching %b, expected %b (%0d of %0d beats taken)",
+             fetching,
+             fetch_expected,
+             beats_taken,
+             job_beats
+             ));
       end
       if (fetch_expected && cmd_taken && rd_data_ready !== 1'b1) begin
         fail("rd_data_ready low while fetching after the command");
@@ -304,7 +311,7 @@ module tb_rmd;
       if (abort_valid) begin
         if (abort_id == job_id[3:0]) begin
           abort_landed = point_now(decide_event, wr_cmd_valid);
-          abort_cycle  = cycle;
+          abort_cycle = cycle;
           landed_count[abort_landed] = landed_count[abort_landed] + 1;
         end else begin
           other_landed = point_now(decide_event, wr_cmd_valid);
@@ -328,8 +335,13 @@ module tb_rmd;
         checks = checks + 1;
         if (cmd_taken) fail("second read command");
         if (rd_cmd_addr !== job_in_addr || rd_cmd_len !== job_e[15:0]) begin
-          fail($sformatf("read command at %h length %0d, expected %h length %0d", rd_cmd_addr,
-                         rd_cmd_len, job_in_addr, job_e));
+          fail($sformatf(
+               "read command at %h length %0d, expected %h length %0d",
+               rd_cmd_addr,
+               rd_cmd_len,
+               job_in_addr,
+               job_e
+               ));
         end
         cmd_taken  = 1'b1;
         cmd_count  = cmd_count + 1;
@@ -383,8 +395,13 @@ module tb_rmd;
         expected_beat[31:0] = job_value;
         for (byte_index = 0; byte_index < job_bytes; byte_index = byte_index + 1) begin
           if (wr_data[byte_index*8+:8] !== expected_beat[byte_index*8+:8]) begin
-            fail($sformatf("payload byte %0d is %h, model %h (v=%0d)", byte_index,
-                           wr_data[byte_index*8+:8], expected_beat[byte_index*8+:8], job_value));
+            fail($sformatf(
+                 "payload byte %0d is %h, model %h (v=%0d)",
+                 byte_index,
+                 wr_data[byte_index*8+:8],
+                 expected_beat[byte_index*8+:8],
+                 job_value
+                 ));
           end
         end
         if (wr_data_last !== 1'b1) fail("write beat without wr_data_last");
@@ -413,8 +430,13 @@ module tb_rmd;
         if (wr_cmd_taken) fail("second write command");
         if (decide_count == 0) fail("write command before the decision");
         if (wr_cmd_addr !== job_out_addr || wr_cmd_len !== job_bytes[15:0]) begin
-          fail($sformatf("write command at %h length %0d, expected %h length %0d", wr_cmd_addr,
-                         wr_cmd_len, job_out_addr, job_bytes));
+          fail($sformatf(
+               "write command at %h length %0d, expected %h length %0d",
+               wr_cmd_addr,
+               wr_cmd_len,
+               job_out_addr,
+               job_bytes
+               ));
         end
         wr_cmd_taken = 1'b1;
         wr_cmd_count = wr_cmd_count + 1;
@@ -477,27 +499,32 @@ module tb_rmd;
 
     checks = checks + 1;
     if (seen_status != expected_status || seen_id != job_id[3:0]) begin
-      fail($sformatf("status %0d id %0d, expected %0d id %0d", seen_status, seen_id,
-                     expected_status, job_id));
+      fail($sformatf(
+           "status %0d id %0d, expected %0d id %0d", seen_status, seen_id, expected_status, job_id
+           ));
     end
 
     // Where the abort landed
     if (job_abort_point != P_NONE && job_abort_point != P_IDLE) begin
       checks = checks + 1;
       if ((job_flags & F_OTHER_ID) ? other_landed != job_abort_point : abort_landed != job_abort_point) begin
-        fail($sformatf("abort landed at point %0d, case asks for %0d",
-                       (job_flags & F_OTHER_ID) ? other_landed : abort_landed, job_abort_point));
+        fail($sformatf(
+             "abort landed at point %0d, case asks for %0d",
+             (job_flags & F_OTHER_ID) ? other_landed : abort_landed,
+             job_abort_point
+             ));
       end
     end
-    if (job_abort_point == P_IDLE && abort_landed != P_IDLE) fail("abort before the start was not sent");
+    if (job_abort_point == P_IDLE && abort_landed != P_IDLE)
+      fail("abort before the start was not sent");
 
     // Reads: the whole command unless the abort came before it
     checks = checks + 1;
     if (acted && abort_landed == P_BEFORE_CMD) begin
       if (cmd_count != 0) fail("read command taken after an abort before it");
     end else if (cmd_count != 1 || beats_taken != job_beats) begin
-      fail($sformatf("%0d read commands and %0d of %0d beats taken", cmd_count, beats_taken,
-                     job_beats));
+      fail($sformatf(
+           "%0d read commands and %0d of %0d beats taken", cmd_count, beats_taken, job_beats));
     end
 
     // Decision and write
@@ -507,8 +534,10 @@ module tb_rmd;
     end
     if (expected_status == `OGC_ST_OK || expected_status == `OGC_ST_WRITE_ERR) begin
       if (wr_cmd_count != 1 || wr_beats_taken != 1 || !wr_done_sent) begin
-        fail($sformatf("%0d write commands, %0d beats, response %b", wr_cmd_count,
-                       wr_beats_taken, wr_done_sent));
+        fail(
+            $sformatf(
+            "%0d write commands, %0d beats, response %b", wr_cmd_count, wr_beats_taken, wr_done_sent
+            ));
       end
     end else if (wr_cmd_seen) begin
       fail("write command raised by a job without output");
@@ -518,25 +547,38 @@ module tb_rmd;
     checks = checks + 1;
     if (expected_status == `OGC_ST_OK || expected_status == `OGC_ST_WRITE_ERR) begin
       if (seen_corr != job_corr || seen_margin != job_margin) begin
-        fail($sformatf("CORR %0d MARGIN %0d, model %0d %0d", seen_corr, seen_margin, job_corr,
-                       job_margin));
+        fail($sformatf(
+             "CORR %0d MARGIN %0d, model %0d %0d", seen_corr, seen_margin, job_corr, job_margin));
       end
       if (seen_cycles != decide_cycle - last_cycle || seen_cycles > CYCLES_BOUND) begin
-        fail($sformatf("done_cycles %0d, %0d cycles from the last beat to decide_event, bound %0d",
-                       seen_cycles, decide_cycle - last_cycle, CYCLES_BOUND));
+        fail($sformatf(
+             "done_cycles %0d, %0d cycles from the last beat to decide_event, bound %0d",
+             seen_cycles,
+             decide_cycle - last_cycle,
+             CYCLES_BOUND
+             ));
       end
       if (cycles_of_a[job_a] < 0) begin
         cycles_of_a[job_a] = seen_cycles;
       end else if (cycles_of_a[job_a] != seen_cycles) begin
-        fail($sformatf("done_cycles %0d, earlier jobs of A=%0d took %0d", seen_cycles, job_a,
-                       cycles_of_a[job_a]));
+        fail($sformatf(
+             "done_cycles %0d, earlier jobs of A=%0d took %0d",
+             seen_cycles,
+             job_a,
+             cycles_of_a[job_a]
+             ));
       end
     end else if (decide_count == 0 && (seen_corr != 0 || seen_margin != 0)) begin
       fail($sformatf("CORR %0d MARGIN %0d without a decision", seen_corr, seen_margin));
     end else if (decide_count != 0 && !((seen_corr == job_corr && seen_margin == job_margin) ||
                                           (seen_corr == 0 && seen_margin == 0))) begin
-      fail($sformatf("CORR %0d MARGIN %0d after the decision, model %0d %0d", seen_corr,
-                     seen_margin, job_corr, job_margin));
+      fail($sformatf(
+           "CORR %0d MARGIN %0d after the decision, model %0d %0d",
+           seen_corr,
+           seen_margin,
+           job_corr,
+           job_margin
+           ));
     end
   endtask
 
@@ -590,15 +632,16 @@ module tb_rmd;
     if (!abort_fired && started && holding) begin
       case (job_abort_point)
         P_BEFORE_CMD: fire = cycle >= start_cycle + job_abort_param;
-        P_IN_BEATS:   fire = cmd_taken && beats_taken >= job_abort_param;
-        P_DECIDING:   fire = last_taken && cycle >= last_cycle + job_abort_param;
+        P_IN_BEATS: fire = cmd_taken && beats_taken >= job_abort_param;
+        P_DECIDING: fire = last_taken && cycle >= last_cycle + job_abort_param;
         P_DECIDED:
         fire = (decide_count > 0 && cycle >= decide_cycle + job_abort_param) ||
                (decide_event && job_abort_param == 0);
-        P_WRITE_CMD:  fire = job_abort_param == 0 ? wr_cmd_valid : wr_cmd_taken && wr_beats_taken == 0;
+        P_WRITE_CMD:
+        fire = job_abort_param == 0 ? wr_cmd_valid : wr_cmd_taken && wr_beats_taken == 0;
         P_WRITE_SENT: fire = wr_beats_taken != 0 && !wr_done_sent;
-        P_DONE_WAIT:  fire = done_valid;
-        default:      fire = 1'b0;
+        P_DONE_WAIT: fire = done_valid;
+        default: fire = 1'b0;
       endcase
     end
 
@@ -662,8 +705,8 @@ module tb_rmd;
                  beats_taken, job_beats);
         checks = checks + 1;
         if (reset_point != job_reset_point) begin
-          fail($sformatf("reset landed at point %0d, case asks for %0d", reset_point,
-                         job_reset_point));
+          fail($sformatf(
+               "reset landed at point %0d, case asks for %0d", reset_point, job_reset_point));
         end
         reset_count = reset_count + 1;
         rst_n <= 1'b0;
@@ -684,15 +727,16 @@ module tb_rmd;
       $finish;
     end
     check_done();
-    $display("case %0d: A %0d Qm %0d E %0d SCALE %0d id %0d: status %0d v %0d CORR %0d MARGIN %0d, %0d cycles%0s%0s",
-             index, job_a, job_qm, job_e, job_scale, job_id, seen_status, job_value, seen_corr,
-             seen_margin, seen_cycles, job_abort_point != P_NONE ? $sformatf(
-             ", abort at point %0d%0s", (job_flags & F_OTHER_ID) ? other_landed : abort_landed,
-             (job_flags & F_OTHER_ID) ? " of another job" : "") : "",
-             (job_flags & (F_READ_ERR | F_WRITE_ERR)) ? ", error response" : "");
+    $display(
+        "case %0d: A %0d Qm %0d E %0d SCALE %0d id %0d: status %0d v %0d CORR %0d MARGIN %0d, %0d cycles%0s%0s",
+        index, job_a, job_qm, job_e, job_scale, job_id, seen_status, job_value, seen_corr,
+        seen_margin, seen_cycles, job_abort_point != P_NONE ? $sformatf
+        (", abort at point %0d%0s", (job_flags & F_OTHER_ID) ? other_landed : abort_landed,
+         (job_flags & F_OTHER_ID) ? " of another job" : "") : "",
+        (job_flags & (F_READ_ERR | F_WRITE_ERR)) ? ", error response" : "");
   endtask
 
-  string dir;
+  string  dir;
   integer case_count;
   integer index;
   integer point;
