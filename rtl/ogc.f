@@ -9,3 +9,4 @@
 -f rtl/froz/froz.f
 -f rtl/dec/dec.f
 -f rtl/enc/enc.f
+-f rtl/rmd/rmd.f

@@ -1,0 +1,271 @@
+// Short-code lane routing
+
+`include "ogc_defines.vh"
+
+module ogc_rmd_route #(
+    parameter SLOTS = 32,
+    parameter ADD_W = 12
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Job and beat
+    input wire                        job_start,
+    input wire [`OGC_SHORT_A_W-1:0]   a,
+    input wire [    `OGC_QM_W-1:0]    qm,
+    input wire [                3:0]  e_tail,
+    input wire                        beat,
+    input wire                        beat_last,
+    input wire [`OGC_AXI_DATA_W-1:0]  beat_data,
+
+    // Addend of each accumulator slot
+    output wire [SLOTS*ADD_W-1:0] slot_add
+);
+
+  `include "rmd/ogc_rmd_basis.vh"
+
+  localparam LANES = 16;
+  localparam LLR_W = `OGC_LLR_W;
+
+  // Slots of the repetition and simplex codes, by group g and bit t
+  localparam [4:0] SLOT_G0T0 = 5'd1;
+  localparam [4:0] SLOT_G0T1 = 5'd2;
+  localparam [4:0] SLOT_G1T0 = 5'd3;
+  localparam [4:0] SLOT_G1T1 = 5'd5;
+  localparam [4:0] SLOT_G2T0 = 5'd6;
+  localparam [4:0] SLOT_G2T1 = 5'd7;
+
+  // Decode the job kind
+  wire       block = (a >= 4'd3);
+  wire       rep = (a == 4'd1);
+  wire       simplex = (a == 4'd2);
+  wire       qm1 = (qm == 4'd1);
+  wire       qm2 = (qm == 4'd2);
+  wire       qm4 = (qm == 4'd4);
+  wire       qm6 = (qm == 4'd6);
+  wire       qm8 = (qm == 4'd8);
+
+  // Count beats modulo 2, 3 and 9
+  reg        parity_reg;
+  reg  [1:0] third_reg;
+  reg  [1:0] ninth_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      parity_reg <= 1'b0;
+      third_reg  <= 2'd0;
+      ninth_reg  <= 2'd0;
+    end else if (beat) begin
+      parity_reg <= !parity_reg;
+      third_reg  <= (third_reg == 2'd2) ? 2'd0 : third_reg + 2'd1;
+      if (third_reg == 2'd2) begin
+        ninth_reg <= (ninth_reg == 2'd2) ? 2'd0 : ninth_reg + 2'd1;
+      end
+    end
+  end
+
+  // Gate the lanes by the beat and drop those at and above E
+  wire signed [LLR_W-1:0] lane[0:LANES-1];
+
+  genvar j;
+  generate
+    for (j = 0; j < LANES; j = j + 1) begin : g_lane
+      wire keep = beat && (!beat_last || e_tail == 4'd0 || j < e_tail);
+      assign lane[j] = keep ? beat_data[j*LLR_W+:LLR_W] : {LLR_W{1'b0}};
+    end
+  endgenerate
+
+  // Fold lanes of one position modulo 12, 6 and 3
+  wire signed [ 8:0] fold12  [0:3];
+  wire signed [ 9:0] fold6   [0:5];
+  wire signed [10:0] fold3   [0:2];
+
+  genvar r;
+  generate
+    for (r = 0; r < 4; r = r + 1) begin : g_fold12
+      assign fold12[r] = lane[r] + lane[r+12];
+    end
+    for (r = 0; r < 4; r = r + 1) begin : g_fold6_low
+      assign fold6[r] = fold12[r] + lane[r+6];
+    end
+    for (r = 4; r < 6; r = r + 1) begin : g_fold6_high
+      assign fold6[r] = lane[r] + lane[r+6];
+    end
+    for (r = 0; r < 3; r = r + 1) begin : g_fold3
+      assign fold3[r] = fold6[r] + fold6[r+3];
+    end
+  endgenerate
+
+  // Fold the repetition code's two positions for QM of 1, 2, 4 and 8
+  wire signed [11:0] rep_all = fold3[0] + fold3[1] + fold3[2];
+  wire signed [10:0] rep_even = fold6[0] + fold6[2] + fold6[4];
+  wire signed [10:0] rep_odd = fold6[1] + fold6[3] + fold6[5];
+  wire signed [ 9:0] rep_qm4_0 = fold12[0] + lane[4] + lane[8];
+  wire signed [ 9:0] rep_qm4_1 = fold12[1] + lane[5] + lane[9];
+  wire signed [ 8:0] rep_qm8_0 = lane[0] + lane[8];
+  wire signed [ 8:0] rep_qm8_1 = lane[1] + lane[9];
+
+  reg signed [ADD_W-1:0] rep_t0;
+  reg signed [ADD_W-1:0] rep_t1;
+
+  always @(*) begin
+    case (1'b1)
+      qm2: begin
+        rep_t0 = rep_even;
+        rep_t1 = rep_odd;
+      end
+      qm4: begin
+        rep_t0 = rep_qm4_0;
+        rep_t1 = rep_qm4_1;
+      end
+      qm8: begin
+        rep_t0 = rep_qm8_0;
+        rep_t1 = rep_qm8_1;
+      end
+      default: begin
+        rep_t0 = rep_all;
+        rep_t1 = {ADD_W{1'b0}};
+      end
+    endcase
+  end
+
+  // Pick the lane pair of each group for QM = 6 of the simplex code
+  // P = 18, so group g of beat b takes lane pair 3 g' + (b mod 3) with
+  // g' = (g + b div 3) mod 3.
+  reg signed [LLR_W-1:0] pick[0:5];
+
+  integer t;
+  always @(*) begin
+    for (t = 0; t < 2; t = t + 1) begin
+      case (third_reg)
+        2'd1: begin
+          pick[t]   = lane[2+t];
+          pick[2+t] = lane[8+t];
+          pick[4+t] = lane[14+t];
+        end
+        2'd2: begin
+          pick[t]   = lane[4+t];
+          pick[2+t] = lane[10+t];
+          pick[4+t] = {LLR_W{1'b0}};
+        end
+        default: begin
+          pick[t]   = lane[t];
+          pick[2+t] = lane[6+t];
+          pick[4+t] = lane[12+t];
+        end
+      endcase
+    end
+  end
+
+  // Sums of each rotation index before the rotation, index 2 f + t
+  reg signed [ADD_W-1:0] unrotated[0:5];
+
+  always @(*) begin
+    for (t = 0; t < 6; t = t + 1) begin
+      unrotated[t] = {ADD_W{1'b0}};
+    end
+    if (simplex && qm1) begin
+      unrotated[0] = fold3[0];
+      unrotated[2] = fold3[2];
+      unrotated[4] = fold3[1];
+    end else if (simplex && qm4) begin
+      unrotated[0] = fold12[0];
+      unrotated[1] = fold12[1];
+      unrotated[2] = lane[4];
+      unrotated[3] = lane[5];
+      unrotated[4] = lane[8];
+      unrotated[5] = lane[9];
+    end else if (simplex && qm8) begin
+      unrotated[0] = lane[0];
+      unrotated[1] = lane[1];
+      unrotated[2] = lane[8];
+      unrotated[3] = lane[9];
+    end else if (simplex && qm6) begin
+      for (t = 0; t < 6; t = t + 1) begin
+        unrotated[t] = pick[t];
+      end
+    end else if (rep) begin
+      // Bit t = 1 is rotated one group ahead so that it lands in slot (1, 1)
+      unrotated[0] = fold6[0];
+      unrotated[1] = fold6[5];
+      unrotated[2] = fold6[2];
+      unrotated[3] = fold6[1];
+      unrotated[4] = fold6[4];
+      unrotated[5] = fold6[3];
+    end else begin
+      for (t = 0; t < 6; t = t + 1) begin
+        unrotated[t] = fold6[t];
+      end
+    end
+  end
+
+  // Rotate the groups by the beat count
+  reg [1:0] turn;
+
+  always @(*) begin
+    if (qm4) begin
+      turn = (third_reg == 2'd0) ? 2'd0 : 2'd3 - third_reg;
+    end else if (simplex && qm6) begin
+      turn = ninth_reg;
+    end else begin
+      turn = third_reg;
+    end
+  end
+
+  reg signed [ADD_W-1:0] rotated[0:5];
+
+  integer g;
+  always @(*) begin
+    for (g = 0; g < 3; g = g + 1) begin
+      for (t = 0; t < 2; t = t + 1) begin
+        case ((g + turn) % 3)
+          1: rotated[2*g+t] = unrotated[2+t];
+          2: rotated[2*g+t] = unrotated[4+t];
+          default: rotated[2*g+t] = unrotated[t];
+        endcase
+      end
+    end
+  end
+
+  // Addends of the six slots of A = 1 and A = 2
+  wire rep_direct = rep && !qm6;
+  wire signed [ADD_W-1:0] short_add[0:5];
+
+  assign short_add[0] = rep_direct ? rep_t0 : rotated[0];
+  assign short_add[1] = rep ? {ADD_W{1'b0}} : rotated[1];
+  assign short_add[2] = rep ? {ADD_W{1'b0}} : rotated[2];
+  assign short_add[3] = rep_direct ? rep_t1 : rotated[3];
+  assign short_add[4] = rep ? {ADD_W{1'b0}} : rotated[4];
+  assign short_add[5] = rep ? {ADD_W{1'b0}} : rotated[5];
+
+  // Route each slot: the block code takes lane (p mod 16) of beats with parity p div 16
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+      localparam [4:0] POSITION = BASIS_POSITION[s*5+:5];
+      localparam LANE = POSITION % 16;
+      localparam [0:0] HALF = (POSITION >= 5'd16);
+
+      wire take = block && (parity_reg == HALF);
+      wire [LLR_W-1:0] take_lane = take ? lane[LANE] : {LLR_W{1'b0}};
+      wire [ADD_W-1:0] block_add = {{(ADD_W - LLR_W) {take_lane[LLR_W-1]}}, take_lane};
+
+      if (s == SLOT_G0T0) begin : g_g0t0
+        assign slot_add[s*ADD_W+:ADD_W] = block ? block_add : short_add[0];
+      end else if (s == SLOT_G0T1) begin : g_g0t1
+        assign slot_add[s*ADD_W+:ADD_W] = block ? block_add : short_add[1];
+      end else if (s == SLOT_G1T0) begin : g_g1t0
+        assign slot_add[s*ADD_W+:ADD_W] = block ? block_add : short_add[2];
+      end else if (s == SLOT_G1T1) begin : g_g1t1
+        assign slot_add[s*ADD_W+:ADD_W] = block ? block_add : short_add[3];
+      end else if (s == SLOT_G2T0) begin : g_g2t0
+        assign slot_add[s*ADD_W+:ADD_W] = block ? block_add : short_add[4];
+      end else if (s == SLOT_G2T1) begin : g_g2t1
+        assign slot_add[s*ADD_W+:ADD_W] = block ? block_add : short_add[5];
+      end else begin : g_block
+        assign slot_add[s*ADD_W+:ADD_W] = block_add;
+      end
+    end
+  endgenerate
+
+endmodule

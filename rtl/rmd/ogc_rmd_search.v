@@ -1,0 +1,116 @@
+// Short-code correlation search
+
+`include "ogc_defines.vh"
+
+module ogc_rmd_search #(
+    parameter HEADS = 4,
+    parameter CORR_W = `OGC_SHORT_CORR_W
+) (
+    input wire clk,
+
+    // Job and decision progress
+    input wire [`OGC_SHORT_A_W-1:0] a,
+    input wire                      begin_search,
+    input wire [               8:0] count,
+
+    // Correlations of one transform row
+    input wire [HEADS*CORR_W-1:0] corr,
+
+    // Decision
+    output wire [         CORR_W-1:0] best_corr,
+    output wire [         CORR_W-1:0] best_margin,
+    output wire [`OGC_A_W-1:0]        best_value
+);
+
+  localparam [CORR_W-1:0] NONE = {1'b1, {(CORR_W - 1) {1'b0}}};
+  localparam [8:0] ROW_DELAY = 9'd9;
+
+  // Locate the row that the transform gives in this cycle
+  wire [8:0] row = count - ROW_DELAY;
+  wire       row_started = (count >= ROW_DELAY);
+  wire [5:0] passes = (a >= 4'd6) ? (6'd1 << (a - 4'd6)) : 6'd1;
+  wire       row_live = row_started && (row[8:3] < passes);
+  wire       signed_keys = (a <= 4'd2);
+  wire [2:0] row_in_pass = row[2:0];
+  wire [3:0] rows_used = (a >= 4'd6) ? 4'd8 : (a <= 4'd3) ? 4'd1 : (4'd1 << (a - 4'd3));
+
+  // Rank by the correlation itself for A <= 2 and by its magnitude otherwise
+  reg [CORR_W-1:0] key[0:HEADS-1];
+
+  integer h;
+  always @(*) begin
+    for (h = 0; h < HEADS; h = h + 1) begin
+      key[h] = corr[h*CORR_W+:CORR_W];
+      if (!signed_keys && key[h][CORR_W-1]) begin
+        key[h] = -key[h];
+      end
+      if (!row_live || {1'b0, row_in_pass} >= rows_used) begin
+        key[h] = NONE;
+      end else if (signed_keys && h >= (1 << a)) begin
+        key[h] = NONE;
+      end
+    end
+  end
+
+  // Keep the first largest and the runner-up of the row
+  wire              high_b0 = $signed(key[1]) > $signed(key[0]);
+  wire [CORR_W-1:0] top0 = high_b0 ? key[1] : key[0];
+  wire [CORR_W-1:0] low0 = high_b0 ? key[0] : key[1];
+  wire              high_b1 = $signed(key[3]) > $signed(key[2]);
+  wire [CORR_W-1:0] top1 = high_b1 ? key[3] : key[2];
+  wire [CORR_W-1:0] low1 = high_b1 ? key[2] : key[3];
+
+  wire              later = $signed(top1) > $signed(top0);
+  wire [CORR_W-1:0] row_top = later ? top1 : top0;
+  wire [CORR_W-1:0] rest_a = later ? top0 : low0;
+  wire [CORR_W-1:0] rest_b = later ? low1 : top1;
+  wire [CORR_W-1:0] row_next = ($signed(rest_b) > $signed(rest_a)) ? rest_b : rest_a;
+  wire [       1:0] row_lane = later ? {1'b1, high_b1} : {1'b0, high_b0};
+  wire              row_negative = corr[row_lane*CORR_W+CORR_W-1];
+
+  reg  [CORR_W-1:0] row_top_reg;
+  reg  [CORR_W-1:0] row_next_reg;
+  reg  [       1:0] row_lane_reg;
+  reg               row_negative_reg;
+  reg  [       7:0] row_reg;
+
+  always @(posedge clk) begin
+    row_top_reg      <= row_top;
+    row_next_reg     <= row_next;
+    row_lane_reg     <= row_lane;
+    row_negative_reg <= row_negative;
+    row_reg          <= row[7:0];
+  end
+
+  // Merge the row into the running best and runner-up
+  // Rows come in increasing payload value, so a strict comparison keeps
+  // the lowest value of a tie.
+  reg  [CORR_W-1:0] best_reg;
+  reg  [CORR_W-1:0] next_reg;
+  reg  [`OGC_A_W-1:0] value_reg;
+
+  wire row_wins = $signed(row_top_reg) > $signed(best_reg);
+  wire [CORR_W-1:0] beaten = row_wins ? best_reg : next_reg;
+  wire [CORR_W-1:0] contender = row_wins ? row_next_reg : row_top_reg;
+  wire [`OGC_A_W-1:0] row_value = signed_keys ? {{(`OGC_A_W - 2) {1'b0}}, row_lane_reg} :
+                                                {row_reg, row_lane_reg, row_negative_reg};
+
+  always @(posedge clk) begin
+    if (begin_search) begin
+      best_reg  <= NONE;
+      next_reg  <= NONE;
+      value_reg <= {`OGC_A_W{1'b0}};
+    end else begin
+      if (row_wins) begin
+        best_reg  <= row_top_reg;
+        value_reg <= row_value;
+      end
+      next_reg <= ($signed(contender) > $signed(beaten)) ? contender : beaten;
+    end
+  end
+
+  assign best_corr   = best_reg;
+  assign best_margin = best_reg - next_reg;
+  assign best_value  = value_reg;
+
+endmodule
