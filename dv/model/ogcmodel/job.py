@@ -8,7 +8,7 @@ from .construct import construct, rate_match_mode, uci_params
 from .decoder import decode
 from .encoder import encode_bch, encode_dci
 from .ratematch import combine, channel_llrs, rate_recover_sums
-from . import search
+from . import search, short
 
 # Features the model expects the RTL to build
 COMB_BUILT = True
@@ -38,6 +38,8 @@ RETRY0 = 1
 RETRY1 = 2
 
 E_MAX = 8192
+SHORT_A_MIN = short.A_MIN
+SHORT_A_MAX = short.A_MAX
 DEC_A_MIN = 12
 DEC_A_MAX = 1706
 DCI_A_MIN = 12
@@ -50,11 +52,12 @@ DEFAULT_BUILD = Build("default", True, True, 8)
 SMALL_BUILD = Build("small", False, False, 4)
 BUILDS = {"default": DEFAULT_BUILD, "small": SMALL_BUILD}
 
-Descriptor = namedtuple("Descriptor", "opcode log2l ibil scale comb_op comb_ctx tag A E rnti adapt leaf full nent nrnti",
-                        defaults=(0, 0, 0, 0, 0))
+Descriptor = namedtuple("Descriptor",
+                        "opcode log2l ibil scale comb_op comb_ctx tag A E rnti adapt leaf full nent nrnti qm",
+                        defaults=(0, 0, 0, 0, 0, 0))
 
-JobResult = namedtuple("JobResult", "status crc out codewords retry first hits early undefined",
-                       defaults=(0, (), 0, 0, ()))
+JobResult = namedtuple("JobResult", "status crc out codewords retry first hits early undefined corr margin",
+                       defaults=(0, (), 0, 0, (), 0, 0))
 JobResult.__doc__ = """Expected completion of one job.
 
 ``status`` is the completion status code, ``crc`` the CRC0, CRC1 and SEG
@@ -65,13 +68,26 @@ holds RETRY0 and RETRY1 (word 1 bits 27 and 28 shifted down to bits 0 and
 1), and ``first`` the DecodeResult of the first pass of each codeword.
 ``hits`` and ``early`` are the ``HITS`` and ``EARLY`` fields of a search
 (0 for other opcodes), and ``undefined`` lists the (offset, length) of
-output bytes that a failed hit-record write leaves undefined.
+output bytes that a failed hit-record or payload write leaves undefined.
+``corr`` and ``margin`` are ``CORR`` and ``MARGIN`` of a short-code decode
+(0 for other jobs), and its ``codewords`` hold its ShortResult.
 """
 
 
 def record_key(result):
     """Return the fields of a result that its completion record and output show."""
-    return (result.status, result.crc, bytes(result.out), result.retry, result.hits, result.early)
+    return (result.status, result.crc, bytes(result.out), result.retry, result.hits, result.early, result.corr,
+            result.margin)
+
+
+def word3(result):
+    """Return completion word 3 of a result: HITS and EARLY of a search, CORR and MARGIN of a short code."""
+    return result.hits | (result.early << 8) | result.corr | (result.margin << 16)
+
+
+def is_short(result):
+    """Return True for the result of a short-code decode that reached its decision."""
+    return bool(result.codewords) and isinstance(result.codewords[0], short.ShortResult)
 
 
 def pack_bits(bits):
@@ -107,6 +123,7 @@ def parse_descriptor(words):
         full=(w0 >> 14) & 0x1,
         nent=(w0 >> 24) & 0xF,
         nrnti=(w0 >> 28) & 0x7,
+        qm=(w0 >> 24) & 0xF,
     )
 
 
@@ -115,10 +132,10 @@ make_search_descriptor = search.make_descriptor
 
 
 def make_descriptor(opcode, A=0, E=0, log2l=0, ibil=0, scale=0, comb_op=0, comb_ctx=0, tag=0, rnti=0, adapt=0,
-                    leaf=0):
+                    leaf=0, qm=0):
     """Return descriptor words 0 to 3 from field values."""
     w0 = ((opcode & 0xF) | ((log2l & 3) << 4) | ((ibil & 1) << 6) | ((leaf & 1) << 7) | ((scale & 7) << 8)
-          | ((adapt & 1) << 11) | ((comb_op & 3) << 12) | ((comb_ctx & 0x1F) << 16))
+          | ((adapt & 1) << 11) | ((comb_op & 3) << 12) | ((comb_ctx & 0x1F) << 16) | ((qm & 0xF) << 24))
     w2 = (A & 0x7FF) | ((E & 0x3FFF) << 16)
     return [w0, tag & 0xFFFFFFFF, w2, rnti & 0xFFFF]
 
@@ -227,10 +244,16 @@ class CombStore:
 
 
 def decode_invalid(desc, build):
-    """Return True when a decode descriptor fails validation."""
+    """Return True when a decode descriptor fails validation.
+
+    A short-code decode (A from 1 to 11) has rules of its own, the same in
+    every build, and ignores L, IBIL, LEAF, ADAPT and COMB_CTX.
+    """
     L = 1 << desc.log2l
-    if desc.A < DEC_A_MIN or desc.A > DEC_A_MAX or desc.E < 1 or desc.E > E_MAX:
+    if desc.A < SHORT_A_MIN or desc.A > DEC_A_MAX or desc.E < 1 or desc.E > E_MAX:
         return True
+    if desc.A <= SHORT_A_MAX:
+        return desc.E < desc.A or desc.comb_op != 0 or (desc.A <= 2 and desc.qm not in short.QM_VALUES)
     if L > build.max_l or desc.comb_op == 3:
         return True
     if desc.comb_op and not build.enable_comb:
@@ -305,6 +328,34 @@ def run_decode(desc, data, store, max_l=DEFAULT_BUILD.max_l):
     return JobResult(status, crc, pack_bits(payload), results, retry, first)
 
 
+def run_short(desc, data, read_error=None, write_error=None):
+    """Return the JobResult of a valid short-code decode.
+
+    A read error gives READ_ERR with nothing written. A write error gives
+    WRITE_ERR with CORR and MARGIN kept and the payload bytes undefined.
+    """
+    if read_error is not None:
+        return JobResult(ST_READ_ERR, 0, b"", [])
+    llrs = np.frombuffer(bytes(data[: desc.E]), dtype=np.int8).astype(np.int64)
+    if llrs.size != desc.E:
+        raise ValueError(f"short-code decode needs {desc.E} input bytes, got {llrs.size}")
+    result = short.decode(llrs, desc.A, desc.qm, desc.scale)
+    out = short.payload_bytes(result.bits)
+    if write_error is not None:
+        return JobResult(ST_WRITE_ERR, 0, out, [result], undefined=((0, len(out)),), corr=result.corr,
+                         margin=result.margin)
+    return JobResult(ST_OK, 0, out, [result], corr=result.corr, margin=result.margin)
+
+
+def aborted_result():
+    """Return the record of a job that an abort reported found.
+
+    Its flags, ``CORR`` and ``MARGIN`` are 0, and ``abort_outputs`` gives
+    what its output buffer may hold.
+    """
+    return JobResult(ST_ABORTED, 0, b"", [])
+
+
 def run_job(words, data, build=DEFAULT_BUILD, store=None, read_error=None, write_error=None):
     """Return the expected JobResult of descriptor words 0 to 3 and input bytes.
 
@@ -314,7 +365,9 @@ def run_job(words, data, build=DEFAULT_BUILD, store=None, read_error=None, write
     (opcode 4) takes descriptor words 0 to 15 and the CORESET bytes, and
     ``read_error`` and ``write_error`` name the entry whose LLR read and
     the hit whose record write answer with an error (see
-    ``search.run_search``).
+    ``search.run_search``). For a valid short-code decode any value other
+    than None makes its LLR read, or its payload write, answer with an
+    error. Other decodes and encodes ignore both.
     """
     desc = parse_descriptor(words)
     if desc.opcode == OP_SEARCH:
@@ -325,6 +378,8 @@ def run_job(words, data, build=DEFAULT_BUILD, store=None, read_error=None, write
     if desc.opcode == OP_DECODE:
         if decode_invalid(desc, build):
             return JobResult(ST_INVALID, 0, b"", [])
+        if desc.A <= SHORT_A_MAX:
+            return run_short(desc, data, read_error, write_error)
         if desc.comb_op and store is None:
             store = CombStore()
         return run_decode(desc, data, store, build.max_l)
@@ -345,16 +400,20 @@ def run_job(words, data, build=DEFAULT_BUILD, store=None, read_error=None, write
 
 
 COUNTER_NAMES = ["CNT_STATUS_%d" % status for status in range(8)] + ["CNT_SRCH_ENT", "CNT_SRCH_EARLY",
-                                                                     "CNT_SRCH_HIT"]
+                                                                     "CNT_SRCH_HIT", "CNT_SHORT"]
 SEARCH_COUNTERS = ("CNT_SRCH_ENT", "CNT_SRCH_EARLY", "CNT_SRCH_HIT")
 COUNTER_MAX = (1 << 32) - 1
 
 
 class Counters:
-    """Status and search counters of one build, moved by completed jobs.
+    """Status, search and short-code counters of one build, moved by completed jobs.
 
     Without the encoder the search counters do not exist: they read 0 and
-    ignore writes. Any write clears a counter that exists.
+    ignore writes. Any write clears a counter that exists. ``CNT_SHORT``
+    counts a short-code decode that reached its decision (``OK`` or
+    ``WRITE_ERR``). An aborted short-code decode may or may not have
+    counted, so ``complete`` leaves it out and the caller bumps it when it
+    knows.
     """
 
     def __init__(self, build=DEFAULT_BUILD):
@@ -375,6 +434,8 @@ class Counters:
         self.bump("CNT_SRCH_ENT", len(verdicts))
         self.bump("CNT_SRCH_EARLY", sum(1 for decoded in verdicts if decoded.dl_early))
         self.bump("CNT_SRCH_HIT", sum(1 for decoded in verdicts if decoded.dl_hit))
+        if is_short(result) and result.status in (ST_OK, ST_WRITE_ERR):
+            self.bump("CNT_SHORT")
 
     def write(self, name):
         """Apply a register write, whatever its data."""

@@ -95,7 +95,7 @@ def test_segmented_codewords_retry_alone():
 
 
 def test_adapt_makes_nothing_invalid():
-    for fields in [dict(A=11, E=100), dict(A=100, E=100), dict(A=100, E=300, comb_op=3)]:
+    for fields in [dict(A=11, E=10), dict(A=100, E=100), dict(A=100, E=300, comb_op=3)]:
         words = make_descriptor(OP_DECODE, log2l=1, ibil=1, adapt=1, **fields)
         assert run_job(words, bytes(8192)).status == ST_INVALID
     words = make_descriptor(OP_DECODE, A=40, E=200, log2l=3, adapt=1)

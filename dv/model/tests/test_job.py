@@ -42,7 +42,7 @@ def test_decode_crc_fail_writes_payload():
 
 
 INVALID_DECODES = [
-    dict(A=11, E=100), dict(A=1707, E=8000), dict(A=100, E=0), dict(A=100, E=8193),
+    dict(A=0, E=100), dict(A=11, E=10), dict(A=1707, E=8000), dict(A=100, E=0), dict(A=100, E=8193),
     dict(A=100, E=100), dict(A=12, E=20), dict(A=100, E=300, comb_op=3),
     dict(A=1706, E=1722), dict(A=1013, E=1035),
 ]
@@ -193,7 +193,7 @@ def test_abort_outputs():
     assert job.abort_outputs(fail) == (None, fail.out)
     coded = run_job(make_descriptor(OP_ENC_DCI, A=40, E=200, rnti=0x1234), bytes(5))
     assert job.abort_outputs(coded) == (None, coded.out) and len(coded.out) == 25
-    assert job.abort_outputs(run_job(make_descriptor(OP_DECODE, A=11, E=100), bytes(100))) == (None,)
+    assert job.abort_outputs(run_job(make_descriptor(OP_DECODE, A=11, E=10), bytes(100))) == (None,)
     assert job.abort_outputs(run_job(make_descriptor(OP_ENC_DCI, A=40, E=200), bytes(5), SMALL_BUILD)) == (None,)
 
 
