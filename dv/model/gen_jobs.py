@@ -11,6 +11,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ogcmodel import job as jobmodel  # noqa: E402
+from ogcmodel import short  # noqa: E402
 from ogcmodel.construct import construct, uci_params  # noqa: E402
 from ogcmodel.crc import attach_crc  # noqa: E402
 from ogcmodel.encoder import encode_block, encode_uci  # noqa: E402
@@ -51,8 +52,13 @@ DEFAULTS = {
     "op": "decode", "A": 40, "E": 200, "L": 8, "ibil": 1, "scale": 0, "snr": 3.0, "llr_scale": 2.0,
     "want": "any", "llr": "awgn", "rnti": 0, "comb_op": 0, "comb_ctx": 0, "opcode": None,
     "ring": None, "cycles": None, "codeword": None, "twin": None, "adapt": 0, "cycle_twins": 0, "leaf": 0,
+    "qm": 1,
 }
 OPCODES = {"decode": OP_DECODE, "dci": OP_ENC_DCI, "bch": OP_ENC_BCH}
+
+# CYCLES bound of a short-code decode (interface specification, Short-code decoding)
+SHORT_CYCLES_MAX = 300
+SHORT_LLR_STYLES = ("awgn", "zero", "random", "inverted")
 REVIEW_COPIES = [100, 100, -100, -60]
 
 
@@ -113,11 +119,44 @@ def codeword_payload(fields):
     return np.random.default_rng([seed_codeword, fields["codeword"]]).integers(0, 2, fields["A"]).astype(np.uint8)
 
 
+def is_short(fields):
+    return fields["op"] == "decode" and jobmodel.SHORT_A_MIN <= fields["A"] <= jobmodel.SHORT_A_MAX
+
+
+def short_input(fields, rng):
+    """Return (E input bytes, sent payload) of a short-code decode case.
+
+    The payload goes through ``short.transmit_bits``. An x position carries
+    a random bit, so its LLR is random, and a y position carries c0. A QM
+    that A = 1 or 2 cannot use gives random LLRs and no payload.
+    """
+    A, E, qm = fields["A"], fields["E"], fields["qm"]
+    style = fields["llr"]
+    if style not in SHORT_LLR_STYLES:
+        raise SystemExit(f"llr={style} does not apply to a short-code decode")
+    if style == "zero":
+        return bytes(E), None
+    if style == "random" or (A <= 2 and qm not in short.QM_VALUES):
+        return rng.integers(-127, 128, E).astype(np.int8).tobytes(), None
+    payload = rng.integers(0, 2, A).astype(np.uint8)
+    if fields["codeword"] is not None:
+        payload = codeword_payload(fields)
+    sent = short.transmit_bits(payload.tolist(), qm, E)
+    bits = np.array([int(rng.integers(0, 2)) if bit is None else bit for bit in sent], dtype=np.int64)
+    if style == "inverted":
+        llrs = 127 * (2 * bits - 1)
+    else:
+        llrs = bpsk_llrs(rng, bits, fields["snr"], fields["llr_scale"])
+    return np.clip(llrs, -127, 127).astype(np.int8).tobytes(), payload
+
+
 def decode_input(fields, rng):
     """Return the E input bytes of a decode case."""
     A, E = fields["A"], fields["E"]
     if E < 1 or E > jobmodel.E_MAX:
         return b""
+    if is_short(fields):
+        return short_input(fields, rng)[0]
     style = fields["llr"]
     encodable = 12 <= A <= jobmodel.DEC_A_MAX
     if encodable:
@@ -152,9 +191,11 @@ def make_job(fields, rng):
     op = fields["op"]
     opcode = fields["opcode"] if fields["opcode"] is not None else OPCODES.get(op, 0)
     log2l = {1: 0, 2: 1, 4: 2, 8: 3}[fields["L"]]
+    # QM goes only into short-code descriptors, so that other descriptors stay as they were
+    qm = fields["qm"] if opcode == OP_DECODE and is_short(fields) else 0
     words = make_descriptor(opcode, A=fields["A"], E=fields["E"], log2l=log2l, ibil=fields["ibil"],
                             scale=fields["scale"], comb_op=fields["comb_op"], comb_ctx=fields["comb_ctx"],
-                            rnti=fields["rnti"], adapt=fields["adapt"])
+                            rnti=fields["rnti"], adapt=fields["adapt"], qm=qm)
     if fields["leaf"]:
         words[0] |= LEAF_BIT
     if opcode == OP_DECODE:
@@ -206,6 +247,8 @@ def adapt_wanted(want, words, data, store):
 def wanted(outcome, want, words=None, data=None, store=None, fields=None):
     if want == "any":
         return True
+    if jobmodel.is_short(outcome) and want != "tie":
+        raise SystemExit(f"want={want} does not apply to a short-code decode")
     if want in ADAPT_WANTS:
         return adapt_wanted(want, words, data, store)
     if want in ("alone_fail", "comb_pass", "comb_fail"):
@@ -220,6 +263,8 @@ def wanted(outcome, want, words=None, data=None, store=None, fields=None):
         if want == "comb_fail":
             return combined.status == jobmodel.ST_CRC_FAIL
         return True
+    if want == "tie":
+        return jobmodel.is_short(outcome) and outcome.margin == 0
     if want == "seg_one_fail":
         return outcome.crc in (jobmodel.CRC0 | jobmodel.SEG, jobmodel.CRC1 | jobmodel.SEG)
     if not outcome.codewords:
@@ -326,6 +371,12 @@ class JobWriter:
     def emit(self, name, words, data, build, result, ring, cycles, twin=None, sums=None):
         out = self.handle
         words = self.emit_head(name, words, data, build, ring, result)
+        desc = jobmodel.parse_descriptor(words)
+        short_code = desc.opcode == OP_DECODE and jobmodel.SHORT_A_MIN <= desc.A <= jobmodel.SHORT_A_MAX
+        if short_code:
+            out.write(f"expect_word3 {jobmodel.word3(result):08x}\n")
+            if result.status == jobmodel.ST_OK:
+                cycles = SHORT_CYCLES_MAX if cycles is None else min(cycles, SHORT_CYCLES_MAX)
         out.write(f"expect_abort {'full' if len(jobmodel.abort_outputs(result)) > 1 else 'none'}\n")
         if jobmodel.parse_descriptor(words).adapt or result.retry:
             out.write(f"expect_retry {result.retry}\n")
@@ -686,6 +737,37 @@ def random_decode_fields(rng):
     return fields
 
 
+def random_short_fields(rng):
+    """Return the fields of a random short-code decode.
+
+    E runs from A to 1,024, and to 8,192 in one job of ten. QM takes every
+    modulation order, and for the block code, which ignores it, any value
+    in one job of five. The fields that the decode ignores are drawn too.
+    Eb/N0 is drawn from 4 to 10 dB, and ``llr_scale`` aims the mean of a
+    position's sum after the SCALE shift at about 16, so that most jobs
+    decode their payload.
+    """
+    fields = dict(DEFAULTS)
+    A = int(rng.integers(jobmodel.SHORT_A_MIN, jobmodel.SHORT_A_MAX + 1))
+    E = log_uniform(rng, 1025, 8192) if rng.random() < 0.1 else log_uniform(rng, A, 1024)
+    qm = int(rng.choice(short.QM_VALUES))
+    if A >= 3 and rng.random() < 0.2:
+        qm = int(rng.integers(0, 16))
+    scale = int(rng.integers(0, 4))
+    fields.update(A=A, E=E, qm=qm, scale=scale, L=int(rng.choice([1, 2, 4, 8])), ibil=int(rng.random() < 0.5),
+                  adapt=int(rng.random() < 0.2), comb_ctx=int(rng.integers(0, 32)))
+    snr = rng.uniform(4.0, 10.0) + 10 * np.log10(A / E)
+    copies = E / short.coded_length(A, qm if A <= 2 else 1)
+    fields.update(snr=snr, llr_scale=short_llr_scale(snr, copies, scale))
+    return fields
+
+
+def short_llr_scale(snr_db, copies, scale, target=16.0):
+    """Return the LLR scale that gives a position sum of mean ``target`` after the SCALE shift."""
+    mean_llr = 4 * 10 ** (snr_db / 10)
+    return float(np.clip(target * 2 ** scale / (max(copies, 1.0) * mean_llr), 0.25, 64.0))
+
+
 def random_encode_fields(rng):
     fields = dict(DEFAULTS)
     if rng.random() < 0.2:
@@ -696,13 +778,22 @@ def random_encode_fields(rng):
     return fields
 
 
-def random_invalid_fields(rng):
+def random_invalid_fields(rng, short_rules=False):
+    """Return the fields of a random invalid descriptor.
+
+    With ``short_rules`` the draw also takes the rules of short-code
+    decodes, and A = 0 stands for the A below 12 that the rules of polar
+    decodes alone would reject. Without it the draws are those of the
+    existing random job files, in which an A from 1 to 11 with E = 200 is
+    now a valid short-code decode.
+    """
     fields = dict(DEFAULTS)
-    kind = int(rng.integers(0, 8))
+    kind = int(rng.integers(0, 11 if short_rules else 8))
     if kind == 0:
         fields.update(op="raw", opcode=int(rng.choice([0, 4, 5, 6, 8, 9, 12, 15])))
     elif kind == 1:
-        fields.update(A=int(rng.integers(0, 12)))
+        A = int(rng.integers(0, 12))
+        fields.update(A=0 if short_rules else A)
     elif kind == 2:
         fields.update(A=int(rng.integers(1707, 2048)), E=8000)
     elif kind == 3:
@@ -716,8 +807,18 @@ def random_invalid_fields(rng):
     elif kind == 6:
         A = int(rng.integers(12, 141))
         fields.update(op="dci", A=A, E=int(rng.integers(1, A + 24)))
-    else:
+    elif kind == 7:
         fields.update(op="bch", A=int(rng.choice([0, 31, 33, 140])), E=864)
+    elif kind == 8:
+        A = int(rng.integers(2, 12))
+        fields.update(A=A, E=int(rng.integers(1, A)), qm=int(rng.choice(short.QM_VALUES)))
+    elif kind == 9:
+        A = int(rng.integers(1, 12))
+        fields.update(A=A, E=log_uniform(rng, A, 1024), comb_op=int(rng.integers(1, 4)),
+                      comb_ctx=int(rng.integers(0, 32)), qm=int(rng.choice(short.QM_VALUES)))
+    else:
+        fields.update(A=int(rng.integers(1, 3)), E=int(rng.integers(2, 200)),
+                      qm=int(rng.choice([0, 3, 5, 7, 9, 10, 11, 12, 13, 14, 15])))
     return fields
 
 

@@ -4,8 +4,11 @@ import os
 import subprocess
 import sys
 
+import numpy as np
 import pytest
 
+from ogcmodel import job as jobmodel
+from ogcmodel import short
 from ogcmodel.job import BUILDS, abort_outputs, run_job
 
 HERE = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -106,6 +109,22 @@ def test_job_file_reads_back(job_dir, stem):
             assert result.retry == job.get("expect_retry", 0), job["name"]
             assert result.out == job["out"], job["name"]
             assert job["expect_abort"] == ("full" if len(abort_outputs(result)) > 1 else "none"), job["name"]
+            check_short_lines(job, result)
+
+
+def is_short_desc(words):
+    return len(words) == 4 and words[0] & 0xF == 1 and 1 <= words[2] & 0x7FF <= 11
+
+
+def check_short_lines(job, result):
+    """A short-code decode gives word 3 and, when OK, the CYCLES bound; no other decode gives them."""
+    if is_short_desc(job["desc"]):
+        assert job["expect_word3"] == jobmodel.word3(result), job["name"]
+        assert job["expect_word3"] == result.corr | (result.margin << 16), job["name"]
+        if result.status == jobmodel.ST_OK:
+            assert job["expect_cycles_max"] == 300, job["name"]
+    elif len(job["desc"]) == 4:
+        assert "expect_word3" not in job, job["name"]
 
 
 def test_cycle_twins(job_dir):
@@ -213,3 +232,110 @@ def test_gate_mix(tmp_path):
     assert searches["small"]["expect_status"] == ST_INVALID and searches["small"]["out"] == b""
     for build, job in searches.items():
         assert run_job(job["desc"], job["in"], BUILDS[build]).status == job["expect_status"]
+
+
+SHORT_CASES = [("short_a%d_qm%d_e%d" % (a, qm, e), dict(A=a, E=e, qm=qm, snr=snr, llr=llr))
+               for a in range(1, 12) for qm in (short.QM_VALUES if a <= 2 else (1, 9))
+               for e, snr, llr in ((a, 20.0, "awgn"), (40, 0.0, "awgn"), (3000, -10.0, "inverted"))]
+SHORT_CASES += [
+    ("short_zero", dict(A=7, E=64, llr="zero")),
+    ("short_random", dict(A=9, E=100, llr="random", scale=2)),
+    ("short_tie", dict(A=11, E=16, snr=5.0, want="tie")),
+    ("short_e_below_a", dict(A=11, E=10)),
+    ("short_comb", dict(A=4, E=64, comb_op=1)),
+    ("short_bad_qm", dict(A=2, E=64, qm=3)),
+    ("short_l8_adapt_leaf", dict(A=5, E=64, L=8, adapt=1, leaf=1, comb_ctx=9)),
+]
+
+
+def test_short_cases(tmp_path):
+    import gen_jobs
+
+    # Write every A and QM through the job writer, read back and recompute
+    path = os.path.join(tmp_path, "short.jobs")
+    writer = gen_jobs.JobWriter(path, ["short-code cases of the model tests"])
+    sent = {}
+    for name, values in SHORT_CASES:
+        fields = dict(gen_jobs.DEFAULTS)
+        fields.update(values)
+        words, data = gen_jobs.build_case(name, fields, 99)
+        if values.get("llr", "awgn") in ("awgn", "inverted") and values.get("want") is None:
+            rng = np.random.default_rng([99, gen_jobs.zlib.crc32(name.encode()), 0])
+            again, payload = gen_jobs.short_input(fields, rng)
+            assert again == data
+            sent[name] = payload
+        writer.write(name, words, data)
+    writer.close()
+    jobs = {job["name"]: job for job in read_jobs(path)}
+    assert len(jobs) == len(SHORT_CASES)
+    for name, values in SHORT_CASES:
+        job = jobs[name]
+        assert job["build"] == "any" and is_short_desc(job["desc"])
+        assert (job["desc"][0] >> 24) & 0xF == values.get("qm", 1), name
+        for build in BUILDS.values():
+            result = run_job(job["desc"], job["in"], build)
+            assert (result.status, result.out) == (job["expect_status"], job["out"]), name
+            check_short_lines(job, result)
+        # Clean inputs decode their payload, except where E < 32 leaves payloads that share their bits.
+        # Inverted LLRs give the complement, the payload with a_0 flipped (A = 2 has no complement).
+        if values.get("snr", 0) >= 20.0 and values["A"] <= 3:
+            assert job["out"] == short.payload_bytes(sent[name].tolist()), name
+        if values.get("llr") == "inverted" and values["A"] != 2:
+            flipped = sent[name].copy()
+            flipped[0] ^= 1
+            assert job["out"] == short.payload_bytes(flipped.tolist()), name
+    assert jobs["short_zero"]["expect_word3"] == 0 and jobs["short_zero"]["out"] == b"\x00"
+    assert jobs["short_tie"]["expect_word3"] >> 16 == 0 and jobs["short_tie"]["expect_word3"] != 0
+    for name in ("short_e_below_a", "short_comb", "short_bad_qm"):
+        assert jobs[name]["expect_status"] == jobmodel.ST_INVALID and jobs[name]["expect_word3"] == 0
+        assert "expect_cycles_max" not in jobs[name]
+    assert jobs["short_l8_adapt_leaf"]["expect_status"] == jobmodel.ST_OK
+
+
+def test_random_short_fields(tmp_path):
+    import gen_jobs
+
+    # Draw a mix, write it and check the spread of its fields and how many jobs decode their payload
+    rng = np.random.default_rng(123)
+    path = os.path.join(tmp_path, "random_short.jobs")
+    writer = gen_jobs.JobWriter(path, ["random short-code jobs of the model tests"])
+    drawn = []
+    right = 0
+    for index in range(150):
+        fields = gen_jobs.random_short_fields(rng)
+        words, data = gen_jobs.make_job(fields, np.random.default_rng([123, index]))
+        _, payload = gen_jobs.short_input(fields, np.random.default_rng([123, index]))
+        result = writer.write(f"random_short_{index:03d}", words, data)
+        assert result.status == jobmodel.ST_OK
+        right += result.out == short.payload_bytes(payload.tolist())
+        drawn.append(fields)
+    writer.close()
+    for job in read_jobs(path):
+        check_short_lines(job, run_job(job["desc"], job["in"], BUILDS["default"]))
+    assert right >= 0.9 * len(drawn)
+    assert {fields["A"] for fields in drawn} == set(range(1, 12))
+    assert {fields["qm"] for fields in drawn if fields["A"] <= 2} == set(short.QM_VALUES)
+    assert {fields["scale"] for fields in drawn} == {0, 1, 2, 3}
+    assert all(fields["A"] <= fields["E"] <= 8192 for fields in drawn)
+    assert any(fields["E"] > 1024 for fields in drawn) and any(fields["E"] < 32 for fields in drawn)
+
+
+def test_random_invalid_short_rules():
+    import gen_jobs
+
+    # Every draw is INVALID on both builds, and the short-code rules appear
+    rng = np.random.default_rng(321)
+    kinds = set()
+    for index in range(300):
+        fields = gen_jobs.random_invalid_fields(rng, short_rules=True)
+        words, data = gen_jobs.make_job(fields, np.random.default_rng([321, index]))
+        for build in BUILDS.values():
+            assert run_job(words, data, build).status == jobmodel.ST_INVALID, fields
+        if fields["op"] == "decode" and 1 <= fields["A"] <= 11:
+            if fields["E"] < fields["A"]:
+                kinds.add("e_below_a")
+            elif fields["comb_op"]:
+                kinds.add("comb_op")
+            elif fields["qm"] not in short.QM_VALUES:
+                kinds.add("qm")
+    assert kinds == {"e_below_a", "comb_op", "qm"}
