@@ -2,6 +2,7 @@
 """Fixed-point decoder accuracy against the floating-point model."""
 
 import argparse
+import functools
 import multiprocessing
 import os
 import sys
@@ -17,6 +18,7 @@ from ogcmodel.crc import POLY, attach_crc  # noqa: E402
 from ogcmodel.decoder import (LEAF_FROZEN, LEAF_INFO, LEAF_PC, NODE_RATE0, NODE_RATE1, NODE_REP, NODE_SPC,  # noqa: E402
                               NodeClassifier, decode, decode_float, leaf_kinds)
 from ogcmodel.encoder import place_bits, polar_transform  # noqa: E402
+from ogcmodel import short  # noqa: E402
 
 seed_accuracy = 31
 
@@ -36,6 +38,14 @@ STEP_DB = 0.25
 MAX_FRAMES = 400000
 BATCH = 200
 CROSS_CHECK_FRAMES = 12
+
+# Short-code points: (A, E), the 8-bit LLR step and SCALE of the fixed-point
+# input, and the errors a point runs to. A sweep starts at SHORT_START_DB.
+SHORT_CODES = [(3, 64), (6, 64), (11, 64)]
+SHORT_LLR_STEP = 0.25
+SHORT_SCALE = 0
+SHORT_FRAME_ERRORS = 200
+SHORT_START_DB = -1.0
 
 
 def walk_steps(kinds, nodes):
@@ -560,13 +570,12 @@ def run_sweep(task):
     return L, A, E, points, time.process_time() - started
 
 
-def cross_check(workers):
+def cross_check(pool):
     """Compare the fast kernel with the model decoders near the waterfall, at every L and code."""
     tasks = [(L, A, E) for L in LIST_SIZES for A, E in CODES]
-    with multiprocessing.Pool(workers) as pool:
-        for L, A, E, checked in pool.imap_unordered(cross_check_one, tasks):
-            print(f"[accuracy] L = {L}, A = {A}, N = {E}: kernel matches the three model decodes on {checked} "
-                  f"frames", flush=True)
+    for L, A, E, checked in pool.imap_unordered(cross_check_one, tasks):
+        print(f"[accuracy] L = {L}, A = {A}, N = {E}: kernel matches the three model decodes on {checked} "
+              f"frames", flush=True)
 
 
 def cross_check_one(task):
@@ -593,6 +602,86 @@ def cross_check_one(task):
     return L, A, E, CROSS_CHECK_FRAMES
 
 
+def short_frame(rng, A, E, ebn0_db):
+    """Return (payload value, float LLRs, 8-bit LLRs) of one short-code frame."""
+    value = int(rng.integers(0, 1 << A))
+    bits = np.array(short.transmit_bits([(value >> n) & 1 for n in range(A)], 1, E), dtype=float)
+    sigma = np.sqrt(1.0 / (2 * (A / E) * 10 ** (ebn0_db / 10)))
+    llr = 2.0 * (1.0 - 2.0 * bits + sigma * rng.standard_normal(E)) / sigma ** 2
+    in8 = np.clip(np.round(llr / SHORT_LLR_STEP), -128, 127).astype(np.int64)
+    return value, llr, in8
+
+
+@functools.lru_cache(maxsize=None)
+def short_codebook(A):
+    """Return the (2^A, P) matrix of 1 - 2 c of every payload value."""
+    return np.array([[1 - 2 * bit for bit in short.code_bits([(value >> n) & 1 for n in range(A)], 1)]
+                     for value in range(1 << A)], dtype=float)
+
+
+def short_ml(llr, A, E):
+    """Return the payload value of the largest floating-point correlation (maximum likelihood)."""
+    length = short.coded_length(A, 1)
+    sums = np.zeros(length)
+    np.add.at(sums, np.arange(E) % length, llr)
+    return int(np.argmax(short_codebook(A) @ sums))
+
+
+def run_short_sweep(task):
+    """Climb Eb/N0 for one short code until both decoders fall below the target block error rate.
+
+    The fixed-point decode is ``short.decode`` on the 8-bit LLRs, the
+    floating-point one maximum likelihood on the unquantized LLRs of the same
+    frames. Each point runs until both have SHORT_FRAME_ERRORS errors.
+    """
+    A, E, index = task
+    started = time.process_time()
+    points = []
+    step = 0
+    while True:
+        ebn0 = round(SHORT_START_DB + STEP_DB * step, 2)
+        errors = [0, 0]
+        frames = 0
+        while frames < MAX_FRAMES and min(errors) < SHORT_FRAME_ERRORS:
+            if frames % BATCH == 0:
+                rng = np.random.default_rng([seed_accuracy, 5000 + index, step, frames // BATCH])
+            value, llr, in8 = short_frame(rng, A, E, ebn0)
+            errors[0] += short.decode(in8, A, 1, SHORT_SCALE).value != value
+            errors[1] += short_ml(llr, A, E) != value
+            frames += 1
+        points.append((ebn0, frames, *errors))
+        capped = " (frame limit)" if frames >= MAX_FRAMES else ""
+        print(f"[accuracy] short code A = {A}, E = {E}, Eb/N0 {ebn0:5.2f} dB: {frames} frames{capped}, BLER "
+              f"fixed {errors[0] / frames:.4f} float {errors[1] / frames:.4f}", flush=True)
+        if all(count / frames < TARGET_FER for count in errors):
+            break
+        step += 1
+    return A, E, points, time.process_time() - started
+
+
+def short_report(results, cpu):
+    """Print the short-code table and return True when every point meets the target."""
+    print(f"[accuracy] short codes: BPSK over AWGN, 8-bit LLR step {SHORT_LLR_STEP}, SCALE {SHORT_SCALE}, "
+          f"{SHORT_FRAME_ERRORS} block errors a point, sweeps {sum(cpu.values()):.0f} s of CPU")
+    print("[accuracy]   A     E  float dB  fixed dB  gap dB")
+    met = True
+    for A, E in SHORT_CODES:
+        points = results[(A, E)]
+        fixed_db, float_db = crossing(points, 2), crossing(points, 3)
+        capped = any(point[1] >= MAX_FRAMES for point in points)
+        if fixed_db is None or float_db is None or capped:
+            print(f"[accuracy] {A:3d} {E:5d}  BLER {TARGET_FER} not measured "
+                  f"({'frame limit reached' if capped else 'not bracketed'})")
+            met = False
+            continue
+        gap = fixed_db - float_db
+        verdict = "meets" if gap <= TARGET_GAP_DB else "MISSES"
+        met = met and gap <= TARGET_GAP_DB
+        print(f"[accuracy] {A:3d} {E:5d}  {float_db:8.2f}  {fixed_db:8.2f}  {gap:6.2f}  {verdict} the "
+              f"{TARGET_GAP_DB} dB target")
+    return met
+
+
 def crossing(points, column):
     """Return the Eb/N0 where the FER falls through the target, by log interpolation."""
     for before, after in zip(points, points[1:]):
@@ -610,13 +699,39 @@ def main():
     parser = argparse.ArgumentParser(description="Measure the fixed-point loss at FER 1e-2.")
     parser.add_argument("--workers", type=int, default=8)
     parser.add_argument("--quick", action="store_true", help="few errors a point, for a smoke run")
+    parser.add_argument("--short-only", action="store_true", help="run only the short-code points")
     args = parser.parse_args()
-    global FRAME_ERRORS, CROSS_CHECK_FRAMES
+    global FRAME_ERRORS, CROSS_CHECK_FRAMES, SHORT_FRAME_ERRORS
     if args.quick:
-        FRAME_ERRORS, CROSS_CHECK_FRAMES = 10, 2
+        FRAME_ERRORS, CROSS_CHECK_FRAMES, SHORT_FRAME_ERRORS = 10, 2, 20
 
     start = time.time()
-    cross_check(args.workers)
+    short_results = {}
+    short_cpu = {}
+    with multiprocessing.Pool(args.workers) as pool:
+        # Queue the short-code sweeps ahead of the polar ones
+        short_tasks = [(A, E, index) for index, (A, E) in enumerate(SHORT_CODES)]
+        pending = pool.map_async(run_short_sweep, short_tasks)
+        if not args.short_only:
+            polar = run_polar(pool, args)
+        for A, E, points, seconds in pending.get():
+            short_results[(A, E)] = points
+            short_cpu[(A, E)] = seconds
+            print(f"[accuracy] short code A = {A}, E = {E}: sweep done, {len(points)} points, {seconds:.0f} s of CPU",
+                  flush=True)
+    met = True
+    if not args.short_only:
+        met = polar_report(*polar, args, start)
+    met = short_report(short_results, short_cpu) and met
+    print(f"[accuracy] {time.time() - start:.0f} s on {args.workers} workers")
+    print(f"[accuracy] target {'met' if met else 'NOT met'}")
+    if not met:
+        sys.exit(1)
+
+
+def run_polar(pool, args):
+    """Run the kernel cross-check and the polar sweeps; return their points and CPU seconds."""
+    cross_check(pool)
 
     # Longest sweeps first, so that they do not start last
     tasks = [(L, A, E, index) for index, (L, (A, E)) in
@@ -624,13 +739,16 @@ def main():
     tasks.sort(key=lambda task: -task[0] * task[2])
     results = {}
     cpu = {}
-    with multiprocessing.Pool(args.workers) as pool:
-        for L, A, E, points, seconds in pool.imap_unordered(run_sweep, tasks):
-            results[(L, A, E)] = points
-            cpu[(L, A, E)] = seconds
-            print(f"[accuracy] L = {L}, A = {A}, N = {E}: sweep done, {len(points)} points, "
-                  f"{seconds:.0f} s of CPU", flush=True)
+    for L, A, E, points, seconds in pool.imap_unordered(run_sweep, tasks):
+        results[(L, A, E)] = points
+        cpu[(L, A, E)] = seconds
+        print(f"[accuracy] L = {L}, A = {A}, N = {E}: sweep done, {len(points)} points, "
+              f"{seconds:.0f} s of CPU", flush=True)
+    return results, cpu
 
+
+def polar_report(results, cpu, args, start):
+    """Print the polar table and return True when every point meets the target."""
     print(f"[accuracy] BPSK over AWGN, channel LLR step {LLR_STEP}, {FRAME_ERRORS} frame errors a point, "
           f"{time.time() - start:.0f} s on {args.workers} workers, sweeps {sum(cpu.values()):.0f} s of CPU "
           f"(longest {max(cpu.values()):.0f} s)")
@@ -652,9 +770,7 @@ def main():
             met = met and max(gaps) <= TARGET_GAP_DB
             print(f"[accuracy] {L:2d} {E:5d} {K:5d}  {K / E:.2f}  {float_db:8.2f} {leaf_db:8.2f}  {gaps[0]:6.2f}  "
                   f"{nodes_db:8.2f}  {gaps[1]:6.2f}  {verdict} the {TARGET_GAP_DB} dB target")
-    print(f"[accuracy] target {'met' if met else 'NOT met'}")
-    if not met:
-        sys.exit(1)
+    return met
 
 
 if __name__ == "__main__":
