@@ -31,10 +31,13 @@ Modules
      - Descriptor fields, validation, build options, completion status, CRC and RETRY flags and output bytes
    * - ``search``
      - Distributed CRC of a search entry (pattern values, CRC columns, start syndrome, RNTI bits) and the search job: descriptor, validation, entries, hit records and completion
+   * - ``short``
+     - Short-code decoding (A from 1 to 11): the basis sequences of TS 38.212 Table 5.3.3.3-1, placeholder patterns, encoder, cyclic rate matching and the decision with ``CORR`` and ``MARGIN``
 
 ``job.run_job(words, data, build)`` takes descriptor words 0 to 3 and the
 input bytes and returns the status, the CRC0, CRC1 and SEG flags, the RETRY0
-and RETRY1 flags and the output bytes. The decoder returns, for each codeword, the decoded bits, the
+and RETRY1 flags, the output bytes and, for a short-code decode, ``CORR``
+and ``MARGIN``. The decoder returns, for each codeword, the decoded bits, the
 verdict, the chosen slot, the final metrics, the live mask and the value of
 M. With ``trace=True`` it also returns one record per step, so that you can
 compare the RTL step by step. The metrics of a dead slot are not specified,
@@ -241,6 +244,87 @@ and ``gen_jobs.py`` writes it through the same search writer, with its
 records per build. A search that the default build runs is written once for
 each shipped build, the small build's copy ``INVALID``.
 
+Short-code decoding
+-------------------
+
+``short`` models the decodes with A from 1 to 11 as the interface
+specification (section "Short-code decoding") gives them. It keeps its own
+copy of TS 38.212 Table 5.3.3.3-1 in ``BASIS``, where bit n of entry i is
+M(i, n). A payload is a list of bits a_0 to a_(A-1), and its value v is
+the sum of a_n 2^n.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Result
+   * - ``coded_length(a, qm)``
+     - P: Qm for A = 1, 3 Qm for A = 2 and 32 for A >= 3
+   * - ``pattern(a, qm)``
+     - For each of the P positions, the index j of the coded bit c_j that it carries (0 for a y position) or -1 for an x position
+   * - ``code_bits(bits, qm)``
+     - The bit of each position (c0 at a y position), None at an x position
+   * - ``transmit_bits(bits, qm, e)``
+     - E bits, position k carrying ``code_bits`` entry k mod P
+   * - ``position_llrs(llrs, a, qm, scale)``, ``correlations(...)``
+     - lambda_p of every position, and corr(v) of every payload
+   * - ``decode(llrs, a, qm, scale)``
+     - ``ShortResult(bits, value, corr, margin)`` of E = ``len(llrs)`` signed 8-bit LLRs
+   * - ``payload_bytes(bits)``
+     - The ceil(A / 8) payload bytes, packed little-endian
+
+``decode`` sums the LLRs of each position exactly, shifts each sum right by
+``SCALE`` and clips it to -31 to +31 once, and correlates every payload
+with these values by brute force, a matrix of 2^A rows against the P
+positions. The largest correlation wins and the lowest v breaks a tie. The
+block code ignores ``qm``, and for A of 1 or 2 a Qm other than 1, 2, 4, 6
+and 8 raises an error, because the job model rejects such a descriptor
+before it decodes.
+
+With E below 32 the block code loses positions, and below the E in the next
+table two payloads send the same bits. Such a job always decodes the lower
+of them with ``MARGIN`` 0.
+
+.. list-table:: Smallest E at which every payload sends different bits
+   :header-rows: 1
+
+   * - A
+     - 3
+     - 4
+     - 5
+     - 6 to 10
+     - 11
+   * - E
+     - 3
+     - 5
+     - 6
+     - 11
+     - 17
+
+``job.run_job`` applies the short-code rules of the interface specification
+(section "Validation") in every build. A short-code decode is ``INVALID``
+for E < A, a nonzero ``COMB_OP`` or, with A of 1 or 2, a ``QM`` other than
+1, 2, 4, 6 and 8, and L, ``IBIL``, ``LEAF``, ``ADAPT`` and ``COMB_CTX`` do
+not change its result. ``make_descriptor`` takes ``qm`` (word 0 bits 27:24)
+and ``parse_descriptor`` returns it. A valid job completes ``OK`` with CRC
+and RETRY flags 0, writes ``payload_bytes`` of the decision, and carries
+``corr`` and ``margin`` in its result, which ``record_key`` includes.
+``job.word3(result)`` gives completion word 3 (``CORR`` in bits 10:0 and
+``MARGIN`` in bits 26:16, or ``HITS`` and ``EARLY`` of a search), and the
+result's ``codewords`` hold the ``ShortResult``. A short-code decode never
+touches the combining store.
+
+``run_job(..., read_error=0)`` gives ``READ_ERR`` with no output and word 3
+0, and ``write_error=0`` gives ``WRITE_ERR`` with ``CORR`` and ``MARGIN``
+kept and the payload bytes listed in ``undefined`` (any value other than
+None has the same effect on a short-code decode). ``abort_outputs`` allows
+the buffer unchanged or the whole payload, and ``job.aborted_result()`` is
+the record of an abort reported found, with flags and word 3 0.
+``Counters`` counts ``CNT_SHORT`` in every build for each ``OK`` and
+``WRITE_ERR`` completion of a short-code decode. An aborted one may have
+counted or not, depending on whether it reached its decision, so
+``complete`` leaves it out. The model does not predict ``CYCLES``.
+
 Combining store
 ---------------
 
@@ -291,6 +375,37 @@ ends with ``expect_abort full`` or ``expect_abort none`` from
 hold its whole output. Hand-written job files leave the line out, and the
 testbench then allows the whole output only for a job that completes ``OK``
 or ``CRC_FAIL`` with output bytes.
+
+A decode case with A from 1 to 11 takes ``qm`` (default 1), which goes
+into word 0 bits 27:24 of that descriptor only, so the descriptors of
+other jobs stay as they were. Its input is ``short.transmit_bits`` of a
+random payload sent as BPSK over AWGN at the case's Es/N0 and ``llr_scale``,
+with a random bit at every x position. The LLR styles ``zero``, ``random``
+and ``inverted`` apply as for a polar decode, and a ``QM`` that A = 1 or 2
+cannot use gives random LLRs. ``want=tie`` redraws until ``MARGIN`` is 0.
+Every short-code decode gets two more lines:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``expect_word3 H``
+     - Completion word 3 in hex (``CORR`` and ``MARGIN``) when the job completes with the status given, 0 for ``INVALID``. It holds after ``WRITE_ERR`` too, and word 3 is 0 after ``READ_ERR`` and ``ABORTED``.
+   * - ``expect_cycles_max 300``
+     - Written when the job completes ``OK``: ``CYCLES`` must be nonzero and at most 300
+
+A reader tells a short-code decode from its descriptor (opcode 1, A from 1
+to 11). ``random_short_fields`` draws short-code jobs for the random mixes
+(every A, E from A to 1,024 and in one job of ten up to 8,192, every Qm and
+for the block code any ``QM`` in one job of five, ``SCALE`` 0 to 3, Eb/N0
+from 4 to 10 dB, and ``llr_scale`` set so that a position's sum after the
+shift averages about 16). About 97 % of its jobs decode their payload.
+``random_invalid_fields(rng, short_rules=True)`` adds the three short-code
+``INVALID`` rules to the draw and uses A = 0 for the A below 12 that the
+polar rules alone reject. Without the option the draw is as before, so
+``random_invalid.jobs`` keeps its draws, but its jobs with A from 1 to 11
+and E = 200 are now valid short-code decodes.
 
 Adaptive decodes take ``adapt=1`` in a case list or step file, and every
 case file accepts it. ``want`` then selects the passes, with the first pass
@@ -490,6 +605,37 @@ from TS 38.212 elsewhere.
        default build, and on each build without the encoder the searches
        counted as ``INVALID`` only and the search counters 0 before and
        after a write
+   * - Short-code basis sequences
+     - The transcription of TS 38.212 Table 5.3.3.3-1 in
+       ``dv/tests/fixtures/ts38212_basis_32.txt``, entry by entry (py3gpp
+       has no short block codes), sequence 0 all ones, sequences 1 to 5
+       giving 32 distinct labels, 2^A distinct codewords for every A
+   * - Short-code encoding
+     - Placeholder patterns for every Qm against the table of the
+       interface specification, coded bits of every payload, cyclic rate
+       matching up to E = 8,192, payload bytes, and the smallest E that
+       separates the payloads
+   * - Short-code decoding
+     - A brute-force decoder written in the test from the formulas of the
+       specification, on random LLRs at every A and Qm, E up to 8,192 and
+       ``SCALE`` 0 to 7, and a fast Hadamard transform decoder (labels of
+       sequences 1 to 5, masks of sequences 6 to 10, sign of sequence 0)
+       on random frames and on small values with ties. Ties on all-zero
+       LLRs, E < P, E = A, E = 8,192 at full scale at P = 1, 3 and 32
+       (a sum of -2^20, large partial sums with a small total), the
+       rounding of the shift, and noiseless round trips at every A
+   * - Short-code jobs
+     - On both shipped builds: every ``INVALID`` rule and its boundary,
+       ignored fields, ``QM`` ignored by the block code and by polar
+       decodes, record, word 3 and payload against ``short.decode``,
+       ``READ_ERR``, ``WRITE_ERR``, abort outputs, ``CNT_SHORT`` and
+       every combining context left as it was
+   * - Short-code job files
+     - Every A and Qm written and read back with ``expect_word3`` and
+       ``expect_cycles_max``, clean and inverted inputs decoding the
+       payload or its complement, a random mix of 150 jobs with at least
+       90 % decoding their payload, and 300 draws of the short-code
+       ``INVALID`` rules, all ``INVALID`` on both builds
 
 py3gpp leaves out N selection from E, puncturing, shortening, the channel
 interleaver, parity-check bits and list decoding. Its rate recovery keeps only
@@ -520,3 +666,44 @@ the three Python decodes on 12 frames near the waterfall for every L and
 code, and ``make test-model`` compares it with the fixed-point model in both
 modes on 200 random codes. ``make accuracy ACCURACY_WORKERS=4`` runs it on
 four worker processes (eight by default).
+
+The same run measures short-code decoding at A = 3, 6 and 11 with E = 64
+(two copies of each of the 32 positions). Each frame is a random payload
+sent as BPSK over AWGN, and both decoders see the same frames. The
+fixed-point decoder is ``short.decode`` on 8-bit LLRs rounded to steps of
+0.25 (the LLR 2y / sigma^2 divided by 0.25 and clipped to -128 to +127)
+with ``SCALE`` = 0. The floating-point decoder is maximum likelihood, the
+largest correlation of the unquantized LLR sums with every codeword. Each
+sweep climbs from Eb/N0 = -1 dB in steps of 0.25 dB, each point runs until
+both decoders have 200 block errors, and Eb/N0 counts the A payload bits.
+The target is the 0.25 dB of the polar points at a block error rate of
+10^-2, and ``--short-only`` runs these three sweeps alone.
+
+.. list-table:: Eb/N0 at block error rate 10^-2 (``make accuracy``)
+   :header-rows: 1
+
+   * - A
+     - E
+     - Maximum likelihood
+     - ``short.decode``
+     - Gap
+   * - 3
+     - 64
+     - 4.47 dB
+     - 4.50 dB
+     - 0.03 dB
+   * - 6
+     - 64
+     - 3.06 dB
+     - 3.07 dB
+     - 0.01 dB
+   * - 11
+     - 64
+     - 3.00 dB
+     - 3.00 dB
+     - 0.00 dB
+
+``make accuracy ACCURACY_WORKERS=4`` took 121 s on four workers on a
+machine shared with other runs, with 361 s of CPU in the polar sweeps and
+42 s in the short-code sweeps. Only the LLR step of 0.25 and ``SCALE`` = 0
+were measured for short codes.

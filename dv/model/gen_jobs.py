@@ -378,7 +378,7 @@ class JobWriter:
             if result.status == jobmodel.ST_OK:
                 cycles = SHORT_CYCLES_MAX if cycles is None else min(cycles, SHORT_CYCLES_MAX)
         out.write(f"expect_abort {'full' if len(jobmodel.abort_outputs(result)) > 1 else 'none'}\n")
-        if jobmodel.parse_descriptor(words).adapt or result.retry:
+        if desc.adapt or result.retry:
             out.write(f"expect_retry {result.retry}\n")
         if sums:
             out.write(f"expect_cycles_sum {' '.join(sums)}\n")
@@ -403,7 +403,7 @@ def cycle_twins_of(name, words, data, build, result):
     is segmented. A job that does not decode, or that combines, has none.
     """
     desc = jobmodel.parse_descriptor(words)
-    if desc.opcode != OP_DECODE or not desc.adapt or desc.comb_op:
+    if desc.opcode != OP_DECODE or not desc.adapt or desc.comb_op or desc.A <= jobmodel.SHORT_A_MAX:
         return None
     if result.status not in (jobmodel.ST_OK, jobmodel.ST_CRC_FAIL):
         return None

@@ -376,3 +376,12 @@ def test_largest_correlations():
     # S0 of A = 1 reaches 62 with a y position, and MARGIN is then 124
     assert short.decode([127] * 8, 1, 8, 0) == short.ShortResult([0], 0, 62, 124)
     assert short.decode([-128] * 64, 1, 2, 0) == short.ShortResult([1], 1, 62, 124)
+
+
+def test_smallest_e_that_separates_payloads():
+    # Below this E two payloads of the block code send the same bits, so the lower value always wins with MARGIN 0
+    smallest = {3: 3, 4: 5, 5: 6, 6: 11, 7: 11, 8: 11, 9: 11, 10: 11, 11: 17}
+    for a, e_min in smallest.items():
+        for e in (e_min - 1, e_min):
+            sent = {tuple(short.transmit_bits([(value >> n) & 1 for n in range(a)], 1, e)) for value in range(1 << a)}
+            assert (len(sent) == 1 << a) == (e == e_min), (a, e)
