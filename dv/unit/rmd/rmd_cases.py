@@ -31,6 +31,8 @@ WRITE_CMD = 5
 WRITE_SENT = 6
 DONE_WAIT = 7
 IDLE = 8
+# DECIDING, this many cycles before the decision of an earlier job of the same A
+BEFORE_DECISION = 9
 
 
 class Cases:
@@ -212,6 +214,8 @@ def main():
         (IN_BEATS, 55, 5, 1, 900), (IN_BEATS, 511, 10, 1, 8192),
         (DECIDING, 1, 11, 1, 200), (DECIDING, 1, 7, 1, 33), (DECIDING, 3, 4, 1, 90),
         (DECIDING, 1, 2, 1, 48),
+        (BEFORE_DECISION, 1, 1, 2, 60), (BEFORE_DECISION, 1, 6, 1, 60),
+        (BEFORE_DECISION, 1, 11, 1, 60), (BEFORE_DECISION, 2, 9, 1, 60),
         (DECIDED, 0, 1, 8, 100), (DECIDED, 0, 2, 2, 100), (DECIDED, 0, 9, 1, 100),
         (DECIDED, 0, 11, 1, 100),
         (WRITE_CMD, 0, 3, 1, 80), (WRITE_CMD, 1, 10, 1, 80),
@@ -230,7 +234,8 @@ def main():
 
     # Aborts that name another job
     for point, param, a, qm, e in ((BEFORE_CMD, 2, 3, 1, 50), (IN_BEATS, 3, 8, 1, 300),
-                                    (DECIDING, 1, 11, 1, 64), (DECIDED, 0, 1, 6, 40),
+                                    (DECIDING, 1, 11, 1, 64), (BEFORE_DECISION, 1, 7, 1, 40),
+                                    (DECIDED, 0, 1, 6, 40),
                                     (WRITE_CMD, 0, 5, 1, 40), (WRITE_SENT, 0, 2, 4, 40),
                                     (DONE_WAIT, 0, 10, 1, 40)):
         bits, llrs = noisy(a, qm, e, 30, 30)

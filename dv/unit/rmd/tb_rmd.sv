@@ -28,7 +28,8 @@ module tb_rmd;
   localparam P_WRITE_SENT = 6;
   localparam P_DONE_WAIT = 7;
   localparam P_IDLE = 8;
-  localparam NUM_POINTS = 9;
+  localparam P_BEFORE_DECISION = 9;
+  localparam NUM_POINTS = 10;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -182,6 +183,7 @@ module tb_rmd;
   integer wr_idle_run = 0;
   reg wr_done_sent = 1'b0;
   reg done_seen = 1'b0;
+  reg write_with_decision = 1'b0;
   reg [3:0] seen_id = 4'd0;
   reg [3:0] seen_status = 4'd0;
   integer seen_cycles = 0;
@@ -196,6 +198,8 @@ module tb_rmd;
   integer landed_count[0:NUM_POINTS-1];
   integer other_count[0:NUM_POINTS-1];
   integer reset_count = 0;
+  integer decided_asked = 0;
+  integer decided_on_write = 0;
   wire hold_cmd = !abort_fired && job_abort_point == P_BEFORE_CMD;
   wire hold_wr_cmd = !abort_fired && job_abort_point == P_WRITE_CMD && job_abort_param == 0;
   wire hold_wr_data = !abort_fired && job_abort_point == P_WRITE_CMD && job_abort_param != 0;
@@ -384,6 +388,7 @@ module tb_rmd;
       if (decide_event) begin
         decide_count = decide_count + 1;
         decide_cycle = cycle;
+        write_with_decision = wr_cmd_valid;
       end
 
       // Write command and its one beat
@@ -480,6 +485,8 @@ module tb_rmd;
 
   // Check a completed job against the model and the abort table
   integer expected_status;
+  integer landed;
+  integer asked;
   integer expect_decided;
   reg     acted;
   task automatic check_done();
@@ -504,15 +511,22 @@ module tb_rmd;
            ));
     end
 
-    // Where the abort landed
+    // Where the abort landed. A unit that raises its write command with
+    // decide_event has no point between the two, and there the abort in the
+    // decision cycle meets the raised command.
     if (job_abort_point != P_NONE && job_abort_point != P_IDLE) begin
       checks = checks + 1;
-      if ((job_flags & F_OTHER_ID) ? other_landed != job_abort_point : abort_landed != job_abort_point) begin
-        fail($sformatf(
-             "abort landed at point %0d, case asks for %0d",
-             (job_flags & F_OTHER_ID) ? other_landed : abort_landed,
-             job_abort_point
-             ));
+      landed = (job_flags & F_OTHER_ID) ? other_landed : abort_landed;
+      asked  = job_abort_point == P_BEFORE_DECISION ? P_DECIDING : job_abort_point;
+      if (asked == P_DECIDED) begin
+        decided_asked = decided_asked + 1;
+        if (landed == P_WRITE_CMD && write_with_decision) begin
+          decided_on_write = decided_on_write + 1;
+          asked = P_WRITE_CMD;
+        end
+      end
+      if (landed != asked) begin
+        fail($sformatf("abort landed at point %0d, case asks for %0d", landed, asked));
       end
     end
     if (job_abort_point == P_IDLE && abort_landed != P_IDLE)
@@ -585,44 +599,45 @@ module tb_rmd;
   // Load one case from the case memory
   task automatic load_case(input integer index);
     integer base;
-    base            = 1 + index * CASE_WORDS;
-    case_index      = index;
-    job_a           = case_mem[base+0];
-    job_qm          = case_mem[base+1];
-    job_e           = case_mem[base+2];
-    job_scale       = case_mem[base+3];
-    job_id          = case_mem[base+4];
-    job_llr_base    = case_mem[base+5];
-    job_in_addr     = {case_mem[base+7][7:0], case_mem[base+6]};
-    job_out_addr    = {case_mem[base+9][7:0], case_mem[base+8]};
-    job_flags       = case_mem[base+10];
-    job_abort_point = case_mem[base+11][7:0];
-    job_abort_param = case_mem[base+11] >> 8;
-    job_reset_point = case_mem[base+12][7:0];
-    job_reset_param = case_mem[base+12] >> 8;
-    job_value       = case_mem[base+13];
-    job_corr        = case_mem[base+14];
-    job_margin      = case_mem[base+15];
-    job_beats       = (job_e + 15) / 16;
-    job_bytes       = (job_a + 7) / 8;
-    stall_percent   = (job_flags & F_NO_GAPS) ? 0 : $urandom % 70;
-    done_delay      = $urandom % 12;
+    base                = 1 + index * CASE_WORDS;
+    case_index          = index;
+    job_a               = case_mem[base+0];
+    job_qm              = case_mem[base+1];
+    job_e               = case_mem[base+2];
+    job_scale           = case_mem[base+3];
+    job_id              = case_mem[base+4];
+    job_llr_base        = case_mem[base+5];
+    job_in_addr         = {case_mem[base+7][7:0], case_mem[base+6]};
+    job_out_addr        = {case_mem[base+9][7:0], case_mem[base+8]};
+    job_flags           = case_mem[base+10];
+    job_abort_point     = case_mem[base+11][7:0];
+    job_abort_param     = case_mem[base+11] >> 8;
+    job_reset_point     = case_mem[base+12][7:0];
+    job_reset_param     = case_mem[base+12] >> 8;
+    job_value           = case_mem[base+13];
+    job_corr            = case_mem[base+14];
+    job_margin          = case_mem[base+15];
+    job_beats           = (job_e + 15) / 16;
+    job_bytes           = (job_a + 7) / 8;
+    stall_percent       = (job_flags & F_NO_GAPS) ? 0 : $urandom % 70;
+    done_delay          = $urandom % 12;
 
-    started         = 1'b0;
-    cmd_taken       = 1'b0;
-    cmd_count       = 0;
-    beats_taken     = 0;
-    last_taken      = 1'b0;
-    decide_count    = 0;
-    wr_cmd_seen     = 1'b0;
-    wr_cmd_taken    = 1'b0;
-    wr_cmd_count    = 0;
-    wr_beats_taken  = 0;
-    wr_done_sent    = 1'b0;
-    done_seen       = 1'b0;
-    abort_fired     = 1'b0;
-    abort_landed    = P_NONE;
-    other_landed    = P_NONE;
+    started             = 1'b0;
+    cmd_taken           = 1'b0;
+    cmd_count           = 0;
+    beats_taken         = 0;
+    last_taken          = 1'b0;
+    decide_count        = 0;
+    wr_cmd_seen         = 1'b0;
+    write_with_decision = 1'b0;
+    wr_cmd_taken        = 1'b0;
+    wr_cmd_count        = 0;
+    wr_beats_taken      = 0;
+    wr_done_sent        = 1'b0;
+    done_seen           = 1'b0;
+    abort_fired         = 1'b0;
+    abort_landed        = P_NONE;
+    other_landed        = P_NONE;
   endtask
 
   // Raise the abort of the case once the job reaches its point
@@ -634,6 +649,9 @@ module tb_rmd;
         P_BEFORE_CMD: fire = cycle >= start_cycle + job_abort_param;
         P_IN_BEATS: fire = cmd_taken && beats_taken >= job_abort_param;
         P_DECIDING: fire = last_taken && cycle >= last_cycle + job_abort_param;
+        P_BEFORE_DECISION:
+        fire = last_taken && cycles_of_a[job_a] > 0 &&
+               cycle >= last_cycle + cycles_of_a[job_a] - job_abort_param;
         P_DECIDED:
         fire = (decide_count > 0 && cycle >= decide_cycle + job_abort_param) ||
                (decide_event && job_abort_param == 0);
@@ -770,7 +788,14 @@ module tb_rmd;
       $display("abort point %0d: %0d aborts of the job, %0d of another", point,
                landed_count[point], other_count[point]);
       checks = checks + 1;
-      if (landed_count[point] == 0) fail($sformatf("no abort landed at point %0d", point));
+      if (point == P_DECIDED && landed_count[point] == 0 && decided_asked > 0 &&
+          decided_on_write == decided_asked) begin
+        $display("abort point %0d: the write command rises with decide_event, so all %0d aborts",
+                 point, decided_asked);
+        $display("  in the decision cycle met a raised write command");
+      end else if (landed_count[point] == 0) begin
+        fail($sformatf("no abort landed at point %0d", point));
+      end
     end
     checks = checks + 1;
     if (reset_count != 3) fail($sformatf("%0d resets in mid-job, expected 3", reset_count));
