@@ -67,18 +67,20 @@ module ogc_rmd #(
   wire [     `OGC_QM_W-1:0]   job_qm;
   wire [                 3:0] e_tail;
   wire                        beat;
+  wire                        beat_last;
   wire                        shift;
   wire                        tail_zero;
-  wire [                 2:0] scale_now;
+  wire [                 2:0] scale;
   wire [                 4:0] mask_pass;
-  wire [                 2:0] step;
+  wire [                 2:0] row;
+  wire [                 2:0] sat_step;
   wire                        begin_search;
   wire [                 8:0] count;
   wire [          CORR_W-1:0] best_corr;
   wire [          CORR_W-1:0] best_margin;
   wire [        `OGC_A_W-1:0] best_value;
   wire [     SLOTS*ADD_W-1:0] slot_add;
-  wire [  HEADS*LAMBDA_W-1:0] feed;
+  wire [  SLOTS*LAMBDA_W-1:0] lambda;
   wire [    HEADS*CORR_W-1:0] corr;
 
   // Job control, DMA ports and completion
@@ -130,11 +132,13 @@ module ogc_rmd #(
       .job_qm        (job_qm),
       .e_tail        (e_tail),
       .beat          (beat),
+      .beat_last     (beat_last),
       .shift         (shift),
       .tail_zero     (tail_zero),
-      .scale_now     (scale_now),
+      .scale         (scale),
       .mask_pass     (mask_pass),
-      .step          (step),
+      .row           (row),
+      .sat_step      (sat_step),
       .begin_search  (begin_search),
       .count         (count),
       .best_corr     (best_corr),
@@ -154,12 +158,12 @@ module ogc_rmd #(
       .qm       (job_qm),
       .e_tail   (e_tail),
       .beat     (beat),
-      .beat_last(rd_data_last),
+      .beat_last(beat_last),
       .beat_data(rd_data),
       .slot_add (slot_add)
   );
 
-  // Sum the positions, then saturate and feed them to the transform
+  // Sum the positions, then saturate them in place
   ogc_rmd_ring #(
       .SLOTS   (SLOTS),
       .ADD_W   (ADD_W),
@@ -170,22 +174,24 @@ module ogc_rmd #(
       .slot_add (slot_add),
       .shift    (shift),
       .tail_zero(tail_zero),
-      .scale_now(scale_now),
-      .mask_pass(mask_pass),
-      .step     (step),
-      .feed     (feed)
+      .scale    (scale),
+      .block    (job_a >= 4'd3),
+      .step     (sat_step),
+      .lambda   (lambda)
   );
 
-  // Correlate with every payload of one mask combination
+  // Correlate one row of payloads of one mask combination a cycle
   ogc_rmd_fht #(
+      .SLOTS   (SLOTS),
       .HEADS   (HEADS),
       .LAMBDA_W(LAMBDA_W),
       .CORR_W  (CORR_W)
   ) u_fht (
-      .clk (clk),
-      .feed(feed),
-      .step(step),
-      .corr(corr)
+      .clk      (clk),
+      .lambda   (lambda),
+      .row      (row),
+      .mask_pass(mask_pass),
+      .corr     (corr)
   );
 
   // Keep the best payload and the runner-up

@@ -60,11 +60,13 @@ module ogc_rmd_ctrl #(
     output wire [       `OGC_QM_W-1:0]   job_qm,
     output wire [                   3:0] e_tail,
     output wire                          beat,
+    output wire                          beat_last,
     output wire                          shift,
     output wire                          tail_zero,
-    output wire [                   2:0] scale_now,
+    output wire [                   2:0] scale,
     output wire [                   4:0] mask_pass,
-    output wire [                   2:0] step,
+    output wire [                   2:0] row,
+    output wire [                   2:0] sat_step,
     output wire                          begin_search,
     output wire [                   8:0] count,
     input  wire [`OGC_SHORT_CORR_W-1:0]  best_corr,
@@ -72,21 +74,27 @@ module ogc_rmd_ctrl #(
     input  wire [        `OGC_A_W-1:0]   best_value
 );
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_CMD = 4'd1;
-  localparam [3:0] ST_READ = 4'd2;
-  localparam [3:0] ST_DECIDE = 4'd3;
-  localparam [3:0] ST_FLUSH = 4'd4;
-  localparam [3:0] ST_WCMD = 4'd5;
-  localparam [3:0] ST_WDATA = 4'd6;
-  localparam [3:0] ST_WDONE = 4'd7;
-  localparam [3:0] ST_DONE = 4'd8;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_CMD = 3'd1;
+  localparam [2:0] ST_READ = 3'd2;
+  localparam [2:0] ST_DECIDE = 3'd3;
+  localparam [2:0] ST_WCMD = 3'd4;
+  localparam [2:0] ST_WDATA = 3'd5;
+  localparam [2:0] ST_WDONE = 3'd6;
+  localparam [2:0] ST_DONE = 3'd7;
 
-  // The search holds its decision 10 cycles after the last feed step
+  // Decision timeline, in cycles from the one after the last beat
+  // Cycle 0 adds the last beat to the slots of A = 1 and A = 2, cycles 1 to
+  // 8 saturate the sums, and each mask combination then takes 8 rows. The
+  // transform registers a row, the search merges it a cycle later, and
+  // decide_event follows the merge of the last row.
+  localparam [8:0] SAT_FIRST = 9'd1;
+  localparam [8:0] ROW_FIRST = 9'd9;
   localparam [8:0] DECIDE_DELAY = 9'd10;
+  localparam [9:0] EVENT_DELAY = 10'd12;
 
-  reg [3:0] state_reg;
-  reg [3:0] state_next;
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
 
   // Job fields
   reg [3:0] id_reg;
@@ -98,17 +106,15 @@ module ogc_rmd_ctrl #(
   reg [ADDR_WIDTH-1:0] out_addr_reg;
 
   // Progress
-  reg job_reg;
   reg fetching_reg;
   reg aborted_reg;
-  reg [8:0] count_reg;
-  reg [2:0] flush_reg;
+  reg decided_reg;
   reg decide_reg;
+  reg [9:0] beats_left_reg;
+  reg [8:0] count_reg;
+  reg flushing_reg;
+  reg [2:0] flush_reg;
   reg [`OGC_STATUS_W-1:0] status_reg;
-  reg [`OGC_SHORT_CYC_W-1:0] cycles_reg;
-  reg [`OGC_SHORT_CORR_W-1:0] corr_reg;
-  reg [`OGC_SHORT_CORR_W-1:0] margin_reg;
-  reg [`OGC_A_W-1:0] value_reg;
 
   wire start_fire = start_valid && start_ready;
   wire beat_fire = rd_data_valid && rd_data_ready;
@@ -116,15 +122,20 @@ module ogc_rmd_ctrl #(
   wire abort_hit = abort_valid && (abort_id == id_reg) &&
                    (state_reg == ST_CMD || state_reg == ST_READ || state_reg == ST_DECIDE);
 
-  // Passes of 8 steps, one per mask combination of sequences 6 to 10
+  // Passes of 8 rows, one per mask combination of sequences 6 to 10
   wire [5:0] passes = (a_reg >= 4'd6) ? (6'd1 << (a_reg - 4'd6)) : 6'd1;
-  wire [5:0] pass_now = count_reg[8:3];
-  wire feeding = (state_reg == ST_DECIDE) && (pass_now < passes);
-  wire last_pass = (pass_now == passes - 6'd1);
-  wire [8:0] decide_count = {passes, 3'd0} + DECIDE_DELAY;
-  wire decide_now = (state_reg == ST_DECIDE) && (count_reg == decide_count) && !abort_hit;
+  wire [8:0] rows = {passes, 3'd0};
+  wire [8:0] row_count = count_reg - ROW_FIRST;
+  wire [8:0] sat_count = count_reg - SAT_FIRST;
+  wire deciding = (state_reg == ST_DECIDE);
+  wire saturating = deciding && (count_reg >= SAT_FIRST) && (count_reg < ROW_FIRST);
+  wire rows_end = deciding && (count_reg == rows + ROW_FIRST - 9'd1);
+  wire decide_now = deciding && (count_reg == rows + DECIDE_DELAY) && !abort_hit;
+  wire read_end = (state_reg == ST_READ) && last_fire;
+  wire read_fail = read_end && (aborted_reg || abort_hit || rd_data_err);
+  wire flush_start = rows_end || read_fail || (deciding && abort_hit);
 
-  assign start_ready = (state_reg == ST_IDLE);
+  assign start_ready = (state_reg == ST_IDLE) && !flushing_reg;
   assign fetching = fetching_reg;
 
   assign rd_cmd_valid = (state_reg == ST_CMD);
@@ -136,15 +147,16 @@ module ogc_rmd_ctrl #(
   assign wr_cmd_addr = out_addr_reg;
   assign wr_cmd_len = (a_reg > 4'd8) ? 16'd2 : 16'd1;
   assign wr_data_valid = (state_reg == ST_WDATA);
-  assign wr_data = {{(`OGC_AXI_DATA_W - `OGC_A_W) {1'b0}}, value_reg};
+  assign wr_data = {{(`OGC_AXI_DATA_W - `OGC_A_W) {1'b0}}, best_value};
   assign wr_data_last = 1'b1;
 
-  assign done_valid = (state_reg == ST_DONE);
+  // Report the decision only for a job that reached it
+  assign done_valid = (state_reg == ST_DONE) && !flushing_reg;
   assign done_id = id_reg;
   assign done_status = status_reg;
-  assign done_cycles = cycles_reg;
-  assign done_corr = corr_reg;
-  assign done_margin = margin_reg;
+  assign done_cycles = decided_reg ? {1'b0, rows} + EVENT_DELAY : {`OGC_SHORT_CYC_W{1'b0}};
+  assign done_corr = decided_reg ? best_corr : {`OGC_SHORT_CORR_W{1'b0}};
+  assign done_margin = decided_reg ? best_margin : {`OGC_SHORT_CORR_W{1'b0}};
   assign decide_event = decide_reg;
 
   assign job_start = start_fire;
@@ -152,12 +164,14 @@ module ogc_rmd_ctrl #(
   assign job_qm = qm_reg;
   assign e_tail = e_reg[3:0];
   assign beat = beat_fire;
-  assign shift = feeding || (state_reg == ST_FLUSH);
-  assign tail_zero = (feeding && last_pass) || (state_reg == ST_FLUSH);
-  assign scale_now = (pass_now == 6'd0) ? scale_reg : 3'd0;
-  assign mask_pass = count_reg[7:3];
-  assign step = count_reg[2:0];
-  assign begin_search = (state_reg != ST_DECIDE);
+  assign beat_last = (beats_left_reg == 10'd1);
+  assign shift = saturating || flushing_reg;
+  assign tail_zero = flushing_reg;
+  assign scale = scale_reg;
+  assign mask_pass = row_count[7:3];
+  assign row = row_count[2:0];
+  assign sat_step = sat_count[2:0];
+  assign begin_search = (state_reg == ST_READ);
   assign count = count_reg;
 
   // Sequence the job
@@ -177,20 +191,17 @@ module ogc_rmd_ctrl #(
         end
       end
       ST_READ: begin
-        if (last_fire) begin
-          state_next = (aborted_reg || abort_hit || rd_data_err) ? ST_FLUSH : ST_DECIDE;
+        if (read_fail) begin
+          state_next = ST_DONE;
+        end else if (read_end) begin
+          state_next = ST_DECIDE;
         end
       end
       ST_DECIDE: begin
         if (abort_hit) begin
-          state_next = ST_FLUSH;
+          state_next = ST_DONE;
         end else if (decide_now) begin
           state_next = ST_WCMD;
-        end
-      end
-      ST_FLUSH: begin
-        if (flush_reg == 3'd7) begin
-          state_next = job_reg ? ST_DONE : ST_IDLE;
         end
       end
       ST_WCMD: begin
@@ -208,42 +219,32 @@ module ogc_rmd_ctrl #(
           state_next = ST_DONE;
         end
       end
-      ST_DONE: begin
-        if (done_ready) begin
+      default: begin
+        if (done_valid && done_ready) begin
           state_next = ST_IDLE;
         end
-      end
-      default: begin
-        state_next = ST_FLUSH;
       end
     endcase
   end
 
   // Register the state and the progress
-  // Reset flushes the accumulators, which have no reset of their own.
+  // Reset starts a flush of the sums, which have no reset of their own.
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg    <= ST_FLUSH;
-      job_reg      <= 1'b0;
-      fetching_reg <= 1'b0;
-      aborted_reg  <= 1'b0;
-      count_reg    <= 9'd0;
-      flush_reg    <= 3'd0;
-      decide_reg   <= 1'b0;
-      status_reg   <= `OGC_ST_OK;
-      cycles_reg   <= {`OGC_SHORT_CYC_W{1'b0}};
-      corr_reg     <= {`OGC_SHORT_CORR_W{1'b0}};
-      margin_reg   <= {`OGC_SHORT_CORR_W{1'b0}};
-      value_reg    <= {`OGC_A_W{1'b0}};
+      state_reg      <= ST_IDLE;
+      fetching_reg   <= 1'b0;
+      aborted_reg    <= 1'b0;
+      decided_reg    <= 1'b0;
+      decide_reg     <= 1'b0;
+      beats_left_reg <= 10'd0;
+      count_reg      <= 9'd0;
+      flushing_reg   <= 1'b1;
+      flush_reg      <= 3'd0;
+      status_reg     <= `OGC_ST_OK;
     end else begin
       state_reg  <= state_next;
       decide_reg <= decide_now;
-
-      if (start_fire) begin
-        job_reg <= 1'b1;
-      end else if (state_reg == ST_DONE && done_ready) begin
-        job_reg <= 1'b0;
-      end
+      count_reg  <= deciding ? count_reg + 9'd1 : 9'd0;
 
       if (start_fire) begin
         fetching_reg <= 1'b1;
@@ -252,29 +253,39 @@ module ogc_rmd_ctrl #(
       end
 
       if (start_fire) begin
+        beats_left_reg <= start_e[`OGC_E_W-1:4] + {9'd0, |start_e[3:0]};
+      end else if (beat_fire) begin
+        beats_left_reg <= beats_left_reg - 10'd1;
+      end
+
+      if (start_fire) begin
         aborted_reg <= 1'b0;
       end else if (abort_hit) begin
         aborted_reg <= 1'b1;
       end
 
-      count_reg <= (state_reg == ST_DECIDE) ? count_reg + 9'd1 : 9'd0;
-      flush_reg <= (state_reg == ST_FLUSH) ? flush_reg + 3'd1 : 3'd0;
+      if (start_fire) begin
+        decided_reg <= 1'b0;
+      end else if (decide_now) begin
+        decided_reg <= 1'b1;
+      end
+
+      // Clear the sums with eight shifts of zeros
+      if (flush_start) begin
+        flushing_reg <= 1'b1;
+        flush_reg    <= 3'd0;
+      end else if (flushing_reg) begin
+        flushing_reg <= (flush_reg != 3'd7);
+        flush_reg    <= flush_reg + 3'd1;
+      end
 
       // Record the outcome
       if (start_fire) begin
         status_reg <= `OGC_ST_OK;
-        cycles_reg <= {`OGC_SHORT_CYC_W{1'b0}};
-        corr_reg   <= {`OGC_SHORT_CORR_W{1'b0}};
-        margin_reg <= {`OGC_SHORT_CORR_W{1'b0}};
       end else if (abort_hit) begin
         status_reg <= `OGC_ST_ABORTED;
-      end else if (last_fire && rd_data_err && !aborted_reg) begin
+      end else if (read_fail && !aborted_reg) begin
         status_reg <= `OGC_ST_READ_ERR;
-      end else if (decide_now) begin
-        cycles_reg <= {1'b0, count_reg} + 10'd2;
-        corr_reg   <= best_corr;
-        margin_reg <= best_margin;
-        value_reg  <= best_value;
       end else if (state_reg == ST_WDONE && wr_done_valid && wr_done_err) begin
         status_reg <= `OGC_ST_WRITE_ERR;
       end

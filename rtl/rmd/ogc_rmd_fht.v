@@ -1,89 +1,98 @@
 // Short-code Hadamard transform
 
 module ogc_rmd_fht #(
+    parameter SLOTS = 32,
     parameter HEADS = 4,
     parameter LAMBDA_W = 6,
     parameter CORR_W = 11
 ) (
     input wire clk,
 
-    // Labels 4 c to 4 c + 3 of step c
-    input wire [HEADS*LAMBDA_W-1:0] feed,
-    input wire [               2:0] step,
+    // Position LLRs in label order
+    input wire [SLOTS*LAMBDA_W-1:0] lambda,
 
-    // Outputs 4 w to 4 w + 3 of row w
+    // Row and mask combination of this cycle
+    input wire [2:0] row,
+    input wire [4:0] mask_pass,
+
+    // Correlations of payloads 4 row to 4 row + 3
     output wire [HEADS*CORR_W-1:0] corr
 );
 
-  localparam LANE_W = LAMBDA_W + 2;
+  `include "rmd/ogc_rmd_basis.vh"
 
-  wire signed [LAMBDA_W-1:0] x0 = feed[0*LAMBDA_W+:LAMBDA_W];
-  wire signed [LAMBDA_W-1:0] x1 = feed[1*LAMBDA_W+:LAMBDA_W];
-  wire signed [LAMBDA_W-1:0] x2 = feed[2*LAMBDA_W+:LAMBDA_W];
-  wire signed [LAMBDA_W-1:0] x3 = feed[3*LAMBDA_W+:LAMBDA_W];
+  localparam STEPS = SLOTS / HEADS;
+  localparam SUM_W = LAMBDA_W + 3;
+  localparam MID_W = SUM_W + 1;
 
-  // Transform across the four labels of a step
-  wire signed [LANE_W-2:0] pair_sum_low = x0 + x1;
-  wire signed [LANE_W-2:0] pair_diff_low = x0 - x1;
-  wire signed [LANE_W-2:0] pair_sum_high = x2 + x3;
-  wire signed [LANE_W-2:0] pair_diff_high = x2 - x3;
+  // Sign of every label: the row's Walsh function and the mask combination
+  wire [SLOTS-1:0] flip;
 
-  wire [HEADS*LANE_W-1:0] across;
-  assign across[0*LANE_W+:LANE_W] = pair_sum_low + pair_sum_high;
-  assign across[1*LANE_W+:LANE_W] = pair_diff_low + pair_diff_high;
-  assign across[2*LANE_W+:LANE_W] = pair_sum_low - pair_sum_high;
-  assign across[3*LANE_W+:LANE_W] = pair_diff_low - pair_diff_high;
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_flip
+      localparam [2:0] STEP = s / HEADS;
+      assign flip[s] = ^(row & STEP) ^ ^(mask_pass & BASIS_MASK[s*5+:5]);
+    end
+  endgenerate
 
-  // Time the three stages across steps
-  // The feed register holds step n in cycle n + 1, and stage k adds a delay
-  // of 4, 2 and 1, so each stage sees step index n at a fixed offset.
-  wire [2:0] index1 = step - 3'd1;
-  wire [2:0] index2 = step - 3'd5;
-  wire [2:0] index3 = step - 3'd7;
-
-  reg  [CORR_W-1:0] corr_reg[0:HEADS-1];
+  // Sum the eight steps of each lane, carrying one sign per partial sum
+  wire [HEADS*SUM_W-1:0] across;
 
   genvar h;
   generate
     for (h = 0; h < HEADS; h = h + 1) begin : g_lane
-      wire [LANE_W:0] stage1;
-      wire [LANE_W+1:0] stage2;
-      wire [LANE_W+2:0] stage3;
+      wire signed [LAMBDA_W-1:0] term[0:STEPS-1];
+      wire                       sign1[0:3];
+      wire signed [  LAMBDA_W:0] pair[0:3];
+      wire                       sign2[0:1];
+      wire signed [LAMBDA_W+1:0] quad[0:1];
 
-      ogc_rmd_sdf #(
-          .DEPTH(4),
-          .WIDTH(LANE_W)
-      ) u_stage1 (
-          .clk   (clk),
-          .second(index1[2]),
-          .in    (across[h*LANE_W+:LANE_W]),
-          .out   (stage1)
-      );
-
-      ogc_rmd_sdf #(
-          .DEPTH(2),
-          .WIDTH(LANE_W + 1)
-      ) u_stage2 (
-          .clk   (clk),
-          .second(index2[1]),
-          .in    (stage1),
-          .out   (stage2)
-      );
-
-      ogc_rmd_sdf #(
-          .DEPTH(1),
-          .WIDTH(LANE_W + 2)
-      ) u_stage3 (
-          .clk   (clk),
-          .second(index3[0]),
-          .in    (stage2),
-          .out   (stage3)
-      );
-
-      always @(posedge clk) begin
-        corr_reg[h] <= stage3;
+      genvar t;
+      for (t = 0; t < STEPS; t = t + 1) begin : g_term
+        assign term[t] = lambda[(t*HEADS+h)*LAMBDA_W+:LAMBDA_W];
       end
 
+      for (t = 0; t < 4; t = t + 1) begin : g_pair
+        wire differ = flip[t*HEADS+h] ^ flip[(t+4)*HEADS+h];
+        assign sign1[t] = flip[t*HEADS+h];
+        assign pair[t]  = differ ? term[t] - term[t+4] : term[t] + term[t+4];
+      end
+
+      for (t = 0; t < 2; t = t + 1) begin : g_quad
+        wire differ = sign1[t] ^ sign1[t+2];
+        assign sign2[t] = sign1[t];
+        assign quad[t]  = differ ? pair[t] - pair[t+2] : pair[t] + pair[t+2];
+      end
+
+      wire differ = sign2[0] ^ sign2[1];
+      wire signed [SUM_W-1:0] total = differ ? quad[0] - quad[1] : quad[0] + quad[1];
+      assign across[h*SUM_W+:SUM_W] = sign2[0] ? -total : total;
+    end
+  endgenerate
+
+  // Transform across the four lanes
+  wire signed [SUM_W-1:0] r0 = across[0*SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] r1 = across[1*SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] r2 = across[2*SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] r3 = across[3*SUM_W+:SUM_W];
+
+  wire signed [MID_W-1:0] sum_low = r0 + r1;
+  wire signed [MID_W-1:0] diff_low = r0 - r1;
+  wire signed [MID_W-1:0] sum_high = r2 + r3;
+  wire signed [MID_W-1:0] diff_high = r2 - r3;
+
+  reg [CORR_W-1:0] corr_reg[0:HEADS-1];
+
+  always @(posedge clk) begin
+    corr_reg[0] <= sum_low + sum_high;
+    corr_reg[1] <= diff_low + diff_high;
+    corr_reg[2] <= sum_low - sum_high;
+    corr_reg[3] <= diff_low - diff_high;
+  end
+
+  generate
+    for (h = 0; h < HEADS; h = h + 1) begin : g_corr
       assign corr[h*CORR_W+:CORR_W] = corr_reg[h];
     end
   endgenerate

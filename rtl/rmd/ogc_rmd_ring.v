@@ -13,21 +13,20 @@ module ogc_rmd_ring #(
     // Sums
     input wire [SLOTS*ADD_W-1:0] slot_add,
 
-    // Passes of the decision
+    // Saturation pass and flush
     input wire       shift,
     input wire       tail_zero,
-    input wire [2:0] scale_now,
-    input wire [4:0] mask_pass,
+    input wire [2:0] scale,
+    input wire       block,
     input wire [2:0] step,
 
-    // Signed LLRs of four labels for the transform
-    output wire [HEADS*LAMBDA_W-1:0] feed
+    // Position LLRs in label order, held after the saturation pass
+    output wire [SLOTS*LAMBDA_W-1:0] lambda
 );
 
   `include "rmd/ogc_rmd_basis.vh"
 
   localparam ACC_W = `OGC_SHORT_ACC_W;
-  localparam STEPS = SLOTS / HEADS;
   localparam [LAMBDA_W-1:0] LAMBDA_MAX = 6'd31;
   localparam [LAMBDA_W-1:0] LAMBDA_MIN = 6'd33;
 
@@ -49,7 +48,7 @@ module ogc_rmd_ring #(
   endfunction
 
   wire [SLOTS*ACC_W-1:0] slot_value;
-  wire [HEADS*LAMBDA_W-1:0] lambda;
+  wire [HEADS*LAMBDA_W-1:0] fresh_lambda;
 
   // Add each beat, or shift four slots toward the heads
   genvar s;
@@ -64,7 +63,7 @@ module ogc_rmd_ring #(
       if (s < SLOTS - HEADS) begin : g_inner
         assign from = slot_value[(s+HEADS)*ACC_W+:W];
       end else begin : g_tail
-        wire [LAMBDA_W-1:0] fresh = tail_zero ? {LAMBDA_W{1'b0}} : lambda[(s-SLOTS+HEADS)*LAMBDA_W+:LAMBDA_W];
+        wire [LAMBDA_W-1:0] fresh = tail_zero ? {LAMBDA_W{1'b0}} : fresh_lambda[(s-SLOTS+HEADS)*LAMBDA_W+:LAMBDA_W];
         assign from = {{(W - LAMBDA_W) {fresh[LAMBDA_W-1]}}, fresh};
       end
 
@@ -77,12 +76,11 @@ module ogc_rmd_ring #(
       end
 
       assign slot_value[s*ACC_W+:ACC_W] = {{(ACC_W - W) {value_reg[W-1]}}, value_reg};
+      assign lambda[s*LAMBDA_W+:LAMBDA_W] = value_reg[LAMBDA_W-1:0];
     end
   endgenerate
 
-  // Shift and saturate the heads, and flip them by the mask combination
-  reg [LAMBDA_W-1:0] feed_reg[0:HEADS-1];
-
+  // Shift and saturate the heads into the tail
   genvar h;
   generate
     for (h = 0; h < HEADS; h = h + 1) begin : g_head
@@ -97,8 +95,8 @@ module ogc_rmd_ring #(
         assign same[k] = same[k+1] && (sum[k] == sum[ACC_W-1]);
       end
 
-      wire                fits = same[scale_now+LAMBDA_W-1];
-      wire [LAMBDA_W-1:0] low = sum[scale_now+:LAMBDA_W];
+      wire                fits = same[scale+LAMBDA_W-1];
+      wire [LAMBDA_W-1:0] low = sum[scale+:LAMBDA_W];
       wire                negative = sum[ACC_W-1];
 
       reg  [LAMBDA_W-1:0] clipped;
@@ -111,26 +109,9 @@ module ogc_rmd_ring #(
           clipped = low;
         end
       end
-      assign lambda[h*LAMBDA_W+:LAMBDA_W] = clipped;
-
-      // Look up the mask bits of the label at this head
-      reg [4:0] mask_bits;
-      integer   c;
-      always @(*) begin
-        mask_bits = 5'd0;
-        for (c = 0; c < STEPS; c = c + 1) begin
-          if (step == c) begin
-            mask_bits = BASIS_MASK[(c*HEADS+h)*5+:5];
-          end
-        end
-      end
-      wire flip = ^(mask_bits & mask_pass);
-
-      always @(posedge clk) begin
-        feed_reg[h] <= flip ? -clipped : clipped;
-      end
-
-      assign feed[h*LAMBDA_W+:LAMBDA_W] = feed_reg[h];
+      // Keep only labels 1, 2, 3, 5, 6 and 7 for A = 1 and A = 2
+      wire used = block || (h != 0 && step < 3'd2);
+      assign fresh_lambda[h*LAMBDA_W+:LAMBDA_W] = used ? clipped : {LAMBDA_W{1'b0}};
     end
   endgenerate
 

@@ -65,13 +65,19 @@ module ogc_rmd_route #(
   end
 
   // Gate the lanes by the beat and drop those at and above E
+  // The block code sends beats of odd parity to positions 16 to 31, which
+  // take their own copy of the lanes. The slots that A = 1 and A = 2 do not
+  // use gather lanes too, and the saturation pass zeroes them.
   wire signed [LLR_W-1:0] lane[0:LANES-1];
+  wire signed [LLR_W-1:0] lane_odd[0:LANES-1];
 
   genvar j;
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_lane
       wire keep = beat && (!beat_last || e_tail == 4'd0 || j < e_tail);
-      assign lane[j] = keep ? beat_data[j*LLR_W+:LLR_W] : {LLR_W{1'b0}};
+      wire odd = block && parity_reg;
+      assign lane[j]     = (keep && !odd) ? beat_data[j*LLR_W+:LLR_W] : {LLR_W{1'b0}};
+      assign lane_odd[j] = (keep && odd) ? beat_data[j*LLR_W+:LLR_W] : {LLR_W{1'b0}};
     end
   endgenerate
 
@@ -97,13 +103,24 @@ module ogc_rmd_route #(
   endgenerate
 
   // Fold the repetition code's two positions for QM of 1, 2, 4 and 8
-  wire signed [11:0] rep_all = fold3[0] + fold3[1] + fold3[2];
-  wire signed [10:0] rep_even = fold6[0] + fold6[2] + fold6[4];
-  wire signed [10:0] rep_odd = fold6[1] + fold6[3] + fold6[5];
-  wire signed [ 9:0] rep_qm4_0 = fold12[0] + lane[4] + lane[8];
-  wire signed [ 9:0] rep_qm4_1 = fold12[1] + lane[5] + lane[9];
-  wire signed [ 8:0] rep_qm8_0 = lane[0] + lane[8];
-  wire signed [ 8:0] rep_qm8_1 = lane[1] + lane[9];
+  // A balanced tree keeps the 16-lane sum of QM = 1 to four adder levels.
+  wire signed [ 8:0] rep_qm8[0:7];
+  wire signed [ 9:0] rep_qm4[0:3];
+  wire signed [10:0] rep_qm2[0:1];
+
+  generate
+    for (r = 0; r < 8; r = r + 1) begin : g_rep_qm8
+      assign rep_qm8[r] = lane[r] + lane[r+8];
+    end
+    for (r = 0; r < 4; r = r + 1) begin : g_rep_qm4
+      assign rep_qm4[r] = rep_qm8[r] + rep_qm8[r+4];
+    end
+    for (r = 0; r < 2; r = r + 1) begin : g_rep_qm2
+      assign rep_qm2[r] = rep_qm4[r] + rep_qm4[r+2];
+    end
+  endgenerate
+
+  wire signed [11:0] rep_all = rep_qm2[0] + rep_qm2[1];
 
   reg signed [ADD_W-1:0] rep_t0;
   reg signed [ADD_W-1:0] rep_t1;
@@ -111,16 +128,16 @@ module ogc_rmd_route #(
   always @(*) begin
     case (1'b1)
       qm2: begin
-        rep_t0 = rep_even;
-        rep_t1 = rep_odd;
+        rep_t0 = rep_qm2[0];
+        rep_t1 = rep_qm2[1];
       end
       qm4: begin
-        rep_t0 = rep_qm4_0;
-        rep_t1 = rep_qm4_1;
+        rep_t0 = rep_qm4[0];
+        rep_t1 = rep_qm4[1];
       end
       qm8: begin
-        rep_t0 = rep_qm8_0;
-        rep_t1 = rep_qm8_1;
+        rep_t0 = rep_qm8[0];
+        rep_t1 = rep_qm8[1];
       end
       default: begin
         rep_t0 = rep_all;
@@ -227,18 +244,22 @@ module ogc_rmd_route #(
     end
   end
 
-  // Addends of the six slots of A = 1 and A = 2
+  // Register the addends of the six slots of A = 1 and A = 2
+  // The folds take most of a cycle after the beat arrives, so these slots
+  // add each beat a cycle later than the block-code slots.
   wire rep_direct = rep && !qm6;
-  wire signed [ADD_W-1:0] short_add[0:5];
+  reg [ADD_W-1:0] short_add[0:5];
 
-  assign short_add[0] = rep_direct ? rep_t0 : rotated[0];
-  assign short_add[1] = rep ? {ADD_W{1'b0}} : rotated[1];
-  assign short_add[2] = rep ? {ADD_W{1'b0}} : rotated[2];
-  assign short_add[3] = rep_direct ? rep_t1 : rotated[3];
-  assign short_add[4] = rep ? {ADD_W{1'b0}} : rotated[4];
-  assign short_add[5] = rep ? {ADD_W{1'b0}} : rotated[5];
+  always @(posedge clk) begin
+    short_add[0] <= rep_direct ? rep_t0 : rotated[0];
+    short_add[1] <= rep ? {ADD_W{1'b0}} : rotated[1];
+    short_add[2] <= rep ? {ADD_W{1'b0}} : rotated[2];
+    short_add[3] <= rep_direct ? rep_t1 : rotated[3];
+    short_add[4] <= rep ? {ADD_W{1'b0}} : rotated[4];
+    short_add[5] <= rep ? {ADD_W{1'b0}} : rotated[5];
+  end
 
-  // Route each slot: the block code takes lane (p mod 16) of beats with parity p div 16
+  // Route each slot: the block code takes lane p mod 16 of beats with parity p div 16
   genvar s;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
@@ -246,8 +267,7 @@ module ogc_rmd_route #(
       localparam LANE = POSITION % 16;
       localparam [0:0] HALF = (POSITION >= 5'd16);
 
-      wire take = block && (parity_reg == HALF);
-      wire [LLR_W-1:0] take_lane = take ? lane[LANE] : {LLR_W{1'b0}};
+      wire [LLR_W-1:0] take_lane = HALF ? lane_odd[LANE] : lane[LANE];
       wire [ADD_W-1:0] block_add = {{(ADD_W - LLR_W) {take_lane[LLR_W-1]}}, take_lane};
 
       if (s == SLOT_G0T0) begin : g_g0t0

@@ -23,16 +23,26 @@ module ogc_rmd_search #(
 );
 
   localparam [CORR_W-1:0] NONE = {1'b1, {(CORR_W - 1) {1'b0}}};
-  localparam [8:0] ROW_DELAY = 9'd9;
+  localparam [8:0] ROW_DELAY = 9'd10;
 
-  // Locate the row that the transform gives in this cycle
-  wire [8:0] row = count - ROW_DELAY;
-  wire       row_started = (count >= ROW_DELAY);
+  // Mark the payloads of the row that the transform registers now
+  // The row is located a cycle ahead, from the count of the transform's
+  // own cycle, so that the search starts from registers.
+  wire [8:0] row_ahead = count - ROW_DELAY + 9'd1;
+  wire       started = (count >= ROW_DELAY - 9'd1);
   wire [5:0] passes = (a >= 4'd6) ? (6'd1 << (a - 4'd6)) : 6'd1;
-  wire       row_live = row_started && (row[8:3] < passes);
-  wire       signed_keys = (a <= 4'd2);
-  wire [2:0] row_in_pass = row[2:0];
+  wire       live = started && (row_ahead[8:3] < passes);
   wire [3:0] rows_used = (a >= 4'd6) ? 4'd8 : (a <= 4'd3) ? 4'd1 : (4'd1 << (a - 4'd3));
+  wire [3:0] lanes_used = (a == 4'd1) ? 4'b0011 : 4'b1111;
+  wire       signed_keys = (a <= 4'd2);
+
+  reg  [HEADS-1:0] valid_reg;
+  reg  [      7:0] row_reg;
+
+  always @(posedge clk) begin
+    valid_reg <= (live && {1'b0, row_ahead[2:0]} < rows_used) ? lanes_used : {HEADS{1'b0}};
+    row_reg   <= row_ahead[7:0];
+  end
 
   // Rank by the correlation itself for A <= 2 and by its magnitude otherwise
   reg [CORR_W-1:0] key[0:HEADS-1];
@@ -44,9 +54,7 @@ module ogc_rmd_search #(
       if (!signed_keys && key[h][CORR_W-1]) begin
         key[h] = -key[h];
       end
-      if (!row_live || {1'b0, row_in_pass} >= rows_used) begin
-        key[h] = NONE;
-      end else if (signed_keys && h >= (1 << a)) begin
+      if (!valid_reg[h]) begin
         key[h] = NONE;
       end
     end
@@ -68,20 +76,6 @@ module ogc_rmd_search #(
   wire [       1:0] row_lane = later ? {1'b1, high_b1} : {1'b0, high_b0};
   wire              row_negative = corr[row_lane*CORR_W+CORR_W-1];
 
-  reg  [CORR_W-1:0] row_top_reg;
-  reg  [CORR_W-1:0] row_next_reg;
-  reg  [       1:0] row_lane_reg;
-  reg               row_negative_reg;
-  reg  [       7:0] row_reg;
-
-  always @(posedge clk) begin
-    row_top_reg      <= row_top;
-    row_next_reg     <= row_next;
-    row_lane_reg     <= row_lane;
-    row_negative_reg <= row_negative;
-    row_reg          <= row[7:0];
-  end
-
   // Merge the row into the running best and runner-up
   // Rows come in increasing payload value, so a strict comparison keeps
   // the lowest value of a tie.
@@ -89,11 +83,11 @@ module ogc_rmd_search #(
   reg  [CORR_W-1:0] next_reg;
   reg  [`OGC_A_W-1:0] value_reg;
 
-  wire row_wins = $signed(row_top_reg) > $signed(best_reg);
+  wire row_wins = $signed(row_top) > $signed(best_reg);
   wire [CORR_W-1:0] beaten = row_wins ? best_reg : next_reg;
-  wire [CORR_W-1:0] contender = row_wins ? row_next_reg : row_top_reg;
-  wire [`OGC_A_W-1:0] row_value = signed_keys ? {{(`OGC_A_W - 2) {1'b0}}, row_lane_reg} :
-                                                {row_reg, row_lane_reg, row_negative_reg};
+  wire [CORR_W-1:0] contender = row_wins ? row_next : row_top;
+  wire [`OGC_A_W-1:0] row_value = signed_keys ? {{(`OGC_A_W - 2) {1'b0}}, row_lane} :
+                                                {row_reg, row_lane, row_negative};
 
   always @(posedge clk) begin
     if (begin_search) begin
@@ -102,7 +96,7 @@ module ogc_rmd_search #(
       value_reg <= {`OGC_A_W{1'b0}};
     end else begin
       if (row_wins) begin
-        best_reg  <= row_top_reg;
+        best_reg  <= row_top;
         value_reg <= row_value;
       end
       next_reg <= ($signed(contender) > $signed(beaten)) ? contender : beaten;
