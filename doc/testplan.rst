@@ -2089,7 +2089,9 @@ same for every job of one A. The log ends with the decision cycles of each A.
 
 An abort is raised when the job reaches the point that its case names, and
 the testbench holds the port that would move the job past that point until
-the abort is sent. The point where the abort landed, judged from the ports,
+the abort is sent. A unit that raises its write command in the cycle of
+``decide_event`` leaves no cycle between the decision and the write, and the
+log then says that the aborts in the decision cycle met a raised command. The point where the abort landed, judged from the ports,
 must be the one asked for, and the outcome must follow the abort table of
 the unit interfaces (section "Short-code decoder"):
 
@@ -2105,10 +2107,14 @@ the unit interfaces (section "Short-code decoder"):
    * - During the beats (after 0, 1, 20, 55 and 511 beats)
      - ``ABORTED`` after every beat was taken, ``fetching`` high until the
        last beat, no decision and no write
-   * - After the last beat, before the decision (1 to 3 cycles after it)
+   * - After the last beat, before the decision (1 to 3 cycles after it,
+       and 1 or 2 cycles before the decision cycle of an earlier job of the
+       same A)
      - ``ABORTED``, no ``decide_event`` and no write
    * - In the cycle of ``decide_event``, before the write command
-     - ``ABORTED`` with one ``decide_event`` and no write
+     - ``ABORTED`` with one ``decide_event`` and no write, or, where the
+       write command rises with ``decide_event``, as for a raised write
+       command below
    * - Write command raised, data sent, or completion waiting for its
        handshake
      - The write runs to its response and the job completes ``OK`` or
