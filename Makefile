@@ -42,7 +42,7 @@ FORMAL_TARGETS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(sort $(wildcard dv/tb/*.mk))
 include syn/synth.mk
-include syn/rmd/synth.mk
+include syn/rmd/rmd.mk
 include syn/pnr.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk

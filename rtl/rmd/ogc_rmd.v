@@ -9,29 +9,29 @@ module ogc_rmd #(
     input wire rst_n,
 
     // Job from the sequencer
-    input  wire                      start_valid,
-    output wire                      start_ready,
-    input  wire [               3:0] start_id,
-    input  wire [               3:0] start_a,
-    input  wire [               3:0] start_qm,
-    input  wire [              13:0] start_e,
-    input  wire [               2:0] start_scale,
-    input  wire [    ADDR_WIDTH-1:0] start_in_addr,
-    input  wire [    ADDR_WIDTH-1:0] start_out_addr,
-    input  wire                      abort_valid,
-    input  wire [               3:0] abort_id,
-    output wire                      fetching,
+    input  wire                  start_valid,
+    output wire                  start_ready,
+    input  wire [           3:0] start_id,
+    input  wire [           3:0] start_a,
+    input  wire [           3:0] start_qm,
+    input  wire [          13:0] start_e,
+    input  wire [           2:0] start_scale,
+    input  wire [ADDR_WIDTH-1:0] start_in_addr,
+    input  wire [ADDR_WIDTH-1:0] start_out_addr,
+    input  wire                  abort_valid,
+    input  wire [           3:0] abort_id,
+    output wire                  fetching,
 
     // DMA read client
-    output wire                      rd_cmd_valid,
-    input  wire                      rd_cmd_ready,
-    output wire [    ADDR_WIDTH-1:0] rd_cmd_addr,
-    output wire [              15:0] rd_cmd_len,
-    input  wire                      rd_data_valid,
-    output wire                      rd_data_ready,
-    input  wire [             127:0] rd_data,
-    input  wire                      rd_data_last,
-    input  wire                      rd_data_err,
+    output wire                  rd_cmd_valid,
+    input  wire                  rd_cmd_ready,
+    output wire [ADDR_WIDTH-1:0] rd_cmd_addr,
+    output wire [          15:0] rd_cmd_len,
+    input  wire                  rd_data_valid,
+    output wire                  rd_data_ready,
+    input  wire [         127:0] rd_data,
+    input  wire                  rd_data_last,
+    input  wire                  rd_data_err,
 
     // DMA write client
     output wire                  wr_cmd_valid,
@@ -62,26 +62,25 @@ module ogc_rmd #(
   localparam LAMBDA_W = 6;
   localparam CORR_W = `OGC_SHORT_CORR_W;
 
-  wire                        job_start;
-  wire [`OGC_SHORT_A_W-1:0]   job_a;
-  wire [     `OGC_QM_W-1:0]   job_qm;
-  wire [                 3:0] e_tail;
-  wire                        beat;
-  wire                        beat_last;
-  wire                        shift;
-  wire                        tail_zero;
-  wire [                 2:0] scale;
-  wire [                 4:0] mask_pass;
-  wire [                 2:0] row;
-  wire [                 2:0] sat_step;
-  wire                        begin_search;
-  wire [                 8:0] count;
-  wire [          CORR_W-1:0] best_corr;
-  wire [          CORR_W-1:0] best_margin;
-  wire [        `OGC_A_W-1:0] best_value;
-  wire [     SLOTS*ADD_W-1:0] slot_add;
-  wire [  SLOTS*LAMBDA_W-1:0] lambda;
-  wire [    HEADS*CORR_W-1:0] corr;
+  wire                      job_start;
+  wire [`OGC_SHORT_A_W-1:0] job_a;
+  wire [     `OGC_QM_W-1:0] job_qm;
+  wire [               3:0] e_tail;
+  wire                      beat_last;
+  wire                      shift;
+  wire                      tail_zero;
+  wire [               2:0] scale;
+  wire [               4:0] mask_pass;
+  wire [               2:0] row;
+  wire [               2:0] sat_step;
+  wire                      begin_search;
+  wire [               8:0] count;
+  wire [        CORR_W-1:0] best_corr;
+  wire [        CORR_W-1:0] best_margin;
+  wire [      `OGC_A_W-1:0] best_value;
+  wire [   SLOTS*ADD_W-1:0] slot_add;
+  wire [SLOTS*LAMBDA_W-1:0] lambda;
+  wire [  HEADS*CORR_W-1:0] corr;
 
   // Job control, DMA ports and completion
   ogc_rmd_ctrl #(
@@ -131,7 +130,6 @@ module ogc_rmd #(
       .job_a         (job_a),
       .job_qm        (job_qm),
       .e_tail        (e_tail),
-      .beat          (beat),
       .beat_last     (beat_last),
       .shift         (shift),
       .tail_zero     (tail_zero),
@@ -151,16 +149,17 @@ module ogc_rmd #(
       .SLOTS(SLOTS),
       .ADD_W(ADD_W)
   ) u_route (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .job_start(job_start),
-      .a        (job_a),
-      .qm       (job_qm),
-      .e_tail   (e_tail),
-      .beat     (beat),
-      .beat_last(beat_last),
-      .beat_data(rd_data),
-      .slot_add (slot_add)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job_start (job_start),
+      .a         (job_a),
+      .qm        (job_qm),
+      .e_tail    (e_tail),
+      .beat_valid(rd_data_valid),
+      .ready_beat(rd_data_ready),
+      .beat_last (beat_last),
+      .beat_data (rd_data),
+      .slot_add  (slot_add)
   );
 
   // Sum the positions, then saturate them in place

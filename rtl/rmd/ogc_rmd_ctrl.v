@@ -9,18 +9,18 @@ module ogc_rmd_ctrl #(
     input wire rst_n,
 
     // Job
-    input  wire                        start_valid,
-    output wire                        start_ready,
-    input  wire [                 3:0] start_id,
-    input  wire [`OGC_SHORT_A_W-1:0]   start_a,
-    input  wire [     `OGC_QM_W-1:0]   start_qm,
-    input  wire [      `OGC_E_W-1:0]   start_e,
-    input  wire [                 2:0] start_scale,
-    input  wire [      ADDR_WIDTH-1:0] start_in_addr,
-    input  wire [      ADDR_WIDTH-1:0] start_out_addr,
-    input  wire                        abort_valid,
-    input  wire [                 3:0] abort_id,
-    output wire                        fetching,
+    input  wire                      start_valid,
+    output wire                      start_ready,
+    input  wire [               3:0] start_id,
+    input  wire [`OGC_SHORT_A_W-1:0] start_a,
+    input  wire [     `OGC_QM_W-1:0] start_qm,
+    input  wire [      `OGC_E_W-1:0] start_e,
+    input  wire [               2:0] start_scale,
+    input  wire [    ADDR_WIDTH-1:0] start_in_addr,
+    input  wire [    ADDR_WIDTH-1:0] start_out_addr,
+    input  wire                      abort_valid,
+    input  wire [               3:0] abort_id,
+    output wire                      fetching,
 
     // DMA read client
     output wire                      rd_cmd_valid,
@@ -49,29 +49,28 @@ module ogc_rmd_ctrl #(
     input  wire                         done_ready,
     output wire [                  3:0] done_id,
     output wire [    `OGC_STATUS_W-1:0] done_status,
-    output wire [`OGC_SHORT_CYC_W-1:0]  done_cycles,
+    output wire [ `OGC_SHORT_CYC_W-1:0] done_cycles,
     output wire [`OGC_SHORT_CORR_W-1:0] done_corr,
     output wire [`OGC_SHORT_CORR_W-1:0] done_margin,
     output wire                         decide_event,
 
     // Datapath
-    output wire                          job_start,
-    output wire [  `OGC_SHORT_A_W-1:0]   job_a,
-    output wire [       `OGC_QM_W-1:0]   job_qm,
-    output wire [                   3:0] e_tail,
-    output wire                          beat,
-    output wire                          beat_last,
-    output wire                          shift,
-    output wire                          tail_zero,
-    output wire [                   2:0] scale,
-    output wire [                   4:0] mask_pass,
-    output wire [                   2:0] row,
-    output wire [                   2:0] sat_step,
-    output wire                          begin_search,
-    output wire [                   8:0] count,
-    input  wire [`OGC_SHORT_CORR_W-1:0]  best_corr,
-    input  wire [`OGC_SHORT_CORR_W-1:0]  best_margin,
-    input  wire [        `OGC_A_W-1:0]   best_value
+    output wire                         job_start,
+    output wire [   `OGC_SHORT_A_W-1:0] job_a,
+    output wire [        `OGC_QM_W-1:0] job_qm,
+    output wire [                  3:0] e_tail,
+    output wire                         beat_last,
+    output wire                         shift,
+    output wire                         tail_zero,
+    output wire [                  2:0] scale,
+    output wire [                  4:0] mask_pass,
+    output wire [                  2:0] row,
+    output wire [                  2:0] sat_step,
+    output wire                         begin_search,
+    output wire [                  8:0] count,
+    input  wire [`OGC_SHORT_CORR_W-1:0] best_corr,
+    input  wire [`OGC_SHORT_CORR_W-1:0] best_margin,
+    input  wire [         `OGC_A_W-1:0] best_value
 );
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -125,8 +124,7 @@ module ogc_rmd_ctrl #(
   // Passes of 8 rows, one per mask combination of sequences 6 to 10
   wire [5:0] passes = (a_reg >= 4'd6) ? (6'd1 << (a_reg - 4'd6)) : 6'd1;
   wire [8:0] rows = {passes, 3'd0};
-  wire [8:0] row_count = count_reg - ROW_FIRST;
-  wire [8:0] sat_count = count_reg - SAT_FIRST;
+  wire [7:0] row_count = count_reg[7:0] - ROW_FIRST[7:0];
   wire deciding = (state_reg == ST_DECIDE);
   wire saturating = deciding && (count_reg >= SAT_FIRST) && (count_reg < ROW_FIRST);
   wire rows_end = deciding && (count_reg == rows + ROW_FIRST - 9'd1);
@@ -163,14 +161,13 @@ module ogc_rmd_ctrl #(
   assign job_a = a_reg;
   assign job_qm = qm_reg;
   assign e_tail = e_reg[3:0];
-  assign beat = beat_fire;
   assign beat_last = (beats_left_reg == 10'd1);
   assign shift = saturating || flushing_reg;
   assign tail_zero = flushing_reg;
   assign scale = scale_reg;
   assign mask_pass = row_count[7:3];
   assign row = row_count[2:0];
-  assign sat_step = sat_count[2:0];
+  assign sat_step = count_reg[2:0] - SAT_FIRST[2:0];
   assign begin_search = (state_reg == ST_READ);
   assign count = count_reg;
 

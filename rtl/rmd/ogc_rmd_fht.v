@@ -19,7 +19,10 @@ module ogc_rmd_fht #(
     output wire [HEADS*CORR_W-1:0] corr
 );
 
+  // The table include holds both tables, and each module reads one
+  /* verilator lint_off UNUSEDPARAM */
   `include "rmd/ogc_rmd_basis.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam STEPS = SLOTS / HEADS;
   localparam SUM_W = LAMBDA_W + 3;
@@ -31,7 +34,7 @@ module ogc_rmd_fht #(
   genvar s;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_flip
-      localparam [2:0] STEP = s / HEADS;
+      localparam [2:0] STEP = s[4:2];
       assign flip[s] = ^(row & STEP) ^ ^(mask_pass & BASIS_MASK[s*5+:5]);
     end
   endgenerate
@@ -42,11 +45,11 @@ module ogc_rmd_fht #(
   genvar h;
   generate
     for (h = 0; h < HEADS; h = h + 1) begin : g_lane
-      wire signed [LAMBDA_W-1:0] term[0:STEPS-1];
-      wire                       sign1[0:3];
-      wire signed [  LAMBDA_W:0] pair[0:3];
-      wire                       sign2[0:1];
-      wire signed [LAMBDA_W+1:0] quad[0:1];
+      wire signed [LAMBDA_W-1:0] term [0:STEPS-1];
+      wire                       sign1[      0:3];
+      wire signed [  LAMBDA_W:0] pair [      0:3];
+      wire                       sign2[      0:1];
+      wire signed [LAMBDA_W+1:0] quad [      0:1];
 
       genvar t;
       for (t = 0; t < STEPS; t = t + 1) begin : g_term

@@ -24,8 +24,6 @@ module ogc_rmd_ring #(
     output wire [SLOTS*LAMBDA_W-1:0] lambda
 );
 
-  `include "rmd/ogc_rmd_basis.vh"
-
   localparam ACC_W = `OGC_SHORT_ACC_W;
   localparam [LAMBDA_W-1:0] LAMBDA_MAX = 6'd31;
   localparam [LAMBDA_W-1:0] LAMBDA_MIN = 6'd33;
@@ -47,7 +45,7 @@ module ogc_rmd_ring #(
     end
   endfunction
 
-  wire [SLOTS*ACC_W-1:0] slot_value;
+  wire [SLOTS*ACC_W-1:0] sum_wide;
   wire [HEADS*LAMBDA_W-1:0] fresh_lambda;
 
   // Add each beat, or shift four slots toward the heads
@@ -56,12 +54,12 @@ module ogc_rmd_ring #(
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       localparam W = slot_width(s);
 
-      reg  [      W-1:0] value_reg;
+      reg  [    W-1:0] value_reg;
       wire [ADD_W-1:0] add = slot_add[s*ADD_W+:ADD_W];
-      wire [      W-1:0] from;
+      wire [    W-1:0] from;
 
       if (s < SLOTS - HEADS) begin : g_inner
-        assign from = slot_value[(s+HEADS)*ACC_W+:W];
+        assign from = sum_wide[(s+HEADS)*ACC_W+:W];
       end else begin : g_tail
         wire [LAMBDA_W-1:0] fresh = tail_zero ? {LAMBDA_W{1'b0}} : fresh_lambda[(s-SLOTS+HEADS)*LAMBDA_W+:LAMBDA_W];
         assign from = {{(W - LAMBDA_W) {fresh[LAMBDA_W-1]}}, fresh};
@@ -75,7 +73,7 @@ module ogc_rmd_ring #(
         end
       end
 
-      assign slot_value[s*ACC_W+:ACC_W] = {{(ACC_W - W) {value_reg[W-1]}}, value_reg};
+      assign sum_wide[s*ACC_W+:ACC_W] = {{(ACC_W - W) {value_reg[W-1]}}, value_reg};
       assign lambda[s*LAMBDA_W+:LAMBDA_W] = value_reg[LAMBDA_W-1:0];
     end
   endgenerate
@@ -84,7 +82,7 @@ module ogc_rmd_ring #(
   genvar h;
   generate
     for (h = 0; h < HEADS; h = h + 1) begin : g_head
-      wire [ACC_W-1:0] sum = slot_value[h*ACC_W+:ACC_W];
+      wire [ACC_W-1:0] sum = sum_wide[h*ACC_W+:ACC_W];
 
       // Find whether sum >> scale fits in 6 bits from the run of sign bits
       wire [ACC_W-1:0] same;
@@ -95,8 +93,8 @@ module ogc_rmd_ring #(
         assign same[k] = same[k+1] && (sum[k] == sum[ACC_W-1]);
       end
 
-      wire                fits = same[scale+LAMBDA_W-1];
-      wire [LAMBDA_W-1:0] low = sum[scale+:LAMBDA_W];
+      wire                fits = same[{2'd0, scale}+LAMBDA_W-1];
+      wire [LAMBDA_W-1:0] low = sum[{2'd0, scale}+:LAMBDA_W];
       wire                negative = sum[ACC_W-1];
 
       reg  [LAMBDA_W-1:0] clipped;

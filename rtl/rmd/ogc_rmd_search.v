@@ -3,7 +3,7 @@
 `include "ogc_defines.vh"
 
 module ogc_rmd_search #(
-    parameter HEADS = 4,
+    parameter HEADS  = 4,
     parameter CORR_W = `OGC_SHORT_CORR_W
 ) (
     input wire clk,
@@ -17,9 +17,9 @@ module ogc_rmd_search #(
     input wire [HEADS*CORR_W-1:0] corr,
 
     // Decision
-    output wire [         CORR_W-1:0] best_corr,
-    output wire [         CORR_W-1:0] best_margin,
-    output wire [`OGC_A_W-1:0]        best_value
+    output wire [  CORR_W-1:0] best_corr,
+    output wire [  CORR_W-1:0] best_margin,
+    output wire [`OGC_A_W-1:0] best_value
 );
 
   localparam [CORR_W-1:0] NONE = {1'b1, {(CORR_W - 1) {1'b0}}};
@@ -28,13 +28,13 @@ module ogc_rmd_search #(
   // Mark the payloads of the row that the transform registers now
   // The row is located a cycle ahead, from the count of the transform's
   // own cycle, so that the search starts from registers.
-  wire [8:0] row_ahead = count - ROW_DELAY + 9'd1;
-  wire       started = (count >= ROW_DELAY - 9'd1);
-  wire [5:0] passes = (a >= 4'd6) ? (6'd1 << (a - 4'd6)) : 6'd1;
-  wire       live = started && (row_ahead[8:3] < passes);
-  wire [3:0] rows_used = (a >= 4'd6) ? 4'd8 : (a <= 4'd3) ? 4'd1 : (4'd1 << (a - 4'd3));
-  wire [3:0] lanes_used = (a == 4'd1) ? 4'b0011 : 4'b1111;
-  wire       signed_keys = (a <= 4'd2);
+  wire [      8:0] row_ahead = count - ROW_DELAY + 9'd1;
+  wire             started = (count >= ROW_DELAY - 9'd1);
+  wire [      5:0] passes = (a >= 4'd6) ? (6'd1 << (a - 4'd6)) : 6'd1;
+  wire             live = started && (row_ahead[8:3] < passes);
+  wire [      3:0] rows_used = (a >= 4'd6) ? 4'd8 : (a <= 4'd3) ? 4'd1 : (4'd1 << (a - 4'd3));
+  wire [      3:0] lanes_used = (a == 4'd1) ? 4'b0011 : 4'b1111;
+  wire             signed_keys = (a <= 4'd2);
 
   reg  [HEADS-1:0] valid_reg;
   reg  [      7:0] row_reg;
@@ -61,27 +61,27 @@ module ogc_rmd_search #(
   end
 
   // Keep the first largest and the runner-up of the row
-  wire              high_b0 = $signed(key[1]) > $signed(key[0]);
+  wire high_b0 = $signed(key[1]) > $signed(key[0]);
   wire [CORR_W-1:0] top0 = high_b0 ? key[1] : key[0];
   wire [CORR_W-1:0] low0 = high_b0 ? key[0] : key[1];
-  wire              high_b1 = $signed(key[3]) > $signed(key[2]);
+  wire high_b1 = $signed(key[3]) > $signed(key[2]);
   wire [CORR_W-1:0] top1 = high_b1 ? key[3] : key[2];
   wire [CORR_W-1:0] low1 = high_b1 ? key[2] : key[3];
 
-  wire              later = $signed(top1) > $signed(top0);
+  wire later = $signed(top1) > $signed(top0);
   wire [CORR_W-1:0] row_top = later ? top1 : top0;
   wire [CORR_W-1:0] rest_a = later ? top0 : low0;
   wire [CORR_W-1:0] rest_b = later ? low1 : top1;
   wire [CORR_W-1:0] row_next = ($signed(rest_b) > $signed(rest_a)) ? rest_b : rest_a;
-  wire [       1:0] row_lane = later ? {1'b1, high_b1} : {1'b0, high_b0};
-  wire              row_negative = corr[row_lane*CORR_W+CORR_W-1];
+  wire [1:0] row_lane = later ? {1'b1, high_b1} : {1'b0, high_b0};
+  wire row_negative = corr[row_lane*CORR_W+CORR_W-1];
 
   // Merge the row into the running best and runner-up
   // Rows come in increasing payload value, so a strict comparison keeps
   // the lowest value of a tie.
-  reg  [CORR_W-1:0] best_reg;
-  reg  [CORR_W-1:0] next_reg;
-  reg  [`OGC_A_W-1:0] value_reg;
+  reg [CORR_W-1:0] best_reg;
+  reg [CORR_W-1:0] next_reg;
+  reg [`OGC_A_W-1:0] value_reg;
 
   wire row_wins = $signed(row_top) > $signed(best_reg);
   wire [CORR_W-1:0] beaten = row_wins ? best_reg : next_reg;
