@@ -186,7 +186,6 @@ module ogc_rmd #(
       .LAMBDA_W(LAMBDA_W),
       .CORR_W  (CORR_W)
   ) u_fht (
-      .clk      (clk),
       .lambda   (lambda),
       .row      (row),
       .mask_pass(mask_pass),

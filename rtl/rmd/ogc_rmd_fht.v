@@ -6,8 +6,6 @@ module ogc_rmd_fht #(
     parameter LAMBDA_W = 6,
     parameter CORR_W = 11
 ) (
-    input wire clk,
-
     // Position LLRs in label order
     input wire [SLOTS*LAMBDA_W-1:0] lambda,
 
@@ -15,7 +13,7 @@ module ogc_rmd_fht #(
     input wire [2:0] row,
     input wire [4:0] mask_pass,
 
-    // Correlations of payloads 4 row to 4 row + 3
+    // Correlations of payloads 4 row to 4 row + 3, by the next clock edge
     output wire [HEADS*CORR_W-1:0] corr
 );
 
@@ -85,19 +83,9 @@ module ogc_rmd_fht #(
   wire signed [MID_W-1:0] sum_high = r2 + r3;
   wire signed [MID_W-1:0] diff_high = r2 - r3;
 
-  reg [CORR_W-1:0] corr_reg[0:HEADS-1];
-
-  always @(posedge clk) begin
-    corr_reg[0] <= sum_low + sum_high;
-    corr_reg[1] <= diff_low + diff_high;
-    corr_reg[2] <= sum_low - sum_high;
-    corr_reg[3] <= diff_low - diff_high;
-  end
-
-  generate
-    for (h = 0; h < HEADS; h = h + 1) begin : g_corr
-      assign corr[h*CORR_W+:CORR_W] = corr_reg[h];
-    end
-  endgenerate
+  assign corr[0*CORR_W+:CORR_W] = {sum_low[MID_W-1], sum_low} + {sum_high[MID_W-1], sum_high};
+  assign corr[1*CORR_W+:CORR_W] = {diff_low[MID_W-1], diff_low} + {diff_high[MID_W-1], diff_high};
+  assign corr[2*CORR_W+:CORR_W] = {sum_low[MID_W-1], sum_low} - {sum_high[MID_W-1], sum_high};
+  assign corr[3*CORR_W+:CORR_W] = {diff_low[MID_W-1], diff_low} - {diff_high[MID_W-1], diff_high};
 
 endmodule

@@ -13,7 +13,7 @@ module ogc_rmd_search #(
     input wire                      begin_search,
     input wire [               8:0] count,
 
-    // Correlations of one transform row
+    // Correlations of one transform row, registered here
     input wire [HEADS*CORR_W-1:0] corr,
 
     // Decision
@@ -25,39 +25,34 @@ module ogc_rmd_search #(
   localparam [CORR_W-1:0] NONE = {1'b1, {(CORR_W - 1) {1'b0}}};
   localparam [8:0] ROW_DELAY = 9'd10;
 
-  // Mark the payloads of the row that the transform registers now
-  // The row is located a cycle ahead, from the count of the transform's
-  // own cycle, so that the search starts from registers.
-  wire [      8:0] row_ahead = count - ROW_DELAY + 9'd1;
-  wire             started = (count >= ROW_DELAY - 9'd1);
-  wire [      5:0] passes = (a >= 4'd6) ? (6'd1 << (a - 4'd6)) : 6'd1;
-  wire             live = started && (row_ahead[8:3] < passes);
-  wire [      3:0] rows_used = (a >= 4'd6) ? 4'd8 : (a <= 4'd3) ? 4'd1 : (4'd1 << (a - 4'd3));
-  wire [      3:0] lanes_used = (a == 4'd1) ? 4'b0011 : 4'b1111;
-  wire             signed_keys = (a <= 4'd2);
+  // Rank the row that the transform gives now, by the correlation itself
+  // for A <= 2 and by its magnitude otherwise, and mark its payloads
+  wire [8:0] row_now = count - ROW_DELAY + 9'd1;
+  wire started = (count >= ROW_DELAY - 9'd1);
+  wire [5:0] passes = (a >= 4'd6) ? (6'd1 << (a - 4'd6)) : 6'd1;
+  wire live = started && (row_now[8:3] < passes);
+  wire [3:0] rows_used = (a >= 4'd6) ? 4'd8 : (a <= 4'd3) ? 4'd1 : (4'd1 << (a - 4'd3));
+  wire [3:0] lanes_used = (a == 4'd1) ? 4'b0011 : 4'b1111;
+  wire row_used = live && ({1'b0, row_now[2:0]} < rows_used);
+  wire signed_keys = (a <= 4'd2);
 
-  reg  [HEADS-1:0] valid_reg;
-  reg  [      7:0] row_reg;
-
-  always @(posedge clk) begin
-    valid_reg <= (live && {1'b0, row_ahead[2:0]} < rows_used) ? lanes_used : {HEADS{1'b0}};
-    row_reg   <= row_ahead[7:0];
-  end
-
-  // Rank by the correlation itself for A <= 2 and by its magnitude otherwise
   reg [CORR_W-1:0] key[0:HEADS-1];
+  reg [HEADS-1:0] negative_reg;
+  reg [7:0] row_reg;
 
   integer h;
-  always @(*) begin
+  always @(posedge clk) begin
     for (h = 0; h < HEADS; h = h + 1) begin
-      key[h] = corr[h*CORR_W+:CORR_W];
-      if (!signed_keys && key[h][CORR_W-1]) begin
-        key[h] = -key[h];
-      end
-      if (!valid_reg[h]) begin
-        key[h] = NONE;
+      negative_reg[h] <= corr[h*CORR_W+CORR_W-1];
+      if (!row_used || !lanes_used[h]) begin
+        key[h] <= NONE;
+      end else if (!signed_keys && corr[h*CORR_W+CORR_W-1]) begin
+        key[h] <= -corr[h*CORR_W+:CORR_W];
+      end else begin
+        key[h] <= corr[h*CORR_W+:CORR_W];
       end
     end
+    row_reg <= row_now[7:0];
   end
 
   // Keep the first largest and the runner-up of the row
@@ -74,7 +69,7 @@ module ogc_rmd_search #(
   wire [CORR_W-1:0] rest_b = later ? low1 : top1;
   wire [CORR_W-1:0] row_next = ($signed(rest_b) > $signed(rest_a)) ? rest_b : rest_a;
   wire [1:0] row_lane = later ? {1'b1, high_b1} : {1'b0, high_b0};
-  wire row_negative = corr[row_lane*CORR_W+CORR_W-1];
+  wire row_negative = negative_reg[row_lane];
 
   // Merge the row into the running best and runner-up
   // Rows come in increasing payload value, so a strict comparison keeps
