@@ -181,10 +181,11 @@ module ogc_rmd_ctrl #(
         end
       end
       ST_CMD: begin
-        if (abort_hit) begin
-          state_next = ST_DONE;
-        end else if (rd_cmd_ready) begin
+        // A command taken in the cycle of the abort is read to its end
+        if (rd_cmd_ready) begin
           state_next = ST_READ;
+        end else if (abort_hit) begin
+          state_next = ST_DONE;
         end
       end
       ST_READ: begin
@@ -245,7 +246,7 @@ module ogc_rmd_ctrl #(
 
       if (start_fire) begin
         fetching_reg <= 1'b1;
-      end else if (last_fire || (state_reg == ST_CMD && abort_hit)) begin
+      end else if (last_fire || (state_reg == ST_CMD && abort_hit && !rd_cmd_ready)) begin
         fetching_reg <= 1'b0;
       end
 

@@ -79,14 +79,19 @@ module ogc_rmd_route #(
   wire odd = block && parity_reg;
   wire [LANES-1:0] tail_lanes = (e_tail == 4'd0) ? {LANES{1'b1}} : ({{(LANES - 1) {1'b0}}, 1'b1} << e_tail) - 1'b1;
 
+  // Find the lanes to take from registers alone, so that the beat's valid
+  // comes last on the way into the folds
+  wire [LANES-1:0] kept_lanes = beat_last ? tail_lanes : {LANES{1'b1}};
+  wire [LANES-1:0] even_lanes = (ready_beat && !odd) ? kept_lanes : {LANES{1'b0}};
+  wire [LANES-1:0] odd_lanes = (ready_beat && odd) ? kept_lanes : {LANES{1'b0}};
+
   genvar j;
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_lane
-      wire keep = ready_beat && (!beat_last || tail_lanes[j]);
       wire [LLR_W-1:0] data = beat_data[j*LLR_W+:LLR_W];
 
-      assign lane[j]     = (beat_valid && keep && !odd) ? data : {LLR_W{1'b0}};
-      assign lane_odd[j] = (beat_valid && keep && odd) ? data : {LLR_W{1'b0}};
+      assign lane[j]     = (beat_valid && even_lanes[j]) ? data : {LLR_W{1'b0}};
+      assign lane_odd[j] = (beat_valid && odd_lanes[j]) ? data : {LLR_W{1'b0}};
       assign lane_1[j]   = {lane[j][LLR_W-1], lane[j]};
       assign lane_x[j]   = {{(ADD_W - LLR_W) {lane[j][LLR_W-1]}}, lane[j]};
     end
