@@ -2138,6 +2138,31 @@ The DMA read port fills the lanes of the last beat at and above E with 0, as
 the DMA does, so the test cannot see whether the unit drops those lanes or
 sums them.
 
+The checkers ``ogc_rmd_chk`` and ``ogc_rmd_sat_chk`` hold the unit's cover
+points, and ``make coverage`` counts them from the runs ``rmd`` and
+``rmd-random-state``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Condition
+   * - ``cp_rmd_a``, ``cp_rmd_rep_qm``, ``cp_rmd_simplex_qm``
+     - A start with each A, and with each ``QM`` for A of 1 and 2
+   * - ``cp_rmd_fold``
+     - A beat that carries several copies of one position, for each P below
+       16
+   * - ``cp_rmd_e_short``, ``cp_rmd_tie``, ``cp_rmd_saturated``
+     - E below 32, a ``MARGIN`` of 0 at the decision, and a sum that
+       saturates after its shift
+   * - ``cp_rmd_read_err``, ``cp_rmd_write_err``
+     - A read answered with an error, and a write answered with an error
+   * - ``cp_rmd_abort_cmd``, ``cp_rmd_abort_read``, ``cp_rmd_abort_decide``,
+       ``cp_rmd_abort_write``
+     - An abort of the job before its read command is taken, during its
+       beats, after its last beat before the write command, and once the
+       write command is raised
+
 Formal proofs
 -------------
 
