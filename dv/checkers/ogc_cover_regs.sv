@@ -3,7 +3,7 @@
 `include "ogc_defines.vh"
 
 module ogc_cover_regs #(
-    parameter HELD_EVENTS = 4
+    parameter HELD_EVENTS = 5
 ) (
     input wire                      clk,
     input wire                      rst_n,
@@ -113,7 +113,7 @@ module ogc_cover_regs #(
   // cycle of its event, and a held hit dropped by a clear, where the search
   // counters are built
   generate
-    if (HELD_EVENTS > 1) begin : g_search
+    if (HELD_EVENTS > 2) begin : g_search
       cp_cnt_srch_beside_cpl: cover property (srch_ent_event && srch_hit_event && cpl_event);
       cp_cnt_srch_ent_clear_same: cover property (srch_ent_event && held_clear[1]);
       cp_cnt_srch_early_clear_same: cover property (srch_early_event && held_clear[2]);

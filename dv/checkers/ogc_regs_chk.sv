@@ -1,7 +1,7 @@
 // Register file checker
 
 module ogc_regs_chk #(
-    parameter HELD_EVENTS = 4
+    parameter HELD_EVENTS = 5
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -38,6 +38,10 @@ module ogc_regs_chk #(
     input wire [HELD_EVENTS-1:0] held_event,
     input wire [HELD_EVENTS-1:0] held_pending_reg,
     input wire [HELD_EVENTS-1:0] held_clear,
+    input wire [HELD_EVENTS-1:0] held_issue,
+    input wire [ 3:0] count_issue_addr,
+    input wire [ 3:0] count_write_addr_reg,
+    input wire        short_event,
     input wire        srch_ent_event,
     input wire        srch_early_event,
     input wire        srch_hit_event
@@ -117,6 +121,24 @@ module ogc_regs_chk #(
       assert property (held_pending_reg[held] && !held_clear[held] |-> !held_event[held]);
     end
   endgenerate
+
+  // The sweep clears all 16 words of the counter RAM in every build
+  a_sweep_all_words :
+  assert property ($fell(count_sweep_reg) |-> $past(count_write_addr_reg) == 4'd15);
+
+  // The short-code flag is the last held flag and counts in word 15, once
+  // no completion, retry or search flag wants the RAM
+  localparam SHORT_FLAG = HELD_EVENTS - 1;
+
+  a_short_flag_event :
+  assert property (held_event[SHORT_FLAG] == short_event);
+  a_short_flag_word :
+  assert property (held_issue[SHORT_FLAG] |-> count_issue_addr == 4'd15 && !cpl_event &&
+                   held_issue == (1 << SHORT_FLAG));
+  a_short_flag_after_others :
+  assert property (held_issue[SHORT_FLAG] |->
+                   !(|(held_pending_reg[SHORT_FLAG-1:0] & ~held_clear[SHORT_FLAG-1:0])) &&
+                   !(|held_event[SHORT_FLAG-1:0]));
 
   // No read is taken while a held count waits for the RAM
   a_held_read_waits :

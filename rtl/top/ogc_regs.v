@@ -56,6 +56,7 @@ module ogc_regs #(
     // Decode cycles and bus errors
     input  wire                                 dec_cycles_valid,
     input  wire                                 retry_event,
+    input  wire                                 short_event,
     // Search verdicts, unread without the downlink side
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                                 srch_ent_event,
@@ -82,11 +83,13 @@ module ogc_regs #(
   localparam CNT_RD = 1;
   localparam CNT_WR = 2;
   localparam COUNT_AW = 4;
-  // RAM words: completions by status, then retries and search verdicts. The
-  // search counters exist only with the downlink side.
+  // RAM words: completions by status, then retries, search verdicts and
+  // short-code decisions. The search counters exist only with the downlink
+  // side, and the sweep clears all 16 words in every build.
   localparam [COUNT_AW-1:0] COUNT_HELD_FIRST = 4'd11;
-  localparam HELD_EVENTS = (ENABLE_ENC != 0) ? 4 : 1;
-  localparam [COUNT_AW-1:0] COUNT_LAST_WORD = COUNT_HELD_FIRST + HELD_EVENTS - 1;
+  localparam [COUNT_AW-1:0] COUNT_SHORT_WORD = 4'd15;
+  localparam HELD_EVENTS = (ENABLE_ENC != 0) ? 5 : 2;
+  localparam [COUNT_AW-1:0] COUNT_LAST_WORD = 4'd15;
   // Keep the high base bits below ADDR_WIDTH
   localparam [31:0] HIGH_MASK = (ADDR_WIDTH >= 64) ? 32'hFFFF_FFFF : (ADDR_WIDTH <= 32) ? 32'd0 :
       ~(32'hFFFF_FFFF << (ADDR_WIDTH - 32));
@@ -130,7 +133,7 @@ module ogc_regs #(
   reg     [  `OGC_NUM_RINGS-1:0] ring_enable_reg;
   reg     [                31:0] event_count_reg      [0:NUM_EVENT_COUNTERS-1];
 
-  // Completion, retry and search counters, one RAM word each
+  // Completion, retry, search and short-code counters, one RAM word each
   reg                            count_sweep_reg;
   reg                            count_write_reg;
   reg     [        COUNT_AW-1:0] count_write_addr_reg;
@@ -145,11 +148,29 @@ module ogc_regs #(
   // Hold these events for the counter RAM, in the order they take it
   generate
     if (ENABLE_ENC != 0) begin : g_search_events
-      assign held_event = {srch_hit_event, srch_early_event, srch_ent_event, retry_event};
+      assign held_event = {short_event, srch_hit_event, srch_early_event, srch_ent_event, retry_event};
     end else begin : g_retry_event
-      assign held_event = retry_event;
+      assign held_event = {short_event, retry_event};
     end
   endgenerate
+
+  // RAM word of each held flag
+  function [COUNT_AW-1:0] held_word;
+    input integer flag;
+    begin
+      held_word = (flag == HELD_EVENTS - 1) ? COUNT_SHORT_WORD : COUNT_HELD_FIRST + flag[COUNT_AW-1:0];
+    end
+  endfunction
+
+  // Counter words kept in the RAM, which leaves out the error counters and,
+  // without the downlink side, the search counters
+  function ram_word;
+    input [COUNT_AW-1:0] word;
+    begin
+      ram_word = !word[3] || (word == COUNT_HELD_FIRST) || (word == COUNT_SHORT_WORD) ||
+          ((ENABLE_ENC != 0) && word > COUNT_HELD_FIRST);
+    end
+  endfunction
 
   // Drive the handshakes, all low in reset
   assign s_axil_bvalid = rst_n && b_valid_reg;
@@ -263,7 +284,7 @@ module ogc_regs #(
         default: begin
           if (word[15:7] == 9'h002 && word[4:0] <= `OGC_RING_STATUS) begin
             decode_select = SEL_RING;
-          end else if (word >= `OGC_REG_CNT_BASE && word <= `OGC_REG_CNT_SRCH_HIT) begin
+          end else if (word >= `OGC_REG_CNT_BASE && word <= `OGC_REG_CNT_SHORT) begin
             decode_select = SEL_COUNTER;
           end else if (word >= `OGC_REG_COMB_CTX_BASE && word <= `OGC_REG_COMB_CTX_END) begin
             decode_select = SEL_COMB_CTX;
@@ -282,8 +303,7 @@ module ogc_regs #(
   // An abort request waits until the job queue can take it, and a clear of a
   // RAM counter waits while the counter RAM writes an increment.
   wire [3:0] write_counter = write_addr[5:2];
-  wire write_ram_counter = (write_select == SEL_COUNTER) &&
-      (!write_counter[3] || (write_counter >= COUNT_HELD_FIRST && write_counter <= COUNT_LAST_WORD));
+  wire write_ram_counter = (write_select == SEL_COUNTER) && ram_word(write_counter);
   assign write_go = rst_n && write_held_reg && !b_valid_reg &&
       (write_select != SEL_ABORT_REQ || abort_req_ready) && !(write_ram_counter && count_write_reg);
 
@@ -360,8 +380,7 @@ module ogc_regs #(
 
   // RAM counters answer a cycle later. Counter words past the last one read
   // 0 through the event counter select.
-  wire count_read = ar_fire && (read_select == SEL_COUNTER) &&
-      (!read_counter[3] || (read_counter >= COUNT_HELD_FIRST && read_counter <= COUNT_LAST_WORD));
+  wire count_read = ar_fire && (read_select == SEL_COUNTER) && ram_word(read_counter);
 
   // Context reads go to the combining store and answer two cycles later
   wire stat_read = (ENABLE_COMB != 0) && ar_fire && (read_select == SEL_COMB_CTX);
@@ -591,12 +610,12 @@ module ogc_regs #(
   // before that write, so the sum then adds 2, and after a clear the result is 1.
   wire count_clear = wr_counter && write_ram_counter && !count_sweep_reg;
 
-  // Hold each retry and search event, then give it the RAM when no completion
-  // takes it, in the order of the list. A clear drops a held count of its
-  // word, whose event came before the clear. An event in the cycle of the
-  // clear is held after it, so it leaves 1. The three search events of one
-  // verdict come together, and verdicts are far apart, so each is written
-  // before its next event.
+  // Hold each retry, search and short-code event, then give it the RAM when
+  // no completion takes it, in the order of the list. A clear drops a held
+  // count of its word, whose event came before the clear. An event in the
+  // cycle of the clear is held after it, so it leaves 1. The three search
+  // events of one verdict come together, and verdicts and short-code
+  // decisions are far apart, so each is written before its next event.
   wire [HELD_EVENTS-1:0] held_clear;
   wire [HELD_EVENTS-1:0] held_live;
   wire [HELD_EVENTS-1:0] held_issue;
@@ -604,7 +623,7 @@ module ogc_regs #(
 
   generate
     for (counter = 0; counter < HELD_EVENTS; counter = counter + 1) begin : g_held
-      localparam [COUNT_AW-1:0] HELD_WORD = COUNT_HELD_FIRST + counter;
+      localparam [COUNT_AW-1:0] HELD_WORD = held_word(counter);
       assign held_clear[counter] = wr_counter && write_counter == HELD_WORD;
       assign held_live[counter] = held_event[counter] ||
           (held_pending_reg[counter] && !held_clear[counter]);
@@ -621,7 +640,7 @@ module ogc_regs #(
     held_issue_addr = COUNT_HELD_FIRST;
     for (index = HELD_EVENTS - 1; index >= 0; index = index - 1) begin
       if (held_live[index]) begin
-        held_issue_addr = COUNT_HELD_FIRST + index[COUNT_AW-1:0];
+        held_issue_addr = held_word(index);
       end
     end
   end

@@ -116,6 +116,7 @@ module ogc_top #(
   wire                         srch_ent_event;
   wire                         srch_early_event;
   wire                         srch_hit_event;
+  wire                         short_event;
   // Search jobs between the job queues, the sequencer and the decoder
   wire                         dec_job_search;
   wire                         dec_job_full;
@@ -375,6 +376,7 @@ module ogc_top #(
       .dec_cycles_valid(dec_cycles_valid),
       .dec_cycles      (dec_cycles),
       .retry_event     (retry_event),
+      .short_event     (short_event),
       .srch_ent_event  (srch_ent_event),
       .srch_early_event(srch_early_event),
       .srch_hit_event  (srch_hit_event),
@@ -727,6 +729,9 @@ module ogc_top #(
   assign wr_data_valid[`OGC_CLIENT_RREC]           = 1'b0;
   assign wr_data[`OGC_CLIENT_RREC*DATA_W+:DATA_W]  = {DATA_W{1'b0}};
   assign wr_data_last[`OGC_CLIENT_RREC]            = 1'b0;
+
+  // No short-code decision reaches the registers yet
+  assign short_event = 1'b0;
 
   // Mark the unused client inputs
   wire unused_clients = &{1'b0, rd_cmd_ready[`OGC_CLIENT_RES], rd_data_valid[`OGC_CLIENT_RES],
