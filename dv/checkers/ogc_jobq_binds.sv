@@ -4,6 +4,7 @@ bind ogc_jobq ogc_jobq_chk #(
     .ADDR_WIDTH(ADDR_WIDTH)
 ) u_jobq_chk (
     .abort_busy     (u_abort.abort_busy_reg),
+    .record_id      (u_cpl.stage_id_reg),
     .bits_ready     (u_abort.u_abort_bits.ready),
     .bits_set_en    (u_abort.u_abort_bits.set_en),
     .bits_set_addr  ({u_abort.u_abort_bits.set_ring, u_abort.u_abort_bits.set_index}),

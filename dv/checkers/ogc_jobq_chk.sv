@@ -34,11 +34,21 @@ module ogc_jobq_chk #(
     input wire                  dec_job_adapt,
     input wire [           1:0] dec_job_comb_op,
     input wire [           4:0] dec_job_comb_ctx,
+    input wire                  dec_job_seg,
+    input wire                  dec_job_search,
+    input wire                  dec_job_short,
+    input wire [           3:0] dec_job_qm,
     input wire [          31:0] comb_busy,
     input wire                  dec_done_valid,
     input wire                  dec_done_ready,
     input wire [           3:0] dec_done_id,
     input wire [           3:0] dec_done_status,
+    input wire [           1:0] dec_done_crc,
+    input wire                  dec_done_seg,
+    input wire [           1:0] dec_done_retry,
+    input wire [          31:0] dec_done_cycles,
+    input wire [          10:0] dec_done_corr,
+    input wire [          10:0] dec_done_margin,
     input wire                  enc_job_valid,
     input wire                  enc_job_ready,
     input wire [           3:0] enc_job_id,
@@ -79,6 +89,7 @@ module ogc_jobq_chk #(
     input wire [           2:0] head_count,
     input wire                  head_valid,
     input wire                  abort_busy,
+    input wire [           3:0] record_id,
     // Abort-bit RAM
     input wire                  bits_ready,
     input wire                  bits_set_en,
@@ -477,5 +488,66 @@ module ogc_jobq_chk #(
   // Abort requests are never lost
   a_abort_room :
   assert property (abort_req_valid |-> !abort_busy);
+
+  // Short-code decodes: offered with A of 1 to 11, a valid Qm for A of 1 and
+  // 2, and none of the polar-only fields. Every other decode has A of 12 or
+  // more, or is a search.
+  wire dec_job_qm_ok = (dec_job_qm == 4'd1) || (dec_job_qm == 4'd2) || (dec_job_qm == 4'd4) ||
+      (dec_job_qm == 4'd6) || (dec_job_qm == 4'd8);
+
+  a_short_job_fields :
+  assert property (dec_job_valid && dec_job_short |->
+                   dec_job_a != 11'd0 && dec_job_a <= 11'd11 && !dec_job_search && !dec_job_seg &&
+                   !dec_job_adapt && dec_job_comb_op == 2'd0 && (dec_job_a > 11'd2 || dec_job_qm_ok));
+  a_short_job_kind :
+  assert property (dec_job_valid && !dec_job_short && !dec_job_search |-> dec_job_a >= 11'd12);
+
+  // The record of a short-code decode that its engine answered has word 2
+  // from the answer's 10 cycle bits, word 3 from its CORR and MARGIN with
+  // OK and WRITE_ERR only, and no CRC, SEG or retry flags. Other records
+  // carry no MARGIN bits.
+  localparam [3:0] ST_OK = 4'd0;
+  localparam [3:0] ST_WRITE_ERR = 4'd5;
+
+  reg [15:0] short_reg;
+  reg [15:0] answered_reg;
+  reg [31:0] short_word2_reg[0:15];
+  reg [31:0] short_word3_reg[0:15];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      short_reg    <= 16'd0;
+      answered_reg <= 16'd0;
+    end else begin
+      if (commit) begin
+        short_reg[desc_id_reg]    <= 1'b0;
+        answered_reg[desc_id_reg] <= 1'b0;
+      end
+      if (dec_job_valid && dec_job_ready) short_reg[dec_job_id] <= dec_job_short;
+      if (dec_done_valid && dec_done_ready) answered_reg[dec_done_id] <= 1'b1;
+    end
+    if (dec_done_valid && dec_done_ready) begin
+      short_word2_reg[dec_done_id] <= {22'd0, dec_done_cycles[9:0]};
+      short_word3_reg[dec_done_id] <= {5'd0, dec_done_margin, 5'd0, dec_done_corr};
+    end
+  end
+
+  wire record_short = short_reg[record_id] && answered_reg[record_id];
+  wire record_decision = record_status == ST_OK || record_status == ST_WRITE_ERR;
+
+  a_short_record_words :
+  assert property (record && record_short |->
+                   wr_data[60:56] == 5'd0 && wr_data[95:64] == short_word2_reg[record_id] &&
+                   wr_data[127:96] == (record_decision ? short_word3_reg[record_id] : 32'd0));
+  a_other_record_margin :
+  assert property (record && !short_reg[record_id] |-> wr_data[122:112] == 11'd0);
+
+  // A short-code decode is answered with CYCLES below 2^10, every other
+  // decode with CORR and MARGIN 0
+  a_short_done_cycles :
+  assert property (dec_done_valid && short_reg[dec_done_id] |-> dec_done_cycles[31:10] == 22'd0);
+  a_other_done_corr :
+  assert property (dec_done_valid && !short_reg[dec_done_id] |->
+                   dec_done_corr == 11'd0 && dec_done_margin == 11'd0);
 
 endmodule

@@ -68,7 +68,9 @@ module ogc_jobq_retry_chk (
       if (dec_done) answered_reg[dec_done_id] <= 1'b1;
       if (enc_done) answered_reg[enc_done_id] <= 1'b1;
     end
-    if (desc_first) adaptive_reg[free_pick] <= rd_data[11] && rd_data[3:0] == OP_DECODE;
+    // A short-code decode (A below 12) ignores ADAPT
+    if (desc_first) adaptive_reg[free_pick] <= rd_data[11] && rd_data[3:0] == OP_DECODE &&
+        rd_data[74:64] >= 11'd12;
     if (desc_first) leaf_reg[free_pick] <= rd_data[7];
     if (dec_done) answer_retry_reg[dec_done_id] <= dec_done_retry;
     if (enc_done) answer_retry_reg[enc_done_id] <= 2'd0;

@@ -115,12 +115,16 @@ module ogc_jobq_search_chk #(
       assert property (dec_done_valid && !search_reg[dec_done_id] |->
                        dec_done_hits == 4'd0 && dec_done_early == 4'd0);
 
-      // Record word 3 holds HITS and EARLY only
+      // Record word 3 holds HITS and EARLY, or CORR and MARGIN of a
+      // short-code decode, which ogc_jobq_chk checks by job
       a_record_word3 :
-      assert property (wr_data_valid && wr_data[127:96] != 32'd0 |-> (wr_data[127:96] & ~32'h0000_0F0F) == 32'd0);
+      assert property (wr_data_valid && wr_data[127:96] != 32'd0 |->
+                       (wr_data[127:96] & ~32'h0000_0F0F) == 32'd0 ||
+                       (wr_data[127:96] & ~32'h07FF_07FF) == 32'd0);
     end else begin : g_no_search
       // Without the downlink side every search output stays 0, the engine
-      // reports no counts and no record carries any
+      // reports no counts and no record carries any, so word 3 holds only
+      // CORR and MARGIN of a short-code decode
       a_srch_off_job :
       assert property (dec_job_valid |-> !dec_job_search && !dec_job_full && dec_job_a1 == 11'd0 &&
                        dec_job_nent == 4'd0 && dec_job_nrnti == 3'd0 && dec_job_rnti == 64'd0);
@@ -129,7 +133,7 @@ module ogc_jobq_search_chk #(
       a_srch_off_counts :
       assert property (dec_done_valid |-> dec_done_hits == 4'd0 && dec_done_early == 4'd0);
       a_srch_off_record :
-      assert property (wr_data_valid |-> wr_data[127:96] == 32'd0);
+      assert property (wr_data_valid |-> (wr_data[127:96] & ~32'h07FF_07FF) == 32'd0);
     end
   endgenerate
 

@@ -84,6 +84,8 @@ module ogc_jobq #(
     output wire [          `OGC_SRCH_ENT_W-1:0] dec_job_nent,
     output wire [                          2:0] dec_job_nrnti,
     output wire [                         63:0] dec_job_rnti,
+    output wire                                 dec_job_short,
+    output wire [                `OGC_QM_W-1:0] dec_job_qm,
     // Search inputs are unread without the downlink side
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                                 srch_rd_en,
@@ -99,6 +101,8 @@ module ogc_jobq #(
     input  wire                                 dec_done_seg,
     input  wire [                          1:0] dec_done_retry,
     input  wire [                         31:0] dec_done_cycles,
+    input  wire [        `OGC_SHORT_CORR_W-1:0] dec_done_corr,
+    input  wire [        `OGC_SHORT_CORR_W-1:0] dec_done_margin,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                          3:0] dec_done_hits,
     input  wire [                          3:0] dec_done_early,
@@ -254,6 +258,7 @@ module ogc_jobq #(
   wire check_valid;
   wire check_enc;
   wire check_search;
+  wire check_short;
   // Size ratings serve only the search
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] check_size_bad;
@@ -270,11 +275,13 @@ module ogc_jobq #(
       .comb_op    (rd_data[`OGC_D0_COMB_OP]),
       .a          (rd_data[64+:`OGC_A_W]),
       .e          (rd_data[64+16+:`OGC_E_W]),
+      .qm         (rd_data[`OGC_D0_QM]),
       .nent       (rd_data[`OGC_D0_NENT]),
       .nrnti      (rd_data[`OGC_D0_NRNTI]),
       .desc_valid (check_valid),
       .desc_enc   (check_enc),
       .desc_search(check_search),
+      .desc_short (check_short),
       .size_bad   (check_size_bad),
       .size_long  (check_size_long)
   );
@@ -329,10 +336,10 @@ module ogc_jobq #(
     if (desc_first) begin
       desc_id_reg <= free_pick;
       // A search ignores ADAPT, IBIL and the combining fields, so it never
-      // waits on a context
+      // waits on a context. A short-code decode ignores ADAPT too.
       desc_flags_reg <= {
         rd_data[`OGC_D0_LEAF],
-        rd_data[`OGC_D0_ADAPT] && !check_search,
+        rd_data[`OGC_D0_ADAPT] && !check_search && !check_short,
         rd_data[`OGC_D0_COMB_CTX],
         rd_data[`OGC_D0_COMB_OP] & {2{!check_search}},
         rd_data[`OGC_D0_IBIL] && !check_search,
@@ -348,9 +355,10 @@ module ogc_jobq #(
 
   // Store descriptor fields beat by beat. ADAPT and LEAF ride in the high
   // word, because one more bit in the low word would no longer fit its RAM
-  // macro.
+  // macro. A short-code decode has no RNTI, so its Qm takes that field.
+  wire [15:0] desc_rnti_qm = check_short ? {12'd0, rd_data[`OGC_D0_QM]} : rd_data[96+:16];
   wire [45:0] desc_low = {
-    rd_data[96+:16],
+    desc_rnti_qm,
     rd_data[64+16+:`OGC_E_W],
     rd_data[64+:`OGC_A_W],
     rd_data[`OGC_D0_SCALE],
@@ -469,6 +477,8 @@ module ogc_jobq #(
       .dec_job_nent    (dec_job_nent),
       .dec_job_nrnti   (dec_job_nrnti),
       .dec_job_rnti    (dec_job_rnti),
+      .dec_job_short   (dec_job_short),
+      .dec_job_qm      (dec_job_qm),
       .enc_job_valid   (enc_job_valid),
       .enc_job_ready   (enc_job_ready),
       .enc_job_id      (enc_job_id),
@@ -501,8 +511,14 @@ module ogc_jobq #(
     end
   endgenerate
 
+  // A short-code decode packs CORR and MARGIN above its 10 cycle bits. Every
+  // other decode gives them 0, and a short-code decode has no cycle bits
+  // above bit 9, so one OR packs both kinds.
+  wire [31:0] done_cycles = dec_done_cycles | {
+      dec_done_margin, dec_done_corr, {`OGC_SHORT_CYC_W{1'b0}}
+  };
   wire [RESULT_W-1:0] done_result = dec_done_fire ?
-      {done_flags, dec_done_status, dec_done_cycles} : {8'd0, enc_done_status, 32'd0};
+      {done_flags, dec_done_status, done_cycles} : {8'd0, enc_done_status, 32'd0};
 
   // Completion writer
   wire [2*JOBS-1:0] entry_state_flat;
@@ -539,7 +555,7 @@ module ogc_jobq #(
       .ring_index_mask(ring_index_mask),
       .tag_wr_en      (desc_first),
       .tag_wr_id      (free_pick),
-      .tag_wr_data    ({check_search, rd_data[63:32]}),
+      .tag_wr_data    ({check_short, check_search, rd_data[63:32]}),
       .result_wr_en   (dec_done_fire || enc_done_fire),
       .result_wr_id   (done_id),
       .result_wr_data (done_result),

@@ -12,6 +12,7 @@ module ogc_jobq_check #(
     input  wire [                1:0] comb_op,
     input  wire [       `OGC_A_W-1:0] a,
     input  wire [       `OGC_E_W-1:0] e,
+    input  wire [      `OGC_QM_W-1:0] qm,
     // Search counts, unread without the downlink side
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`OGC_SRCH_ENT_W-1:0] nent,
@@ -20,6 +21,7 @@ module ogc_jobq_check #(
     output wire                       desc_valid,
     output wire                       desc_enc,
     output wire                       desc_search,
+    output wire                       desc_short,
     // Search sizes A0 and A1: outside 12 to 140, and too long for AL 1
     output wire [                1:0] size_bad,
     output wire [                1:0] size_long
@@ -52,8 +54,16 @@ module ogc_jobq_check #(
   wire [`OGC_E_W:0] e_code = segmented ? {2'd0, e[`OGC_E_W-1:1]} : {1'b0, e};
   wire k_over_e = (k_npc > e_code);
   wire comb_bad = (comb_op == 2'd3) || (comb_op != `OGC_COMB_NONE && ENABLE_COMB == 0);
-  wire decode_ok = (a >= `OGC_DEC_A_MIN) && (a <= `OGC_DEC_A_MAX) && !e_zero && !e_over &&
+  wire polar_ok = (a >= `OGC_DEC_A_MIN) && (a <= `OGC_DEC_A_MAX) && !e_zero && !e_over &&
       !l_over && !comb_bad && !k_over_e;
+
+  // Short-code checks. L, IBIL, LEAF, ADAPT and the context are ignored, and
+  // Qm matters only for A of 1 or 2.
+  wire is_short = (a != {`OGC_A_W{1'b0}}) && (a < `OGC_DEC_A_MIN);
+  wire qm_ok = (qm == 4'd1) || (qm == 4'd2) || (qm == 4'd4) || (qm == 4'd6) || (qm == 4'd8);
+  wire qm_bad = (a <= 11'd2) && !qm_ok;
+  wire short_ok = ({3'd0, a} <= e) && !e_over && (comb_op == `OGC_COMB_NONE) && !qm_bad;
+  wire decode_ok = is_short ? short_ok : polar_ok;
 
   // Encode checks
   wire [`OGC_E_W:0] dci_e_min = {4'd0, a} + 15'd24;
@@ -92,5 +102,6 @@ module ogc_jobq_check #(
   assign desc_valid = (is_decode && decode_ok) || enc_ok || (is_search && search_ok);
   assign desc_enc = is_dci || is_bch;
   assign desc_search = (ENABLE_ENC != 0) && is_search;
+  assign desc_short = is_decode && is_short;
 
 endmodule

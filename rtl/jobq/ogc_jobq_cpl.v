@@ -20,10 +20,11 @@ module ogc_jobq_cpl #(
     // Tag and engine result stores
     input  wire                             tag_wr_en,
     input  wire [           `OGC_JOB_W-1:0] tag_wr_id,
-    // The tag, and above it whether the job is a search. The search bit and
-    // the search counts of a result are unread without the downlink side.
+    // The tag, and above it whether the job is a search and whether it is a
+    // short-code decode. The search bit and the search counts of a result
+    // are unread without the downlink side.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                     32:0] tag_wr_data,
+    input  wire [                     33:0] tag_wr_data,
     input  wire                             result_wr_en,
     input  wire [           `OGC_JOB_W-1:0] result_wr_id,
     input  wire [                     43:0] result_wr_data,
@@ -63,11 +64,11 @@ module ogc_jobq_cpl #(
   localparam RINGS = `OGC_NUM_RINGS;
   localparam IDX_W = `OGC_RING_IDX_W;
   localparam CQ_W = `OGC_CQ_IDX_W;
-  // Tag with the search bit, and cycles, status and eight flag bits of an
-  // engine result. Without the search the tag store drops its search bit
-  // and the result store keeps five flag bits.
+  // Tag with the search and short bits, and cycles, status and eight flag
+  // bits of an engine result. Without the search the tag store drops its
+  // search bit and the result store keeps five flag bits.
   localparam SEARCH = (ENABLE_ENC != 0);
-  localparam TAG_W = SEARCH ? 33 : 32;
+  localparam TAG_W = SEARCH ? 34 : 33;
   localparam RESULT_W = SEARCH ? 44 : 41;
 
   reg [IDX_W-1:0] next_index_reg[0:RINGS-1];
@@ -177,6 +178,16 @@ module ogc_jobq_cpl #(
 
   // Tag and engine result stores, whose read data holds until the next issue
   wire [   TAG_W-1:0] tag_rd_data;
+  wire [   TAG_W-1:0] tag_write;
+  wire                stage_short = tag_rd_data[TAG_W-1];
+
+  generate
+    if (SEARCH) begin : g_tag_search
+      assign tag_write = tag_wr_data;
+    end else begin : g_tag_plain
+      assign tag_write = {tag_wr_data[33], tag_wr_data[31:0]};
+    end
+  endgenerate
   wire [RESULT_W-1:0] result_rd_data;
 
   ogc_ram_1r1w #(
@@ -186,7 +197,7 @@ module ogc_jobq_cpl #(
       .clk    (clk),
       .wr_en  (tag_wr_en),
       .wr_addr(tag_wr_id),
-      .wr_data(tag_wr_data[TAG_W-1:0]),
+      .wr_data(tag_write),
       .rd_en  (issue),
       .rd_addr(pick_id),
       .rd_data(tag_rd_data)
@@ -277,7 +288,7 @@ module ogc_jobq_cpl #(
     if (SEARCH) begin : g_search
       wire keep_counts = stage_ran_reg && stage_search;
 
-      assign stage_search = tag_rd_data[TAG_W-1];
+      assign stage_search = tag_rd_data[TAG_W-2];
       assign stage_hits   = keep_counts ? result_rd_data[36+:4] : 4'd0;
       assign stage_early  = keep_counts ? result_rd_data[40+:4] : 4'd0;
     end else begin : g_no_search
@@ -287,8 +298,21 @@ module ogc_jobq_cpl #(
     end
   endgenerate
 
+  // A short-code decode keeps CORR and MARGIN above its 10 cycle bits, and
+  // shows them only with a decision
+  localparam CYC_W = `OGC_SHORT_CYC_W;
+  localparam CORR_W = `OGC_SHORT_CORR_W;
+
+  wire keep_short = stage_ran_reg && stage_short &&
+      ((stage_status == `OGC_ST_OK) || (stage_status == `OGC_ST_WRITE_ERR));
+  wire [CORR_W-1:0] stage_corr = keep_short ? result_rd_data[CYC_W+:CORR_W] : {CORR_W{1'b0}};
+  wire [CORR_W-1:0] stage_margin = keep_short ? result_rd_data[CYC_W+CORR_W+:CORR_W] :
+      {CORR_W{1'b0}};
+  wire [31:0] stage_cycles = stage_short ? {{(32 - CYC_W) {1'b0}}, result_rd_data[CYC_W-1:0]} :
+      result_rd_data[31:0];
+
   wire [31:0] record_word0 = stage_fetch_err_reg ? 32'd0 : tag_rd_data[31:0];
-  wire [31:0] record_word2 = stage_ran_reg ? result_rd_data[31:0] : 32'd0;
+  wire [31:0] record_word2 = stage_ran_reg ? stage_cycles : 32'd0;
 
   reg  [31:0] record_word1;
   always @(*) begin
@@ -305,9 +329,12 @@ module ogc_jobq_cpl #(
 
   reg [31:0] record_word3;
   always @(*) begin
-    record_word3                = 32'd0;
-    record_word3[`OGC_C3_HITS]  = stage_hits;
-    record_word3[`OGC_C3_EARLY] = stage_early;
+    record_word3                 = 32'd0;
+    record_word3[`OGC_C3_HITS]   = stage_hits;
+    record_word3[`OGC_C3_EARLY]  = stage_early;
+    // A search has no CORR and a short-code decode no counts, so both share bits
+    record_word3[`OGC_C3_CORR]   = record_word3[`OGC_C3_CORR] | stage_corr;
+    record_word3[`OGC_C3_MARGIN] = stage_margin;
   end
 
   // Offer a command only with no record write unanswered, and none after a

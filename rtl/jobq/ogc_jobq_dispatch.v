@@ -66,6 +66,8 @@ module ogc_jobq_dispatch #(
     output wire [`OGC_SRCH_ENT_W-1:0] dec_job_nent,
     output wire [                2:0] dec_job_nrnti,
     output wire [               63:0] dec_job_rnti,
+    output wire                       dec_job_short,
+    output wire [      `OGC_QM_W-1:0] dec_job_qm,
     // Encode jobs
     output wire                       enc_job_valid,
     input  wire                       enc_job_ready,
@@ -421,6 +423,12 @@ module ogc_jobq_dispatch #(
   assign dec_job_nrnti    = field_rd_data[2+`OGC_SRCH_ENT_W+:3];
   assign dec_job_rnti     = {field_rd_data[FIELD_W-1-:48], dec_rnti0};
   assign dec_job_a1       = dec_low[LOW_E+:`OGC_A_W] & {`OGC_A_W{ENABLE_ENC != 0}};
+
+  // Short-code decode. A validated decode has A of 1 or more, and a search
+  // keeps A0 in the A field, which may be below 12 when no entry selects it.
+  // Qm is stored in the RNTI field.
+  assign dec_job_short    = (dec_job_a < `OGC_DEC_A_MIN) && !dec_job_search;
+  assign dec_job_qm       = dec_low[LOW_RNTI+:`OGC_QM_W];
 
   assign enc_job_valid    = rst_n && enc_valid_reg;
   assign enc_job_id       = enc_id_reg;

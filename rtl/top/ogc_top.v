@@ -117,6 +117,11 @@ module ogc_top #(
   wire                         srch_early_event;
   wire                         srch_hit_event;
   wire                         short_event;
+  // Short-code decodes between the job queues and the sequencer
+  wire                         dec_job_short;
+  wire [       `OGC_QM_W-1:0]  dec_job_qm;
+  wire [`OGC_SHORT_CORR_W-1:0] dec_done_corr;
+  wire [`OGC_SHORT_CORR_W-1:0] dec_done_margin;
   // Search jobs between the job queues, the sequencer and the decoder
   wire                         dec_job_search;
   wire                         dec_job_full;
@@ -466,6 +471,8 @@ module ogc_top #(
       .dec_job_nent    (dec_job_nent),
       .dec_job_nrnti   (dec_job_nrnti),
       .dec_job_rnti    (dec_job_rnti),
+      .dec_job_short   (dec_job_short),
+      .dec_job_qm      (dec_job_qm),
       .srch_rd_en      (srch_rd_en),
       .srch_rd_id      (srch_rd_id),
       .srch_rd_ent     (srch_rd_ent),
@@ -478,6 +485,8 @@ module ogc_top #(
       .dec_done_seg    (dec_done_seg),
       .dec_done_retry  (dec_done_retry),
       .dec_done_cycles (dec_done_cycles),
+      .dec_done_corr   (dec_done_corr),
+      .dec_done_margin (dec_done_margin),
       .dec_done_hits   (dec_done_hits),
       .dec_done_early  (dec_done_early),
       .dec_abort_valid (dec_abort_valid),
@@ -730,8 +739,11 @@ module ogc_top #(
   assign wr_data[`OGC_CLIENT_RREC*DATA_W+:DATA_W]  = {DATA_W{1'b0}};
   assign wr_data_last[`OGC_CLIENT_RREC]            = 1'b0;
 
-  // No short-code decision reaches the registers yet
+  // Short-code decodes reach no engine yet
+  assign dec_done_corr = {`OGC_SHORT_CORR_W{1'b0}};
+  assign dec_done_margin = {`OGC_SHORT_CORR_W{1'b0}};
   assign short_event = 1'b0;
+  wire unused_short = &{1'b0, dec_job_short, dec_job_qm};
 
   // Mark the unused client inputs
   wire unused_clients = &{1'b0, rd_cmd_ready[`OGC_CLIENT_RES], rd_data_valid[`OGC_CLIENT_RES],

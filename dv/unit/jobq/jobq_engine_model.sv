@@ -12,6 +12,7 @@ module jobq_engine_model #(
     input  logic [AW-1:0] job_in_addr,
     input  logic          job_adapt,
     input  logic          job_search,
+    input  logic          job_short,
     output logic          done_valid,
     input  logic          done_ready,
     output logic [   3:0] done_id,
@@ -22,6 +23,8 @@ module jobq_engine_model #(
     output logic [  31:0] done_cycles,
     output logic [   3:0] done_hits,
     output logic [   3:0] done_early,
+    output logic [  10:0] done_corr,
+    output logic [  10:0] done_margin,
     input  logic          abort_valid,
     input  logic [   3:0] abort_id
 );
@@ -45,6 +48,7 @@ module jobq_engine_model #(
     longint unsigned due;
     bit              adapt;
     bit              search;
+    bit              short_code;
     bit              aborted;
   } run_t;
 
@@ -81,6 +85,22 @@ module jobq_engine_model #(
     return addr[31:0] ^ 32'h0000_5A5A;
   endfunction
 
+  // A short-code decode gives 10 cycle bits, and CORR and MARGIN from the
+  // job number in address bits 27:12. It gives them with every status but
+  // ABORTED, beyond what the decoder gives, so that the record's masking is
+  // seen.
+  function automatic logic [31:0] short_cycles_of(longint unsigned addr);
+    return {22'd0, addr[9:0] ^ 10'h25A};
+  endfunction
+
+  function automatic logic [10:0] corr_of(longint unsigned addr);
+    return 11'(addr[27:12] * 37 + 5);
+  endfunction
+
+  function automatic logic [10:0] margin_of(longint unsigned addr);
+    return 11'(addr[27:12] * 91 + 1030);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       job_ready   <= 1'b0;
@@ -93,6 +113,8 @@ module jobq_engine_model #(
       done_cycles <= '0;
       done_hits   <= '0;
       done_early  <= '0;
+      done_corr   <= '0;
+      done_margin <= '0;
       running.delete();
       cycle <= 0;
     end else begin
@@ -105,6 +127,7 @@ module jobq_engine_model #(
         job.due     = cycle + $urandom_range(run_max, run_min);
         job.adapt   = job_adapt;
         job.search  = job_search;
+        job.short_code = job_short;
         job.aborted = 1'b0;
         foreach (running[i]) begin
           if (running[i].id == job_id)
@@ -161,6 +184,19 @@ module jobq_engine_model #(
           end else begin
             done_hits  <= 4'd0;
             done_early <= 4'd0;
+          end
+          // A short-code decode gives no decode flags
+          done_corr   <= 11'd0;
+          done_margin <= 11'd0;
+          if (running[pick].short_code) begin
+            done_crc    <= 2'd0;
+            done_seg    <= 1'b0;
+            done_retry  <= 2'd0;
+            done_cycles <= running[pick].aborted ? 32'd0 : short_cycles_of(running[pick].addr);
+            if (!running[pick].aborted) begin
+              done_corr   <= corr_of(running[pick].addr);
+              done_margin <= margin_of(running[pick].addr);
+            end
           end
           running.delete(pick);
         end

@@ -37,7 +37,8 @@ module tb_jobq;
   localparam logic [15:0] R_CNT_SRCH_ENT = 16'h0230;
   localparam logic [15:0] R_CNT_SRCH_EARLY = 16'h0234;
   localparam logic [15:0] R_CNT_SRCH_HIT = 16'h0238;
-  localparam logic [15:0] MAP_VERSION = 16'd3;
+  localparam logic [15:0] R_CNT_SHORT = 16'h023C;
+  localparam logic [15:0] MAP_VERSION = 16'd4;
 
   function automatic logic [15:0] ring_reg(int ring, int offset);
     return 16'h0100 + 16'(ring * 32 + offset);
@@ -181,6 +182,10 @@ module tb_jobq;
   logic [10:0] srch_rd_data;
   logic [3:0] dec_done_hits, dec_done_early;
   logic [3:0] enc_done_hits_unused, enc_done_early_unused;
+  logic dec_job_short;
+  logic [3:0] dec_job_qm;
+  logic [10:0] dec_done_corr, dec_done_margin;
+  logic [10:0] enc_done_corr_unused, enc_done_margin_unused;
 
   logic enc_job_valid, enc_job_ready, enc_job_bch;
   logic [ 3:0] enc_job_id;
@@ -250,6 +255,7 @@ module tb_jobq;
       .dec_cycles_valid(dec_cycles_valid),
       .dec_cycles      (dec_cycles),
       .retry_event     (1'b0),
+      .short_event     (1'b0),
       .srch_ent_event  (1'b0),
       .srch_early_event(1'b0),
       .srch_hit_event  (1'b0),
@@ -338,6 +344,8 @@ module tb_jobq;
       .dec_job_nent    (dec_job_nent),
       .dec_job_nrnti   (dec_job_nrnti),
       .dec_job_rnti    (dec_job_rnti),
+      .dec_job_short   (dec_job_short),
+      .dec_job_qm      (dec_job_qm),
       .srch_rd_en      (srch_rd_en),
       .srch_rd_id      (srch_rd_id),
       .srch_rd_ent     (srch_rd_ent),
@@ -350,6 +358,8 @@ module tb_jobq;
       .dec_done_seg    (dec_done_seg),
       .dec_done_retry  (dec_done_retry),
       .dec_done_cycles (dec_done_cycles),
+      .dec_done_corr   (dec_done_corr),
+      .dec_done_margin (dec_done_margin),
       .dec_done_hits   (dec_done_hits),
       .dec_done_early  (dec_done_early),
       .dec_abort_valid (dec_abort_valid),
@@ -410,6 +420,7 @@ module tb_jobq;
       .job_in_addr(dec_job_in_addr),
       .job_adapt  (dec_job_adapt),
       .job_search (dec_job_search),
+      .job_short  (dec_job_short),
       .done_valid (dec_done_valid),
       .done_ready (dec_done_ready),
       .done_id    (dec_done_id),
@@ -420,6 +431,8 @@ module tb_jobq;
       .done_cycles(dec_done_cycles),
       .done_hits  (dec_done_hits),
       .done_early (dec_done_early),
+      .done_corr  (dec_done_corr),
+      .done_margin(dec_done_margin),
       .abort_valid(dec_abort_valid),
       .abort_id   (dec_abort_id)
   );
@@ -436,6 +449,7 @@ module tb_jobq;
       .job_in_addr(enc_job_in_addr),
       .job_adapt  (1'b0),
       .job_search (1'b0),
+      .job_short  (1'b0),
       .done_valid (enc_done_valid),
       .done_ready (enc_done_ready),
       .done_id    (enc_done_id),
@@ -446,6 +460,8 @@ module tb_jobq;
       .done_cycles(enc_done_cycles_unused),
       .done_hits  (enc_done_hits_unused),
       .done_early (enc_done_early_unused),
+      .done_corr  (enc_done_corr_unused),
+      .done_margin(enc_done_margin_unused),
       .abort_valid(enc_abort_valid),
       .abort_id   (enc_abort_id)
   );
@@ -484,6 +500,7 @@ module tb_jobq;
   logic a_rd_err_event = 1'b0;
   logic a_wr_err_event = 1'b0;
   logic a_retry_event = 1'b0;
+  logic a_short_event = 1'b0;
   logic a_srch_ent_event = 1'b0;
   logic a_srch_early_event = 1'b0;
   logic a_srch_hit_event = 1'b0;
@@ -558,6 +575,7 @@ module tb_jobq;
       .dec_cycles_valid(a_dec_cycles_valid),
       .dec_cycles      (a_dec_cycles),
       .retry_event     (a_retry_event),
+      .short_event     (a_short_event),
       .srch_ent_event  (a_srch_ent_event),
       .srch_early_event(a_srch_early_event),
       .srch_hit_event  (a_srch_hit_event),
@@ -706,6 +724,12 @@ module tb_jobq;
         a_retry_event = 1'b1;
         a_cpl_event   = 1'b1;
       end
+      5: a_short_event = 1'b1;
+      6: begin
+        a_short_event = 1'b1;
+        a_retry_event = 1'b1;
+        a_cpl_event   = 1'b1;
+      end
       default: a_fetch_err_event = 1'b1;
     endcase
     #1;
@@ -717,6 +741,7 @@ module tb_jobq;
     a_halt_event = 4'b0000;
     a_fetch_err_event = 1'b0;
     a_retry_event = 1'b0;
+    a_short_event = 1'b0;
     if (!a_bvalid) fail("alone write with event: no write response after the write cycle");
     @(negedge clk);
     a_bready = 1'b0;
@@ -739,6 +764,7 @@ module tb_jobq;
     int              comb_op;
     int              comb_ctx;
     int              rnti;
+    int              qm;
     longint unsigned in_addr;
     longint unsigned out_addr;
     int              expect_status;
@@ -786,6 +812,13 @@ module tb_jobq;
     bit segmented;
     case (job.opcode)
       1: begin
+        // Short-code decode: only E, QM for A of 1 and 2, and COMB_OP count
+        if (job.a >= 1 && job.a <= 11) begin
+          if (job.e < job.a || job.e > 8192) return 0;
+          if (job.comb_op != 0) return 0;
+          if (job.a <= 2 && !(job.qm inside {1, 2, 4, 6, 8})) return 0;
+          return 1;
+        end
         if (job.a < 12 || job.a > 1706 || job.e < 1 || job.e > 8192) return 0;
         if ((1 << job.log2l) > MAX_L) return 0;
         if (job.comb_op == 3) return 0;
@@ -841,6 +874,28 @@ module tb_jobq;
   endfunction
 
   int ctx_override = -1;
+  int qm_override = -1;
+  // Valid modulation orders, taken in turn by job number
+  int qm_cycle[5] = '{1, 2, 4, 6, 8};
+
+  // Short-code decodes and what the engine model gives for them
+  function automatic bit is_short(input job_t job);
+    return job.opcode == 1 && job.a >= 1 && job.a <= 11;
+  endfunction
+
+  function automatic logic [31:0] short_cycles(input longint unsigned addr);
+    return {22'd0, addr[9:0] ^ 10'h25A};
+  endfunction
+
+  function automatic logic [31:0] short_word3(input longint unsigned addr);
+    logic [10:0] corr, margin;
+    corr = 11'(addr[27:12] * 37 + 5);
+    margin = 11'(addr[27:12] * 91 + 1030);
+    return {5'd0, margin, 5'd0, corr};
+  endfunction
+
+  // Short-code records by status, and whether word 3 carried CORR and MARGIN
+  int short_records[8][2];
   int adapt_override = -1;
   int leaf_override = -1;
   int retry_override = -1;
@@ -888,6 +943,7 @@ module tb_jobq;
     // Codewords the engine model reports decoded twice, carried in address bits 7:6
     job.retry = (retry_override >= 0) ? retry_override : (number >> 1) & 3;
     job.rnti = (number * 2654435761) & 16'hFFFF;
+    job.qm = (qm_override >= 0) ? qm_override : qm_cycle[number % 5];
     job.in_addr = 64'h00_8000_0000 | (longint'(number) << 12) | (longint'(outcome) << 8) |
         (longint'(job.retry) << 6) | 64'h3;
     job.out_addr = 64'h00_C000_0000 | (longint'(number) << 12) | 64'h5;
@@ -895,7 +951,7 @@ module tb_jobq;
     u_mem.write_word(desc + 0,
                      32'(opcode) | (32'(log2l) << 4) | (32'(job.ibil) << 6) | (32'(job.leaf) << 7) |
                      (32'(job.scale) << 8) | (32'(job.adapt) << 11) | (32'(comb_op) << 12) |
-                     (32'(job.comb_ctx) << 16) | 32'hE000_0000);
+                     (32'(job.comb_ctx) << 16) | (32'(job.qm) << 24) | 32'hE000_0000);
     u_mem.write_word(desc + 4, job.tag);
     u_mem.write_word(desc + 8, 32'(a) | (32'(e) << 16) | 32'hC000_F800);
     u_mem.write_word(desc + 12, 32'(job.rnti) | 32'h5A5A_0000);
@@ -945,6 +1001,7 @@ module tb_jobq;
     u_enc.capacity = 2;
     busy_hold = '0;
     ctx_override = -1;
+    qm_override = -1;
     adapt_override = -1;
     leaf_override = -1;
     retry_override = -1;
@@ -1006,7 +1063,13 @@ module tb_jobq;
     search_w3 = (job.opcode == 4) ? {20'd0, 4'(job.in_addr >> 16), 4'd0, 4'(job.in_addr >> 12)} : 0;
     if (job.expect_status == S_ABORTED) begin
       // An aborted decode may have finished its decode before the abort took effect
-      if (w2 != 0 && !((job.opcode == 1 || job.opcode == 4) && w2 == (job.in_addr[31:0] ^ 32'h5A5A)))
+      if (is_short(job)) begin
+        if (w2 != 0 && w2 != short_cycles(job.in_addr))
+          fail($sformatf("ring %0d index %0d short code aborted with cycles 0x%0h", ring, index, w2));
+        check_eq($sformatf("ring %0d index %0d short code aborted, word 3", ring, index), w3, 0);
+        short_records[S_ABORTED][w3 != 0]++;
+      end else if (w2 != 0 && !((job.opcode == 1 || job.opcode == 4) &&
+                                w2 == (job.in_addr[31:0] ^ 32'h5A5A)))
         fail($sformatf("ring %0d index %0d aborted with cycles 0x%0h", ring, index, w2));
       // An aborted search has its counts when it ran, and 0 when it never did
       if (w3 != 0 && w3 != search_w3)
@@ -1017,6 +1080,15 @@ module tb_jobq;
       check_eq($sformatf("ring %0d index %0d seg", ring, index), w1[26], 0);
       check_eq($sformatf("ring %0d index %0d retry", ring, index), w1[28:27], 0);
       if (w2 != 0) aborted_after_verdict++;
+    end else if (is_short(job) && job.expect_run) begin
+      // Word 2 has the 10 cycle bits, word 3 CORR and MARGIN with a decision
+      check_eq($sformatf("ring %0d index %0d short code cycles", ring, index), w2,
+               short_cycles(job.in_addr));
+      check_eq($sformatf("ring %0d index %0d short code flags", ring, index), w1[28:24], 0);
+      check_eq($sformatf("ring %0d index %0d short code word 3", ring, index), w3,
+               (job.expect_status == S_OK || job.expect_status == S_WRITE_ERR) ?
+               short_word3(job.in_addr) : 0);
+      short_records[job.expect_status][w3 != 0]++;
     end else if (job.opcode == 1 && job.expect_run) begin
       check_eq($sformatf("ring %0d index %0d cycles", ring, index), w2,
                job.in_addr[31:0] ^ 32'h5A5A);
@@ -1040,7 +1112,8 @@ module tb_jobq;
       check_eq($sformatf("ring %0d index %0d retry", ring, index), w1[28:27], 0);
     end
     check_eq("record word 1 reserved bits", w1 & 32'hE0F0_FC00, 0);
-    if (job.expect_status != S_ABORTED && !(job.opcode == 4 && job.expect_run))
+    if (job.expect_status != S_ABORTED && !(job.opcode == 4 && job.expect_run) &&
+        !(is_short(job) && job.expect_run))
       check_eq($sformatf("ring %0d index %0d record word 3", ring, index), w3, 0);
     if ((job.expect_status == S_INVALID || job.expect_status == S_FETCH_ERR) && job.dispatched)
       fail($sformatf(
@@ -1093,9 +1166,16 @@ module tb_jobq;
           fail($sformatf("job %0d is not a valid decode or search", number));
         if (jobs[number].opcode == 4) check_search_dispatch(number);
         else if (dec_job_search) fail($sformatf("decode job %0d dispatched as a search", number));
+        else if (dec_job_short != is_short(jobs[number]))
+          fail($sformatf("decode job %0d dispatched with short %0d", number, dec_job_short));
+        else if (is_short(jobs[number]) && jobs[number].a <= 2 && dec_job_qm != jobs[number].qm)
+          fail($sformatf("short-code job %0d dispatched with QM %0d, descriptor %0d", number, dec_job_qm,
+                         jobs[number].qm));
+        else if (is_short(jobs[number]) && (dec_job_seg || dec_job_adapt || dec_job_comb_op != 0))
+          fail($sformatf("short-code job %0d dispatched with SEG, ADAPT or COMB_OP set", number));
         else if (dec_job_a != jobs[number].a || dec_job_e != jobs[number].e || dec_job_log2l != jobs[number].log2l ||
             dec_job_ibil != jobs[number].ibil || dec_job_scale != jobs[number].scale ||
-            dec_job_adapt != jobs[number].adapt || dec_job_leaf != jobs[number].leaf ||
+            dec_job_adapt != (jobs[number].adapt && !is_short(jobs[number])) || dec_job_leaf != jobs[number].leaf ||
             dec_job_comb_op != jobs[number].comb_op || dec_job_comb_ctx != jobs[number].comb_ctx ||
             dec_job_out_addr != jobs[number].out_addr[AW-1:0] || dec_job_in_addr != jobs[number].in_addr[AW-1:0])
           fail($sformatf("decode job %0d fields differ from its descriptor", number));
@@ -1539,9 +1619,9 @@ module tb_jobq;
     check_eq("SLVERR read data", value, 0);
     alone_read(16'h0180, value, 2'b10);
     alone_read(16'h011C, value, 2'b10);
-    alone_read(16'h023C, value, 2'b10);
-    alone_write(16'h023C, 32'h1, 4'hF, 2'b10);
     alone_read(16'h0240, value, 2'b10);
+    alone_write(16'h0240, 32'h1, 4'hF, 2'b10);
+    alone_read(16'h0244, value, 2'b10);
     alone_read(16'h1000, value, 2'b10);
     alone_read(16'hFFFC, value, 2'b10);
     alone_write(16'h1014, 32'h7F, 4'hF, 2'b10);
@@ -2076,7 +2156,6 @@ module tb_jobq;
       int expected_invalid[$] = '{
           0,
           1,
-          4,
           5,
           8,
           11,
@@ -2103,6 +2182,114 @@ module tb_jobq;
     end
     run_until_complete(jobs.size(), 40000, "validation");
     check_counters("validation");
+  endtask
+
+  // Short-code decodes: validation, dispatch, records with CORR and MARGIN
+  task automatic test_short();
+    int number;
+    int first_job;
+    int qm_values[10] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 15};
+    int outcomes[3] = '{0, 5, 10};
+    int invalid_short = 0;
+    int valid_short = 0;
+    $display("[tb] short codes: validation of A from 1 to 11, QM, word 2 and word 3 of the records");
+    system_reset();
+    for (int s = 0; s < 8; s++) short_records[s] = '{0, 0};
+
+    // A = 0, E against A, and E against its limit
+    post_job(0, 1, 0, 100, 2, 0, 0, number);
+    post_job(0, 1, 5, 4, 2, 0, 0, number);
+    post_job(0, 1, 5, 5, 2, 0, 0, number);
+    post_job(0, 1, 11, 10, 2, 0, 0, number);
+    post_job(0, 1, 11, 11, 2, 0, 0, number);
+    post_job(0, 1, 11, 8192, 2, 0, 0, number);
+    post_job(0, 1, 11, 8193, 2, 0, 0, number);
+    post_job(0, 1, 3, 0, 2, 0, 0, number);
+    post_job(0, 1, 12, 20, 2, 0, 0, number);
+    post_job(0, 1, 1, 1, 2, 0, 0, number);
+
+    // QM for A of 1 and 2, ignored from A = 3
+    for (int a = 1; a <= 3; a++) begin
+      foreach (qm_values[i]) begin
+        qm_override = qm_values[i];
+        post_job(1, 1, a, 48, 2, 0, 0, number);
+      end
+    end
+    qm_override = -1;
+
+    // L above MAX_L, LEAF, ADAPT and IBIL are ignored, COMB_OP is not, in
+    // every build
+    adapt_override = 1;
+    leaf_override = 1;
+    post_job(2, 1, 7, 64, 3, 0, 0, number);
+    post_job(2, 1, 2, 64, 3, 0, 0, number);
+    post_job(2, 1, 7, 64, 2, 1, 0, number);
+    post_job(2, 1, 7, 64, 2, 2, 0, number);
+    post_job(2, 1, 7, 64, 2, 3, 0, number);
+    adapt_override = -1;
+    leaf_override = -1;
+
+    // OK, READ_ERR and WRITE_ERR between polar decodes, every A
+    for (int n = 0; n < 22; n++) begin
+      post_job(3, 1, 1 + n % 11, 16 + 7 * n, n % 4, 0, outcomes[n % 3], number);
+      if (n % 4 == 1) post_job(3, 1, 40, 300, 1, 0, 0, number);
+    end
+    foreach (jobs[j]) begin
+      if (is_short(jobs[j]) && jobs[j].expect_run) valid_short++;
+      else if (jobs[j].opcode == 1 && jobs[j].a <= 11) invalid_short++;
+    end
+    for (int r = 0; r < 4; r++) doorbell(r);
+    run_until_complete(jobs.size(), 60000, "short codes");
+    check_counters("short codes");
+    $display("[tb] short codes: %0d valid and %0d invalid short-code descriptors", valid_short, invalid_short);
+    if (ENABLE_ENC && ENABLE_COMB && MAX_L == 8) begin
+      check_eq("valid short-code descriptors, written out from the specification", valid_short, 48);
+      check_eq("invalid short-code descriptors, written out from the specification", invalid_short, 18);
+    end
+
+    // Aborts: one found while the engine runs and answered ABORTED, one found
+    // after the engine reached its decision, so the record drops CORR and
+    // MARGIN, and one waiting job
+    first_job = jobs.size();
+    u_dec.run_min = 3000;
+    u_dec.run_max = 3000;
+    u_dec.honour_abort = 1;
+    post_job(0, 1, 9, 64, 2, 0, 0, number);
+    doorbell(0);
+    while (!jobs[number].dispatched) @(posedge clk);
+    repeat (20) @(posedge clk);
+    abort_and_wait(0, jobs[number].index, 2);
+    jobs[number].expect_status = S_ABORTED;
+    u_dec.honour_abort = 0;
+    post_job(0, 1, 2, 64, 2, 0, 0, number);
+    doorbell(0);
+    while (!jobs[number].dispatched) @(posedge clk);
+    repeat (20) @(posedge clk);
+    abort_and_wait(0, jobs[number].index, 2);
+    jobs[number].expect_status = S_ABORTED;
+    u_dec.hold = 1;
+    post_job(0, 1, 1, 64, 2, 0, 10, number);
+    post_job(0, 1, 4, 64, 2, 0, 0, number);
+    doorbell(0);
+    repeat (300) @(posedge clk);
+    abort_and_wait(0, jobs[number].index, 2);
+    jobs[number].expect_status = S_ABORTED;
+    u_dec.hold = 0;
+    run_until_complete(jobs.size(), 20000, "short-code aborts");
+    if (jobs[number].dispatched) fail("aborted waiting short-code job was dispatched");
+    u_dec.honour_abort = 1;
+    u_dec.run_min = 20;
+    u_dec.run_max = 200;
+    check_counters("short-code aborts");
+
+    for (int st = 0; st < 8; st++) begin
+      if (short_records[st][0] || short_records[st][1])
+        $display("[tb] short codes: status %0d, %0d records with CORR and MARGIN, %0d without", st,
+                 short_records[st][1], short_records[st][0]);
+    end
+    if (short_records[S_OK][1] == 0 || short_records[S_WRITE_ERR][1] == 0 ||
+        short_records[S_READ_ERR][0] == 0 || short_records[S_ABORTED][0] < 2)
+      fail("short codes: a record kind was not reached");
   endtask
 
   // Completion ring full, then drained
@@ -3120,7 +3307,7 @@ module tb_jobq;
     logic [31:0] before_retry, before_cpl;
     $display("[tb] register file: CNT_SRCH_ENT, CNT_SRCH_EARLY and CNT_SRCH_HIT");
     alone_expect(R_BUILD, {MAP_VERSION, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)},
-                 "BUILD register map version 3");
+                 "BUILD register map version 4");
     if (!ENABLE_ENC) begin
       test_regs_search_counters_missing();
       return;
@@ -3210,6 +3397,100 @@ module tb_jobq;
     alone_expect(R_CNT_SRCH_ENT, 1, "CNT_SRCH_ENT of that verdict");
   endtask
 
+  // CNT_SHORT in word 15 of the counter RAM, held after the retry and search
+  // flags, in every build
+  task automatic short_decision(input bit with_cpl, input bit with_retry, input bit with_verdict);
+    @(negedge clk);
+    a_short_event = 1'b1;
+    a_cpl_event = with_cpl;
+    a_cpl_status = 4'd0;
+    a_retry_event = with_retry;
+    a_srch_ent_event = with_verdict;
+    a_srch_hit_event = with_verdict;
+    @(negedge clk);
+    a_short_event = 1'b0;
+    a_cpl_event = 1'b0;
+    a_retry_event = 1'b0;
+    a_srch_ent_event = 1'b0;
+    a_srch_hit_event = 1'b0;
+    repeat (6) @(negedge clk);
+  endtask
+
+  task automatic test_regs_short_counter();
+    int count = 0, cpl = 0, retry = 0;
+    logic [31:0] before_retry, before_cpl, before_hit;
+    $display("[tb] register file: CNT_SHORT beside completions, retries and search verdicts, clear, sweep");
+    alone_write(R_CNT_SHORT, 32'h0);
+    alone_expect(R_CNT_SHORT, 0, "a write clears CNT_SHORT");
+    alone_read(R_CNT_RETRY, before_retry);
+    alone_read(R_CNT_STATUS, before_cpl);
+    alone_read(R_CNT_SRCH_HIT, before_hit);
+    for (int n = 0; n < 12; n++) begin
+      short_decision(n % 3 == 1, n % 4 == 2, n % 5 == 3);
+      count++;
+      cpl += (n % 3 == 1);
+      retry += (n % 4 == 2);
+    end
+    alone_expect(R_CNT_SHORT, count, "CNT_SHORT after 12 decisions");
+    alone_expect(R_CNT_RETRY, before_retry + retry, "CNT_RETRY beside short-code decisions");
+    alone_expect(R_CNT_STATUS, before_cpl + cpl, "CNT_STATUS 0 beside short-code decisions");
+    alone_expect(R_CNT_SRCH_HIT, ENABLE_ENC ? before_hit + 2 : 0, "CNT_SRCH_HIT beside short-code decisions");
+
+    // A decision held behind completions on three cycles in a row and a retry
+    @(negedge clk);
+    a_cpl_event = 1'b1;
+    a_short_event = 1'b1;
+    a_retry_event = 1'b1;
+    @(negedge clk);
+    a_short_event = 1'b0;
+    a_retry_event = 1'b0;
+    repeat (2) @(negedge clk);
+    a_cpl_event = 1'b0;
+    repeat (8) @(negedge clk);
+    alone_expect(R_CNT_SHORT, count + 1, "CNT_SHORT after a decision held behind completions");
+    alone_expect(R_CNT_RETRY, before_retry + retry + 1, "CNT_RETRY held with it");
+
+    // A clear in the cycle of a decision leaves 1, with and without other events
+    alone_write_with_event(R_CNT_SHORT, 32'h0, 5);
+    alone_expect(R_CNT_SHORT, 1, "CNT_SHORT clear with a decision in its cycle reads 1");
+    alone_write_with_event(R_CNT_SHORT, 32'h0, 6);
+    alone_expect(R_CNT_SHORT, 1, "CNT_SHORT clear with a decision, a retry and a completion reads 1");
+    alone_write_with_event(R_CNT_RETRY, 32'h0, 6);
+    alone_expect(R_CNT_SHORT, 2, "CNT_SHORT untouched by a CNT_RETRY clear");
+    alone_expect(R_CNT_RETRY, 1, "CNT_RETRY clear with a retry beside a decision");
+
+    // Preset the counter near its limit rather than run 2^32 decisions
+    @(negedge clk);
+    u_regs_alone.u_count_ram.g_macro.g_row[0].g_col[0].g_m.u_ram.u_model.mem[15] = 46'hFFFF_FFFE;
+    short_decision(1'b0, 1'b0, 1'b0);
+    short_decision(1'b1, 1'b0, 1'b0);
+    short_decision(1'b0, 1'b1, 1'b1);
+    alone_expect(R_CNT_SHORT, 32'hFFFF_FFFF, "CNT_SHORT saturates");
+
+    // The sweep after reset clears word 15 in every build, and a decision in
+    // the first cycle after reset waits for it
+    @(negedge clk);
+    u_regs_alone.u_count_ram.g_macro.g_row[0].g_col[0].g_m.u_ram.u_model.mem[15] = 46'h1234_5678;
+    alone_rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    alone_rst_n = 1'b1;
+    alone_expect(R_CNT_SHORT, 0, "CNT_SHORT after reset");
+    alone_rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    alone_rst_n = 1'b1;
+    a_short_event = 1'b1;
+    @(negedge clk);
+    a_short_event = 1'b0;
+    alone_expect(R_CNT_SHORT, 1, "decision in the first cycle after reset");
+    alone_rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    alone_rst_n = 1'b1;
+    alone_write_with_event(R_CNT_SHORT, 32'h0, 5);
+    alone_expect(R_CNT_SHORT, 1, "clear with a decision in the sweep reads 1");
+    alone_write(R_CNT_SHORT, 32'h0);
+    alone_expect(R_CNT_SHORT, 0, "CNT_SHORT cleared at the end");
+  endtask
+
   initial begin
     string which;
     $display("[tb] jobq testbench: ENABLE_ENC=%0d ENABLE_COMB=%0d MAX_L=%0d", ENABLE_ENC,
@@ -3220,6 +3501,7 @@ module tb_jobq;
     test_reserve();
     test_small_ring();
     test_validation();
+    test_short();
     test_cq_full();
     test_fetch_error();
     test_fatal();
@@ -3239,6 +3521,7 @@ module tb_jobq;
     test_search_run();
     test_search_missing();
     test_regs_search_counters();
+    test_regs_short_counter();
     if (errors == 0) $display("PASS: tb_jobq, every check passed");
     else $display("FAIL: tb_jobq, %0d errors", errors);
     $finish;
