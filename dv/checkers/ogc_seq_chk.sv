@@ -20,6 +20,8 @@ module ogc_seq_chk #(
     input wire dec_busy,
     input wire dec_done_valid,
     input wire dec_done_ready,
+    input wire be_done_valid,
+    input wire be_done_ready,
     input wire [28:0] done_out_data,
     input wire tb_valid,
     input wire join_ready,
@@ -29,7 +31,7 @@ module ogc_seq_chk #(
     input wire [4:0] push_sources,
     input wire [15:0] pend_cycles,
 
-    // Result write port
+    // Result write port of the back end, which ogc_seq shares with ogc_rmd
     input wire wr_cmd_valid,
     input wire wr_cmd_ready,
     input wire [ADDR_WIDTH-1:0] wr_cmd_addr,
@@ -189,7 +191,7 @@ module ogc_seq_chk #(
   a_cancel_idle: assert property (join_cancel |-> join_ready);
 
   // Completion held until taken
-  a_done_stable: assert property (dec_done_valid && !dec_done_ready |=> dec_done_valid && $stable(done_out_data));
+  a_done_stable: assert property (be_done_valid && !be_done_ready |=> be_done_valid && $stable(done_out_data));
 
   // Beats owed on the accepted write command
   wire cmd_done = wr_cmd_valid && wr_cmd_ready;
@@ -566,13 +568,15 @@ bind ogc_seq ogc_seq_chk #(
     .pend_in_ready (u_back.pend_in_ready),
     .pend_out_valid(u_back.pend_out_valid),
     .record_open   (u_back.record_open),
-    .wr_done_valid (wr_done_valid),
+    .wr_done_valid (be_wr_done_valid),
     .done_in_valid (u_back.done_in_valid),
     .done_in_ready (u_back.done_in_ready),
     .dec_start     (dec_start),
     .dec_busy      (dec_busy),
     .dec_done_valid(dec_done_valid),
     .dec_done_ready(dec_done_ready),
+    .be_done_valid (be_done_valid),
+    .be_done_ready (be_done_ready),
     .done_out_data (u_back.done_out_data[28:0]),
     .tb_valid      (tb_valid),
     .join_ready    (u_back.join_ready),
@@ -581,14 +585,14 @@ bind ogc_seq ogc_seq_chk #(
     .start_second  (slot_cw_reg[pick_slot]),
     .push_sources  ({u_back.push_wr, u_back.push_drop, u_back.push_fe, u_back.push_be, u_back.push_skip}),
     .pend_cycles   (u_back.be_cycles_reg),
-    .wr_cmd_valid  (wr_cmd_valid),
-    .wr_cmd_ready  (wr_cmd_ready),
-    .wr_cmd_addr   (wr_cmd_addr),
-    .wr_cmd_len    (wr_cmd_len),
-    .wr_data_valid (wr_data_valid),
-    .wr_data_ready (wr_data_ready),
-    .wr_data       (wr_data),
-    .wr_data_last  (wr_data_last),
+    .wr_cmd_valid  (be_wr_cmd_valid),
+    .wr_cmd_ready  (be_wr_cmd_ready),
+    .wr_cmd_addr   (be_wr_cmd_addr),
+    .wr_cmd_len    (be_wr_cmd_len),
+    .wr_data_valid (be_wr_data_valid),
+    .wr_data_ready (be_wr_data_ready),
+    .wr_data       (be_wr_data),
+    .wr_data_last  (be_wr_data_last),
     .dec_abort_valid(dec_abort_valid),
     .dec_abort_id  (dec_abort_id),
     .fe_state      (u_front.fe_state_reg),

@@ -2243,7 +2243,7 @@ module tb_top #(
     bit was_reset;
 
     high_mask = ADDR_WIDTH >= 64 ? 64'hFFFF_FFFF : ((64'd1 << (ADDR_WIDTH - 32)) - 1);
-    build_value = {16'd3, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
+    build_value = {`OGC_REG_MAP_VERSION, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
 
     // Reset values
     $display("[tb] reset values");
@@ -2282,6 +2282,7 @@ module tb_top #(
     table_add("CNT_SRCH_ENT", `OGC_REG_CNT_SRCH_ENT, 0, 0, 4'h0, 0, '1);
     table_add("CNT_SRCH_EARLY", `OGC_REG_CNT_SRCH_EARLY, 0, 0, 4'h0, 0, '1);
     table_add("CNT_SRCH_HIT", `OGC_REG_CNT_SRCH_HIT, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SHORT", `OGC_REG_CNT_SHORT, 0, 0, 4'h0, 0, '1);
     table_run();
     check(!irq, "irq high after reset");
 
@@ -2346,7 +2347,7 @@ module tb_top #(
     // Unmapped addresses answer SLVERR and change nothing
     $display("[tb] unmapped addresses");
     unmapped = '{16'h0008, 16'h000C, 16'h001C, 16'h0034, 16'h003C, 16'h0048, 16'h004C, 16'h0064, 16'h00FC,
-                 16'h011C, 16'h0180, 16'h01FC, 16'h023C, 16'h0240, 16'h0FFC, 16'h1000, 16'h1014, 16'h1100,
+                 16'h011C, 16'h0180, 16'h01FC, 16'h0240, 16'h0244, 16'h0FFC, 16'h1000, 16'h1014, 16'h1100,
                  16'h8014, 16'hFFFC};
     foreach (unmapped[i]) begin
       axil_read_resp(unmapped[i], data, resp);
@@ -2434,6 +2435,9 @@ module tb_top #(
     axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY after jobs without ADAPT");
     axil_write(`OGC_REG_CNT_RETRY, 32'h1234);
     axil_expect(`OGC_REG_CNT_RETRY, 0, '1, "CNT_RETRY after a write");
+    axil_expect(`OGC_REG_CNT_SHORT, 0, '1, "CNT_SHORT after jobs without a short-code decode");
+    axil_write(`OGC_REG_CNT_SHORT, 32'h1234);
+    axil_expect(`OGC_REG_CNT_SHORT, 0, '1, "CNT_SHORT after a write");
     axil_expect(`OGC_REG_CNT_SRCH_ENT, 0, '1, "CNT_SRCH_ENT after jobs without a search");
     axil_write(`OGC_REG_CNT_SRCH_ENT, 32'h1234);
     axil_write(`OGC_REG_CNT_SRCH_EARLY, 32'hFFFF_FFFF);
@@ -2525,7 +2529,7 @@ module tb_top #(
 
   // Combining registers of either build, and a context that times out with no job
   task automatic test_comb_regs();
-    logic [31:0] build_value = {16'd3, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
+    logic [31:0] build_value = {`OGC_REG_MAP_VERSION, 8'd0, 4'(MAX_L), 2'b00, 1'(ENABLE_COMB), 1'(ENABLE_ENC)};
     logic [1:0] resp;
     $display("[tb] combining registers, ENABLE_COMB = %0d", ENABLE_COMB);
     table_clear();
@@ -2575,6 +2579,7 @@ module tb_top #(
     table_add("CNT_SRCH_ENT after reset", `OGC_REG_CNT_SRCH_ENT, 0, 0, 4'h0, 0, '1);
     table_add("CNT_SRCH_EARLY after reset", `OGC_REG_CNT_SRCH_EARLY, 0, 0, 4'h0, 0, '1);
     table_add("CNT_SRCH_HIT after reset", `OGC_REG_CNT_SRCH_HIT, 0, 0, 4'h0, 0, '1);
+    table_add("CNT_SHORT after reset", `OGC_REG_CNT_SHORT, 0, 0, 4'h0, 0, '1);
     table_run();
   endtask
 

@@ -34,6 +34,8 @@ module ogc_seq #(
     input  wire [            3:0] dec_job_nent,
     input  wire [            2:0] dec_job_nrnti,
     input  wire [           63:0] dec_job_rnti,
+    input  wire                   dec_job_short,
+    input  wire [  `OGC_QM_W-1:0] dec_job_qm,
     output wire                   srch_rd_en,
     output wire [ `OGC_JOB_W-1:0] srch_rd_id,
     output wire [            3:0] srch_rd_ent,
@@ -52,6 +54,8 @@ module ogc_seq #(
     output wire [             31:0] dec_done_cycles,
     output wire [              3:0] dec_done_hits,
     output wire [              3:0] dec_done_early,
+    output wire [`OGC_SHORT_CORR_W-1:0] dec_done_corr,
+    output wire [`OGC_SHORT_CORR_W-1:0] dec_done_margin,
 
     // Code construction, requester port 0
     output wire                    cc_req_valid,
@@ -89,6 +93,25 @@ module ogc_seq #(
     input  wire                    rr_done_valid,
     input  wire                    rr_done_err,
     output wire                    rr_abort,
+
+    // Read port of rate recovery, carried to its DMA read client
+    input  wire                      rr_rd_cmd_valid,
+    output wire                      rr_rd_cmd_ready,
+    input  wire [    ADDR_WIDTH-1:0] rr_rd_cmd_addr,
+    input  wire [`OGC_DMA_LEN_W-1:0] rr_rd_cmd_len,
+    output wire                      rr_rd_data_valid,
+    input  wire                      rr_rd_data_ready,
+
+    // DMA read client of rate recovery, shared with ogc_rmd
+    output wire                       rd_cmd_valid,
+    input  wire                       rd_cmd_ready,
+    output wire [     ADDR_WIDTH-1:0] rd_cmd_addr,
+    output wire [ `OGC_DMA_LEN_W-1:0] rd_cmd_len,
+    input  wire                       rd_data_valid,
+    output wire                       rd_data_ready,
+    input  wire [`OGC_AXI_DATA_W-1:0] rd_data,
+    input  wire                       rd_data_last,
+    input  wire                       rd_data_err,
 
     // Combining store
     output wire                    comb_start_valid,
@@ -167,7 +190,8 @@ module ogc_seq #(
     output wire        retry_event,
     output wire        srch_ent_event,
     output wire        srch_early_event,
-    output wire        srch_hit_event
+    output wire        srch_hit_event,
+    output wire        short_event
 );
 
   localparam SLOTS = 2;
@@ -630,6 +654,199 @@ module ogc_seq #(
 
   assign mask_flags = slot_flags_reg[read_slot];
 
+  // Dispatch to the front end or ogc_rmd
+  wire front_valid;
+  wire front_ready;
+  wire front_rd_free;
+
+  // Back-end completions and result writes, merged with those of ogc_rmd
+  wire be_done_valid;
+  wire be_done_ready;
+  wire [`OGC_JOB_W-1:0] be_done_id;
+  wire [`OGC_STATUS_W-1:0] be_done_status;
+  wire [1:0] be_done_crc;
+  wire be_done_seg;
+  wire [1:0] be_done_retry;
+  wire [31:0] be_done_cycles;
+  wire [3:0] be_done_hits;
+  wire [3:0] be_done_early;
+  wire be_wr_cmd_valid;
+  wire be_wr_cmd_ready;
+  wire [ADDR_WIDTH-1:0] be_wr_cmd_addr;
+  wire [`OGC_DMA_LEN_W-1:0] be_wr_cmd_len;
+  wire be_wr_data_valid;
+  wire be_wr_data_ready;
+  wire [`OGC_AXI_DATA_W-1:0] be_wr_data;
+  wire be_wr_data_last;
+  wire be_wr_done_valid;
+
+  // Short-code decoder
+  wire rmd_start_valid;
+  wire rmd_start_ready;
+  wire rmd_fetching;
+  wire rmd_rd_cmd_valid;
+  wire rmd_rd_cmd_ready;
+  wire [ADDR_WIDTH-1:0] rmd_rd_cmd_addr;
+  wire [`OGC_DMA_LEN_W-1:0] rmd_rd_cmd_len;
+  wire rmd_rd_data_valid;
+  wire rmd_rd_data_ready;
+  wire rmd_wr_cmd_valid;
+  wire rmd_wr_cmd_ready;
+  wire [ADDR_WIDTH-1:0] rmd_wr_cmd_addr;
+  wire [`OGC_DMA_LEN_W-1:0] rmd_wr_cmd_len;
+  wire rmd_wr_data_valid;
+  wire rmd_wr_data_ready;
+  wire [`OGC_AXI_DATA_W-1:0] rmd_wr_data;
+  wire rmd_wr_data_last;
+  wire rmd_wr_done_valid;
+  wire rmd_done_valid;
+  wire rmd_done_ready;
+  wire [`OGC_JOB_W-1:0] rmd_done_id;
+  wire [`OGC_STATUS_W-1:0] rmd_done_status;
+  wire [`OGC_SHORT_CYC_W-1:0] rmd_done_cycles;
+  wire [`OGC_SHORT_CORR_W-1:0] rmd_done_corr;
+  wire [`OGC_SHORT_CORR_W-1:0] rmd_done_margin;
+
+  // A short-code job takes no slot and no code construction. A validated
+  // one has A of 11 or less, so its low four bits carry it.
+  ogc_rmd #(
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_rmd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (rmd_start_valid),
+      .start_ready   (rmd_start_ready),
+      .start_id      (dec_job_id),
+      .start_a       (dec_job_a[`OGC_SHORT_A_W-1:0]),
+      .start_qm      (dec_job_qm),
+      .start_e       (dec_job_e),
+      .start_scale   (dec_job_scale),
+      .start_in_addr (dec_job_in_addr),
+      .start_out_addr(dec_job_out_addr),
+      .abort_valid   (dec_abort_valid),
+      .abort_id      (dec_abort_id),
+      .fetching      (rmd_fetching),
+      .rd_cmd_valid  (rmd_rd_cmd_valid),
+      .rd_cmd_ready  (rmd_rd_cmd_ready),
+      .rd_cmd_addr   (rmd_rd_cmd_addr),
+      .rd_cmd_len    (rmd_rd_cmd_len),
+      .rd_data_valid (rmd_rd_data_valid),
+      .rd_data_ready (rmd_rd_data_ready),
+      .rd_data       (rd_data),
+      .rd_data_last  (rd_data_last),
+      .rd_data_err   (rd_data_err),
+      .wr_cmd_valid  (rmd_wr_cmd_valid),
+      .wr_cmd_ready  (rmd_wr_cmd_ready),
+      .wr_cmd_addr   (rmd_wr_cmd_addr),
+      .wr_cmd_len    (rmd_wr_cmd_len),
+      .wr_data_valid (rmd_wr_data_valid),
+      .wr_data_ready (rmd_wr_data_ready),
+      .wr_data       (rmd_wr_data),
+      .wr_data_last  (rmd_wr_data_last),
+      .wr_done_valid (rmd_wr_done_valid),
+      .wr_done_err   (wr_done_err),
+      .done_valid    (rmd_done_valid),
+      .done_ready    (rmd_done_ready),
+      .done_id       (rmd_done_id),
+      .done_status   (rmd_done_status),
+      .done_cycles   (rmd_done_cycles),
+      .done_corr     (rmd_done_corr),
+      .done_margin   (rmd_done_margin),
+      .decide_event  (short_event)
+  );
+
+  // Dispatch order on the read client, the shared result writer and the
+  // completion merge
+  ogc_seq_short #(
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_short (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dec_job_valid    (dec_job_valid),
+      .dec_job_ready    (dec_job_ready),
+      .dec_job_short    (dec_job_short),
+      .front_valid      (front_valid),
+      .front_ready      (front_ready),
+      .front_rd_free    (front_rd_free),
+      .rmd_start_valid  (rmd_start_valid),
+      .rmd_start_ready  (rmd_start_ready),
+      .rmd_fetching     (rmd_fetching),
+      .rr_rd_cmd_valid  (rr_rd_cmd_valid),
+      .rr_rd_cmd_ready  (rr_rd_cmd_ready),
+      .rr_rd_cmd_addr   (rr_rd_cmd_addr),
+      .rr_rd_cmd_len    (rr_rd_cmd_len),
+      .rr_rd_data_valid (rr_rd_data_valid),
+      .rr_rd_data_ready (rr_rd_data_ready),
+      .rmd_rd_cmd_valid (rmd_rd_cmd_valid),
+      .rmd_rd_cmd_ready (rmd_rd_cmd_ready),
+      .rmd_rd_cmd_addr  (rmd_rd_cmd_addr),
+      .rmd_rd_cmd_len   (rmd_rd_cmd_len),
+      .rmd_rd_data_valid(rmd_rd_data_valid),
+      .rmd_rd_data_ready(rmd_rd_data_ready),
+      .rd_cmd_valid     (rd_cmd_valid),
+      .rd_cmd_ready     (rd_cmd_ready),
+      .rd_cmd_addr      (rd_cmd_addr),
+      .rd_cmd_len       (rd_cmd_len),
+      .rd_data_valid    (rd_data_valid),
+      .rd_data_ready    (rd_data_ready),
+      .be_wr_cmd_valid  (be_wr_cmd_valid),
+      .be_wr_cmd_ready  (be_wr_cmd_ready),
+      .be_wr_cmd_addr   (be_wr_cmd_addr),
+      .be_wr_cmd_len    (be_wr_cmd_len),
+      .be_wr_data_valid (be_wr_data_valid),
+      .be_wr_data_ready (be_wr_data_ready),
+      .be_wr_data       (be_wr_data),
+      .be_wr_data_last  (be_wr_data_last),
+      .be_wr_done_valid (be_wr_done_valid),
+      .rmd_wr_cmd_valid (rmd_wr_cmd_valid),
+      .rmd_wr_cmd_ready (rmd_wr_cmd_ready),
+      .rmd_wr_cmd_addr  (rmd_wr_cmd_addr),
+      .rmd_wr_cmd_len   (rmd_wr_cmd_len),
+      .rmd_wr_data_valid(rmd_wr_data_valid),
+      .rmd_wr_data_ready(rmd_wr_data_ready),
+      .rmd_wr_data      (rmd_wr_data),
+      .rmd_wr_data_last (rmd_wr_data_last),
+      .rmd_wr_done_valid(rmd_wr_done_valid),
+      .wr_cmd_valid     (wr_cmd_valid),
+      .wr_cmd_ready     (wr_cmd_ready),
+      .wr_cmd_addr      (wr_cmd_addr),
+      .wr_cmd_len       (wr_cmd_len),
+      .wr_data_valid    (wr_data_valid),
+      .wr_data_ready    (wr_data_ready),
+      .wr_data          (wr_data),
+      .wr_data_last     (wr_data_last),
+      .wr_done_valid    (wr_done_valid),
+      .be_done_valid    (be_done_valid),
+      .be_done_ready    (be_done_ready),
+      .be_done_id       (be_done_id),
+      .be_done_status   (be_done_status),
+      .be_done_crc      (be_done_crc),
+      .be_done_seg      (be_done_seg),
+      .be_done_retry    (be_done_retry),
+      .be_done_cycles   (be_done_cycles),
+      .be_done_hits     (be_done_hits),
+      .be_done_early    (be_done_early),
+      .rmd_done_valid   (rmd_done_valid),
+      .rmd_done_ready   (rmd_done_ready),
+      .rmd_done_id      (rmd_done_id),
+      .rmd_done_status  (rmd_done_status),
+      .rmd_done_cycles  (rmd_done_cycles),
+      .rmd_done_corr    (rmd_done_corr),
+      .rmd_done_margin  (rmd_done_margin),
+      .dec_done_valid   (dec_done_valid),
+      .dec_done_ready   (dec_done_ready),
+      .dec_done_id      (dec_done_id),
+      .dec_done_status  (dec_done_status),
+      .dec_done_crc     (dec_done_crc),
+      .dec_done_seg     (dec_done_seg),
+      .dec_done_retry   (dec_done_retry),
+      .dec_done_cycles  (dec_done_cycles),
+      .dec_done_hits    (dec_done_hits),
+      .dec_done_early   (dec_done_early),
+      .dec_done_corr    (dec_done_corr),
+      .dec_done_margin  (dec_done_margin)
+  );
+
   // Code construction, context check, rate recovery, second-codeword claim
   ogc_seq_front #(
       .ADDR_WIDTH (ADDR_WIDTH),
@@ -637,8 +854,8 @@ module ogc_seq #(
   ) u_front (
       .clk             (clk),
       .rst_n           (rst_n),
-      .dec_job_valid   (dec_job_valid),
-      .dec_job_ready   (dec_job_ready),
+      .dec_job_valid   (front_valid),
+      .dec_job_ready   (front_ready),
       .dec_job_e       (dec_job_e),
       .dec_job_seg     (dec_job_seg),
       .dec_job_ibil    (dec_job_ibil),
@@ -647,6 +864,7 @@ module ogc_seq #(
       .dec_job_in_addr (dec_job_in_addr),
       .dec_job_search  (job_search),
       .dec_abort_valid (dec_abort_valid),
+      .rd_free         (front_rd_free),
       .srch_waiting    (srch_waiting),
       .fe_search       (fe_search),
       .ent_last        (ent_last),
@@ -748,16 +966,16 @@ module ogc_seq #(
       .report_comb     (report_comb),
       .report_ctx      (fe_ctx),
       .report_touched  (report_touched),
-      .dec_done_valid  (dec_done_valid),
-      .dec_done_ready  (dec_done_ready),
-      .dec_done_id     (dec_done_id),
-      .dec_done_status (dec_done_status),
-      .dec_done_crc    (dec_done_crc),
-      .dec_done_seg    (dec_done_seg),
-      .dec_done_retry  (dec_done_retry),
-      .dec_done_cycles (dec_done_cycles),
-      .dec_done_hits   (dec_done_hits),
-      .dec_done_early  (dec_done_early),
+      .dec_done_valid  (be_done_valid),
+      .dec_done_ready  (be_done_ready),
+      .dec_done_id     (be_done_id),
+      .dec_done_status (be_done_status),
+      .dec_done_crc    (be_done_crc),
+      .dec_done_seg    (be_done_seg),
+      .dec_done_retry  (be_done_retry),
+      .dec_done_cycles (be_done_cycles),
+      .dec_done_hits   (be_done_hits),
+      .dec_done_early  (be_done_early),
       .comb_end_valid  (comb_end_valid),
       .comb_end_ctx    (comb_end_ctx),
       .comb_end_code   (comb_end_code),
@@ -772,15 +990,15 @@ module ogc_seq #(
       .tb_index        (tb_index),
       .tb_bit          (tb_bit),
       .tb_done         (tb_done),
-      .wr_cmd_valid    (wr_cmd_valid),
-      .wr_cmd_ready    (wr_cmd_ready),
-      .wr_cmd_addr     (wr_cmd_addr),
-      .wr_cmd_len      (wr_cmd_len),
-      .wr_data_valid   (wr_data_valid),
-      .wr_data_ready   (wr_data_ready),
-      .wr_data         (wr_data),
-      .wr_data_last    (wr_data_last),
-      .wr_done_valid   (wr_done_valid),
+      .wr_cmd_valid    (be_wr_cmd_valid),
+      .wr_cmd_ready    (be_wr_cmd_ready),
+      .wr_cmd_addr     (be_wr_cmd_addr),
+      .wr_cmd_len      (be_wr_cmd_len),
+      .wr_data_valid   (be_wr_data_valid),
+      .wr_data_ready   (be_wr_data_ready),
+      .wr_data         (be_wr_data),
+      .wr_data_last    (be_wr_data_last),
+      .wr_done_valid   (be_wr_done_valid),
       .wr_done_err     (wr_done_err),
       .dec_cycles_valid(dec_cycles_valid),
       .dec_cycles      (dec_cycles),

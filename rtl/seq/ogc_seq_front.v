@@ -21,6 +21,10 @@ module ogc_seq_front #(
     input  wire                  dec_job_search,
     input  wire                  dec_abort_valid,
 
+    // No codeword reads or waits to read, so a short-code job may take the
+    // read client
+    output wire                  rd_free,
+
     // Search entries, read from the job queues one at a time
     input  wire                   srch_waiting,
     input  wire                   fe_search,
@@ -140,6 +144,7 @@ module ogc_seq_front #(
   // also waits while an entry of the previous search is still to start,
   // because the search fields are kept once.
   assign dec_job_ready = (fe_state_reg == FE_IDLE) && any_free && !(job_search && srch_waiting);
+  assign rd_free = (fe_state_reg == FE_IDLE) || (fe_state_reg == FE_REPORT);
   assign accept = dec_job_valid && dec_job_ready;
   assign claim = (fe_state_reg == FE_CLAIM) && any_free;
 

@@ -122,6 +122,13 @@ module ogc_top #(
   wire [       `OGC_QM_W-1:0]  dec_job_qm;
   wire [`OGC_SHORT_CORR_W-1:0] dec_done_corr;
   wire [`OGC_SHORT_CORR_W-1:0] dec_done_margin;
+  // Read port of rate recovery, through the sequencer to its DMA client
+  wire                         rr_rd_cmd_valid;
+  wire                         rr_rd_cmd_ready;
+  wire [               AW-1:0] rr_rd_cmd_addr;
+  wire [  `OGC_DMA_LEN_W-1:0]  rr_rd_cmd_len;
+  wire                         rr_rd_data_valid;
+  wire                         rr_rd_data_ready;
   // Search jobs between the job queues, the sequencer and the decoder
   wire                         dec_job_search;
   wire                         dec_job_full;
@@ -607,6 +614,8 @@ module ogc_top #(
       .dec_job_nent    (dec_job_nent),
       .dec_job_nrnti   (dec_job_nrnti),
       .dec_job_rnti    (dec_job_rnti),
+      .dec_job_short   (dec_job_short),
+      .dec_job_qm      (dec_job_qm),
       .srch_rd_en      (srch_rd_en),
       .srch_rd_id      (srch_rd_id),
       .srch_rd_ent     (srch_rd_ent),
@@ -623,6 +632,8 @@ module ogc_top #(
       .dec_done_cycles (dec_done_cycles),
       .dec_done_hits   (dec_done_hits),
       .dec_done_early  (dec_done_early),
+      .dec_done_corr   (dec_done_corr),
+      .dec_done_margin (dec_done_margin),
       .cc_req_valid    (cc_req_valid[0]),
       .cc_req_ready    (cc_req_ready[0]),
       .cc_req_target   (cc_req_target[1:0]),
@@ -672,6 +683,21 @@ module ogc_top #(
       .rr_done_valid   (rr_done_valid),
       .rr_done_err     (rr_done_err),
       .rr_abort        (rr_abort),
+      .rr_rd_cmd_valid (rr_rd_cmd_valid),
+      .rr_rd_cmd_ready (rr_rd_cmd_ready),
+      .rr_rd_cmd_addr  (rr_rd_cmd_addr),
+      .rr_rd_cmd_len   (rr_rd_cmd_len),
+      .rr_rd_data_valid(rr_rd_data_valid),
+      .rr_rd_data_ready(rr_rd_data_ready),
+      .rd_cmd_valid    (rd_cmd_valid[`OGC_CLIENT_RREC]),
+      .rd_cmd_ready    (rd_cmd_ready[`OGC_CLIENT_RREC]),
+      .rd_cmd_addr     (rd_cmd_addr[`OGC_CLIENT_RREC*AW+:AW]),
+      .rd_cmd_len      (rd_cmd_len[`OGC_CLIENT_RREC*LEN_W+:LEN_W]),
+      .rd_data_valid   (rd_data_valid[`OGC_CLIENT_RREC]),
+      .rd_data_ready   (rd_data_ready[`OGC_CLIENT_RREC]),
+      .rd_data         (rd_data[`OGC_CLIENT_RREC*DATA_W+:DATA_W]),
+      .rd_data_last    (rd_data_last[`OGC_CLIENT_RREC]),
+      .rd_data_err     (rd_data_err[`OGC_CLIENT_RREC]),
       .chan_wr_en      (chan_wr_en),
       .chan_wr_slot    (chan_wr_slot),
       .chan_wr_row     (chan_wr_row),
@@ -722,7 +748,8 @@ module ogc_top #(
       .retry_event     (retry_event),
       .srch_ent_event  (srch_ent_event),
       .srch_early_event(srch_early_event),
-      .srch_hit_event  (srch_hit_event)
+      .srch_hit_event  (srch_hit_event),
+      .short_event     (short_event)
   );
 
   // Result writer reads nothing
@@ -738,12 +765,6 @@ module ogc_top #(
   assign wr_data_valid[`OGC_CLIENT_RREC]           = 1'b0;
   assign wr_data[`OGC_CLIENT_RREC*DATA_W+:DATA_W]  = {DATA_W{1'b0}};
   assign wr_data_last[`OGC_CLIENT_RREC]            = 1'b0;
-
-  // Short-code decodes reach no engine yet
-  assign dec_done_corr = {`OGC_SHORT_CORR_W{1'b0}};
-  assign dec_done_margin = {`OGC_SHORT_CORR_W{1'b0}};
-  assign short_event = 1'b0;
-  wire unused_short = &{1'b0, dec_job_short, dec_job_qm};
 
   // Mark the unused client inputs
   wire unused_clients = &{1'b0, rd_cmd_ready[`OGC_CLIENT_RES], rd_data_valid[`OGC_CLIENT_RES],
@@ -773,12 +794,12 @@ module ogc_top #(
       .rr_done_valid (rr_done_valid),
       .rr_done_err   (rr_done_err),
       .rr_abort      (rr_abort),
-      .rd_cmd_valid  (rd_cmd_valid[`OGC_CLIENT_RREC]),
-      .rd_cmd_ready  (rd_cmd_ready[`OGC_CLIENT_RREC]),
-      .rd_cmd_addr   (rd_cmd_addr[`OGC_CLIENT_RREC*AW+:AW]),
-      .rd_cmd_len    (rd_cmd_len[`OGC_CLIENT_RREC*LEN_W+:LEN_W]),
-      .rd_data_valid (rd_data_valid[`OGC_CLIENT_RREC]),
-      .rd_data_ready (rd_data_ready[`OGC_CLIENT_RREC]),
+      .rd_cmd_valid  (rr_rd_cmd_valid),
+      .rd_cmd_ready  (rr_rd_cmd_ready),
+      .rd_cmd_addr   (rr_rd_cmd_addr),
+      .rd_cmd_len    (rr_rd_cmd_len),
+      .rd_data_valid (rr_rd_data_valid),
+      .rd_data_ready (rr_rd_data_ready),
       .rd_data       (rd_data[`OGC_CLIENT_RREC*DATA_W+:DATA_W]),
       .rd_data_last  (rd_data_last[`OGC_CLIENT_RREC]),
       .rd_data_err   (rd_data_err[`OGC_CLIENT_RREC]),
