@@ -312,14 +312,14 @@ of 16 cycles after reset clears words 0 to 15, and a counter read in that
 time returns 0. ``short_event`` is held in a one-count flag like
 ``retry_event`` and takes the RAM after the search flags. Short-code
 decisions are at least one LLR beat and the decision time apart. An increment reads its word and
-writes it back incremented in the next cycle, so all twelve counters share
+writes it back incremented in the next cycle, so all thirteen counters share
 one incrementer. A ``cpl_event`` takes the RAM in its own cycle, which is
 safe because a completion has only one status. ``retry_event`` and the three
 search pulses are each held in a one-count flag. In every cycle without a
 ``cpl_event`` after the sweep, the first held flag in the order retry,
-entry, early stop, hit takes the RAM. A register read waits while a RAM
-counter is updated or a flag is held, and a clear of a RAM counter waits
-while an increment is written.
+entry, early stop, hit, short-code decision takes the RAM. A register read
+waits while a RAM counter is updated or a flag is held, and a clear of a RAM
+counter waits while an increment is written.
 
 ``ogc_regs`` copies the write address, data and strobes into holding
 registers in the first cycle that both AW and W are offered, and raises
@@ -346,9 +346,8 @@ The three search counters and their held flags are built only with
 words 12 to 14 are never written or read, and ``CNT_SRCH_ENT``,
 ``CNT_SRCH_EARLY`` and ``CNT_SRCH_HIT`` read 0 through the select of the error
 counters. A write to them is answered ``OKAY`` and changes nothing. The sweep
-then clears words 0 to 11 in 12 cycles, and only the retry flag is held. The
-RAM keeps its 16 words, because the RAM wrapper would place 12 words of 32
-bits in flops, which take more area than the one macro.
+still clears all 16 words in 16 cycles, and only the retry and short-code
+flags are held.
 
 The three error counters sit in flops. Their events can fall in one cycle, so
 each has its own incrementer, and a clear in the cycle of an increment leaves 1.
@@ -590,7 +589,10 @@ and word 3 from the packed ``CORR`` and ``MARGIN`` only when its status is
 ``OK`` or ``WRITE_ERR``, and 0 otherwise.
 
 ``ADAPT`` is kept in the descriptor store beside ``LOG2L`` and ``SCALE`` and
-is offered as ``dec_job_adapt`` with the other fields. It plays no part in
+is offered as ``dec_job_adapt`` with the other fields. A short-code decode
+stores ``ADAPT`` as 0 and keeps ``QM`` in the RNTI field of the store, which
+no other decode reads, and ``dec_job_short`` is A below 12 on a job that is
+not a search. It plays no part in
 validation. ``ogc_jobq_cpl`` keeps each engine result in a store of 16 words
 of 44 bits (cycles, status and eight flag bits), written on the ``dec_done``
 or ``enc_done`` handshake. The flag bits hold the two CRC flags, ``SEG`` and
@@ -1819,6 +1821,8 @@ the read port of ``ogc_rrec`` (``rr_rd_cmd_valid``, ``rr_rd_cmd_ready``,
 fetching. ``rd_data``, ``rd_data_last`` and ``rd_data_err`` go from the DMA
 to ``ogc_rrec`` and ``ogc_seq`` both. The result writer takes one command at
 a time from the back end or ``ogc_rmd`` and keeps it until its response.
+The first of the two to offer a command gets the writer, the back end when
+both offer in the same cycle, and the other waits with its command raised.
 Completions of the back end and of ``ogc_rmd`` meet at ``dec_done``, with
 the back end first in a cycle where both are offered. ``short_event`` is
 ``ogc_rmd``'s ``decide_event``.
@@ -1977,9 +1981,12 @@ RTL sits in ``rtl/<unit>/`` with one module per file. ``rtl/ogc.f`` lists the
 design, ``dv/models/ogc_macro_models.v`` models the RAM macros for
 simulation, and bound checkers sit in ``dv/checkers/``. The sequencer
 consists of ``rtl/seq/ogc_seq.v`` (slot table and RAMs), ``ogc_seq_front.v``,
-``ogc_seq_back.v`` and ``ogc_rrec_join.v``, which are listed in
-``rtl/seq/seq.f``. Its checker ``dv/checkers/ogc_seq_chk.sv`` is bound to
-``ogc_seq``.
+``ogc_seq_back.v``, ``ogc_seq_short.v`` (dispatch between the front end and
+``ogc_rmd``, the read-client multiplexer, the result-writer arbitration and
+the completion merge) and ``ogc_rrec_join.v``, which are listed in
+``rtl/seq/seq.f``. Its checkers ``dv/checkers/ogc_seq_chk.sv`` and
+``dv/checkers/ogc_seq_short_chk.sv`` are bound to ``ogc_seq``. The
+short-code decoder ``rtl/rmd/ogc_rmd.v`` is listed in ``rtl/rmd/rmd.f``.
 
 The DMA is split at its client ports. ``ogc_dma_rd_client`` holds one read
 client's command queue, burst splitter, buffer pointers, realign state and
