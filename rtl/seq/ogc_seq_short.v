@@ -61,7 +61,10 @@ module ogc_seq_short #(
     input  wire [ `OGC_DMA_LEN_W-1:0] rmd_wr_cmd_len,
     input  wire                       rmd_wr_data_valid,
     output wire                       rmd_wr_data_ready,
+    // Bytes beyond the two of a short-code payload are not written
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`OGC_AXI_DATA_W-1:0] rmd_wr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       rmd_wr_data_last,
     output wire                       rmd_wr_done_valid,
 
@@ -135,6 +138,10 @@ module ogc_seq_short #(
   // The first offer picks the owner, the back end first, and the owner keeps
   // the port until the answer of its command, so every beat and the answer
   // belong to the command open.
+  // ogc_rmd writes ceil(A / 8) bytes, two at most, and the DMA writes only
+  // the bytes of the command, so only its low 16 data bits are carried
+  localparam RMD_DATA_W = 16;
+
   reg  wr_owned_reg;
   reg  wr_rmd_reg;
   reg  wr_sent_reg;
@@ -167,7 +174,10 @@ module ogc_seq_short #(
   assign wr_cmd_addr       = wr_rmd ? rmd_wr_cmd_addr : be_wr_cmd_addr;
   assign wr_cmd_len        = wr_rmd ? rmd_wr_cmd_len : be_wr_cmd_len;
   assign wr_data_valid     = wr_rmd ? rmd_wr_data_valid : be_wr_data_valid;
-  assign wr_data           = wr_rmd ? rmd_wr_data : be_wr_data;
+  assign wr_data           = {
+    be_wr_data[`OGC_AXI_DATA_W-1:RMD_DATA_W] & {(`OGC_AXI_DATA_W - RMD_DATA_W) {!wr_rmd}},
+    wr_rmd ? rmd_wr_data[RMD_DATA_W-1:0] : be_wr_data[RMD_DATA_W-1:0]
+  };
   assign wr_data_last      = wr_rmd ? rmd_wr_data_last : be_wr_data_last;
   assign be_wr_cmd_ready   = wr_cmd_ready && !wr_rmd && !wr_sent_reg;
   assign rmd_wr_cmd_ready  = wr_cmd_ready && wr_rmd && !wr_sent_reg;
