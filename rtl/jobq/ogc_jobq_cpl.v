@@ -177,9 +177,9 @@ module ogc_jobq_cpl #(
   assign take_id    = pick_id;
 
   // Tag and engine result stores, whose read data holds until the next issue
-  wire [   TAG_W-1:0] tag_rd_data;
-  wire [   TAG_W-1:0] tag_write;
-  wire                stage_short = tag_rd_data[TAG_W-1];
+  wire [TAG_W-1:0] tag_rd_data;
+  wire [TAG_W-1:0] tag_write;
+  wire             stage_short = tag_rd_data[TAG_W-1];
 
   generate
     if (SEARCH) begin : g_tag_search
@@ -314,7 +314,7 @@ module ogc_jobq_cpl #(
   wire [31:0] record_word0 = stage_fetch_err_reg ? 32'd0 : tag_rd_data[31:0];
   wire [31:0] record_word2 = stage_ran_reg ? stage_cycles : 32'd0;
 
-  reg  [31:0] record_word1;
+  reg [31:0] record_word1;
   always @(*) begin
     record_word1                 = 32'd0;
     record_word1[`OGC_C1_INDEX]  = stage_index_reg;

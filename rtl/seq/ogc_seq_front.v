@@ -23,7 +23,7 @@ module ogc_seq_front #(
 
     // No codeword reads or waits to read, so a short-code job may take the
     // read client
-    output wire                  rd_free,
+    output wire rd_free,
 
     // Search entries, read from the job queues one at a time
     input  wire                   srch_waiting,

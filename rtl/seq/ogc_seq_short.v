@@ -92,25 +92,25 @@ module ogc_seq_short #(
     input  wire [              3:0] be_done_early,
 
     // Completions of ogc_rmd
-    input  wire                          rmd_done_valid,
-    output wire                          rmd_done_ready,
-    input  wire [        `OGC_JOB_W-1:0] rmd_done_id,
-    input  wire [     `OGC_STATUS_W-1:0] rmd_done_status,
-    input  wire [  `OGC_SHORT_CYC_W-1:0] rmd_done_cycles,
+    input  wire                         rmd_done_valid,
+    output wire                         rmd_done_ready,
+    input  wire [       `OGC_JOB_W-1:0] rmd_done_id,
+    input  wire [    `OGC_STATUS_W-1:0] rmd_done_status,
+    input  wire [ `OGC_SHORT_CYC_W-1:0] rmd_done_cycles,
     input  wire [`OGC_SHORT_CORR_W-1:0] rmd_done_corr,
     input  wire [`OGC_SHORT_CORR_W-1:0] rmd_done_margin,
 
     // Completions to the job queues
-    output wire                          dec_done_valid,
-    input  wire                          dec_done_ready,
-    output wire [        `OGC_JOB_W-1:0] dec_done_id,
-    output wire [     `OGC_STATUS_W-1:0] dec_done_status,
-    output wire [                   1:0] dec_done_crc,
-    output wire                          dec_done_seg,
-    output wire [                   1:0] dec_done_retry,
-    output wire [                  31:0] dec_done_cycles,
-    output wire [                   3:0] dec_done_hits,
-    output wire [                   3:0] dec_done_early,
+    output wire                         dec_done_valid,
+    input  wire                         dec_done_ready,
+    output wire [       `OGC_JOB_W-1:0] dec_done_id,
+    output wire [    `OGC_STATUS_W-1:0] dec_done_status,
+    output wire [                  1:0] dec_done_crc,
+    output wire                         dec_done_seg,
+    output wire [                  1:0] dec_done_retry,
+    output wire [                 31:0] dec_done_cycles,
+    output wire [                  3:0] dec_done_hits,
+    output wire [                  3:0] dec_done_early,
     output wire [`OGC_SHORT_CORR_W-1:0] dec_done_corr,
     output wire [`OGC_SHORT_CORR_W-1:0] dec_done_margin
 );
@@ -118,19 +118,19 @@ module ogc_seq_short #(
   // Hand out jobs in dispatch order on the read client. A short-code job
   // waits until no polar job fetches or waits in the front end, and a polar
   // job waits while ogc_rmd fetches.
-  assign front_valid     = dec_job_valid && !dec_job_short && !rmd_fetching;
+  assign front_valid = dec_job_valid && !dec_job_short && !rmd_fetching;
   assign rmd_start_valid = dec_job_valid && dec_job_short && front_rd_free;
   assign dec_job_ready   = dec_job_short ? (rmd_start_ready && front_rd_free) :
                                            (front_ready && !rmd_fetching);
 
   // Read client, owned by ogc_rmd while it fetches
-  assign rd_cmd_valid      = rmd_fetching ? rmd_rd_cmd_valid : rr_rd_cmd_valid;
-  assign rd_cmd_addr       = rmd_fetching ? rmd_rd_cmd_addr : rr_rd_cmd_addr;
-  assign rd_cmd_len        = rmd_fetching ? rmd_rd_cmd_len : rr_rd_cmd_len;
-  assign rd_data_ready     = rmd_fetching ? rmd_rd_data_ready : rr_rd_data_ready;
-  assign rr_rd_cmd_ready   = rd_cmd_ready && !rmd_fetching;
-  assign rr_rd_data_valid  = rd_data_valid && !rmd_fetching;
-  assign rmd_rd_cmd_ready  = rd_cmd_ready && rmd_fetching;
+  assign rd_cmd_valid = rmd_fetching ? rmd_rd_cmd_valid : rr_rd_cmd_valid;
+  assign rd_cmd_addr = rmd_fetching ? rmd_rd_cmd_addr : rr_rd_cmd_addr;
+  assign rd_cmd_len = rmd_fetching ? rmd_rd_cmd_len : rr_rd_cmd_len;
+  assign rd_data_ready = rmd_fetching ? rmd_rd_data_ready : rr_rd_data_ready;
+  assign rr_rd_cmd_ready = rd_cmd_ready && !rmd_fetching;
+  assign rr_rd_data_valid = rd_data_valid && !rmd_fetching;
+  assign rmd_rd_cmd_ready = rd_cmd_ready && rmd_fetching;
   assign rmd_rd_data_valid = rd_data_valid && rmd_fetching;
 
   // Result writer, one command at a time
@@ -170,36 +170,36 @@ module ogc_seq_short #(
     end
   end
 
-  assign wr_cmd_valid      = wr_offer && !wr_sent_reg;
-  assign wr_cmd_addr       = wr_rmd ? rmd_wr_cmd_addr : be_wr_cmd_addr;
-  assign wr_cmd_len        = wr_rmd ? rmd_wr_cmd_len : be_wr_cmd_len;
-  assign wr_data_valid     = wr_rmd ? rmd_wr_data_valid : be_wr_data_valid;
-  assign wr_data           = {
+  assign wr_cmd_valid = wr_offer && !wr_sent_reg;
+  assign wr_cmd_addr = wr_rmd ? rmd_wr_cmd_addr : be_wr_cmd_addr;
+  assign wr_cmd_len = wr_rmd ? rmd_wr_cmd_len : be_wr_cmd_len;
+  assign wr_data_valid = wr_rmd ? rmd_wr_data_valid : be_wr_data_valid;
+  assign wr_data = {
     be_wr_data[`OGC_AXI_DATA_W-1:RMD_DATA_W] & {(`OGC_AXI_DATA_W - RMD_DATA_W) {!wr_rmd}},
     wr_rmd ? rmd_wr_data[RMD_DATA_W-1:0] : be_wr_data[RMD_DATA_W-1:0]
   };
-  assign wr_data_last      = wr_rmd ? rmd_wr_data_last : be_wr_data_last;
-  assign be_wr_cmd_ready   = wr_cmd_ready && !wr_rmd && !wr_sent_reg;
-  assign rmd_wr_cmd_ready  = wr_cmd_ready && wr_rmd && !wr_sent_reg;
-  assign be_wr_data_ready  = wr_data_ready && !wr_rmd;
+  assign wr_data_last = wr_rmd ? rmd_wr_data_last : be_wr_data_last;
+  assign be_wr_cmd_ready = wr_cmd_ready && !wr_rmd && !wr_sent_reg;
+  assign rmd_wr_cmd_ready = wr_cmd_ready && wr_rmd && !wr_sent_reg;
+  assign be_wr_data_ready = wr_data_ready && !wr_rmd;
   assign rmd_wr_data_ready = wr_data_ready && wr_rmd;
-  assign be_wr_done_valid  = wr_done_valid && wr_owned_reg && !wr_rmd_reg;
+  assign be_wr_done_valid = wr_done_valid && wr_owned_reg && !wr_rmd_reg;
   assign rmd_wr_done_valid = wr_done_valid && wr_owned_reg && wr_rmd_reg;
 
   // Completions, the back end first
-  assign dec_done_valid  = be_done_valid || rmd_done_valid;
-  assign be_done_ready   = dec_done_ready;
-  assign rmd_done_ready  = dec_done_ready && !be_done_valid;
-  assign dec_done_id     = be_done_valid ? be_done_id : rmd_done_id;
+  assign dec_done_valid = be_done_valid || rmd_done_valid;
+  assign be_done_ready = dec_done_ready;
+  assign rmd_done_ready = dec_done_ready && !be_done_valid;
+  assign dec_done_id = be_done_valid ? be_done_id : rmd_done_id;
   assign dec_done_status = be_done_valid ? be_done_status : rmd_done_status;
-  assign dec_done_crc    = be_done_valid ? be_done_crc : 2'd0;
-  assign dec_done_seg    = be_done_valid && be_done_seg;
-  assign dec_done_retry  = be_done_valid ? be_done_retry : 2'd0;
-  assign dec_done_hits   = be_done_valid ? be_done_hits : 4'd0;
-  assign dec_done_early  = be_done_valid ? be_done_early : 4'd0;
+  assign dec_done_crc = be_done_valid ? be_done_crc : 2'd0;
+  assign dec_done_seg = be_done_valid && be_done_seg;
+  assign dec_done_retry = be_done_valid ? be_done_retry : 2'd0;
+  assign dec_done_hits = be_done_valid ? be_done_hits : 4'd0;
+  assign dec_done_early = be_done_valid ? be_done_early : 4'd0;
   assign dec_done_cycles = be_done_valid ? be_done_cycles :
       {{(32 - `OGC_SHORT_CYC_W) {1'b0}}, rmd_done_cycles};
-  assign dec_done_corr   = be_done_valid ? {`OGC_SHORT_CORR_W{1'b0}} : rmd_done_corr;
+  assign dec_done_corr = be_done_valid ? {`OGC_SHORT_CORR_W{1'b0}} : rmd_done_corr;
   assign dec_done_margin = be_done_valid ? {`OGC_SHORT_CORR_W{1'b0}} : rmd_done_margin;
 
 endmodule

@@ -148,7 +148,9 @@ module ogc_regs #(
   // Hold these events for the counter RAM, in the order they take it
   generate
     if (ENABLE_ENC != 0) begin : g_search_events
-      assign held_event = {short_event, srch_hit_event, srch_early_event, srch_ent_event, retry_event};
+      assign held_event = {
+        short_event, srch_hit_event, srch_early_event, srch_ent_event, retry_event
+      };
     end else begin : g_retry_event
       assign held_event = {short_event, retry_event};
     end

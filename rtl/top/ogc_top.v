@@ -119,14 +119,14 @@ module ogc_top #(
   wire                         short_event;
   // Short-code decodes between the job queues and the sequencer
   wire                         dec_job_short;
-  wire [       `OGC_QM_W-1:0]  dec_job_qm;
+  wire [        `OGC_QM_W-1:0] dec_job_qm;
   wire [`OGC_SHORT_CORR_W-1:0] dec_done_corr;
   wire [`OGC_SHORT_CORR_W-1:0] dec_done_margin;
   // Read port of rate recovery, through the sequencer to its DMA client
   wire                         rr_rd_cmd_valid;
   wire                         rr_rd_cmd_ready;
   wire [               AW-1:0] rr_rd_cmd_addr;
-  wire [  `OGC_DMA_LEN_W-1:0]  rr_rd_cmd_len;
+  wire [   `OGC_DMA_LEN_W-1:0] rr_rd_cmd_len;
   wire                         rr_rd_data_valid;
   wire                         rr_rd_data_ready;
   // Search jobs between the job queues, the sequencer and the decoder
