@@ -1721,7 +1721,9 @@ handshake of its completion.
      - Meaning
    * - ``start_valid``, ``start_ready``
      - 1
-     - Job handshake. Ready while the unit holds no job.
+     - Job handshake. Ready while the unit holds no job, from the ninth
+       cycle after reset, because the unit clears its accumulators in the
+       eight cycles before.
    * - ``start_id``
      - 4
      - Job table entry
@@ -1739,9 +1741,9 @@ handshake of its completion.
      - Engine abort, acted on when ``abort_id`` names the job held
    * - ``fetching``
      - 1
-     - High from the start handshake until the read of the job has given
-       its last beat (or ended with an error or abort), while the unit owns
-       the read client
+     - High from the cycle after the start handshake until the read of the
+       job has given its last beat (or ended with an abort before its
+       command was taken), while the unit owns the read client
    * - ``rd_cmd_*``, ``rd_data_*``
      - 
      - DMA read client port (section "DMA client ports"). One command of E
@@ -1759,7 +1761,9 @@ handshake of its completion.
      - ``OK``, ``READ_ERR``, ``WRITE_ERR`` or ``ABORTED``
    * - ``done_cycles``
      - 10
-     - Cycles from the one after the last beat to the decision
+     - Cycles from the one after the last beat to the decision, 8 x
+       2^max(0, A - 6) + 12 (20 for A up to 6, 268 for A = 11), 0 without a
+       decision
    * - ``done_corr``, ``done_margin``
      - 11, 11
      - ``CORR`` and ``MARGIN``, 0 without a decision
@@ -1767,10 +1771,13 @@ handshake of its completion.
      - 1
      - Pulse at the decision
 
-The unit sums each beat in the cycle it arrives, into 32 accumulators of 21
-bits (``OGC_SHORT_ACC_W``) at positions k mod P. A beat with P below 16
-carries several copies of one position, which an adder tree folds before
-the accumulators. Lanes of the last beat at and above E are dropped. After
+The unit sums each beat in the cycle it arrives, into 32 accumulators at
+positions k mod P, kept in label order. The sums are exact. The six
+accumulators that A = 1 and A = 2 use hold 19 to 21 bits
+(``OGC_SHORT_ACC_W``), enough for all 8192 copies of one position, and the
+other 26 hold 16 bits, because the block code gives a position at most 256
+copies. A beat with P below 16 carries several copies of one position, which
+an adder tree folds before the accumulators. Lanes of the last beat at and above E are dropped. After
 the last beat each sum is shifted by ``SCALE`` and saturated to 6 bits,
 positions that hold placeholders x are zeroed, and the decision runs as the
 interface specification gives it: the sign of S_0 for A = 1, the four
@@ -1805,7 +1812,8 @@ write follows the decision.
        status, which ``ogc_jobq`` records as ``ABORTED``.
 
 A read answered with an error completes the job ``READ_ERR`` after the last
-beat, with no decision and no write. A write answered with an error
+beat, with no decision and no write. An abort during the read wins over a
+read error, and the job completes ``ABORTED``. A write answered with an error
 completes it ``WRITE_ERR`` with its cycles, ``CORR`` and ``MARGIN``.
 
 ``ogc_seq`` gives a dispatched short-code job to ``ogc_rmd`` and takes no
