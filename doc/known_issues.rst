@@ -48,19 +48,6 @@ figures are from the revision that added simplified nodes. On this revision
 the node units hold 13,993 and 6,470 cells (``make synth-default``, ``make
 synth-small``), and both block targets are met.
 
-Failing tests
--------------
-
-``test-rmd`` and ``test-rmd-random-state`` fail on ``start_ready`` alone.
-The unit interfaces (section "Short-code decoder") give ``start_ready`` as
-ready while the unit holds no job, but ``ogc_rmd`` holds it low for the
-first 8 cycles out of every reset. With ``rst_n`` low for 3 cycles and
-``start_valid`` high from the first cycle after it, the testbench expects
-``start_ready`` at once and sees it rise in the ninth cycle. Every other
-check of both runs passes, including every payload, ``CORR`` and ``MARGIN``
-against the model and the job started after each reset. ``ogc_seq`` starts
-a job only on ``start_ready``, so the top sees a delay and no wrong result.
-
 Units over their allocations
 ----------------------------
 

@@ -2075,17 +2075,20 @@ The read port takes the one command, checks its address and its length of E
 bytes, and returns ceil(E / 16) beats with random gaps, ``rd_data_last`` on
 the last and the error flag there when the case asks. In every cycle of
 ``fetching`` after the command, ``rd_data_ready`` must be high. ``fetching``
-must be high from the cycle after the start to the last beat and low from
-the cycle after it (or after an abort that came before the command was
-taken). The write port must see one command of ceil(A / 8) bytes at the
+must be low in the cycle of the start handshake, high from the cycle after
+it to the last beat and low from the cycle after that (or after an abort
+that came before the command was taken). ``start_ready`` must be low in the
+8 cycles out of reset, in which the unit clears its accumulators, and from
+then on high exactly while the unit holds no job. The write port must see one command of ceil(A / 8) bytes at the
 output address and one beat with ``wr_data_last``, never in the cycle of its
 own command handshake. Its payload bytes must equal the model's, unused bits
 included. The testbench answers the write after a random delay, and takes the
 completion with random backpressure. It checks every held handshake for
 stable payloads, the status and id, ``CORR`` and ``MARGIN`` against the
 model, and one ``decide_event`` per decided job. ``done_cycles`` must equal
-the cycles from the last beat to ``decide_event``, be at most 300 and be the
-same for every job of one A. The log ends with the decision cycles of each A.
+the cycles from the last beat to ``decide_event``, be at most 300, be the
+same for every job of one A, and equal 8 x 2^max(0, A - 6) + 12 as the unit
+interfaces give it. The log ends with the decision cycles of each A.
 
 An abort is raised when the job reaches the point that its case names, and
 the testbench holds the port that would move the job past that point until
@@ -2125,13 +2128,16 @@ the unit interfaces (section "Short-code decoder"):
      - Ignored
 
 ``READ_ERR`` must come after the last beat with no decision and no write,
-and ``CORR`` and ``MARGIN`` 0. ``WRITE_ERR`` keeps the cycles, ``CORR`` and
-``MARGIN``. An aborted job that has not decided must report ``CORR`` and
-``MARGIN`` 0. After its decision the unit interfaces give no rule, so the
+and ``done_cycles``, ``CORR`` and ``MARGIN`` 0. An abort during the read wins
+over a read error, so the job completes ``ABORTED``. One case puts that abort
+in the cycle of the last beat, which carries the error flag. ``WRITE_ERR`` keeps the cycles, ``CORR`` and
+``MARGIN``. An aborted job that has not decided must report
+``done_cycles``, ``CORR`` and ``MARGIN`` 0. After its decision the unit interfaces give no rule, so the
 testbench accepts 0 or the model's values. The job is reset during the
 beats, after the last beat before the decision, and while its write waits
 for the response. The next job starts in the first cycle out of reset, and
-the testbench checks that the unit is idle and ready then. A job that does
+the testbench checks that the unit is idle then and takes the job in the
+ninth cycle. A job that does
 not complete within 40,000 cycles of its start stops the run as a failure.
 
 The DMA read port fills the lanes of the last beat at and above E with 0, as

@@ -232,6 +232,17 @@ def main():
         bits, llrs = noisy(a, qm, rng.randint(a, 120), 30, 30)
         cases.add("after abort", a, qm, 0, llrs)
 
+    # An abort during the read wins over a read error, also in the cycle of the
+    # last beat, where back-to-back beats put the abort after 12 of 13 beats
+    for point, param, a, qm, e, flags in ((BEFORE_CMD, 1, 2, 1, 30, 0), (IN_BEATS, 3, 4, 1, 200, 0),
+                                           (IN_BEATS, 12, 10, 1, 200, NO_GAPS),
+                                           (IN_BEATS, 0, 1, 1, 5, 0)):
+        bits, llrs = noisy(a, qm, e, 30, 30)
+        cases.add("abort at %d.%d, read error" % (point, param), a, qm, 2, llrs,
+                  abort=(point, param), flags=READ_ERR | flags)
+        bits, llrs = noisy(a, qm, rng.randint(a, 120), 30, 30)
+        cases.add("after abort and read error", a, qm, 0, llrs)
+
     # Aborts that name another job
     for point, param, a, qm, e in ((BEFORE_CMD, 2, 3, 1, 50), (IN_BEATS, 3, 8, 1, 300),
                                     (DECIDING, 1, 11, 1, 64), (BEFORE_DECISION, 1, 7, 1, 40),

@@ -10,6 +10,7 @@ module tb_rmd;
   localparam MAX_LLRS = 1 << 20;
   localparam WATCHDOG = 40000;
   localparam CYCLES_BOUND = 300;
+  localparam CLEAR_CYCLES = 8;
   localparam WRITE_GAP_BOUND = 64;
 
   // Flags of a case
@@ -159,6 +160,7 @@ module tb_rmd;
   integer errors = 0;
   integer checks = 0;
   integer cycle = 0;
+  integer since_reset = 0;
 
   // Job progress as seen on the ports, updated at each rising edge
   reg holding = 1'b0;
@@ -261,13 +263,19 @@ module tb_rmd;
       wr_data_held   = 1'b0;
       done_held      = 1'b0;
       wr_idle_run    = 0;
+      since_reset    = 0;
     end else begin
       // Check the unit's state against the job
       checks = checks + 1;
-      if (start_ready !== !holding)
+      since_reset = since_reset + 1;
+      if (since_reset <= CLEAR_CYCLES) begin
+        if (start_ready !== 1'b0)
+          fail($sformatf("start_ready in cycle %0d out of reset", since_reset));
+      end else if (start_ready !== !holding) begin
         fail($sformatf(
              "start_ready %b while %0s a job", start_ready, holding ? "holding" : "not holding"));
-      if (!(start_valid && start_ready) && fetching !== fetch_expected) begin
+      end
+      if (fetching !== fetch_expected) begin
         fail($sformatf(
              "fetching %b, expected %b (%0d of %0d beats taken)",
              fetching,
@@ -492,10 +500,10 @@ module tb_rmd;
   task automatic check_done();
     acted = job_abort_point != P_NONE && (job_flags & F_OTHER_ID) == 0 &&
             abort_landed >= P_BEFORE_CMD && abort_landed <= P_DECIDED;
-    if ((job_flags & F_READ_ERR) != 0) begin
-      expected_status = `OGC_ST_READ_ERR;
-    end else if (acted) begin
+    if (acted) begin
       expected_status = `OGC_ST_ABORTED;
+    end else if ((job_flags & F_READ_ERR) != 0) begin
+      expected_status = `OGC_ST_READ_ERR;
     end else if ((job_flags & F_WRITE_ERR) != 0) begin
       expected_status = `OGC_ST_WRITE_ERR;
     end else begin
@@ -564,11 +572,14 @@ module tb_rmd;
         fail($sformatf(
              "CORR %0d MARGIN %0d, model %0d %0d", seen_corr, seen_margin, job_corr, job_margin));
       end
-      if (seen_cycles != decide_cycle - last_cycle || seen_cycles > CYCLES_BOUND) begin
+      if (seen_cycles != decide_cycle - last_cycle || seen_cycles > CYCLES_BOUND ||
+          seen_cycles != 8 * (1 << (job_a > 6 ? job_a - 6 : 0)) + 12) begin
         fail($sformatf(
-             "done_cycles %0d, %0d cycles from the last beat to decide_event, bound %0d",
+             "done_cycles %0d, %0d cycles from the last beat to decide_event, %0d for A=%0d, bound %0d",
              seen_cycles,
              decide_cycle - last_cycle,
+             8 * (1 << (job_a > 6 ? job_a - 6 : 0)) + 12,
+             job_a,
              CYCLES_BOUND
              ));
       end
@@ -582,8 +593,13 @@ module tb_rmd;
              cycles_of_a[job_a]
              ));
       end
-    end else if (decide_count == 0 && (seen_corr != 0 || seen_margin != 0)) begin
-      fail($sformatf("CORR %0d MARGIN %0d without a decision", seen_corr, seen_margin));
+    end else if (decide_count == 0 && (seen_corr != 0 || seen_margin != 0 || seen_cycles != 0)) begin
+      fail($sformatf(
+           "CORR %0d MARGIN %0d done_cycles %0d without a decision",
+           seen_corr,
+           seen_margin,
+           seen_cycles
+           ));
     end else if (decide_count != 0 && !((seen_corr == job_corr && seen_margin == job_margin) ||
                                           (seen_corr == 0 && seen_margin == 0))) begin
       fail($sformatf(
