@@ -381,7 +381,8 @@ module tb_rmd;
           if (beats_sent * 16 + byte_index < job_e) begin
             beat[byte_index*8+:8] = llr_mem[job_llr_base+beats_sent*16+byte_index];
           end else begin
-            beat[byte_index*8+:8] = 8'd0;
+            // Fill lanes past E with noise, which the unit must drop
+            beat[byte_index*8+:8] = $urandom;
           end
         end
         rd_data       <= beat;
