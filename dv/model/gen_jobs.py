@@ -30,6 +30,8 @@ seed_codeword = 14
 seed_steps = 15
 seed_build_mix = 16
 seed_leaf_mix = 17
+seed_short_mix = 18
+seed_invalid_short_mix = 19
 
 # Descriptor word 0 bit 7, and the share of random decodes that set it
 LEAF_BIT = 1 << 7
@@ -46,6 +48,8 @@ for _enc in (1, 0):
 DECODE_MIX_JOBS = 120
 ENCODE_MIX_JOBS = 80
 INVALID_MIX_JOBS = 40
+SHORT_MIX_JOBS = 60
+INVALID_SHORT_MIX_JOBS = 30
 WANT_ATTEMPTS = 300
 
 DEFAULTS = {
@@ -871,6 +875,9 @@ def main():
         ("random_decode", seed_decode_mix, DECODE_MIX_JOBS, random_decode_fields),
         ("random_encode", seed_encode_mix, ENCODE_MIX_JOBS, random_encode_fields),
         ("random_invalid", seed_invalid_mix, INVALID_MIX_JOBS, random_invalid_fields),
+        ("random_short", seed_short_mix, SHORT_MIX_JOBS, random_short_fields),
+        ("random_invalid_short", seed_invalid_short_mix, INVALID_SHORT_MIX_JOBS,
+         lambda rng: random_invalid_fields(rng, short_rules=True)),
     ]
     for stem, seed, count, draw in randoms:
         if args.only is None or stem in args.only:
