@@ -490,6 +490,7 @@ module tb_top #(
   string       def_sum[$];
   logic [255:0] def_hi[$];
   logic [31:0] def_word3[$];
+  bit          def_word3_set[$];
   string       def_entries[$];
   string       def_loop[$];
   byte unsigned in_pool[$];
@@ -712,6 +713,7 @@ module tb_top #(
         def_sum.push_back("");
         def_hi.push_back('0);
         def_word3.push_back(0);
+        def_word3_set.push_back(0);
         def_entries.push_back("");
         def_loop.push_back("");
       end else if (!in_job && word inside {"sync", "tick", "timeout", "ctx", "wait_busy", "arm", "watch"}) begin
@@ -776,6 +778,7 @@ module tb_top #(
         if ($sscanf(line, "expect_word3 %h", word3) != 1)
           abort_test($sformatf("%s:%0d: bad expect_word3", path, line_no));
         def_word3[def_name.size() - 1] = word3;
+        def_word3_set[def_name.size() - 1] = 1;
       end else if (word == "expect_entries") begin
         void'($sscanf(line, "expect_entries %s", word));
         foreach (word[k])
@@ -822,6 +825,7 @@ module tb_top #(
           void'(def_sum.pop_back());
           void'(def_hi.pop_back());
           void'(def_word3.pop_back());
+          void'(def_word3_set.pop_back());
           void'(def_entries.pop_back());
           void'(def_loop.pop_back());
           while (in_pool.size() > in_start) void'(in_pool.pop_back());
@@ -1665,6 +1669,81 @@ module tb_top #(
     else if (status == ST_ABORTED) abort_left_full++;
   endfunction
 
+  // ---------------------------------------------------------------------
+  // Short-code decodes
+  // ---------------------------------------------------------------------
+
+  localparam int SHORT_CYCLES_MAX = 300;
+
+  // Decisions that the records show, and aborted short jobs that may have decided unseen
+  longint short_seen = 0;
+  longint short_unsure = 0;
+  int     short_ok = 0;
+  longint short_cycles_max = 0;
+  longint short_cycles_of_a[int];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      short_seen = 0;
+      short_unsure = 0;
+    end
+  end
+
+  function automatic bit def_short(int d);
+    return def_opcode(d) == 1 && def_w2[d][10:0] >= 1 && def_w2[d][10:0] <= 11;
+  endfunction
+
+  // Polar decode at a list size, ADAPT clear
+  function automatic bit def_polar_at(int d, int list);
+    return def_opcode(d) == 1 && !def_short(d) && !def_w0[d][11] && (1 << def_w0[d][5:4]) == list;
+  endfunction
+
+  // Record of a short-code decode that passed validation. CYCLES depends on A alone, so every decision of
+  // one A must give the same count.
+  task automatic check_short_record(int inst, int exp_status, int crc, int retry, logic [31:0] word2,
+                                    logic [31:0] word3, string who);
+    int d = inst_def[inst];
+    int a = int'(def_w2[d][10:0]);
+    bit decided = exp_status == ST_OK || exp_status == ST_WRITE_ERR;
+    check(crc == 0 && retry == 0, $sformatf("%s: CRC0 CRC1 SEG 0x%0h and RETRY 0x%0h, expected 0 for a short code", who,
+                                            crc, retry));
+    if (!decided) begin
+      check(word3 == 0, $sformatf("%s: word 3 0x%08h, expected 0 for status %0d", who, word3, exp_status));
+      if (exp_status == ST_READ_ERR) check(word2 == 0, $sformatf("%s: CYCLES %0d after a read error", who, word2));
+      if (exp_status == ST_ABORTED) short_unsure++;
+      return;
+    end
+    if (!def_word3_set[d]) abort_test($sformatf("%s: the job file gives no word 3 for a short-code decode", who));
+    check(word3 == def_word3[d],
+          $sformatf("%s: word 3 0x%08h (CORR %0d MARGIN %0d), expected 0x%08h (CORR %0d MARGIN %0d)", who, word3,
+                    word3[`OGC_C3_CORR], word3[`OGC_C3_MARGIN], def_word3[d], def_word3[d][`OGC_C3_CORR],
+                    def_word3[d][`OGC_C3_MARGIN]));
+    check(word2 > 0 && word2 <= SHORT_CYCLES_MAX,
+          $sformatf("%s: CYCLES %0d, expected 1 to %0d", who, word2, SHORT_CYCLES_MAX));
+    if (def_cycles_max[d] > 0)
+      check(word2 <= def_cycles_max[d], $sformatf("%s: CYCLES %0d above %0d", who, word2, def_cycles_max[d]));
+    if (short_cycles_of_a.exists(a))
+      check(word2 == short_cycles_of_a[a], $sformatf("%s: CYCLES %0d, but an earlier decision at A = %0d took %0d", who,
+                                                     word2, a, short_cycles_of_a[a]));
+    else short_cycles_of_a[a] = word2;
+    if (word2 > short_cycles_max) short_cycles_max = word2;
+    if (exp_status == ST_OK) short_ok++;
+    short_seen++;
+  endtask
+
+  // CNT_SHORT against the decisions of the records
+  task automatic check_short_counter();
+    logic [31:0] data;
+    axil_read(`OGC_REG_CNT_SHORT, data);
+    check(data >= short_seen && data <= short_seen + short_unsure,
+          $sformatf("CNT_SHORT %0d, expected %0d from the records%s", data, short_seen,
+                    short_unsure > 0 ? $sformatf(" plus up to %0d of aborted jobs", short_unsure) : ""));
+    if (short_seen == 0) return;
+    $display("[tb] short codes: %0d decisions in the records (%0d OK), CNT_SHORT %0d, largest CYCLES %0d", short_seen,
+             short_ok, data, short_cycles_max);
+    foreach (short_cycles_of_a[a]) $display("[tb] short codes: CYCLES %0d at A = %0d", short_cycles_of_a[a], a);
+  endtask
+
   // Check one completion record against its job
   task automatic check_record(int slot);
     longint at = cq_base + 16 * slot;
@@ -1738,7 +1817,8 @@ module tb_top #(
     else exp_status = def_status[d];
     if (fetch_failed) fetch_mark[ring][index] = 0;
     check(status == exp_status, $sformatf("%s: status %0d, expected %0d", who, status, exp_status));
-    if (!def_search(d) || fetch_failed || exp_status inside {ST_INVALID, ST_FETCH_ERR} || def_status[d] == ST_INVALID)
+    if (!(def_search(d) || def_short(d)) || fetch_failed || exp_status inside {ST_INVALID, ST_FETCH_ERR} ||
+        def_status[d] == ST_INVALID)
       check(word3 == 0, $sformatf("%s: word 3 0x%08h, expected 0", who, word3));
     // A record of a failed descriptor read carries tag 0, aborted or not
     check(word0 == (fetch_failed ? 32'd0 : inst_tag[inst]),
@@ -1750,6 +1830,9 @@ module tb_top #(
     if (def_search(d) && def_status[d] != ST_INVALID && !(fetch_failed || exp_status inside {ST_INVALID, ST_FETCH_ERR})) begin
       check(crc == 0 && retry == 0, $sformatf("%s: CRC and RETRY flags 0x%0h, expected 0", who, word1[28:24]));
       check_search_record(inst, exp_status, word2, word3, who, srch_hits);
+      never_decoded = 0;
+    end else if (def_short(d) && def_status[d] != ST_INVALID && !(fetch_failed || exp_status inside {ST_INVALID, ST_FETCH_ERR})) begin
+      check_short_record(inst, exp_status, crc, retry, word2, word3, who);
       never_decoded = 0;
     end else begin
 
@@ -1788,6 +1871,7 @@ module tb_top #(
     end
     inst_cycles[inst] = word2;
     inst_status[inst] = status;
+    note_record(inst);
 
     // Output bytes
     if (def_search(d)) check_search_output(inst, exp_status, srch_hits);
@@ -2169,6 +2253,8 @@ module tb_top #(
     // them in the register test only.
     if (srch_records_checked > 0) check_search_counters();
     if (ENABLE_ENC == 0 && search_defs > 0) check_search_absent();
+
+    check_short_counter();
 
     // An aborted adaptive decode may have started a second pass that its record does not show
     axil_read(`OGC_REG_CNT_RETRY, data);
@@ -2696,7 +2782,7 @@ module tb_top #(
     longint retries_before = retries_seen;
     logic [31:0] data;
     for (int d = 0; d < def_name.size(); d++) begin
-      if (def_opcode(d) == 1 && def_w0[d][11] == adaptive) dec.push_back(d);
+      if (adaptive ? def_opcode(d) == 1 && !def_short(d) && def_w0[d][11] : def_polar_at(d, MAX_L)) dec.push_back(d);
       if (def_opcode(d) == 2) enc.push_back(d);
       if (def_search(d) && searches) srch.push_back(d);
     end
@@ -3451,6 +3537,7 @@ module tb_top #(
   `include "dv/tb/tb_top_queue_tests.svh"
   `include "dv/tb/tb_top_abort_tests.svh"
   `include "dv/tb/tb_top_search_tests.svh"
+  `include "dv/tb/tb_top_short_tests.svh"
 
   function automatic string pad_name(string name, int width);
     string padded = name;
@@ -3466,7 +3553,7 @@ module tb_top #(
     $display("[latency] %s L  LEAF  CYCLES", pad_name("job", 32));
     for (int inst = 0; inst < inst_def.size(); inst++) begin
       d = inst_def[inst];
-      if (def_opcode(d) != 1 || !(inst_status[inst] inside {ST_OK, ST_CRC_FAIL})) continue;
+      if (def_opcode(d) != 1 || def_short(d) || !(inst_status[inst] inside {ST_OK, ST_CRC_FAIL})) continue;
       decodes++;
       if (!def_w0[d][7]) node_decodes++;
       $display("[latency] %s %0d  %0d     %0d", pad_name(def_name[d], 32), 1 << def_w0[d][5:4], def_w0[d][7],
@@ -3573,6 +3660,7 @@ module tb_top #(
         if (def_name.size() == 0) abort_test("the job files hold no job for this build");
         configure_memory(mem_latency, mem_stall, mem_reorder);
         setup_all(cq_log2_arg > 0 ? cq_log2_arg : $urandom_range(10, 1), ring_log2_arg);
+        if (test_name == "latency") track_short = 1;
         run_file_pass(test_name, 0, def_name.size(), 0, was_reset);
         check_status_counters();
         check_cycle_sums(0);
@@ -3584,6 +3672,7 @@ module tb_top #(
           check(max_dec_cycles > 0 && max_dec_cycles <= 4600,
                 $sformatf("decode latency %0d cycles, target 4600", max_dec_cycles));
           print_latency_table();
+          print_short_latency();
         end
       end
 
@@ -3636,35 +3725,60 @@ module tb_top #(
         irq_mode = 1;
         configure_memory(200, mem_stall, 0);
         setup_all(10, 7);
-        test_load_pass("separate");
-        assert_reset(4);
-        retire_all();
-        for (int s = 0; s < loop_8; s++) status_count[s] = 0;
-        rst_n <= 1'b1;
-        @(posedge clk);
-        setup_all(10, 7);
-        test_load_pass("one ring");
 
-        // The same two slots with three search jobs beside the decodes and encodes, and behind them
-        for (int pass = 0; pass < loop_2; pass++) begin
+        // Without the encoder the slot holds decodes and short-code jobs only
+        if (ENABLE_ENC == 0) begin
+          test_load_whole();
+          check_status_counters();
+        end else begin
+          test_load_pass("separate");
           assert_reset(4);
           retire_all();
           for (int s = 0; s < loop_8; s++) status_count[s] = 0;
           rst_n <= 1'b1;
           @(posedge clk);
           setup_all(10, 7);
-          test_load_pass(pass == 0 ? "separate, searches" : "one ring, searches");
-        end
+          test_load_pass("one ring");
 
-        // Run the adaptive decodes after a reset. Their time is reported and not checked, because the
-        // slot target is stated for L = 8.
-        assert_reset(4);
-        retire_all();
-        for (int s = 0; s < loop_8; s++) status_count[s] = 0;
-        rst_n <= 1'b1;
-        @(posedge clk);
-        setup_all(10, 7);
-        test_load_pass("adaptive");
+          // The same two slots with three search jobs beside the decodes and encodes, and behind them
+          for (int pass = 0; pass < loop_2; pass++) begin
+            assert_reset(4);
+            retire_all();
+            for (int s = 0; s < loop_8; s++) status_count[s] = 0;
+            rst_n <= 1'b1;
+            @(posedge clk);
+            setup_all(10, 7);
+            test_load_pass(pass == 0 ? "separate, searches" : "one ring, searches");
+          end
+
+          // Run the adaptive decodes after a reset. Their time is reported and not checked, because the
+          // slot target is stated for L = 8.
+          assert_reset(4);
+          retire_all();
+          for (int s = 0; s < loop_8; s++) status_count[s] = 0;
+          rst_n <= 1'b1;
+          @(posedge clk);
+          setup_all(10, 7);
+          test_load_pass("adaptive");
+          check_status_counters();
+
+          // The whole mix of the slot with the short-code jobs, after a reset
+          assert_reset(4);
+          retire_all();
+          for (int s = 0; s < loop_8; s++) status_count[s] = 0;
+          rst_n <= 1'b1;
+          @(posedge clk);
+          setup_all(10, 7);
+          test_load_whole();
+          check_status_counters();
+        end
+      end
+
+      "short_order": begin
+        load_jobs(jobs_path);
+        configure_memory(mem_latency, mem_stall, mem_reorder);
+        setup_all(cq_log2_arg > 0 ? cq_log2_arg : 8, ring_log2_arg > 0 ? ring_log2_arg : 6);
+        test_short_order();
         check_status_counters();
       end
 

@@ -63,9 +63,9 @@ $(eval $(call top_test,top-fatal,default,112,+test=fatal $(TB_STRESS),$(TB_BASIC
 $(eval $(call top_test,top-seg,default,120,+test=jobs $(TB_STRESS),$(TB_CASES)/segmented_codewords.jobs,))
 
 # Model job mixes, errors and aborts
-$(eval $(call top_test,top-dec-mix,default,107,+test=jobs $(TB_STRESS),$(addprefix $(TB_JOBS)/,decode_directed.jobs random_decode.jobs),$(TB_MODEL_STAMP)))
-$(eval $(call top_test,top-enc-mix,default,108,+test=jobs $(TB_STRESS) +ring_mode=spread,$(addprefix $(TB_JOBS)/,encode_directed.jobs random_encode.jobs invalid_directed.jobs random_invalid.jobs),$(TB_MODEL_STAMP)))
-$(eval $(call top_test,top-mix-small,small,109,+test=jobs $(TB_STRESS),$(addprefix $(TB_JOBS)/,decode_directed.jobs encode_directed.jobs invalid_directed.jobs random_decode.jobs),$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-dec-mix,default,107,+test=jobs $(TB_STRESS),$(addprefix $(TB_JOBS)/,decode_directed.jobs random_decode.jobs random_short.jobs),$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-enc-mix,default,108,+test=jobs $(TB_STRESS) +ring_mode=spread,$(addprefix $(TB_JOBS)/,encode_directed.jobs random_encode.jobs invalid_directed.jobs random_invalid.jobs random_short.jobs random_invalid_short.jobs),$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-mix-small,small,109,+test=jobs $(TB_STRESS),$(addprefix $(TB_JOBS)/,decode_directed.jobs encode_directed.jobs invalid_directed.jobs random_decode.jobs random_short.jobs random_invalid_short.jobs),$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-errors,default,110,+test=jobs $(TB_STRESS) $(TB_ERRORS),$(TB_CASES)/zero_codewords.jobs $(addprefix $(TB_JOBS)/,random_encode.jobs random_invalid.jobs),$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-errors-small,small,116,+test=jobs $(TB_STRESS) $(TB_ERRORS),$(TB_CASES)/zero_codewords.jobs $(addprefix $(TB_JOBS)/,random_decode.jobs random_invalid.jobs),$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-abort,default,111,+test=jobs $(TB_STRESS) +abort=20 +toggle=10 +ring_mode=spread,$(TB_CASES)/zero_codewords.jobs $(TB_JOBS)/random_encode.jobs,$(TB_MODEL_STAMP)))

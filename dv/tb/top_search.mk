@@ -58,8 +58,8 @@ $(eval $(call top_test,top-search-reset,default,$(seed_search_reset),+test=reset
 $(eval $(call top_test,top-search-reset-small,small,$(seed_search_reset_small),+test=reset $(TB_STRESS) +jobs2=$(TB_JOBS)/search_random.jobs,$(TB_CASES)/invalid_descriptors.jobs,$(TB_SEARCH_STAMP)))
 
 # Random searches beside decodes and encodes, with errors, and with aborts and ring toggles
-$(eval $(call top_test,top-search-mix,default,$(seed_search_mix),+test=jobs $(TB_STRESS) +ring_mode=spread,$(addprefix $(TB_JOBS)/,search_random.jobs random_decode.jobs random_encode.jobs),$(TB_SEARCH_STAMP) $(TB_MODEL_STAMP)))
-$(eval $(call top_test,top-search-mix-small,small,$(seed_search_mix_small),+test=jobs $(TB_STRESS) +ring_mode=spread,$(addprefix $(TB_JOBS)/,search_random.jobs random_decode.jobs),$(TB_SEARCH_STAMP) $(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-search-mix,default,$(seed_search_mix),+test=jobs $(TB_STRESS) +ring_mode=spread,$(addprefix $(TB_JOBS)/,search_random.jobs random_decode.jobs random_encode.jobs random_short.jobs),$(TB_SEARCH_STAMP) $(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-search-mix-small,small,$(seed_search_mix_small),+test=jobs $(TB_STRESS) +ring_mode=spread,$(addprefix $(TB_JOBS)/,search_random.jobs random_decode.jobs random_short.jobs),$(TB_SEARCH_STAMP) $(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-search-errmix,default,$(seed_search_errmix),+test=jobs $(TB_STRESS) $(TB_ERRORS),$(addprefix $(TB_JOBS)/,search_random.jobs random_encode.jobs),$(TB_SEARCH_STAMP) $(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-search-abortmix,default,$(seed_search_abortmix),+test=jobs $(TB_STRESS) +abort=20 +toggle=10 +ring_mode=spread,$(addprefix $(TB_JOBS)/,search_random.jobs random_decode.jobs),$(TB_SEARCH_STAMP) $(TB_MODEL_STAMP)))
 
