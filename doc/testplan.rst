@@ -140,8 +140,12 @@ completion ring fills. For every record it checks:
      - Nonzero for a finished decode, at most ``expect_cycles_max``, zero for
        encodes and jobs that never decoded, and with ``expect_cycles_sum``
        equal to the sum of the named twins' ``CYCLES`` (below)
+   * - Word 3 of a short-code decode
+     - As the job file's ``expect_word3`` (``CORR`` and ``MARGIN``) after
+       ``OK`` and ``WRITE_ERR``, and 0 after every other status
    * - Reserved bits
-     - Word 1 outside its fields and word 3 are zero
+     - Word 1 outside its fields is zero, and so is word 3 of a polar
+       decode or an encode
    * - Output buffer
      - Byte for byte as the job file, and every byte around it unchanged
    * - Output buffer of an ``ABORTED`` job
@@ -149,6 +153,17 @@ completion ring fills. For every record it checks:
        output (below), and every byte around it unchanged
    * - Memory record
      - Present in memory when ``CQ_PROD`` passes it
+
+A decode with A from 1 to 11 is a short-code decode, which the testbench
+tells from its descriptor. Its record must have ``CRC0``, ``CRC1``, ``SEG``,
+``RETRY0`` and ``RETRY1`` 0 with every status. After ``OK`` or ``WRITE_ERR``
+its ``CYCLES`` must be from 1 to 300 and equal to that of every other
+decision at the same A in the run, because the specification makes it depend
+on A alone. After ``READ_ERR`` it must be 0. Short-code records leave the
+largest polar ``CYCLES`` and the value expected in ``LAST_DEC_CYCLES``
+alone. Every counter check also reads ``CNT_SHORT``, which must equal the
+short-code decisions that the records show (``OK`` and ``WRITE_ERR``), with
+up to one more for each aborted short-code job.
 
 The model does not predict absolute cycle counts. The testbench checks them
 through twins. An adaptive decode written with ``cycle_twins=1`` names, in
@@ -247,8 +262,8 @@ Tests
        addresses (including aliases above 0x0FFF), a read beside a write,
        abort of an unposted index, W1C and mask of ``IRQ_STATUS``, status and
        error counters and their clearing (``CNT_RETRY`` and the three search
-       counters included, which read 0 after reset and after a write), map
-       version 3 in ``BUILD``, a
+       counters and ``CNT_SHORT`` included, which read 0 after reset and
+       after a write), map version 4 in ``BUILD``, a
        descriptor fetch error halting a
        ring until it is re-enabled, and a sweep of a W1C of bit 0 across the
        cycle of a completion (set wins)
@@ -277,18 +292,23 @@ Tests
        descriptors
      - None
    * - ``test-top-dec-mix``
-     - Model decode jobs, directed and random, on the default build, with
-       latency, stalls and reordering
+     - Model decode jobs, directed and random, and the 60 random short-code
+       jobs of ``random_short.jobs`` (every A and QM, E up to 8,192, the
+       ignored fields drawn too), on the default build, with latency, stalls
+       and reordering
      - ``cp_dec_list``, ``cp_dec_length``, ``cp_dec_crc``,
        ``cp_rm_switch_puncture``, ``cp_rm_switch_shorten``,
        ``cp_psum_multi_pass``, ``cp_psum_no_pass``
    * - ``test-top-enc-mix``
-     - Model DCI, broadcast and invalid jobs spread over the rings
+     - Model DCI, broadcast and invalid jobs spread over the rings, with the
+       random short-code jobs and 30 invalid descriptors drawn with the
+       short-code rules (``random_invalid_short.jobs``)
      - ``cp_enc_dci_rnti``, ``cp_enc_bch``, ``cp_val_dci_a``, ``cp_val_dci_e``,
        ``cp_val_bch_a``, ``cp_val_bch_e``
    * - ``test-top-mix-small``
      - Model jobs on the small build, where L = 8, encodes and combining
-       complete ``INVALID``
+       complete ``INVALID``, with the random short-code jobs and the invalid
+       ones of the short-code rules
      - ``cp_val_dec_list``, ``cp_val_comb_missing``, ``cp_val_enc_missing``
    * - ``test-top-errors``, ``test-top-errors-small``
      - Read errors (``READ_ERR``, nothing written), write errors
@@ -542,7 +562,11 @@ Tests
        and with it. The same code also runs at L = 1, 2 and 4 in both
        modes. The log gives the ``CYCLES`` of every job on lines beginning
        with ``[latency]`` and the node monitor's cycles on lines beginning
-       with ``[node]`` (see Simplified nodes below)
+       with ``[node]`` (see Simplified nodes below). A short-code decode at
+       A = 11 (E = 1,024) must complete ``OK`` with ``CYCLES`` at most 300,
+       and its ``[latency]`` line also gives the cycles from its last LLR
+       beat at the master port to its payload write address, which must be
+       at least ``CYCLES``
      - ``cp_dec_latency_case``
    * - ``test-top-latency-nodes``
      - The same code at L = 8 without ``LEAF`` against 2,300 cycles, the
@@ -597,7 +621,11 @@ Tests
        at ``MAX_L``, so 6 of the 24 decodes retry. Its records are checked
        like the others, ``CNT_RETRY`` must match them, and the log gives its
        last completion and retry count without a target, because the slot
-       target is stated for L = 8.
+       target is stated for L = 8. A sixth run, after a reset, posts the whole
+       mix of the slot: the 48 encodes on ring 0, the 24 decodes at L = 8
+       with 64 short-code jobs (A from 1 to 11, E from 16 to 1,024) spread
+       between them on ring 1, and the three searches on ring 2. It must
+       complete within the slot.
      - ``cp_load_dec_beside_enc``, ``cp_load_dec_behind_enc``
    * - ``test-top-adapt``, ``test-top-adapt-small``
      - Adaptive decodes (``adapt_decodes.txt``) of N = 256 at L = 1, 2 and 4
@@ -902,15 +930,18 @@ its ``-G`` parameters.
    * - ``test-top-build-enc1-comb1-l4``, ``test-top-build-enc1-comb0-l8``,
        ``test-top-build-enc1-comb0-l4``, ``test-top-build-enc0-comb1-l8``,
        ``test-top-build-enc0-comb1-l4``, ``test-top-build-enc0-comb0-l8``
-     - 28 jobs of ``build_mix.cases`` on four rings: decodes at L = 1, 2, 4
-       and 8 (``INVALID`` where ``MAX_L`` = 4), CRC6 with parity checks and
+     - 34 jobs of ``build_mix.cases`` on four rings: decodes at L = 1, 2, 4
+       and 8 (``INVALID`` where ``MAX_L`` = 4), four short-code decodes
+       (one with L = 8, which every build runs, and one with E = 8,192),
+       CRC6 with parity checks and
        CRC11, a decode that fails its CRC, one with several paths passing,
        segmented decodes at L = 4 and 8, DCI and broadcast encodes
        (``INVALID`` without the encoder), a first transmission that fails
        alone followed by an accumulate on the same context that passes, a
        first transmission at L = 8, an accumulate on an invalid context
-       (``COMB_ERR``, or ``INVALID`` without the store), eight
-       descriptors that every build rejects, and two searches: one at L = 4
+       (``COMB_ERR``, or ``INVALID`` without the store), ten
+       descriptors that every build rejects (two of them short-code
+       decodes), and two searches: one at L = 4
        with a DCI and a noise-only entry, and one at L = 8 with ``FULL``.
        With the encoder both are checked as in Search job tests (the second
        is ``INVALID`` where ``MAX_L`` = 4), and without it both must
@@ -934,7 +965,7 @@ The testbench takes these plusargs:
    * - Plusarg
      - Meaning
    * - ``+test=NAME``
-     - ``regs``, ``jobs``, ``reset``, ``fatal``, ``review``, ``latency``, ``load``, ``abort_seg``, ``abort_sweep``
+     - ``regs``, ``jobs``, ``reset``, ``fatal``, ``review``, ``latency``, ``load``, ``short_order``, ``abort_seg``, ``abort_sweep``
    * - ``+jobs=FILE``
      - Job file
    * - ``+jobs2=FILE``
@@ -954,6 +985,10 @@ The testbench takes these plusargs:
      - Fixed ring sizes instead of random ones
    * - ``+watchdog=N``, ``+stall_limit=N``
      - Cycle limits of the whole test and between completions
+   * - ``+short_latency``
+     - In ``+test=latency``, print the short-code jobs' ``CYCLES`` and the
+       cycles from their last LLR beat to their payload write, and require a
+       short-code decode at A = 11
    * - ``+sweep=enc|dec|decleaf|spill|decspill``, ``+sweep_step=N``,
        ``+sweep_fine=N``, ``+sweep_before=N``, ``+sweep_after=N``,
        ``+sweep_coarse=N``, ``+sweep_tolerance=N``, ``+sweep_orders=N``
@@ -1171,16 +1206,32 @@ Measured figures
      - ``test-top-latency-nodes``
    * - Last completion after the slot start, encodes and decodes on separate rings
      - 160,000
-     - 67,894
+     - 67,896
      - ``test-top-load``
    * - Last completion after the slot start, 48 encodes ahead of 24 decodes on one ring
      - 160,000
-     - 105,285
+     - 105,286
      - ``test-top-load``
    * - Last completion after the slot start, 24 adaptive decodes at L = 2 (6 retried) and 48 encodes
      - none set
-     - 58,643
+     - 58,647
      - ``test-top-load``
+   * - Last completion after the slot start, the whole mix: 48 encodes, 24 decodes at L = 8 with 64 short-code jobs between them, three 12-entry searches
+     - 160,000
+     - 94,529
+     - ``test-top-load``
+   * - Last completion after the slot start, small build: 24 decodes at L = 4 with 64 short-code jobs between them
+     - 160,000
+     - 55,698
+     - ``test-top-load-small``
+   * - ``CYCLES`` of a short-code decode at A = 11 (the same for every E)
+     - 300
+     - 268
+     - ``test-top-latency``
+   * - Cycles from the last LLR beat of that job at the master port to its payload write address
+     - none set
+     - 275
+     - ``test-top-latency``
 
    * - ``CYCLES`` of one search entry, N = 512 (AL 8), K = 164, L = 8, with and without ``FULL``
      - none set
@@ -1208,11 +1259,11 @@ Measured figures
      - ``test-top-search-cycles``
    * - Last completion after the slot start, with three 12-entry searches at L = 8 on a ring of their own
      - 160,000
-     - 92,029
+     - 92,033
      - ``test-top-load``
    * - Last completion after the slot start, with the three searches behind the encodes and decodes on one ring
      - 160,000
-     - 129,465
+     - 129,470
      - ``test-top-load``
 
 The search figures come from ``test-top-search-cycles``, whose records are
@@ -1258,8 +1309,8 @@ testbench on the synthesized netlist of each build, and
 ``signoff-gate-routed-default`` and ``signoff-gate-routed-small`` on the routed
 ones. ``OGC_NETLIST`` is defined, so that the netlist is instantiated without
 parameters. The test runs the jobs of ``gate_mix.txt`` (decodes at every L, a
-CRC failure, DCI and broadcast encodes, and one search of two entries at L =
-4, a DCI and a noise-only entry) with the memory stalls of the other job
+CRC failure, DCI and broadcast encodes, a short-code decode at A = 11, and
+one search of two entries at L = 4, a DCI and a noise-only entry) with the memory stalls of the other job
 tests, from X rather than from a random start. In the small build the
 encodes and the search complete ``INVALID``. ``make test-top-gate-mix`` and
 ``make test-top-gate-mix-small`` run the same job file on the RTL with the
@@ -1421,11 +1472,12 @@ record writes as ID 3 bursts.
    * - ``test-top-search-mix``
      - 16 random searches (1 to 14 entries, one to four RNTIs, random
        levels, sizes, L, ``LEAF`` and ``FULL``, 40% of the entries holding
-       DCIs at Es/N0 of 2 to 8 dB) beside the random decodes and encodes,
-       spread over the rings with memory stalls
+       DCIs at Es/N0 of 2 to 8 dB) beside the random decodes, short-code
+       jobs and encodes, spread over the rings with memory stalls
      - None
    * - ``test-top-search-mix-small``
      - The 16 random searches, all ``INVALID``, beside the random decodes
+       and short-code jobs
      - None
    * - ``test-top-search-errmix``
      - The random searches and encodes with random read, write and
@@ -1483,6 +1535,91 @@ completes ``ABORTED`` with word 3 0, ``CYCLES`` 0 and the output buffer as it
 was. Once the job has been found invalid it has finished, so the abort
 reports "not found" and the job completes ``INVALID``. The testbench accepts
 either, as long as the record agrees with what the abort reported.
+
+Short-code tests
+----------------
+
+These tests run short-code decodes (A from 1 to 11) through the whole block
+in both builds, because the short codes are part of both. Their make targets
+are in ``dv/tb/top_short.mk`` and the order test in
+``dv/tb/tb_top_short_tests.svh``. A case line of a short-code decode takes
+``qm`` (default 1), and the model writes its input from a random payload as
+the reference model document describes, with ``expect_word3`` and
+``expect_cycles_max 300``. The records are checked as How a job is checked
+gives. The case lists sit in ``dv/tests/cases``: ``short_codes.txt``,
+``short_invalid.steps`` and ``short_order.txt``.
+
+At E = A the block code does not tell every payload apart, so at A = 6 and
+9 with E = A and at A = 11 with E = 16 the model's decision is the tie rule's
+lowest payload, not the one sent. These cases stay in the list, because the
+rule is the specification's. Every other case of ``short_codes.txt`` decodes
+the payload that was sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+     - Cover points
+   * - ``test-top-short-codes``, ``test-top-short-codes-small``
+     - ``short_codes.txt``, 156 jobs at Es/N0 of 8 dB over four rings with
+       latency, stalls and reordering: A = 1 and 2 at every ``QM`` with E of
+       1 (or 2) to 1,024, A = 3 to 11 with E = A, 16, 31, 32, 33, 64, 100
+       and 1,024, ``SCALE`` from 0 to 7 wherever the shifted sums
+       stay above the saturation level, E = 8,192 with full-scale LLRs at
+       P = 1, 3, 8, 24 and 32, all-zero LLRs at A = 1, 2 and 11 (every
+       payload ties), and the fields that a short-code decode ignores:
+       L = 1, 2, 4 and 8 (L = 8 is above ``MAX_L`` in the small build, and
+       every case without ``L`` has it), ``IBIL`` 0 and 1, ``LEAF``,
+       ``ADAPT``, ``COMB_CTX`` with ``COMB_OP`` 0, and ``QM`` of 0, 3, 5
+       and 15 at A of 3 or more. Each completes ``OK`` with the model's
+       payload and word 3. The log gives ``CYCLES`` for each A
+     - None of their own. The cover points of ``ogc_rmd`` are counted by
+       its unit test
+   * - ``test-top-short-invalid``, ``test-top-short-invalid-small``
+     - ``short_invalid.steps``: a polar first transmission that fails keeps
+       context 3, and contexts 3 and 4 are read. Then every ``INVALID``
+       rule of short codes: E below A and E = 0 at A = 1, 2, 3, 6, 7 and
+       11, ``QM`` of 0, 3, 5, 7 and 9 to 15 at A = 1 and 2, and
+       ``COMB_OP`` 1, 2 and 3 on context 3, on the free context 4 and on
+       contexts 0 and 31, with a short job with ``COMB_CTX`` 3 and
+       ``COMB_OP`` 0 that decodes, and the polar accumulate of the
+       design-review case (A = 12, E = 36) on context 4, which must complete
+       ``COMB_ERR`` because no short job made the context valid. Contexts
+       3, 4, 0 and 31 are read again, and an accumulate on context 3 must
+       combine with the sums of the first transmission and pass with its
+       payload. Each invalid job must cause no burst. In the small build
+       every combining job completes ``INVALID`` and the contexts read 0
+     - None
+   * - ``test-top-short-order``, ``test-top-short-order-small``
+     - ``short_order.txt``, 22 jobs posted at once with one doorbell per
+       ring (``+test=short_order``, memory latency 30 cycles, 10 % stalls):
+       on ring 0 a short job behind a long polar decode (A = 501,
+       E = 1,024, L = 4), a short job with E = 8,192 ahead of a polar
+       decode, and a short job behind a segmented decode; on the other rings
+       short jobs between polar decodes, a DCI encode and a search (these
+       two ``INVALID`` in the small build). Besides the record checks, the
+       first LLR read of every short job that decided must come after the
+       last LLR read of each decode before it on its ring, and the short job
+       behind the long decode must write its payload before that decode
+       writes its own, so that the case of a short job finishing during an
+       earlier decode held. The log counts short jobs that wrote their
+       payload, or got their record, before an earlier polar decode of
+       another ring, which the specification allows and does not require
+     - ``cp_seq_short_overtake``, ``cp_seq_short_wait_front``,
+       ``cp_seq_polar_wait_short``
+   * - ``test-top-load-small``
+     - The small build's slot: the 24 decodes at L = 4 (A = 501, E = 1,024)
+       with the 64 short-code jobs of the load list spread between them on
+       ring 1, posted at once with 200-cycle memory latency and 20 % stalls.
+       Every job must complete, correct, within 160,000 cycles
+     - None
+
+Short-code jobs also run in ``test-top-load`` (the whole mix), in
+``test-top-latency`` (A = 11), in the random mixes (``test-top-dec-mix``,
+``test-top-enc-mix``, ``test-top-mix-small``, ``test-top-search-mix`` and
+its small twin), in the mixes of the build combinations and in the gate-level
+mix.
 
 Job queue, counter and DMA tests
 --------------------------------

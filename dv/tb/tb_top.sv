@@ -3672,7 +3672,7 @@ module tb_top #(
           check(max_dec_cycles > 0 && max_dec_cycles <= 4600,
                 $sformatf("decode latency %0d cycles, target 4600", max_dec_cycles));
           print_latency_table();
-          print_short_latency();
+          if ($test$plusargs("short_latency")) print_short_latency();
         end
       end
 

@@ -174,8 +174,9 @@
   // Short-code latency
   // ---------------------------------------------------------------------
 
-  // CYCLES of each short job of a latency run, and the cycles from its last LLR beat at the port to its
-  // payload write address. The decision comes before the write, so the second figure is at least CYCLES.
+  // CYCLES of each short job of a latency run (+short_latency), and the cycles from its last LLR beat at the
+  // port to its payload write address. The decision comes before the write, so the second figure is at least
+  // CYCLES.
   task automatic print_short_latency();
     int d;
     int a11 = 0;

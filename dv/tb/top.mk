@@ -75,7 +75,7 @@ $(eval $(call top_test,top-abort-fetch-small,small,148,+test=abort_fetch $(TB_ST
 $(eval $(call top_test,top-review,default,113,+test=review +ring_mode=one $(TB_STRESS),$(TB_CASES)/review_cases.jobs,$(TB_MODEL_STAMP)))
 
 # Targets: decode latency and the sustained load of one slot
-$(eval $(call top_test,top-latency,default,114,+test=latency +ring_mode=one,$(TB_CASES)/zero_latency.jobs $(TB_JOBS)/top_latency.jobs,$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-latency,default,114,+test=latency +ring_mode=one +short_latency,$(TB_CASES)/zero_latency.jobs $(TB_JOBS)/top_latency.jobs,$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-load,default,115,+test=load +mem_stall=20 +watchdog=1000000,$(TB_JOBS)/top_load.jobs $(TB_JOBS)/search_load.jobs,$(TB_MODEL_STAMP) $(TB_JOBS)/.search_written))
 
 # The gate-level job mix on the RTL, with the seeds of the netlist runs
