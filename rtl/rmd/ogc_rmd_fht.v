@@ -6,8 +6,6 @@ module ogc_rmd_fht #(
     parameter LAMBDA_W = 6,
     parameter CORR_W = 11
 ) (
-    input wire clk,
-
     // Position LLRs in label order
     input wire [SLOTS*LAMBDA_W-1:0] lambda,
 
@@ -15,11 +13,14 @@ module ogc_rmd_fht #(
     input wire [2:0] row,
     input wire [4:0] mask_pass,
 
-    // Correlations of payloads 4 row to 4 row + 3
+    // Correlations of payloads 4 row to 4 row + 3, by the next clock edge
     output wire [HEADS*CORR_W-1:0] corr
 );
 
+  // The table include holds both tables, and each module reads one
+  /* verilator lint_off UNUSEDPARAM */
   `include "rmd/ogc_rmd_basis.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam STEPS = SLOTS / HEADS;
   localparam SUM_W = LAMBDA_W + 3;
@@ -31,7 +32,7 @@ module ogc_rmd_fht #(
   genvar s;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_flip
-      localparam [2:0] STEP = s / HEADS;
+      localparam [2:0] STEP = s[4:2];
       assign flip[s] = ^(row & STEP) ^ ^(mask_pass & BASIS_MASK[s*5+:5]);
     end
   endgenerate
@@ -42,11 +43,11 @@ module ogc_rmd_fht #(
   genvar h;
   generate
     for (h = 0; h < HEADS; h = h + 1) begin : g_lane
-      wire signed [LAMBDA_W-1:0] term[0:STEPS-1];
-      wire                       sign1[0:3];
-      wire signed [  LAMBDA_W:0] pair[0:3];
-      wire                       sign2[0:1];
-      wire signed [LAMBDA_W+1:0] quad[0:1];
+      wire signed [LAMBDA_W-1:0] term [0:STEPS-1];
+      wire                       sign1[      0:3];
+      wire signed [  LAMBDA_W:0] pair [      0:3];
+      wire                       sign2[      0:1];
+      wire signed [LAMBDA_W+1:0] quad [      0:1];
 
       genvar t;
       for (t = 0; t < STEPS; t = t + 1) begin : g_term
@@ -82,19 +83,9 @@ module ogc_rmd_fht #(
   wire signed [MID_W-1:0] sum_high = r2 + r3;
   wire signed [MID_W-1:0] diff_high = r2 - r3;
 
-  reg [CORR_W-1:0] corr_reg[0:HEADS-1];
-
-  always @(posedge clk) begin
-    corr_reg[0] <= sum_low + sum_high;
-    corr_reg[1] <= diff_low + diff_high;
-    corr_reg[2] <= sum_low - sum_high;
-    corr_reg[3] <= diff_low - diff_high;
-  end
-
-  generate
-    for (h = 0; h < HEADS; h = h + 1) begin : g_corr
-      assign corr[h*CORR_W+:CORR_W] = corr_reg[h];
-    end
-  endgenerate
+  assign corr[0*CORR_W+:CORR_W] = {sum_low[MID_W-1], sum_low} + {sum_high[MID_W-1], sum_high};
+  assign corr[1*CORR_W+:CORR_W] = {diff_low[MID_W-1], diff_low} + {diff_high[MID_W-1], diff_high};
+  assign corr[2*CORR_W+:CORR_W] = {sum_low[MID_W-1], sum_low} - {sum_high[MID_W-1], sum_high};
+  assign corr[3*CORR_W+:CORR_W] = {diff_low[MID_W-1], diff_low} - {diff_high[MID_W-1], diff_high};
 
 endmodule
