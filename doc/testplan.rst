@@ -1580,7 +1580,7 @@ the payload that was sent.
      - ``short_invalid.steps``: a polar first transmission that fails keeps
        context 3, and contexts 3 and 4 are read. Then every ``INVALID``
        rule of short codes: E below A and E = 0 at A = 1, 2, 3, 6, 7 and
-       11, ``QM`` of 0, 3, 5, 7 and 9 to 15 at A = 1 and 2, and
+       11, E of 8,193 and 16,383, ``QM`` of 0, 3, 5, 7 and 9 to 15 at A = 1 and 2, and
        ``COMB_OP`` 1, 2 and 3 on context 3, on the free context 4 and on
        contexts 0 and 31, with a short job with ``COMB_CTX`` 3 and
        ``COMB_OP`` 0 that decodes, and the polar accumulate of the
