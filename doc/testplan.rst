@@ -1562,12 +1562,15 @@ the payload that was sent.
      - What it checks
      - Cover points
    * - ``test-top-short-codes``, ``test-top-short-codes-small``
-     - ``short_codes.txt``, 156 jobs at Es/N0 of 8 dB over four rings with
+     - ``short_codes.txt``, 159 jobs, most at Es/N0 of 8 dB, over four rings with
        latency, stalls and reordering: A = 1 and 2 at every ``QM`` with E of
        1 (or 2) to 1,024, A = 3 to 11 with E = A, 16, 31, 32, 33, 64, 100
        and 1,024, ``SCALE`` from 0 to 7 wherever the shifted sums
        stay above the saturation level, E = 8,192 with full-scale LLRs at
-       P = 1, 3, 8, 24 and 32, all-zero LLRs at A = 1, 2 and 11 (every
+       P = 1, 3, 8, 24 and 32, every LLR at full scale against the sent
+       bits at A = 1 with E = 40, A = 2 with E = 97 and A = 11 with
+       E = 1,025 (the sums that a 13-bit accumulator would wrap), all-zero
+       LLRs at A = 1, 2 and 11 (every
        payload ties), and the fields that a short-code decode ignores:
        L = 1, 2, 4 and 8 (L = 8 is above ``MAX_L`` in the small build, and
        every case without ``L`` has it), ``IBIL`` 0 and 1, ``LEAF``,
