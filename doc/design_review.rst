@@ -369,6 +369,50 @@ none, and the test or run that covers it.
        the model's records and count), ``cp_seq_srch_rd_err_first``,
        ``cp_seq_srch_rd_err_middle``, ``cp_seq_srch_rd_err_last``,
        ``cp_seq_srch_wr_err`` and the ``cp_seq_srch_abort_*`` points
+   * - A short code with A = 1 and Qm = 1 (P = 1), E = 40, every LLR +127.
+       Sums of 13 bits, sized for 32 copies of a polar position, wrap 5,080
+       to -3,112, so the bit is decided as 1 and the job completes ``OK``.
+       A = 2 with Qm = 1 fails from E = 97 and the block code from E =
+       1,025.
+     - Serious
+     - ``ogc_rmd`` sums exactly: the accumulators that A = 1 and A = 2 use
+       hold 21 bits, enough for all 8,192 copies of one position, and the
+       block code's hold 16 bits for its 256 copies. A beat with P below 16
+       folds its copies of one position through an adder tree. Each sum is
+       shifted and saturated once.
+     - ``test-rmd`` (E = 8,192 with all +127, all -128 and alternating
+       LLRs at P = 1, 3 and 32, against the model), ``test-top-short-codes``
+       and ``-small`` (full-scale LLRs at E = 40, 97 and 1,025),
+       ``cp_rmd_saturated``, the ``cp_rmd_fold`` points, the model's
+       ``test_short.py``
+   * - Polar and short jobs alternate, and a short job takes a channel-buffer
+       slot. The back end keeps job order, so each polar fetch and rate
+       recovery (about 2,250 cycles at E = 8,192) waits for the slot, the
+       decoder idles about 1,950 cycles per polar job, and the whole mix
+       takes about 165,000 cycles.
+     - Serious
+     - A short job takes no slot and no code construction. ``ogc_rmd`` has
+       its own accumulators and decides and writes beside the decoder core.
+       Its read shares the rate-recovery read client in dispatch order, and
+       the job table writes completions in ring order.
+     - ``test-top-load`` (the whole mix in one run: 24 decodes, 48 encodes,
+       three searches of 12 entries, 64 short jobs) and
+       ``test-top-load-small`` (24 decodes at L = 4 and 64 short jobs), both
+       within 160,000 cycles, ``test-top-short-order`` and ``-small``,
+       ``cp_seq_short_overtake``, ``cp_seq_short_wait_front``,
+       ``cp_seq_polar_wait_short``
+   * - A short job with A = 5 and E = 36 writes context 3 as first, and a
+       polar job with A = 12 and E = 36 (N = 32) accumulates on it. N, E and
+       segmentation match, so block-code sums are added to mother-order
+       LLRs. For A = 2 the context's N field cannot even hold P.
+     - Minor
+     - Soft combining is not offered for short codes. A short-code
+       descriptor with ``COMB_OP`` nonzero completes ``INVALID`` and leaves
+       every context as it was. The interface specification says so.
+     - ``test-top-short-invalid`` and ``-small`` (``COMB_OP`` 1, 2 and 3,
+       context registers read before and after, and on the default build a
+       polar accumulate on the context that still behaves as the context
+       says), ``test-jobq``, the model's ``test_short_job.py``
    * - The small build with the search, 72,023 cells after synthesis,
        holds 82,273 after layout (1,750 tie cells, 624 clock-tree cells,
        the rest repair buffers), over its target of 80,000. The margins of
