@@ -12,6 +12,7 @@ bind ogc_rmd ogc_rmd_sat_chk #(
     .tail_zero(tail_zero),
     .scale    (scale),
     .block    (job_a >= 4'd3),
+    .rep      (job_a == 4'd1),
     .step     (sat_step),
     .sum_wide (u_ring.sum_wide)
 );

@@ -357,6 +357,7 @@ module ogc_rmd_sat_chk #(
     input wire                tail_zero,
     input wire [         2:0] scale,
     input wire                block,
+    input wire                rep,
     input wire [         2:0] step,
     input wire [SLOTS*21-1:0] sum_wide
 );
@@ -370,7 +371,7 @@ module ogc_rmd_sat_chk #(
   always_comb begin
     saturating = 1'b0;
     for (int h = 0; h < HEADS; h++) begin
-      if (block || (h != 0 && step < 3'd2)) begin
+      if (block || (step < 3'd2 && (rep ? h == 1 : h != 0))) begin
         if (($signed(
                 sum_wide[h*21+:21]
             ) >>> scale) > 31 || ($signed(

@@ -62,25 +62,28 @@ module ogc_rmd #(
   localparam LAMBDA_W = 6;
   localparam CORR_W = `OGC_SHORT_CORR_W;
 
-  wire                      job_start;
-  wire [`OGC_SHORT_A_W-1:0] job_a;
-  wire [     `OGC_QM_W-1:0] job_qm;
-  wire [               3:0] e_tail;
-  wire                      beat_last;
-  wire                      shift;
-  wire                      tail_zero;
-  wire [               2:0] scale;
-  wire [               4:0] mask_pass;
-  wire [               2:0] row;
-  wire [               2:0] sat_step;
-  wire                      begin_search;
-  wire [               8:0] count;
-  wire [        CORR_W-1:0] best_corr;
-  wire [        CORR_W-1:0] best_margin;
-  wire [      `OGC_A_W-1:0] best_value;
-  wire [   SLOTS*ADD_W-1:0] slot_add;
-  wire [SLOTS*LAMBDA_W-1:0] lambda;
-  wire [  HEADS*CORR_W-1:0] corr;
+  wire                        job_start;
+  wire [  `OGC_SHORT_A_W-1:0] job_a;
+  wire [       `OGC_QM_W-1:0] job_qm;
+  wire [                 3:0] e_tail;
+  wire                        beat_last;
+  wire                        shift;
+  wire                        tail_zero;
+  wire [                 2:0] scale;
+  wire [                 4:0] mask_pass;
+  wire [                 2:0] row;
+  wire [                 2:0] sat_step;
+  wire                        row_used;
+  wire                        begin_search;
+  wire [          CORR_W-1:0] best_corr;
+  wire [          CORR_W-1:0] best_margin;
+  wire [        `OGC_A_W-1:0] best_value;
+  wire [SLOTS*`OGC_LLR_W-1:0] block_add;
+  wire [         6*ADD_W-1:0] short_add;
+  wire [  SLOTS*LAMBDA_W-1:0] lambda;
+  wire [    HEADS*CORR_W-1:0] corr;
+  wire [        `OGC_E_W-1:0] rd_cmd_e;
+  wire                        wr_cmd_two;
 
   // Job control, DMA ports and completion
   ogc_rmd_ctrl #(
@@ -103,7 +106,7 @@ module ogc_rmd #(
       .rd_cmd_valid  (rd_cmd_valid),
       .rd_cmd_ready  (rd_cmd_ready),
       .rd_cmd_addr   (rd_cmd_addr),
-      .rd_cmd_len    (rd_cmd_len),
+      .rd_cmd_e      (rd_cmd_e),
       .rd_data_valid (rd_data_valid),
       .rd_data_ready (rd_data_ready),
       .rd_data_last  (rd_data_last),
@@ -111,11 +114,9 @@ module ogc_rmd #(
       .wr_cmd_valid  (wr_cmd_valid),
       .wr_cmd_ready  (wr_cmd_ready),
       .wr_cmd_addr   (wr_cmd_addr),
-      .wr_cmd_len    (wr_cmd_len),
+      .wr_cmd_two    (wr_cmd_two),
       .wr_data_valid (wr_data_valid),
       .wr_data_ready (wr_data_ready),
-      .wr_data       (wr_data),
-      .wr_data_last  (wr_data_last),
       .wr_done_valid (wr_done_valid),
       .wr_done_err   (wr_done_err),
       .done_valid    (done_valid),
@@ -137,12 +138,17 @@ module ogc_rmd #(
       .mask_pass     (mask_pass),
       .row           (row),
       .sat_step      (sat_step),
+      .row_used      (row_used),
       .begin_search  (begin_search),
-      .count         (count),
       .best_corr     (best_corr),
-      .best_margin   (best_margin),
-      .best_value    (best_value)
+      .best_margin   (best_margin)
   );
+
+  // Widen the command lengths and the payload to the DMA ports
+  assign rd_cmd_len   = {{(16 - `OGC_E_W) {1'b0}}, rd_cmd_e};
+  assign wr_cmd_len   = {14'd0, wr_cmd_two, !wr_cmd_two};
+  assign wr_data      = {{(128 - `OGC_A_W) {1'b0}}, best_value};
+  assign wr_data_last = 1'b1;
 
   // Route each beat to the position slots
   ogc_rmd_route #(
@@ -159,7 +165,8 @@ module ogc_rmd #(
       .ready_beat(rd_data_ready),
       .beat_last (beat_last),
       .beat_data (rd_data),
-      .slot_add  (slot_add)
+      .block_add (block_add),
+      .short_add (short_add)
   );
 
   // Sum the positions, then saturate them in place
@@ -170,11 +177,13 @@ module ogc_rmd #(
       .LAMBDA_W(LAMBDA_W)
   ) u_ring (
       .clk      (clk),
-      .slot_add (slot_add),
+      .block_add(block_add),
+      .short_add(short_add),
       .shift    (shift),
       .tail_zero(tail_zero),
       .scale    (scale),
       .block    (job_a >= 4'd3),
+      .rep      (job_a == 4'd1),
       .step     (sat_step),
       .lambda   (lambda)
   );
@@ -200,7 +209,8 @@ module ogc_rmd #(
       .clk         (clk),
       .a           (job_a),
       .begin_search(begin_search),
-      .count       (count),
+      .row_used    (row_used),
+      .row_index   ({mask_pass, row}),
       .corr        (corr),
       .best_corr   (best_corr),
       .best_margin (best_margin),

@@ -23,26 +23,24 @@ module ogc_rmd_ctrl #(
     output wire                      fetching,
 
     // DMA read client
-    output wire                      rd_cmd_valid,
-    input  wire                      rd_cmd_ready,
-    output wire [    ADDR_WIDTH-1:0] rd_cmd_addr,
-    output wire [`OGC_DMA_LEN_W-1:0] rd_cmd_len,
-    input  wire                      rd_data_valid,
-    output wire                      rd_data_ready,
-    input  wire                      rd_data_last,
-    input  wire                      rd_data_err,
+    output wire                  rd_cmd_valid,
+    input  wire                  rd_cmd_ready,
+    output wire [ADDR_WIDTH-1:0] rd_cmd_addr,
+    output wire [  `OGC_E_W-1:0] rd_cmd_e,
+    input  wire                  rd_data_valid,
+    output wire                  rd_data_ready,
+    input  wire                  rd_data_last,
+    input  wire                  rd_data_err,
 
     // DMA write client
-    output wire                       wr_cmd_valid,
-    input  wire                       wr_cmd_ready,
-    output wire [     ADDR_WIDTH-1:0] wr_cmd_addr,
-    output wire [ `OGC_DMA_LEN_W-1:0] wr_cmd_len,
-    output wire                       wr_data_valid,
-    input  wire                       wr_data_ready,
-    output wire [`OGC_AXI_DATA_W-1:0] wr_data,
-    output wire                       wr_data_last,
-    input  wire                       wr_done_valid,
-    input  wire                       wr_done_err,
+    output wire                  wr_cmd_valid,
+    input  wire                  wr_cmd_ready,
+    output wire [ADDR_WIDTH-1:0] wr_cmd_addr,
+    output wire                  wr_cmd_two,
+    output wire                  wr_data_valid,
+    input  wire                  wr_data_ready,
+    input  wire                  wr_done_valid,
+    input  wire                  wr_done_err,
 
     // Completion
     output wire                         done_valid,
@@ -66,11 +64,10 @@ module ogc_rmd_ctrl #(
     output wire [                  4:0] mask_pass,
     output wire [                  2:0] row,
     output wire [                  2:0] sat_step,
+    output wire                         row_used,
     output wire                         begin_search,
-    output wire [                  8:0] count,
     input  wire [`OGC_SHORT_CORR_W-1:0] best_corr,
-    input  wire [`OGC_SHORT_CORR_W-1:0] best_margin,
-    input  wire [         `OGC_A_W-1:0] best_value
+    input  wire [`OGC_SHORT_CORR_W-1:0] best_margin
 );
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -82,14 +79,14 @@ module ogc_rmd_ctrl #(
   localparam [2:0] ST_WDONE = 3'd6;
   localparam [2:0] ST_DONE = 3'd7;
 
-  // Decision timeline, in cycles from the one after the last beat
-  // Cycle 0 adds the last beat to the slots of A = 1 and A = 2, cycles 1 to
-  // 8 saturate the sums, and each mask combination then takes 8 rows. The
-  // transform registers a row, the search merges it a cycle later, and
-  // decide_event follows the merge of the last row.
-  localparam [8:0] SAT_FIRST = 9'd1;
-  localparam [8:0] ROW_FIRST = 9'd9;
-  localparam [8:0] DECIDE_DELAY = 9'd10;
+  // Decision timeline
+  // Cycle 0 after the last beat adds that beat to the slots of A = 1 and
+  // A = 2, cycles 1 to 8 saturate the sums, and each mask combination then
+  // takes 8 rows. The transform registers a row, the search merges it a
+  // cycle later, and decide_event follows the merge of the last row. The
+  // count starts 9 below zero, so that it wraps to 0 at the first row and
+  // gives the mask combination and the row straight from its register.
+  localparam [8:0] COUNT_START = 9'd503;
   localparam [9:0] EVENT_DELAY = 10'd12;
 
   reg [2:0] state_reg;
@@ -111,6 +108,7 @@ module ogc_rmd_ctrl #(
   reg decide_reg;
   reg [9:0] beats_left_reg;
   reg [8:0] count_reg;
+  reg live_reg;
   reg flushing_reg;
   reg [2:0] flush_reg;
   reg [`OGC_STATUS_W-1:0] status_reg;
@@ -124,11 +122,14 @@ module ogc_rmd_ctrl #(
   // Passes of 8 rows, one per mask combination of sequences 6 to 10
   wire [5:0] passes = (a_reg >= 4'd6) ? (6'd1 << (a_reg - 4'd6)) : 6'd1;
   wire [8:0] rows = {passes, 3'd0};
-  wire [7:0] row_count = count_reg[7:0] - ROW_FIRST[7:0];
   wire deciding = (state_reg == ST_DECIDE);
-  wire saturating = deciding && (count_reg >= SAT_FIRST) && (count_reg < ROW_FIRST);
-  wire rows_end = deciding && (count_reg == rows + ROW_FIRST - 9'd1);
-  wire decide_now = deciding && (count_reg == rows + DECIDE_DELAY) && !abort_hit;
+  wire saturating = deciding && (count_reg[8:3] == 6'h3f);
+  wire rows_end = deciding && (count_reg == {passes - 6'd1, 3'd7});
+  wire decide_now = deciding && (count_reg == {passes, 3'd1}) && !abort_hit;
+
+  // Rows of a mask combination that hold payloads of A bits
+  wire [2:0] row_high = (a_reg >= 4'd6) ? 3'b000 : (a_reg == 4'd5) ? 3'b100 :
+                        (a_reg == 4'd4) ? 3'b110 : 3'b111;
   wire read_end = (state_reg == ST_READ) && last_fire;
   wire read_fail = read_end && (aborted_reg || abort_hit || rd_data_err);
   wire flush_start = rows_end || read_fail || (deciding && abort_hit);
@@ -138,15 +139,13 @@ module ogc_rmd_ctrl #(
 
   assign rd_cmd_valid = (state_reg == ST_CMD);
   assign rd_cmd_addr = in_addr_reg;
-  assign rd_cmd_len = {{(`OGC_DMA_LEN_W - `OGC_E_W) {1'b0}}, e_reg};
+  assign rd_cmd_e = e_reg;
   assign rd_data_ready = (state_reg == ST_READ);
 
   assign wr_cmd_valid = (state_reg == ST_WCMD);
   assign wr_cmd_addr = out_addr_reg;
-  assign wr_cmd_len = (a_reg > 4'd8) ? 16'd2 : 16'd1;
+  assign wr_cmd_two = (a_reg > 4'd8);
   assign wr_data_valid = (state_reg == ST_WDATA);
-  assign wr_data = {{(`OGC_AXI_DATA_W - `OGC_A_W) {1'b0}}, best_value};
-  assign wr_data_last = 1'b1;
 
   // Report the decision only for a job that reached it
   assign done_valid = (state_reg == ST_DONE) && !flushing_reg;
@@ -165,11 +164,11 @@ module ogc_rmd_ctrl #(
   assign shift = saturating || flushing_reg;
   assign tail_zero = flushing_reg;
   assign scale = scale_reg;
-  assign mask_pass = row_count[7:3];
-  assign row = row_count[2:0];
-  assign sat_step = count_reg[2:0] - SAT_FIRST[2:0];
+  assign mask_pass = count_reg[7:3];
+  assign row = count_reg[2:0];
+  assign row_used = live_reg && ((count_reg[2:0] & row_high) == 3'd0);
+  assign sat_step = count_reg[2:0];
   assign begin_search = (state_reg == ST_READ);
-  assign count = count_reg;
 
   // Sequence the job
   always @(*) begin
@@ -235,14 +234,22 @@ module ogc_rmd_ctrl #(
       decided_reg    <= 1'b0;
       decide_reg     <= 1'b0;
       beats_left_reg <= 10'd0;
-      count_reg      <= 9'd0;
+      count_reg      <= COUNT_START;
+      live_reg       <= 1'b0;
       flushing_reg   <= 1'b1;
       flush_reg      <= 3'd0;
       status_reg     <= `OGC_ST_OK;
     end else begin
       state_reg  <= state_next;
       decide_reg <= decide_now;
-      count_reg  <= deciding ? count_reg + 9'd1 : 9'd0;
+      count_reg  <= deciding ? count_reg + 9'd1 : COUNT_START;
+
+      // Mark the rows of the decision
+      if (!deciding || rows_end) begin
+        live_reg <= 1'b0;
+      end else if (count_reg == 9'h1ff) begin
+        live_reg <= 1'b1;
+      end
 
       if (start_fire) begin
         fetching_reg <= 1'b1;

@@ -10,14 +10,16 @@ module ogc_rmd_ring #(
 ) (
     input wire clk,
 
-    // Sums
-    input wire [SLOTS*ADD_W-1:0] slot_add,
+    // Block-code LLR of each slot and the addends of the A <= 2 slots
+    input wire [SLOTS*`OGC_LLR_W-1:0] block_add,
+    input wire [         6*ADD_W-1:0] short_add,
 
     // Saturation pass and flush
     input wire       shift,
     input wire       tail_zero,
     input wire [2:0] scale,
     input wire       block,
+    input wire       rep,
     input wire [2:0] step,
 
     // Position LLRs in label order, held after the saturation pass
@@ -25,6 +27,7 @@ module ogc_rmd_ring #(
 );
 
   localparam ACC_W = `OGC_SHORT_ACC_W;
+  localparam LLR_W = `OGC_LLR_W;
   localparam [LAMBDA_W-1:0] LAMBDA_MAX = 6'd31;
   localparam [LAMBDA_W-1:0] LAMBDA_MIN = 6'd33;
 
@@ -55,8 +58,19 @@ module ogc_rmd_ring #(
       localparam W = slot_width(s);
 
       reg  [    W-1:0] value_reg;
-      wire [ADD_W-1:0] add = slot_add[s*ADD_W+:ADD_W];
+      wire [LLR_W-1:0] llr = block_add[s*LLR_W+:LLR_W];
+      wire [    W-1:0] add;
       wire [    W-1:0] from;
+
+      // Take the A <= 2 addend in slots 1, 2, 3, 5, 6 and 7
+      if (s >= 1 && s <= 7 && s != 4) begin : g_short
+        localparam SHORT = (s < 4) ? s - 1 : s - 2;
+        wire [ADD_W-1:0] short = short_add[SHORT*ADD_W+:ADD_W];
+        wire [ADD_W-1:0] either = block ? {{(ADD_W - LLR_W) {llr[LLR_W-1]}}, llr} : short;
+        assign add = {{(W - ADD_W) {either[ADD_W-1]}}, either};
+      end else begin : g_block
+        assign add = {{(W - LLR_W) {llr[LLR_W-1]}}, llr};
+      end
 
       if (s < SLOTS - HEADS) begin : g_inner
         assign from = sum_wide[(s+HEADS)*ACC_W+:W];
@@ -69,7 +83,7 @@ module ogc_rmd_ring #(
         if (shift) begin
           value_reg <= from;
         end else begin
-          value_reg <= value_reg + {{(W - ADD_W) {add[ADD_W-1]}}, add};
+          value_reg <= value_reg + add;
         end
       end
 
@@ -107,8 +121,9 @@ module ogc_rmd_ring #(
           clipped = low;
         end
       end
-      // Keep only labels 1, 2, 3, 5, 6 and 7 for A = 1 and A = 2
-      wire used = block || (h != 0 && step < 3'd2);
+
+      // Keep labels 1, 2, 3, 5, 6 and 7 for A = 2, and 1 and 5 for A = 1
+      wire used = block || (step < 3'd2 && (rep ? h == 1 : h != 0));
       assign fresh_lambda[h*LAMBDA_W+:LAMBDA_W] = used ? clipped : {LAMBDA_W{1'b0}};
     end
   endgenerate

@@ -19,8 +19,9 @@ module ogc_rmd_route #(
     input wire                       beat_last,
     input wire [`OGC_AXI_DATA_W-1:0] beat_data,
 
-    // Addend of each accumulator slot
-    output wire [SLOTS*ADD_W-1:0] slot_add
+    // Block-code LLR of each slot and the addends of the A <= 2 slots
+    output wire [SLOTS*`OGC_LLR_W-1:0] block_add,
+    output wire [         6*ADD_W-1:0] short_add
 );
 
   // The table include holds both tables, and each module reads one
@@ -31,20 +32,10 @@ module ogc_rmd_route #(
   localparam LANES = 16;
   localparam LLR_W = `OGC_LLR_W;
 
-  // Slots of the repetition and simplex codes, by group g and bit t
-  localparam [4:0] SLOT_G0T0 = 5'd1;
-  localparam [4:0] SLOT_G0T1 = 5'd2;
-  localparam [4:0] SLOT_G1T0 = 5'd3;
-  localparam [4:0] SLOT_G1T1 = 5'd5;
-  localparam [4:0] SLOT_G2T0 = 5'd6;
-  localparam [4:0] SLOT_G2T1 = 5'd7;
-
   // Decode the job kind
   wire       block = (a >= 4'd3);
   wire       rep = (a == 4'd1);
-  wire       simplex = (a == 4'd2);
   wire       qm1 = (qm == 4'd1);
-  wire       qm2 = (qm == 4'd2);
   wire       qm4 = (qm == 4'd4);
   wire       qm6 = (qm == 4'd6);
   wire       qm8 = (qm == 4'd8);
@@ -119,30 +110,10 @@ module ogc_rmd_route #(
     end
   endgenerate
 
-  // Fold the repetition code's two positions for QM of 1, 2, 4 and 8
-  // A balanced tree keeps the 16-lane sum of QM = 1 to four adder levels.
-  wire [ 8:0] rep_qm8[0:7];
-  wire [ 9:0] rep_qm4[0:3];
-  wire [10:0] rep_qm2[0:1];
-
-  generate
-    for (r = 0; r < 8; r = r + 1) begin : g_rep_qm8
-      assign rep_qm8[r] = lane_1[r] + lane_1[r+8];
-    end
-    for (r = 0; r < 4; r = r + 1) begin : g_rep_qm4
-      assign rep_qm4[r] = {rep_qm8[r][8], rep_qm8[r]} + {rep_qm8[r+4][8], rep_qm8[r+4]};
-    end
-    for (r = 0; r < 2; r = r + 1) begin : g_rep_qm2
-      assign rep_qm2[r] = {rep_qm4[r][9], rep_qm4[r]} + {rep_qm4[r+2][9], rep_qm4[r+2]};
-    end
-  endgenerate
-
-  wire [11:0] rep_all = {rep_qm2[0][10], rep_qm2[0]} + {rep_qm2[1][10], rep_qm2[1]};
-
   // Widen the folds to the addend width
   wire [ADD_W-1:0] fold12_x[0:1];
-  wire [ADD_W-1:0] fold6_x[0:5];
-  wire [ADD_W-1:0] fold3_x[0:2];
+  wire [ADD_W-1:0] fold6_x [0:5];
+  wire [ADD_W-1:0] fold3_x [0:2];
 
   generate
     for (r = 0; r < 2; r = r + 1) begin : g_fold12_x
@@ -155,30 +126,6 @@ module ogc_rmd_route #(
       assign fold3_x[r] = {{(ADD_W - 11) {fold3[r][10]}}, fold3[r]};
     end
   endgenerate
-
-  reg [ADD_W-1:0] rep_t0;
-  reg [ADD_W-1:0] rep_t1;
-
-  always @(*) begin
-    case (1'b1)
-      qm2: begin
-        rep_t0 = {{(ADD_W - 11) {rep_qm2[0][10]}}, rep_qm2[0]};
-        rep_t1 = {{(ADD_W - 11) {rep_qm2[1][10]}}, rep_qm2[1]};
-      end
-      qm4: begin
-        rep_t0 = {{(ADD_W - 10) {rep_qm4[0][9]}}, rep_qm4[0]};
-        rep_t1 = {{(ADD_W - 10) {rep_qm4[1][9]}}, rep_qm4[1]};
-      end
-      qm8: begin
-        rep_t0 = {{(ADD_W - 9) {rep_qm8[0][8]}}, rep_qm8[0]};
-        rep_t1 = {{(ADD_W - 9) {rep_qm8[1][8]}}, rep_qm8[1]};
-      end
-      default: begin
-        rep_t0 = rep_all;
-        rep_t1 = {ADD_W{1'b0}};
-      end
-    endcase
-  end
 
   // Pick the lane pair of each group for QM = 6 of the simplex code
   // P = 18, so group g of beat b takes lane pair 3 g' + (b mod 3) with
@@ -209,40 +156,34 @@ module ogc_rmd_route #(
   end
 
   // Sums of each rotation index before the rotation, index 2 f + t
+  // The repetition code takes the simplex code's groups of the same QM, and
+  // its sums of bit t gather the three groups after the register.
   reg [ADD_W-1:0] unrotated[0:5];
 
   always @(*) begin
     for (t = 0; t < 6; t = t + 1) begin
       unrotated[t] = {ADD_W{1'b0}};
     end
-    if (simplex && qm1) begin
+    if (qm1) begin
       unrotated[0] = fold3_x[0];
       unrotated[2] = fold3_x[2];
       unrotated[4] = fold3_x[1];
-    end else if (simplex && qm4) begin
+    end else if (qm4) begin
       unrotated[0] = fold12_x[0];
       unrotated[1] = fold12_x[1];
       unrotated[2] = lane_x[4];
       unrotated[3] = lane_x[5];
       unrotated[4] = lane_x[8];
       unrotated[5] = lane_x[9];
-    end else if (simplex && qm8) begin
+    end else if (qm8) begin
       unrotated[0] = lane_x[0];
       unrotated[1] = lane_x[1];
       unrotated[2] = lane_x[8];
       unrotated[3] = lane_x[9];
-    end else if (simplex && qm6) begin
+    end else if (qm6) begin
       for (t = 0; t < 6; t = t + 1) begin
         unrotated[t] = pick[t];
       end
-    end else if (rep) begin
-      // Bit t = 1 is rotated one group ahead so that it lands in slot (1, 1)
-      unrotated[0] = fold6_x[0];
-      unrotated[1] = fold6_x[5];
-      unrotated[2] = fold6_x[2];
-      unrotated[3] = fold6_x[1];
-      unrotated[4] = fold6_x[4];
-      unrotated[5] = fold6_x[3];
     end else begin
       for (t = 0; t < 6; t = t + 1) begin
         unrotated[t] = fold6_x[t];
@@ -256,7 +197,7 @@ module ogc_rmd_route #(
   always @(*) begin
     if (qm4) begin
       turn = (third_reg == 2'd0) ? 2'd0 : 2'd3 - third_reg;
-    end else if (simplex && qm6) begin
+    end else if (qm6) begin
       turn = ninth_reg;
     end else begin
       turn = third_reg;
@@ -281,17 +222,30 @@ module ogc_rmd_route #(
   // Register the addends of the six slots of A = 1 and A = 2
   // The folds take most of a cycle after the beat arrives, so these slots
   // add each beat a cycle later than the block-code slots.
-  wire rep_direct = rep && !qm6;
-  reg [ADD_W-1:0] short_add[0:5];
+  reg [ADD_W-1:0] short_reg[0:5];
 
   always @(posedge clk) begin
-    short_add[0] <= rep_direct ? rep_t0 : rotated[0];
-    short_add[1] <= rep ? {ADD_W{1'b0}} : rotated[1];
-    short_add[2] <= rep ? {ADD_W{1'b0}} : rotated[2];
-    short_add[3] <= rep_direct ? rep_t1 : rotated[3];
-    short_add[4] <= rep ? {ADD_W{1'b0}} : rotated[4];
-    short_add[5] <= rep ? {ADD_W{1'b0}} : rotated[5];
+    for (t = 0; t < 6; t = t + 1) begin
+      short_reg[t] <= rotated[t];
+    end
   end
+
+  // Gather the three groups of each bit of the repetition code
+  // Slots 1 and 5 take the two bits, and the saturation pass zeroes the rest.
+  wire [ADD_W-1:0] rep_t0 = short_reg[0] + short_reg[2] + short_reg[4];
+  wire [ADD_W-1:0] rep_t1 = short_reg[1] + short_reg[3] + short_reg[5];
+
+  generate
+    for (r = 0; r < 6; r = r + 1) begin : g_short
+      if (r == 0) begin : g_rep_t0
+        assign short_add[r*ADD_W+:ADD_W] = rep ? rep_t0 : short_reg[r];
+      end else if (r == 3) begin : g_rep_t1
+        assign short_add[r*ADD_W+:ADD_W] = rep ? rep_t1 : short_reg[r];
+      end else begin : g_simplex
+        assign short_add[r*ADD_W+:ADD_W] = short_reg[r];
+      end
+    end
+  endgenerate
 
   // Route each slot: the block code takes lane p mod 16 of beats with parity p div 16
   genvar s;
@@ -301,24 +255,7 @@ module ogc_rmd_route #(
       localparam LANE = POSITION % 16;
       localparam HALF = POSITION / 16;
 
-      wire [LLR_W-1:0] take_lane = (HALF != 0) ? lane_odd[LANE] : lane[LANE];
-      wire [ADD_W-1:0] block_add = {{(ADD_W - LLR_W) {take_lane[LLR_W-1]}}, take_lane};
-
-      if (s == SLOT_G0T0) begin : g_g0t0
-        assign slot_add[s*ADD_W+:ADD_W] = block ? block_add : short_add[0];
-      end else if (s == SLOT_G0T1) begin : g_g0t1
-        assign slot_add[s*ADD_W+:ADD_W] = block ? block_add : short_add[1];
-      end else if (s == SLOT_G1T0) begin : g_g1t0
-        assign slot_add[s*ADD_W+:ADD_W] = block ? block_add : short_add[2];
-      end else if (s == SLOT_G1T1) begin : g_g1t1
-        assign slot_add[s*ADD_W+:ADD_W] = block ? block_add : short_add[3];
-      end else if (s == SLOT_G2T0) begin : g_g2t0
-        assign slot_add[s*ADD_W+:ADD_W] = block ? block_add : short_add[4];
-      end else if (s == SLOT_G2T1) begin : g_g2t1
-        assign slot_add[s*ADD_W+:ADD_W] = block ? block_add : short_add[5];
-      end else begin : g_block
-        assign slot_add[s*ADD_W+:ADD_W] = block_add;
-      end
+      assign block_add[s*LLR_W+:LLR_W] = (HALF != 0) ? lane_odd[LANE] : lane[LANE];
     end
   endgenerate
 
