@@ -106,7 +106,6 @@ module ogc_rmd_ctrl #(
   reg aborted_reg;
   reg decided_reg;
   reg decide_reg;
-  reg [9:0] beats_left_reg;
   reg [8:0] count_reg;
   reg live_reg;
   reg flushing_reg;
@@ -114,6 +113,7 @@ module ogc_rmd_ctrl #(
   reg [`OGC_STATUS_W-1:0] status_reg;
 
   wire start_fire = start_valid && start_ready;
+  wire rd_cmd_fire = rd_cmd_valid && rd_cmd_ready;
   wire beat_fire = rd_data_valid && rd_data_ready;
   wire last_fire = beat_fire && rd_data_last;
   wire abort_hit = abort_valid && (abort_id == id_reg) &&
@@ -160,7 +160,7 @@ module ogc_rmd_ctrl #(
   assign job_a = a_reg;
   assign job_qm = qm_reg;
   assign e_tail = e_reg[3:0];
-  assign beat_last = (beats_left_reg == 10'd1);
+  assign beat_last = (e_reg[`OGC_E_W-1:4] == 10'd0);
   assign shift = saturating || flushing_reg;
   assign tail_zero = flushing_reg;
   assign scale = scale_reg;
@@ -228,17 +228,16 @@ module ogc_rmd_ctrl #(
   // Reset starts a flush of the sums, which have no reset of their own.
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg      <= ST_IDLE;
-      fetching_reg   <= 1'b0;
-      aborted_reg    <= 1'b0;
-      decided_reg    <= 1'b0;
-      decide_reg     <= 1'b0;
-      beats_left_reg <= 10'd0;
-      count_reg      <= COUNT_START;
-      live_reg       <= 1'b0;
-      flushing_reg   <= 1'b1;
-      flush_reg      <= 3'd0;
-      status_reg     <= `OGC_ST_OK;
+      state_reg    <= ST_IDLE;
+      fetching_reg <= 1'b0;
+      aborted_reg  <= 1'b0;
+      decided_reg  <= 1'b0;
+      decide_reg   <= 1'b0;
+      count_reg    <= COUNT_START;
+      live_reg     <= 1'b0;
+      flushing_reg <= 1'b1;
+      flush_reg    <= 3'd0;
+      status_reg   <= `OGC_ST_OK;
     end else begin
       state_reg  <= state_next;
       decide_reg <= decide_now;
@@ -255,12 +254,6 @@ module ogc_rmd_ctrl #(
         fetching_reg <= 1'b1;
       end else if (last_fire || (state_reg == ST_CMD && abort_hit && !rd_cmd_ready)) begin
         fetching_reg <= 1'b0;
-      end
-
-      if (start_fire) begin
-        beats_left_reg <= start_e[`OGC_E_W-1:4] + {9'd0, |start_e[3:0]};
-      end else if (beat_fire) begin
-        beats_left_reg <= beats_left_reg - 10'd1;
       end
 
       if (start_fire) begin
@@ -303,10 +296,22 @@ module ogc_rmd_ctrl #(
       id_reg       <= start_id;
       a_reg        <= start_a;
       qm_reg       <= start_qm;
-      e_reg        <= start_e;
       scale_reg    <= start_scale;
       in_addr_reg  <= start_in_addr;
       out_addr_reg <= start_out_addr;
+    end
+  end
+
+  // Count the beats in the upper bits of E once the command is taken
+  // They then hold the beats still to come after the current one, so the
+  // read needs no counter of its own.
+  wire e_down = rd_cmd_fire ? (e_reg[3:0] == 4'd0) : beat_fire;
+
+  always @(posedge clk) begin
+    if (start_fire) begin
+      e_reg <= start_e;
+    end else begin
+      e_reg[`OGC_E_W-1:4] <= e_reg[`OGC_E_W-1:4] - {9'd0, e_down};
     end
   end
 
