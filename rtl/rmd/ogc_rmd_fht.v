@@ -39,6 +39,7 @@ module ogc_rmd_fht #(
 
   // Sum the eight steps of each lane, carrying one sign per partial sum
   wire [HEADS*SUM_W-1:0] across;
+  wire [HEADS-1:0] lane_sign;
 
   genvar h;
   generate
@@ -68,24 +69,39 @@ module ogc_rmd_fht #(
 
       wire differ = sign2[0] ^ sign2[1];
       wire signed [SUM_W-1:0] total = differ ? quad[0] - quad[1] : quad[0] + quad[1];
-      assign across[h*SUM_W+:SUM_W] = sign2[0] ? -total : total;
+      assign across[h*SUM_W+:SUM_W] = total ^ {SUM_W{sign2[0]}};
+      assign lane_sign[h]           = sign2[0];
     end
   endgenerate
 
   // Transform across the four lanes
-  wire signed [SUM_W-1:0] r0 = across[0*SUM_W+:SUM_W];
-  wire signed [SUM_W-1:0] r1 = across[1*SUM_W+:SUM_W];
-  wire signed [SUM_W-1:0] r2 = across[2*SUM_W+:SUM_W];
-  wire signed [SUM_W-1:0] r3 = across[3*SUM_W+:SUM_W];
+  // A lane to be negated gives its sum complemented, and the +1 of the
+  // negation enters an adder as a carry: the signs of lanes 0 and 1 in the
+  // low pair, of lane 2 in the high pair and of lane 3 in the last stage.
+  wire [ MID_W-1:0] v0 = {across[1*SUM_W-1], across[0*SUM_W+:SUM_W]};
+  wire [ MID_W-1:0] v1 = {across[2*SUM_W-1], across[1*SUM_W+:SUM_W]};
+  wire [ MID_W-1:0] v2 = {across[3*SUM_W-1], across[2*SUM_W+:SUM_W]};
+  wire [ MID_W-1:0] v3 = {across[4*SUM_W-1], across[3*SUM_W+:SUM_W]};
+  wire [ MID_W-1:0] c0 = {{(MID_W - 1) {1'b0}}, lane_sign[0]};
+  wire [ MID_W-1:0] c1 = {{(MID_W - 1) {1'b0}}, lane_sign[1]};
+  wire [ MID_W-1:0] c1_n = {{(MID_W - 1) {1'b0}}, !lane_sign[1]};
+  wire [ MID_W-1:0] c2 = {{(MID_W - 1) {1'b0}}, lane_sign[2]};
 
-  wire signed [MID_W-1:0] sum_low = r0 + r1;
-  wire signed [MID_W-1:0] diff_low = r0 - r1;
-  wire signed [MID_W-1:0] sum_high = r2 + r3;
-  wire signed [MID_W-1:0] diff_high = r2 - r3;
+  wire [ MID_W-1:0] sum_low = v0 + v1 + c0 + c1;
+  wire [ MID_W-1:0] diff_low = v0 + ~v1 + c0 + c1_n;
+  wire [ MID_W-1:0] sum_high = v2 + v3 + c2;
+  wire [ MID_W-1:0] diff_high = v2 + ~v3 + c2;
 
-  assign corr[0*CORR_W+:CORR_W] = {sum_low[MID_W-1], sum_low} + {sum_high[MID_W-1], sum_high};
-  assign corr[1*CORR_W+:CORR_W] = {diff_low[MID_W-1], diff_low} + {diff_high[MID_W-1], diff_high};
-  assign corr[2*CORR_W+:CORR_W] = {sum_low[MID_W-1], sum_low} - {sum_high[MID_W-1], sum_high};
-  assign corr[3*CORR_W+:CORR_W] = {diff_low[MID_W-1], diff_low} - {diff_high[MID_W-1], diff_high};
+  wire [CORR_W-1:0] low_sum = {sum_low[MID_W-1], sum_low};
+  wire [CORR_W-1:0] low_diff = {diff_low[MID_W-1], diff_low};
+  wire [CORR_W-1:0] high_sum = {sum_high[MID_W-1], sum_high};
+  wire [CORR_W-1:0] high_diff = {diff_high[MID_W-1], diff_high};
+  wire [CORR_W-1:0] c3 = {{(CORR_W - 1) {1'b0}}, lane_sign[3]};
+  wire [CORR_W-1:0] c3_n = {{(CORR_W - 1) {1'b0}}, !lane_sign[3]};
+
+  assign corr[0*CORR_W+:CORR_W] = low_sum + high_sum + c3;
+  assign corr[1*CORR_W+:CORR_W] = low_diff + high_diff + c3_n;
+  assign corr[2*CORR_W+:CORR_W] = low_sum + ~high_sum + c3_n;
+  assign corr[3*CORR_W+:CORR_W] = low_diff + ~high_diff + c3;
 
 endmodule

@@ -57,7 +57,8 @@ module ogc_rmd_ring #(
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       localparam W = slot_width(s);
 
-      reg  [    W-1:0] value_reg;
+      reg  [    W-1:0] inverse_reg;
+      wire [    W-1:0] value;
       wire [LLR_W-1:0] llr = block_add[s*LLR_W+:LLR_W];
       wire [    W-1:0] add;
       wire [    W-1:0] from;
@@ -79,16 +80,20 @@ module ogc_rmd_ring #(
         assign from = {{(W - LAMBDA_W) {fresh[LAMBDA_W-1]}}, fresh};
       end
 
+      // Hold the complement of the sum, which subtracts each addend
+      // The flops and the full-adder cells both give inverted outputs, so
+      // the complement leaves out an inverter on most bits.
       always @(posedge clk) begin
         if (shift) begin
-          value_reg <= from;
+          inverse_reg <= ~from;
         end else begin
-          value_reg <= value_reg + add;
+          inverse_reg <= inverse_reg - add;
         end
       end
 
-      assign sum_wide[s*ACC_W+:ACC_W] = {{(ACC_W - W) {value_reg[W-1]}}, value_reg};
-      assign lambda[s*LAMBDA_W+:LAMBDA_W] = value_reg[LAMBDA_W-1:0];
+      assign value = ~inverse_reg;
+      assign sum_wide[s*ACC_W+:ACC_W] = {{(ACC_W - W) {value[W-1]}}, value};
+      assign lambda[s*LAMBDA_W+:LAMBDA_W] = value[LAMBDA_W-1:0];
     end
   endgenerate
 
