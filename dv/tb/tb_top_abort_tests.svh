@@ -11,7 +11,8 @@
   localparam int WH_OUT_B = 5;
   localparam int WH_CTX = 6;
   localparam int WH_CQ = 7;
-  localparam int WH_COUNT = 8;
+  localparam int WH_DESC = 8;
+  localparam int WH_COUNT = 9;
 
   // Kinds of event at a place
   localparam int EV_FIRST_ADDR = 0;
@@ -30,8 +31,17 @@
   int     sw_aw_where[$];
   int     sw_b_where[16][$];
   int     sw_w_ahead = 0;
+  logic [127:0] sw_w_ahead_data[$];
   logic [31:0] sw_records[$];
   logic [31:0] sw_cycles[$];
+  logic [31:0] sw_word3[$];
+
+  // Descriptor reads of ring 0 as a place of their own, for the short-code tests only
+  bit     sw_desc_watch = 0;
+  int     sw_short_pos = -1;
+  int     sw_in_beats = 0;
+  int     sw_stall_seed = 0;
+  longint sw_abort_taken = -1;
 
   function automatic string sw_place_name(int where);
     case (where)
@@ -42,15 +52,17 @@
       WH_OUT_B: return "output B";
       WH_CTX: return "context sums";
       WH_CQ: return "completion record";
+      WH_DESC: return "descriptor read";
       default: return "elsewhere";
     endcase
   endfunction
 
   function automatic string sw_event_name(int where, int kind);
     string what;
+    bit is_read = where <= WH_IN_B2 || where == WH_DESC;
     case (kind)
-      EV_FIRST_ADDR: what = where <= WH_IN_B2 ? "first AR" : "first AW";
-      EV_LAST_DATA: what = where <= WH_IN_B2 ? "last R" : "last W";
+      EV_FIRST_ADDR: what = is_read ? "first AR" : "first AW";
+      EV_LAST_DATA: what = is_read ? "last R" : "last W";
       EV_FIRST_B: what = "first B";
       default: what = "last B";
     endcase
@@ -76,6 +88,7 @@
     end
     if (sw_ctx >= 0 && addr >= comb_lo + 2048 * sw_ctx && addr < comb_lo + 2048 * (sw_ctx + 1)) return WH_CTX;
     if (addr >= cq_lo && addr < cq_hi) return WH_CQ;
+    if (sw_desc_watch && addr >= fetch_area_lo[0] && addr < fetch_area_hi[0]) return WH_DESC;
     return WH_NONE;
   endfunction
 
@@ -85,10 +98,29 @@
     ev_at[where][kind] = cycle;
   endfunction
 
+  // Words 1 to 3 of a completion record written at the port
+  function automatic void sw_record_push(logic [127:0] data);
+    sw_records.push_back(data[63:32]);
+    sw_cycles.push_back(data[95:64]);
+    sw_word3.push_back(data[127:96]);
+  endfunction
+
   // Record the port events of the jobs under test
   always @(posedge clk) begin
     int where;
+    // Forget the bursts that a reset drops
+    if (!rst_n) begin
+      for (int i = 0; i < loop_16; i++) begin
+        sw_ar_where[i].delete();
+        sw_b_where[i].delete();
+      end
+      sw_aw_where.delete();
+      sw_w_ahead = 0;
+      sw_w_ahead_data.delete();
+    end
     if (rst_n && sw_on) begin
+      if (m_axi_rvalid && m_axi_rready && sw_ar_where[m_axi_rid].size() > 0 && sw_ar_where[m_axi_rid][0] == WH_IN_A)
+        sw_in_beats++;
       if (m_axi_arvalid && m_axi_arready) begin
         where = sw_where(longint'(m_axi_araddr));
         sw_ar_where[m_axi_arid].push_back(where);
@@ -106,19 +138,19 @@
         if (sw_w_ahead > 0) begin
           sw_w_ahead--;
           sw_event(where, EV_LAST_DATA, 0);
+          if (where == WH_CQ) sw_record_push(sw_w_ahead_data[0]);
+          void'(sw_w_ahead_data.pop_front());
         end else begin
           sw_aw_where.push_back(where);
         end
       end
       if (m_axi_wvalid && m_axi_wready && m_axi_wlast) begin
         if (sw_aw_where.size() > 0) begin
-          if (sw_aw_where[0] == WH_CQ) begin
-            sw_records.push_back(m_axi_wdata[63:32]);
-            sw_cycles.push_back(m_axi_wdata[95:64]);
-          end
+          if (sw_aw_where[0] == WH_CQ) sw_record_push(m_axi_wdata);
           sw_event(sw_aw_where.pop_front(), EV_LAST_DATA, 0);
         end else begin
           sw_w_ahead++;
+          sw_w_ahead_data.push_back(m_axi_wdata);
         end
       end
       if (m_axi_bvalid && m_axi_bready && sw_b_where[m_axi_bid].size() > 0) begin
@@ -127,6 +159,11 @@
         sw_event(where, EV_LAST_B, 0);
       end
     end
+  end
+
+  // Cycle in which the register port takes a write to ABORT_REQ
+  always @(posedge clk) begin
+    if (rst_n && axil_awvalid && s_axil_awready && axil_awaddr == `OGC_REG_ABORT_REQ) sw_abort_taken = cycle;
   end
 
   function automatic int sw_find_def(string name);
@@ -304,6 +341,7 @@
     sw_wait_done("ring padding");
     while (sw_records.size() > records) void'(sw_records.pop_back());
     while (sw_cycles.size() > records) void'(sw_cycles.pop_back());
+    while (sw_word3.size() > records) void'(sw_word3.pop_back());
   endtask
 
   // One run of the job list on ring 0 with one doorbell. Job `target` is aborted `offset` cycles after the
@@ -331,6 +369,7 @@
     end
     sw_inst_b = seg_pos >= 0 ? insts[seg_pos] : -1;
     sw_inst_a = seg_pos == 0 ? (insts.size() > 1 ? insts[1] : -1) : insts[0];
+    if (sw_short_pos >= 0) sw_inst_a = insts[sw_short_pos];
     sw_ctx = -1;
     foreach (defs[k]) if (sw_ctx < 0 && def_comb_op(defs[k]) != 0) sw_ctx = int'(def_w0[defs[k]][20:16]);
     for (int w = 0; w < WH_COUNT; w++) for (int k = 0; k < EV_COUNT; k++) ev_at[w][k] = -1;
@@ -340,8 +379,12 @@
     sw_apply_slow(insts);
     sw_records.delete();
     sw_cycles.delete();
+    sw_word3.delete();
+    sw_in_beats = 0;
+    sw_abort_taken = -1;
 
-    // Doorbell, then the abort at its offset
+    // Doorbell, then the abort at its offset. The memory's stalls restart from one seed, so that they repeat.
+    if (sw_stall_seed != 0) u_mem.set_seed(sw_stall_seed);
     post_jobs(0, defs.size());
     t0 = cycle;
     sw_t0 = t0;
@@ -591,6 +634,18 @@
       end
       "adapt_comb": begin
         test_abort_adapt_comb();
+        return;
+      end
+      "short": begin
+        test_short_abort();
+        return;
+      end
+      "short_errors": begin
+        test_short_errors();
+        return;
+      end
+      "short_reset": begin
+        test_short_reset();
         return;
       end
       default: ;
@@ -990,15 +1045,19 @@
     plan.push_back(ev_cal[WH_OUT_A][EV_FIRST_B] + 64);
     plan_name.push_back("first plain result answered");
 
-    // The two codewords decode back to back, so the result write comes two tracebacks and a decode after the
-    // first verdict, which is the last change of LAST_DEC_CYCLES
+    // The first codeword's traceback starts at its verdict, the last change of LAST_DEC_CYCLES. The result
+    // writer holds each write until its response, so the segmented job's payload write waits for the late
+    // answers of the plain results and gives no end of the traceback. Aborts follow the verdict at a few
+    // distances instead.
     verdict0 = sw_dec_at[sw_dec_at.size() - 1];
-    traceback = (ev_cal[WH_OUT_B][EV_FIRST_ADDR] - verdict0 - sw_dec_value[sw_dec_value.size() - 1]) / 2;
-    $display("[tb] %s: first codeword's verdict by +%0d, tracebacks of about %0d cycles", what, verdict0, traceback);
-    check(traceback > 8 && traceback < 2000, $sformatf("%s: traceback of %0d cycles is out of the expected range", what,
-                                                       traceback));
-    plan.push_back(verdict0 + traceback / 2);
-    plan_name.push_back("first in traceback, second full");
+    traceback = ev_cal[WH_OUT_B][EV_FIRST_ADDR] - verdict0;
+    $display("[tb] %s: first codeword's verdict by +%0d, the result write %0d cycles later", what, verdict0, traceback);
+    check(traceback > 128, $sformatf("%s: the result write follows the first verdict by only %0d cycles", what,
+                                     traceback));
+    for (int k = 8; k <= 128; k *= 4) begin
+      plan.push_back(verdict0 + k);
+      plan_name.push_back("first in traceback, second full");
+    end
     foreach (plan[k]) begin
       sq_abort_run(defs, 2, 2, plan[k], plan_name[k], what, found);
       runs++;
@@ -1086,6 +1145,7 @@
       sw_ctx = ctx;
       sw_records.delete();
       sw_cycles.delete();
+      sw_word3.delete();
       u_mem.written.delete();
       u_mem.log_writes = 1;
       make_instance(second, 0, inst_second);
@@ -1689,5 +1749,711 @@
     sq_report(what, aims);
     $display("[tb] %s: %0d aborts in %0d cycles", what, runs, cycle - start_cycle);
     print_summary({"abort sweep of the ", what});
+    check_status_counters();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Short-code jobs: abort sweep, read and write errors, reset in mid-job
+  // ---------------------------------------------------------------------
+
+  function automatic int def_a(int d);
+    return int'(def_w2[d][10:0]);
+  endfunction
+
+  // Record of an instance among those written at the port since the records were last cleared
+  function automatic bit ss_record(int inst, output logic [31:0] word1, output logic [31:0] word2,
+                                   output logic [31:0] word3);
+    word1 = 0;
+    word2 = 0;
+    word3 = 0;
+    for (int k = 0; k < sw_records.size(); k++) begin
+      if (int'(sw_records[k][`OGC_C1_RING]) == inst_ring[inst] && int'(sw_records[k][`OGC_C1_INDEX]) == inst_index[inst]) begin
+        word1 = sw_records[k];
+        word2 = k < sw_cycles.size() ? sw_cycles[k] : 0;
+        word3 = k < sw_word3.size() ? sw_word3[k] : 0;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Output buffer of an instance: 0 as it was, 1 the model's whole output, 2 either (the guard bytes happen to
+  // equal the payload), 3 neither
+  function automatic int ss_output_state(int inst);
+    int d = inst_def[inst];
+    bit as_before = 1;
+    bit as_model = 1;
+    int first = inst_guard_off[inst] + int'(inst_out_addr[inst] - inst_guard_lo[inst]);
+    byte unsigned seen;
+    for (int b = 0; b < def_out_len[d]; b++) begin
+      seen = u_mem.read_byte(inst_out_addr[inst] + b);
+      if (seen != guard_pool[first+b]) as_before = 0;
+      if (seen != out_pool[def_out_off[d]+b]) as_model = 0;
+    end
+    if (as_before && as_model) return 2;
+    if (as_before) return 0;
+    return as_model ? 1 : 3;
+  endfunction
+
+  // CYCLES of a short-code decision depends only on A, so every record of one A must carry the same value
+  longint ss_cycles_of_a[int];
+
+  function automatic void ss_check_cycles(int d, logic [31:0] cycles, string what);
+    int a = def_a(d);
+    check(cycles > 0 && cycles <= 300, $sformatf("%s: CYCLES %0d, expected 1 to 300", what, cycles));
+    if (!ss_cycles_of_a.exists(a)) begin
+      ss_cycles_of_a[a] = cycles;
+      $display("[tb] %s: CYCLES %0d for A = %0d", what, cycles, a);
+    end else begin
+      check(cycles == ss_cycles_of_a[a], $sformatf("%s: CYCLES %0d, but an earlier record of A = %0d gave %0d", what,
+                                                   cycles, a, ss_cycles_of_a[a]));
+    end
+  endfunction
+
+  // Word 3 and CYCLES of a short-code record by its status
+  function automatic void ss_check_word3(int inst, int status, logic [31:0] word2, logic [31:0] word3, string what);
+    int d = inst_def[inst];
+    case (status)
+      ST_OK, ST_WRITE_ERR: begin
+        check(word3 == def_word3[d], $sformatf("%s: word 3 0x%08h (CORR %0d MARGIN %0d), the model gives 0x%08h", what,
+                                              word3, word3[`OGC_C3_CORR], word3[`OGC_C3_MARGIN], def_word3[d]));
+        ss_check_cycles(d, word2, what);
+      end
+      ST_READ_ERR: begin
+        check(word3 == 0 && word2 == 0, $sformatf("%s: READ_ERR with word 3 0x%08h and CYCLES %0d, expected 0 and 0",
+                                                  what, word3, word2));
+      end
+      ST_ABORTED: begin
+        check(word3 == 0, $sformatf("%s: ABORTED with word 3 0x%08h, CORR and MARGIN must be 0", what, word3));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Post invalid descriptors until ring 0 stands at slot 0, so that every run of a sweep starts there
+  task automatic ss_align_ring(int pad);
+    int inst;
+    int regions = rg_lo.size();
+    while (ring_prod[0] != 0) begin
+      refresh_cons(0);
+      make_instance(pad, 0, inst);
+      ring_todo[0].push_back(inst);
+      expected_total++;
+      post_jobs(0, 1);
+      sw_wait_done("ring alignment");
+    end
+    while (rg_lo.size() > regions) begin
+      void'(rg_lo.pop_back());
+      void'(rg_hi.pop_back());
+      void'(rg_id.pop_back());
+      void'(rg_dir.pop_back());
+      void'(rg_live.pop_back());
+      void'(rg_what.pop_back());
+    end
+  endtask
+
+  // Conditions of the short-code decoder's cover points, counted in the cycles they hold. A netlist has no
+  // checkers inside.
+  localparam int SC_ABORT_CMD = 0;
+  localparam int SC_ABORT_READ = 1;
+  localparam int SC_ABORT_DECIDE = 2;
+  localparam int SC_ABORT_WRITE = 3;
+  localparam int SC_READ_ERR = 4;
+  localparam int SC_WRITE_ERR = 5;
+  localparam int SC_COUNT = 6;
+
+  int ss_cover[SC_COUNT];
+
+  function automatic string sc_name(int point);
+    case (point)
+      SC_ABORT_CMD: return "cp_rmd_abort_cmd";
+      SC_ABORT_READ: return "cp_rmd_abort_read";
+      SC_ABORT_DECIDE: return "cp_rmd_abort_decide";
+      SC_ABORT_WRITE: return "cp_rmd_abort_write";
+      SC_READ_ERR: return "cp_rmd_read_err";
+      default: return "cp_rmd_write_err";
+    endcase
+  endfunction
+
+`ifndef OGC_NETLIST
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_seq.u_rmd.u_rmd_chk.abort_hit && !u_dut.u_seq.u_rmd.u_rmd_chk.cmd_taken &&
+          !u_dut.u_seq.u_rmd.u_rmd_chk.rd_cmd_fire)
+        ss_cover[SC_ABORT_CMD]++;
+      if (u_dut.u_seq.u_rmd.u_rmd_chk.abort_hit && u_dut.u_seq.u_rmd.u_rmd_chk.cmd_taken &&
+          !u_dut.u_seq.u_rmd.u_rmd_chk.read_done)
+        ss_cover[SC_ABORT_READ]++;
+      if (u_dut.u_seq.u_rmd.u_rmd_chk.abort_hit && u_dut.u_seq.u_rmd.u_rmd_chk.read_done &&
+          !u_dut.u_seq.u_rmd.u_rmd_chk.read_err && !u_dut.u_seq.u_rmd.u_rmd_chk.write_raised)
+        ss_cover[SC_ABORT_DECIDE]++;
+      if (u_dut.u_seq.u_rmd.u_rmd_chk.abort_hit && u_dut.u_seq.u_rmd.u_rmd_chk.write_raised &&
+          !u_dut.u_seq.u_rmd.u_rmd_chk.done_valid)
+        ss_cover[SC_ABORT_WRITE]++;
+      if (u_dut.u_seq.u_rmd.u_rmd_chk.last_fire && u_dut.u_seq.u_rmd.u_rmd_chk.rd_data_err) ss_cover[SC_READ_ERR]++;
+      if (u_dut.u_seq.u_rmd.u_rmd_chk.wr_done_valid && u_dut.u_seq.u_rmd.u_rmd_chk.wr_done_err)
+        ss_cover[SC_WRITE_ERR]++;
+    end
+  end
+`endif
+
+  // Report the cover points of the short-code decoder from first to last, and fail for a missed one from
+  // needed on
+  task automatic ss_cover_report(string what, int first, int needed, int last);
+`ifndef OGC_NETLIST
+    for (int p = first; p <= last; p++) begin
+      $display("[tb] %s: %s true in %0d cycles", what, sc_name(p), ss_cover[p]);
+      if (p >= needed) check(ss_cover[p] > 0, $sformatf("%s: %s never held", what, sc_name(p)));
+    end
+`endif
+  endtask
+
+  localparam int SP_COUNT = 6;
+
+  function automatic string sp_name(int phase);
+    case (phase)
+      0: return "in the ring, before the descriptor read was answered";
+      1: return "in the table, before the input read";
+      2: return "in the input read";
+      3: return "between the last input beat and the payload write";
+      4: return "during the payload write";
+      default: return "after the payload write was answered";
+    endcase
+  endfunction
+
+  // Phase of the short-code job in the calibration run at an offset from the doorbell
+  function automatic int ss_phase(longint offset);
+    if (offset <= ev_cal[WH_DESC][EV_LAST_DATA]) return 0;
+    if (offset < ev_cal[WH_IN_A][EV_FIRST_ADDR]) return 1;
+    if (offset <= ev_cal[WH_IN_A][EV_LAST_DATA]) return 2;
+    if (offset < ev_cal[WH_OUT_A][EV_FIRST_ADDR]) return 3;
+    if (offset <= ev_cal[WH_OUT_A][EV_LAST_B]) return 4;
+    return 5;
+  endfunction
+
+  int ss_phase_runs[SP_COUNT];
+  int ss_phase_found[SP_COUNT];
+  int ss_found_whole = 0;
+  int ss_found_unchanged = 0;
+
+  // One run of a sweep configuration, with the abort of the short-code job at an offset (none when negative).
+  // The rules that tie the answer and the output to the time the abort was taken leave a margin of cycles
+  // on either side of the port event, because the specification gives no latency for an abort to act.
+  task automatic ss_run(int defs[$], int pos, int polar_pos, longint offset, int margin, string what,
+                        output int answer);
+    logic [31:0] short_before;
+    logic [31:0] short_after;
+    logic [31:0] dec_before;
+    logic [31:0] dec_after;
+    logic [31:0] word1;
+    logic [31:0] word2;
+    logic [31:0] word3;
+    int base = inst_def.size();
+    int inst;
+    int last_polar = -1;
+    int status;
+    int state;
+    int phase;
+    int counted_min;
+    int counted_max;
+    longint taken;
+    longint out_first;
+    longint out_answered;
+    axil_read(`OGC_REG_CNT_SHORT, short_before);
+    axil_read(`OGC_REG_LAST_DEC_CYC, dec_before);
+    sw_run(defs, polar_pos, pos, offset, what, answer);
+    inst = base + pos;
+    foreach (defs[k]) if (!def_short(defs[k])) last_polar = base + k;
+    sq_check_records(what, defs.size());
+    if (!ss_record(inst, word1, word2, word3)) begin
+      fail($sformatf("%s: no record of the short-code job at the port", what));
+      return;
+    end
+    status = int'(word1[`OGC_C1_STATUS]);
+    if (offset >= 0 && answer == 2) check(status == ST_ABORTED, $sformatf("%s: found, but status %0d", what, status));
+    if (offset >= 0 && answer == 3) check(status == ST_OK, $sformatf("%s: not found, but status %0d", what, status));
+    ss_check_word3(inst, status, word2, word3, what);
+    state = ss_output_state(inst);
+
+    // A short-code decode leaves LAST_DEC_CYCLES to the polar decodes
+    axil_read(`OGC_REG_LAST_DEC_CYC, dec_after);
+    if (last_polar >= 0)
+      check(dec_after == inst_cycles[last_polar],
+            $sformatf("%s: LAST_DEC_CYCLES %0d, expected %0d of the last polar decode", what, dec_after,
+                      inst_cycles[last_polar]));
+    else
+      check(dec_after == dec_before, $sformatf("%s: LAST_DEC_CYCLES changed from %0d to %0d by a short-code job", what,
+                                               dec_before, dec_after));
+
+    // CNT_SHORT counts a decision, which an abort may or may not have let happen
+    counted_min = status inside {ST_OK, ST_WRITE_ERR} ? 1 : 0;
+    counted_max = counted_min;
+    taken = sw_abort_taken >= 0 ? sw_abort_taken - sw_t0 : -1;
+    if (status == ST_ABORTED) begin
+      if (state == 1) counted_min = 1;
+      counted_max = state == 1 ? 1 : (taken >= 0 && taken < ev_cal[WH_IN_A][EV_LAST_DATA] - margin ? 0 : 1);
+    end
+    axil_read(`OGC_REG_CNT_SHORT, short_after);
+    check(short_after - short_before >= counted_min && short_after - short_before <= counted_max,
+          $sformatf("%s: CNT_SHORT went from %0d to %0d, expected an increase of %0d to %0d", what, short_before,
+                    short_after, counted_min, counted_max));
+    if (offset < 0) return;
+
+    // Answer and output against the calibrated events of the short-code job
+    out_first = ev_cal[WH_OUT_A][EV_FIRST_ADDR];
+    out_answered = ev_cal[WH_OUT_A][EV_LAST_B];
+    check(taken >= offset, $sformatf("%s: the abort request was not seen on the register port", what));
+    phase = ss_phase(taken);
+    ss_phase_runs[phase]++;
+    if (answer == 2) ss_phase_found[phase]++;
+    $display("[tb] %s: taken at +%0d %s, %s, status %0d, output %s", what, taken, sp_name(phase),
+             answer == 2 ? "found" : "not found", status,
+             state == 0 ? "unchanged" : state == 1 ? "whole" : state == 2 ? "unchanged and whole" : "partial");
+    if (taken < out_first)
+      check(answer == 2, $sformatf("%s: abort taken at +%0d, before the payload write at +%0d, not found", what,
+                                   taken, out_first));
+    if (taken > out_answered + margin)
+      check(answer == 3, $sformatf("%s: abort taken at +%0d, after the payload write was answered at +%0d, found",
+                                   what, taken, out_answered));
+    if (answer != 2) return;
+    if (state == 0) ss_found_unchanged++;
+    if (state == 1) ss_found_whole++;
+    if (taken < out_first - margin)
+      check(state != 1, $sformatf("%s: abort taken at +%0d, before the payload write at +%0d, left the whole output",
+                                  what, taken, out_first));
+    if (taken >= out_first)
+      check(state != 0, $sformatf("%s: abort taken at +%0d, after the payload write started at +%0d, left the output unchanged",
+                                  what, taken, out_first));
+    if (taken < ev_cal[WH_IN_A][EV_LAST_DATA] - margin)
+      check(word2 == 0, $sformatf("%s: CYCLES %0d in the record of a job aborted in its input read or before it", what,
+                                  word2));
+  endtask
+
+  // Short-code jobs alone and beside polar decodes on ring 0, each aborted at a sweep of offsets from the
+  // doorbell. The memory stalls from a seed that restarts at every doorbell, so the calibration holds.
+  task automatic test_short_abort();
+    string configs[$];
+    string names[$];
+    int defs[$];
+    int pad = sw_find_def("abort_short_pad");
+    int pos;
+    int polar_pos;
+    int only = -1;
+    int at = -1;
+    int step = 16;
+    int fine = 4;
+    int margin = 16;
+    int lead = 24;
+    int tolerance = 0;
+    int runs;
+    int found;
+    int answer;
+    int total_runs = 0;
+    longint last;
+    longint offsets[$];
+    longint window_lo[$];
+    longint window_hi[$];
+    longint start_cycle;
+    string what;
+    void'($value$plusargs("sweep_only=%d", only));
+    void'($value$plusargs("sweep_at=%d", at));
+    void'($value$plusargs("sweep_step=%d", step));
+    void'($value$plusargs("sweep_fine=%d", fine));
+    void'($value$plusargs("sweep_margin=%d", margin));
+    void'($value$plusargs("sweep_before=%d", lead));
+    void'($value$plusargs("sweep_tolerance=%d", tolerance));
+    configs.push_back("abort_short_a1_q4");
+    configs.push_back("abort_short_polar abort_short_a2_q6");
+    configs.push_back("abort_short_a3");
+    configs.push_back("abort_short_a7 abort_short_polar");
+    configs.push_back("abort_short_a11");
+    configs.push_back("abort_short_a11_long");
+    configs.push_back("abort_short_polar abort_short_a3 abort_short_polar");
+    check(def_status[pad] == ST_INVALID, "abort_short_pad must be invalid");
+    sw_setup();
+    configure_memory(mem_latency > 0 ? mem_latency : 30, mem_stall, mem_reorder);
+    sw_stall_seed = seed;
+    sw_desc_watch = 1;
+    start_cycle = cycle;
+    for (int p = 0; p < SP_COUNT; p++) begin
+      ss_phase_runs[p] = 0;
+      ss_phase_found[p] = 0;
+    end
+
+    foreach (configs[c]) begin
+      if (only >= 0 && c != only) continue;
+      split_names(configs[c], names);
+      defs.delete();
+      pos = -1;
+      polar_pos = -1;
+      foreach (names[k]) begin
+        defs.push_back(sw_find_def(names[k]));
+        if (def_short(defs[k])) pos = k;
+        else if (polar_pos < 0) polar_pos = k;
+      end
+      what = $sformatf("short-code abort sweep, %s", configs[c]);
+      check(pos >= 0 && def_status[defs[pos]] == ST_OK,
+            $sformatf("%s: the short-code job must complete OK in the job file", what));
+      if (pos < 0 || def_status[defs[pos]] != ST_OK) continue;
+      sw_short_pos = pos;
+      sw_pad_def = defs.size() == 3 ? pad : -1;
+      ss_align_ring(pad);
+
+      // Calibrate without abort
+      ss_run(defs, pos, polar_pos, -1, margin, {what, ", calibration"}, answer);
+      sw_print_calibration(what);
+      last = ev_cal[WH_CQ][EV_LAST_B] + 32;
+      check(ev_cal[WH_DESC][EV_LAST_DATA] > 0 && ev_cal[WH_IN_A][EV_LAST_DATA] > 0 && ev_cal[WH_OUT_A][EV_LAST_B] > 0,
+            $sformatf("%s: calibration saw no descriptor read, input read or payload write of the short-code job", what));
+      if (ev_cal[WH_OUT_A][EV_LAST_B] <= 0) continue;
+      $display("[tb] %s: input read from +%0d to +%0d, payload write from +%0d, answered at +%0d", what,
+               ev_cal[WH_IN_A][EV_FIRST_ADDR], ev_cal[WH_IN_A][EV_LAST_DATA], ev_cal[WH_OUT_A][EV_FIRST_ADDR],
+               ev_cal[WH_OUT_A][EV_LAST_B]);
+
+      // Every step-th cycle, and every cycle near the events of the short-code job
+      window_lo.delete();
+      window_hi.delete();
+      window_lo.push_back(ev_cal[WH_DESC][EV_LAST_DATA] - fine);
+      window_hi.push_back(ev_cal[WH_DESC][EV_LAST_DATA] + fine);
+      window_lo.push_back(ev_cal[WH_IN_A][EV_FIRST_ADDR] - lead);
+      window_hi.push_back(ev_cal[WH_IN_A][EV_FIRST_ADDR] + fine);
+      window_lo.push_back(ev_cal[WH_IN_A][EV_LAST_DATA] - fine);
+      window_hi.push_back(ev_cal[WH_IN_A][EV_LAST_DATA] + fine);
+      window_lo.push_back(ev_cal[WH_OUT_A][EV_FIRST_ADDR] - fine);
+      window_hi.push_back(ev_cal[WH_OUT_A][EV_FIRST_ADDR] + fine);
+      window_lo.push_back(ev_cal[WH_OUT_A][EV_LAST_B] - fine);
+      window_hi.push_back(ev_cal[WH_OUT_A][EV_LAST_B] + fine);
+      sw_plan_offsets(last, step, 0, window_lo, window_hi, offsets);
+      if (at > 0) begin
+        offsets.delete();
+        offsets.push_back(at);
+      end
+      $display("[tb] %s: %0d aborts from +1 to +%0d", what, offsets.size(), last);
+
+      runs = 0;
+      found = 0;
+      sw_drift_runs = 0;
+      sw_drift_max = 0;
+      foreach (offsets[i]) begin
+        ss_run(defs, pos, polar_pos, offsets[i], margin, $sformatf("%s, abort at +%0d", what, offsets[i]), answer);
+        runs++;
+        if (answer == 2) found++;
+        if (runs % 50 == 0 || runs == offsets.size())
+          $display("[tb] %s: %0d of %0d aborts done, %0d found", what, runs, offsets.size(), found);
+      end
+      check(at > 0 || (found > 0 && found < runs), $sformatf("%s: %0d of %0d aborts found, expected some found and some not", what,
+                                                 found, runs));
+      sw_check_drift(what, tolerance);
+      total_runs += runs;
+    end
+    sw_pad_def = -1;
+    sw_short_pos = -1;
+    sw_desc_watch = 0;
+    sw_stall_seed = 0;
+
+    for (int p = 0; p < SP_COUNT; p++)
+      $display("[tb] short-code abort sweep: %0d aborts taken %s, %0d found", ss_phase_runs[p], sp_name(p),
+               ss_phase_found[p]);
+    $display("[tb] short-code abort sweep: found aborts left the output unchanged %0d times and whole %0d times",
+             ss_found_unchanged, ss_found_whole);
+    for (int p = 0; p < SP_COUNT - 1; p++)
+      check(only >= 0 || at > 0 || ss_phase_found[p] > 0, $sformatf("short-code abort sweep: no abort found %s", sp_name(p)));
+    check(only >= 0 || at > 0 || ss_phase_runs[SP_COUNT-1] > ss_phase_found[SP_COUNT-1],
+          "short-code abort sweep: no abort taken after the payload write was answered");
+    check(only >= 0 || at > 0 || ss_found_whole > 0, "short-code abort sweep: no found abort left the whole output");
+    $display("[tb] short-code abort sweep: %0d aborts in %0d cycles", total_runs, cycle - start_cycle);
+    // No abort of the sweep has met the decoder holding its job with the read command not yet taken, also
+    // with every cycle before the first LLR read tried, so cp_rmd_abort_cmd is reported and not required
+    if (only < 0 && at <= 0) ss_cover_report("short-code abort sweep", SC_ABORT_CMD, SC_ABORT_READ, SC_ABORT_WRITE);
+    print_summary("short-code abort sweep");
+    check_status_counters();
+  endtask
+
+  // Make the instances of one run on ring 0, in order
+  task automatic ss_make(int defs[$], ref int insts[$]);
+    int inst;
+    insts.delete();
+    refresh_cons(0);
+    foreach (defs[k]) begin
+      make_instance(defs[k], 0, inst);
+      insts.push_back(inst);
+    end
+  endtask
+
+  // Post instances with one doorbell, and wait for their records
+  task automatic ss_post(int insts[$]);
+    sw_records.delete();
+    sw_cycles.delete();
+    sw_word3.delete();
+    foreach (insts[k]) begin
+      ring_todo[0].push_back(insts[k]);
+      expected_total++;
+    end
+    post_jobs(0, insts.size());
+  endtask
+
+  task automatic ss_post_wait(int insts[$], string what);
+    ss_post(insts);
+    sw_wait_done(what);
+  endtask
+
+  // Short-code jobs that the job file completes OK, and the polar decode beside them
+  task automatic ss_pick(ref int shorts[$], output int polar);
+    shorts.delete();
+    for (int d = 0; d < def_name.size(); d++)
+      if (def_short(d) && def_status[d] == ST_OK && def_out_len[d] > 0) shorts.push_back(d);
+    polar = sw_find_def("abort_short_polar");
+    check(shorts.size() >= 2, $sformatf("the job file holds %0d short-code jobs that complete OK, expected two or more",
+                                        shorts.size()));
+    check(def_status[polar] == ST_OK, "abort_short_polar must pass its CRC");
+  endtask
+
+  // Run each short-code job alone once and check its record
+  task automatic ss_calibrate(int shorts[$]);
+    int insts[$];
+    int one[$];
+    logic [31:0] word1;
+    logic [31:0] word2;
+    logic [31:0] word3;
+    foreach (shorts[k]) begin
+      one.delete();
+      one.push_back(shorts[k]);
+      ss_make(one, insts);
+      ss_post_wait(insts, {def_name[shorts[k]], " alone"});
+      if (!ss_record(insts[0], word1, word2, word3)) fail($sformatf("%s alone: no record at the port", def_name[shorts[k]]));
+      check(int'(word1[`OGC_C1_STATUS]) == ST_OK && word1[`OGC_C1_RETRY1:`OGC_C1_CRC0] == 0,
+            $sformatf("%s alone: word 1 0x%08h, expected OK with CRC0, CRC1, SEG, RETRY0 and RETRY1 0",
+                      def_name[shorts[k]], word1));
+      ss_check_word3(insts[0], ST_OK, word2, word3, {def_name[shorts[k]], " alone"});
+    end
+  endtask
+
+  // Read errors at the first, a middle and the last input byte, and a payload write error, on every short-code
+  // job, each posted with a polar decode and another short-code job on the same doorbell, in both orders
+  task automatic test_short_errors();
+    int shorts[$];
+    int polar;
+    int defs[$];
+    int insts[$];
+    int d;
+    int err;
+    int next;
+    int pos;
+    int polar_inst;
+    int errors_read = 0;
+    int errors_write = 0;
+    longint at;
+    longint port_rd_before;
+    longint port_wr_before;
+    logic [1:0] resp;
+    logic [31:0] rd_before;
+    logic [31:0] wr_before;
+    logic [31:0] short_before;
+    logic [31:0] value;
+    logic [31:0] word1;
+    logic [31:0] word2;
+    logic [31:0] word3;
+    string what;
+    irq_mode = 0;
+    cq_cons_lazy = 0;
+    configure_memory(mem_latency, mem_stall, mem_reorder);
+    setup_all(6, 3);
+    reset_counts();
+    sw_on = 1;
+    sw_inst_a = -1;
+    sw_inst_b = -1;
+    sw_ctx = -1;
+    ss_pick(shorts, polar);
+    if (shorts.size() < 2) return;
+    ss_calibrate(shorts);
+
+    for (int k = 0; k < shorts.size(); k++) begin
+      for (int v = 0; v < loop_4; v++) begin
+        d = shorts[k];
+        next = shorts[(k+1)%shorts.size()];
+        defs.delete();
+        if ((k + v) % 2 == 0) begin
+          defs.push_back(d);
+          defs.push_back(polar);
+          pos = 0;
+        end else begin
+          defs.push_back(polar);
+          defs.push_back(d);
+          pos = 1;
+        end
+        defs.push_back(next);
+        ss_make(defs, insts);
+        err = insts[pos];
+        polar_inst = insts[1-pos];
+        resp = v % 2 ? `OGC_RESP_DECERR : `OGC_RESP_SLVERR;
+        if (v < 3) begin
+          at = inst_in_addr[err] + (v == 0 ? 0 : v == 1 ? def_in_len[d] / 2 : def_in_len[d] - 1);
+          what = $sformatf("%s, read error at input byte %0d of %0d%s", def_name[d], at - inst_in_addr[err],
+                           def_in_len[d], pos == 1 ? ", behind a polar decode" : "");
+          inst_force[err] = ST_READ_ERR;
+          rg_live[inst_out_region[err]] = 1'b0;
+          add_error_range(at, at, 0, resp, err);
+        end else begin
+          what = $sformatf("%s, payload write error%s", def_name[d], pos == 1 ? ", behind a polar decode" : "");
+          inst_force[err] = ST_WRITE_ERR;
+          add_error_range(inst_out_addr[err], inst_out_addr[err] + def_out_len[d] - 1, 1, resp, err);
+        end
+        axil_read(`OGC_REG_CNT_RD_ERR, rd_before);
+        axil_read(`OGC_REG_CNT_WR_ERR, wr_before);
+        axil_read(`OGC_REG_CNT_SHORT, short_before);
+        port_rd_before = read_err_bursts;
+        port_wr_before = write_err_bursts;
+        ss_post_wait(insts, what);
+
+        // The failing job's record
+        if (!ss_record(err, word1, word2, word3)) begin
+          fail($sformatf("%s: no record at the port", what));
+          continue;
+        end
+        check(word1[`OGC_C1_RETRY1:`OGC_C1_CRC0] == 0, $sformatf("%s: word 1 0x%08h with CRC, SEG or RETRY bits", what,
+                                                                  word1));
+        ss_check_word3(err, int'(word1[`OGC_C1_STATUS]), word2, word3, what);
+        if (v < 3) errors_read++;
+        else errors_write++;
+
+        // The jobs beside it are checked by their records. The short-code job behind it keeps its CYCLES.
+        if (ss_record(insts[2], word1, word2, word3)) ss_check_word3(insts[2], int'(word1[`OGC_C1_STATUS]), word2, word3,
+                                                                     {what, ", the short-code job behind"});
+        else fail($sformatf("%s: no record of the short-code job behind at the port", what));
+
+        // Counters
+        axil_read(`OGC_REG_CNT_RD_ERR, value);
+        check(value - rd_before == read_err_bursts - port_rd_before && (v == 3 || value != rd_before),
+              $sformatf("%s: CNT_RD_ERR rose by %0d, the port answered %0d read bursts with an error", what,
+                        value - rd_before, read_err_bursts - port_rd_before));
+        axil_read(`OGC_REG_CNT_WR_ERR, value);
+        check(value - wr_before == write_err_bursts - port_wr_before && value - wr_before == (v == 3 ? 1 : 0),
+              $sformatf("%s: CNT_WR_ERR rose by %0d, the port answered %0d write bursts with an error", what,
+                        value - wr_before, write_err_bursts - port_wr_before));
+        axil_read(`OGC_REG_CNT_SHORT, value);
+        check(value - short_before == (v == 3 ? 2 : 1),
+              $sformatf("%s: CNT_SHORT rose by %0d, expected %0d (the decisions of the run)", what, value - short_before,
+                        v == 3 ? 2 : 1));
+        axil_read(`OGC_REG_LAST_DEC_CYC, value);
+        check(value == inst_cycles[polar_inst], $sformatf("%s: LAST_DEC_CYCLES %0d, expected %0d of the polar decode", what,
+                                                          value, inst_cycles[polar_inst]));
+      end
+    end
+    $display("[tb] short-code errors: %0d read errors and %0d write errors", errors_read, errors_write);
+    ss_cover_report("short-code errors", SC_READ_ERR, SC_READ_ERR, SC_WRITE_ERR);
+    check(status_count[ST_READ_ERR] == errors_read && status_count[ST_WRITE_ERR] == errors_write,
+          $sformatf("short-code errors: %0d READ_ERR and %0d WRITE_ERR records for %0d and %0d errors",
+                    status_count[ST_READ_ERR], status_count[ST_WRITE_ERR], errors_read, errors_write));
+    print_summary("short-code errors");
+    check_status_counters();
+  endtask
+
+  localparam int SR_COUNT = 3;
+
+  function automatic string sr_name(int point);
+    case (point)
+      0: return "in the input read";
+      1: return "between the last input beat and the payload write";
+      default: return "during the payload write";
+    endcase
+  endfunction
+
+  // Reset while a short-code job reads its input, between its last beat and its payload write, and while its
+  // payload write is open, then the jobs after the reset. The first cycle after the reset carries a register
+  // read and a doorbell.
+  task automatic test_short_reset();
+    int shorts[$];
+    int targets[$];
+    int polar;
+    int defs[$];
+    int insts[$];
+    int d;
+    int pos;
+    int inst;
+    int hits[SR_COUNT];
+    int beats;
+    bit in_place;
+    longint start;
+    logic [31:0] value;
+    logic [31:0] word1;
+    logic [31:0] word2;
+    logic [31:0] word3;
+    string what;
+    check(def_status[0] == ST_INVALID, "the first job of the file must be invalid, for the doorbell after each reset");
+    irq_mode = 0;
+    cq_cons_lazy = 0;
+    configure_memory(mem_latency, mem_stall, mem_reorder);
+    setup_all(6, 3);
+    reset_counts();
+    sw_on = 1;
+    sw_ctx = -1;
+    ss_pick(shorts, polar);
+    if (shorts.size() < 2) return;
+    ss_calibrate(shorts);
+
+    // Jobs with four or more input beats, so that a reset can fall between the first and the last
+    foreach (shorts[k]) if (def_in_len[shorts[k]] >= 64) targets.push_back(shorts[k]);
+    check(targets.size() > 0, "no short-code job of the file reads 64 LLRs or more");
+    for (int p = 0; p < SR_COUNT; p++) hits[p] = 0;
+
+    foreach (targets[t]) begin
+      for (int p = 0; p < SR_COUNT; p++) begin
+        d = targets[t];
+        defs.delete();
+        pos = (t + p) % 2;
+        if (pos == 1) defs.push_back(polar);
+        defs.push_back(d);
+        what = $sformatf("%s%s, reset %s", def_name[d], pos == 1 ? " behind a polar decode" : "", sr_name(p));
+        ss_make(defs, insts);
+        inst = insts[pos];
+        sw_inst_a = inst;
+        sw_inst_b = pos == 1 ? insts[0] : -1;
+        for (int w = 0; w < WH_COUNT; w++) for (int e = 0; e < EV_COUNT; e++) ev_at[w][e] = -1;
+        sw_in_beats = 0;
+        beats = int'(((inst_in_addr[inst] + def_in_len[d] + 15) >> 4) - (inst_in_addr[inst] >> 4));
+        ss_post(insts);
+
+        // Wait for the point: the first input beat, the last one, or the payload write address
+        start = cycle;
+        while (cycle - start < stall_limit) begin
+          @(posedge clk);
+          if (p == 0 && sw_in_beats > 0) break;
+          if (p == 1 && sw_in_beats >= beats) break;
+          if (p == 2 && ev_at[WH_OUT_A][EV_FIRST_ADDR] >= 0) break;
+        end
+        if (p == 1) repeat (int'(ss_cycles_of_a[def_a(d)] / 2)) @(posedge clk);
+        case (p)
+          0: in_place = sw_in_beats > 0 && sw_in_beats < beats;
+          1: in_place = sw_in_beats == beats && ev_at[WH_OUT_A][EV_FIRST_ADDR] < 0;
+          default: in_place = ev_at[WH_OUT_A][EV_FIRST_ADDR] >= 0 && ev_at[WH_OUT_A][EV_LAST_B] < 0;
+        endcase
+        if (in_place) hits[p]++;
+        $display("[tb] @%0d %s: %s, %0d of %0d input beats taken, %0d read and %0d write bursts open", cycle, what,
+                 in_place ? "in place" : "missed", sw_in_beats, beats, reads_open, writes_open);
+        reset_and_first_cycle($urandom_range(8, 1));
+        axil_expect(`OGC_REG_CNT_SHORT, 0, '1, {what, ": CNT_SHORT after the reset"});
+
+        // Jobs after the reset, on fresh rings
+        defs.delete();
+        defs.push_back(d);
+        defs.push_back(polar);
+        defs.push_back(shorts[(t+1)%shorts.size()]);
+        ss_make(defs, insts);
+        ss_post_wait(insts, {what, ", jobs after the reset"});
+        foreach (insts[k]) begin
+          if (!def_short(defs[k])) continue;
+          if (ss_record(insts[k], word1, word2, word3))
+            ss_check_word3(insts[k], int'(word1[`OGC_C1_STATUS]), word2, word3, {what, ", ", def_name[defs[k]], " after the reset"});
+          else
+            fail($sformatf("%s: no record of %s after the reset", what, def_name[defs[k]]));
+        end
+        axil_expect(`OGC_REG_CNT_SHORT, 2, '1, {what, ": CNT_SHORT after the jobs behind the reset"});
+      end
+    end
+    for (int p = 0; p < SR_COUNT; p++) begin
+      $display("[tb] short-code resets: %0d of %0d %s", hits[p], targets.size(), sr_name(p));
+      check(hits[p] > 0, $sformatf("short-code resets: none landed %s", sr_name(p)));
+    end
+    print_summary("short-code resets");
     check_status_counters();
   endtask

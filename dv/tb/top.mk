@@ -50,13 +50,16 @@ endef
 
 TB_BASIC := $(TB_CASES)/invalid_descriptors.jobs $(TB_CASES)/zero_codewords.jobs
 
+# Short-code jobs in the random abort and reset mixes
+TB_SHORT_MIX := $(TB_JOBS)/abort_short_mix.jobs
+
 # Registers, hand-worked jobs, reset and fatal error
 $(eval $(call top_test,top-regs,default,101,+test=regs,$(TB_CASES)/invalid_descriptors.jobs,))
 $(eval $(call top_test,top-regs-small,small,102,+test=regs,$(TB_CASES)/invalid_descriptors.jobs,))
 $(eval $(call top_test,top-zero,default,103,+test=jobs $(TB_STRESS),$(TB_BASIC),))
 $(eval $(call top_test,top-zero-small,small,104,+test=jobs $(TB_STRESS),$(TB_BASIC),))
-$(eval $(call top_test,top-reset,default,105,+test=reset $(TB_STRESS),$(TB_BASIC),))
-$(eval $(call top_test,top-reset-small,small,106,+test=reset $(TB_STRESS),$(TB_BASIC),))
+$(eval $(call top_test,top-reset,default,105,+test=reset $(TB_STRESS),$(TB_BASIC) $(TB_SHORT_MIX),$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-reset-small,small,106,+test=reset $(TB_STRESS),$(TB_BASIC) $(TB_SHORT_MIX),$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-fatal,default,112,+test=fatal $(TB_STRESS),$(TB_BASIC),))
 
 # Two-codeword segmentation, hand-worked
@@ -68,10 +71,10 @@ $(eval $(call top_test,top-enc-mix,default,108,+test=jobs $(TB_STRESS) +ring_mod
 $(eval $(call top_test,top-mix-small,small,109,+test=jobs $(TB_STRESS),$(addprefix $(TB_JOBS)/,decode_directed.jobs encode_directed.jobs invalid_directed.jobs random_decode.jobs random_short.jobs random_invalid_short.jobs),$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-errors,default,110,+test=jobs $(TB_STRESS) $(TB_ERRORS),$(TB_CASES)/zero_codewords.jobs $(addprefix $(TB_JOBS)/,random_encode.jobs random_invalid.jobs),$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-errors-small,small,116,+test=jobs $(TB_STRESS) $(TB_ERRORS),$(TB_CASES)/zero_codewords.jobs $(addprefix $(TB_JOBS)/,random_decode.jobs random_invalid.jobs),$(TB_MODEL_STAMP)))
-$(eval $(call top_test,top-abort,default,111,+test=jobs $(TB_STRESS) +abort=20 +toggle=10 +ring_mode=spread,$(TB_CASES)/zero_codewords.jobs $(TB_JOBS)/random_encode.jobs,$(TB_MODEL_STAMP)))
-$(eval $(call top_test,top-abort-dec,default,117,+test=jobs $(TB_STRESS) +abort=20 +toggle=10 +ring_mode=spread,$(addprefix $(TB_JOBS)/,decode_directed.jobs random_decode.jobs landing_switches.jobs),$(TB_MODEL_STAMP)))
-$(eval $(call top_test,top-abort-fetch,default,147,+test=abort_fetch $(TB_STRESS) +abort=25 +toggle=15 +err_fetch=10 +ring_mode=spread,$(TB_CASES)/zero_codewords.jobs $(addprefix $(TB_JOBS)/,random_encode.jobs random_decode.jobs),$(TB_MODEL_STAMP)))
-$(eval $(call top_test,top-abort-fetch-small,small,148,+test=abort_fetch $(TB_STRESS) +abort=25 +toggle=15 +err_fetch=10 +ring_mode=spread,$(TB_CASES)/zero_codewords.jobs $(TB_JOBS)/random_decode.jobs,$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-abort,default,111,+test=jobs $(TB_STRESS) +abort=20 +toggle=10 +ring_mode=spread,$(TB_CASES)/zero_codewords.jobs $(TB_JOBS)/random_encode.jobs $(TB_SHORT_MIX),$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-abort-dec,default,117,+test=jobs $(TB_STRESS) +abort=20 +toggle=10 +ring_mode=spread,$(addprefix $(TB_JOBS)/,decode_directed.jobs random_decode.jobs landing_switches.jobs) $(TB_SHORT_MIX),$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-abort-fetch,default,147,+test=abort_fetch $(TB_STRESS) +abort=25 +toggle=15 +err_fetch=10 +ring_mode=spread,$(TB_CASES)/zero_codewords.jobs $(addprefix $(TB_JOBS)/,random_encode.jobs random_decode.jobs) $(TB_SHORT_MIX),$(TB_MODEL_STAMP)))
+$(eval $(call top_test,top-abort-fetch-small,small,148,+test=abort_fetch $(TB_STRESS) +abort=25 +toggle=15 +err_fetch=10 +ring_mode=spread,$(TB_CASES)/zero_codewords.jobs $(TB_JOBS)/random_decode.jobs $(TB_SHORT_MIX),$(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-review,default,113,+test=review +ring_mode=one $(TB_STRESS),$(TB_CASES)/review_cases.jobs,$(TB_MODEL_STAMP)))
 
 # Targets: decode latency and the sustained load of one slot

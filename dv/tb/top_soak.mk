@@ -10,6 +10,10 @@ SOAK_TESTS   ?= top-abort top-abort-dec top-abort-sweep-enc top-abort-sweep-dec 
                 top-node-wide top-node-wide-small top-node-wide-pc top-reset-leaf top-abort-sweep-decleaf \
                 top-search-mix top-search-mix-small top-search-errmix top-search-abortmix top-search-reset \
                 top-search-reset-small top-search-errors top-search-abort top-search-abort-small \
+                top-short-codes top-short-codes-small top-short-invalid top-short-invalid-small top-short-order \
+                top-short-order-small \
+                top-abort-sweep-short top-abort-sweep-short-small top-errors-short top-errors-short-small \
+                top-reset-short top-reset-short-small \
                 top-abort-adapt-seg top-abort-adapt-seg-small top-abort-adapt-comb top-abort-seg top-abort-seg-small
 SOAK_RUNS    :=
 
