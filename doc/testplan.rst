@@ -404,7 +404,10 @@ Tests
        waits for a slot, then the second claims the freed slot and fills,
        then both wait full while the decoder holds off for the two
        unanswered results, then the first traces back beside a full
-       second. Ten aborts spread over these phases.
+       second. Twelve aborts spread over these phases, three of them 8, 32
+       and 128 cycles after the first codeword's verdict, because the
+       result writer holds each write until its response, so the payload
+       write no longer marks the end of a traceback.
      - ``c_abort_seg_full_none``, ``c_abort_seg_full_fill``,
        ``c_abort_seg_full_full``, ``c_abort_seg_tb_full``,
        ``cp_seq_abort_between``
@@ -1786,6 +1789,121 @@ answers "not found" for such a job and completes it normally (an invalid
 descriptor read 40 cycles before its abort, for example). The tests accept
 either answer for a job whose descriptor has been read, and the word test
 counts these answers in its log.
+
+Short-code aborts, errors and resets
+------------------------------------
+
+These tests abort, fail and reset short-code jobs at the top level, alone
+and beside polar decodes, in both builds. They run as ``+test=abort_sweep``
+with ``+sweep=short``, ``short_errors`` or ``short_reset``, with their
+procedures at the end of ``dv/tb/tb_top_abort_tests.svh``, their make targets
+in ``dv/tb/top_short_abort.mk`` and their jobs in
+``dv/tests/cases/abort_short.txt``: A = 1 with ``QM`` 4 and E = 16, A = 2
+with ``QM`` 6 and E = 64, A = 3 with E = 100, A = 7 with E = 256, A = 11 with
+E = 1,024 and with E = 8,192, all at L = 8 (above ``MAX_L`` in the small
+build, which a short-code decode ignores), a polar decode (A = 100, E = 280,
+L = 4) and an invalid descriptor. The memory answers after 30 cycles, with
+20 % stalls and reordering. Beside the record checks of How a job is
+checked, each test checks the records as the master port carries them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``test-top-abort-sweep-short``, ``test-top-abort-sweep-short-small``
+     - Seven runs on ring 0, each swept with one abort of its short-code
+       job: A = 1 alone, A = 2 behind the polar decode, A = 3 alone, A = 7
+       ahead of the polar decode, A = 11 alone with E = 1,024 and with
+       E = 8,192, and A = 3 between two polar decodes. The abort is offered
+       every 16th cycle from the doorbell to 32 cycles past the last record
+       (``+sweep_step``), every cycle from 24 cycles before the first LLR
+       read to 4 after it (``+sweep_before``, ``+sweep_fine``) and every
+       cycle within 4 of the descriptor read's last beat, the last LLR beat,
+       the payload write's address and its response.
+   * - ``test-top-errors-short``, ``test-top-errors-short-small``
+     - Each short-code job first alone, then with a read error at its first,
+       a middle and its last input byte and with its payload write answered
+       with an error, ``SLVERR`` and ``DECERR`` in turn. The failing job is
+       posted ahead of or behind the polar decode, with another short-code
+       job behind both on the same doorbell.
+   * - ``test-top-reset-short``, ``test-top-reset-short-small``
+     - A reset after the first input beat of a short-code job, half its
+       ``CYCLES`` after the last beat, and after the address of its payload
+       write, for each job with 64 LLRs or more, alone or behind the polar
+       decode. After each reset a register read and a doorbell come in the
+       first cycle, and the short-code job, the polar decode and another
+       short-code job run on fresh rings.
+
+The sweep repeats its jobs at the same buffers and ring slots, and the
+memory's stalls restart from the run's seed at every doorbell, so a run
+without abort gives the cycle of every port event and every later run must
+show the events before its abort at the same cycles. The testbench takes
+the cycle in which the register port accepts the write to ``ABORT_REQ`` and
+places it in a phase of the short-code job: in the ring (before the
+descriptor read has returned), in the table, in the input read, between the
+last LLR beat and the payload write, during the payload write, and after its
+response. The interface specification gives no latency for an abort to take
+effect, so the rules below leave a margin of 16 cycles (``+sweep_margin``)
+around the port events:
+
+* an abort taken before the payload write's address must be found, and one
+  taken more than the margin after its response must be not found, whether
+  the job waits for a polar decode ahead of it or has written its record;
+* a found abort must complete ``ABORTED`` with word 3 0 and ``CRC0``,
+  ``CRC1``, ``SEG``, ``RETRY0`` and ``RETRY1`` 0, with ``CYCLES`` 0 when it
+  was taken more than the margin before the last LLR beat, with the output
+  unchanged when taken more than the margin before the payload write, and
+  with the whole payload when taken at or after its address;
+* a job not found must complete ``OK`` with its payload, word 3 and
+  ``CYCLES`` as without abort;
+* every run writes one record per job, and the polar decodes complete as
+  the job file gives them;
+* ``CNT_SHORT`` rises by one for a decision, by none for an abort taken more
+  than the margin before the last LLR beat, and by one when the aborted job
+  left its whole payload;
+* ``LAST_DEC_CYCLES`` ends at the ``CYCLES`` of the last polar decode of the
+  run, or as it was in a run without one.
+
+The sweep takes 797 aborts and 752,374 cycles on the default build and 799
+aborts and 756,896 cycles on the small build, 8 and 5 seconds in the
+simulator of ``make test``. On the default build 81 aborts were taken in
+the ring, 152 in the table, 127 in the input read, 96 between the last LLR
+beat and the payload write and 80 during the payload write, every one found,
+and 261 after its response, of which 7 (within the margin) were found.
+Found aborts left the output unchanged 439 times and whole 102 times.
+
+The sweep fails unless aborts were found in each of the first five phases,
+one was not found after the payload write's response, and one left the
+whole payload. It also counts the conditions of the cover points of
+``ogc_rmd_chk`` and fails unless ``cp_rmd_abort_read``,
+``cp_rmd_abort_decide`` and ``cp_rmd_abort_write`` held. No abort of the
+sweep reached ``cp_rmd_abort_cmd`` (the decoder holding its job with its
+read command not yet taken), even with every cycle before the first LLR
+read tried, so that point is only reported. ``+sweep_only=N`` runs the Nth
+job list alone and ``+sweep_at=N`` one offset. The error test requires
+``READ_ERR`` with word 3 and ``CYCLES`` 0 and no write to the output buffer,
+``WRITE_ERR`` with the ``CYCLES`` and word 3 of the run without error, the
+rise of ``CNT_RD_ERR`` and ``CNT_WR_ERR`` by the bursts that the port
+answered with an error, ``CNT_SHORT`` rising by the decisions of the run
+(the failed read's job makes none), ``LAST_DEC_CYCLES`` at the polar
+decode's ``CYCLES``, and ``cp_rmd_read_err`` and ``cp_rmd_write_err``. The
+reset test requires that each reset landed where it was aimed for at least
+one job, ``CNT_SHORT`` 0 after the reset and 2 after the jobs behind it.
+
+``make coverage`` runs the sweep every 128th cycle, every cycle from 4
+before the first LLR read and within one of the port events
+(``top-abort-sweep-short-coarse`` and ``top-abort-sweep-short-coarse-small``)
+in place of the full sweeps. With these plusargs the simulator of ``make
+test`` took 229 aborts and 213,752 cycles on the default build and 226 and
+211,344 on the small build, and both passed. They have not been run in the
+coverage build. The
+18 short-code jobs of ``abort_short_mix.txt`` (every A and ``QM``, E from 1
+to 8,192, one of random LLRs) also run in ``test-top-abort``,
+``test-top-abort-dec``, ``test-top-abort-fetch`` and its small twin, and
+after the zero codewords in ``test-top-reset`` and its small twin. The six
+targets above and ``test-top-short-codes``, ``test-top-short-invalid`` and
+``test-top-short-order`` with their small twins are in the soak list.
 
 Abort of a segmented job
 ------------------------
