@@ -61,6 +61,19 @@ check of both runs passes, including every payload, ``CORR`` and ``MARGIN``
 against the model and the job started after each reset. ``ogc_seq`` starts
 a job only on ``start_ready``, so the top sees a delay and no wrong result.
 
+``test-top-reset`` fails in its second round at ``a_progress`` of
+``ogc_froz_chk``, 2,000 cycles after a reset of one cycle that came while
+code construction was busy. The checker clears its ``busy`` flag at the
+clock edge where the reset ends, so at that edge the assertion samples the
+flag from before the reset while its ``disable iff`` already sees the reset
+released, and the attempt then waits for a completion that the reset
+cancelled. Before short-code jobs joined its list the clean run behind the
+reset began with polar decodes, whose code construction ended the attempt in
+time. With the short-code jobs of ``abort_short_mix.txt`` at the end of the
+list, the clean run of the second round holds only short-code jobs, which
+need no code construction. Every record of the run is right. The checker
+needs its flag out of the attempt in the cycle after a reset.
+
 Units over their allocations
 ----------------------------
 
@@ -152,22 +165,6 @@ error, reset, load and adaptive tests, which decode with simplified nodes
 unless a job sets ``LEAF``. The full 20 seeds were not run on this revision.
 On the revision before simplified nodes all 480 runs of seeds 301 to 320
 passed.
-
-Failing tests
--------------
-
-``test-top-reset`` fails in its second round at ``a_progress`` of
-``ogc_froz_chk``, 2,000 cycles after a reset of one cycle that came while
-code construction was busy. The checker clears its ``busy`` flag at the
-clock edge where the reset ends, so at that edge the assertion samples the
-flag from before the reset while its ``disable iff`` already sees the reset
-released, and the attempt then waits for a completion that the reset
-cancelled. Before short-code jobs joined its list the clean run behind the
-reset began with polar decodes, whose code construction ended the attempt in
-time. With the short-code jobs of ``abort_short_mix.txt`` at the end of the
-list, the clean run of the second round holds only short-code jobs, which
-need no code construction. Every record of the run is right. The checker
-needs its flag out of the attempt in the cycle after a reset.
 
 Weaknesses
 ----------
