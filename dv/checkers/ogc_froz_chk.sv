@@ -116,7 +116,11 @@ module ogc_froz_chk #(
   a_write_count: assert property (|cc_done_valid |-> next_word == (6'd1 << (cc_done_log2n - 4'd5)));
 
   // Every accepted request completes
-  a_progress: assert property (busy |-> ##[0:2000] |cc_done_valid);
+  //
+  // The antecedent takes the sampled reset too. disable iff reads the reset
+  // as it stands after the edge where reset ends, so without it an attempt
+  // starts there from the busy flag of before the reset.
+  a_progress: assert property (busy && rst_n |-> ##[0:2000] |cc_done_valid);
 
   // Without the encoder only port 0 is served
   generate
