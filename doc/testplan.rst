@@ -2402,9 +2402,9 @@ The DMA read port fills the lanes of the last beat at and above E with 0, as
 the DMA does, so the test cannot see whether the unit drops those lanes or
 sums them.
 
-The checkers ``ogc_rmd_chk`` and ``ogc_rmd_sat_chk`` hold the unit's cover
-points, and ``make coverage`` counts them from the runs ``rmd`` and
-``rmd-random-state``:
+The checker modules ``ogc_rmd_chk`` and ``ogc_rmd_sat_chk`` (both in
+``dv/checkers/ogc_rmd_chk.sv``) hold the unit's cover points, and ``make
+coverage`` counts them from the runs ``rmd`` and ``rmd-random-state``:
 
 .. list-table::
    :header-rows: 1

@@ -2,7 +2,7 @@
 
 RMD_BUILD := build/rmd
 RMD_FILES := -Irtl -f rtl/common/common.f -f rtl/rmd/rmd.f $(MODELS_V) \
-             dv/checkers/ogc_rmd_chk.sv dv/checkers/ogc_rmd_sat_chk.sv dv/checkers/ogc_rmd_binds.sv \
+             dv/checkers/ogc_rmd_chk.sv dv/checkers/ogc_rmd_binds.sv \
              dv/unit/rmd/tb_rmd.sv
 
 UNIT_TESTS += test-rmd test-rmd-random-state
