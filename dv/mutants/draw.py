@@ -31,7 +31,9 @@ UNITS = [
     ("comb", r"rtl/comb/\w+\.v", "test-comb test-comb-rand"),
     ("seq", r"rtl/seq/\w+\.v", "test-top-dec-mix test-top-enc-mix test-top-errors-small test-top-comb-faults "
                                   "test-top-adapt test-top-adapt-seg test-top-search test-top-search-errors "
-                                  "test-top-search-abort test-top-search-errmix test-top-search-abortmix"),
+                                  "test-top-search-abort test-top-search-errmix test-top-search-abortmix "
+                                  "test-top-short-codes test-top-short-order test-top-errors-short"),
+    ("rmd", r"rtl/rmd/\w+\.v", "test-rmd test-rmd-random-state"),
 ]
 
 CONTROL_WORDS = re.compile(

@@ -196,8 +196,9 @@ def test_build_mixes(build_mix_dir):
             desc = parse_descriptor(job["desc"])
             if desc.opcode in (2, 3, 4) and not build.enable_enc:
                 assert job["expect_status"] == ST_INVALID, (name, job["name"])
-            if desc.opcode == OP_DECODE and ((1 << desc.log2l) > build.max_l
-                                             or (desc.comb_op and not build.enable_comb)):
+            # A short code ignores L, and its INVALID rules are the model's own
+            polar = desc.opcode == OP_DECODE and desc.A >= 12
+            if polar and ((1 << desc.log2l) > build.max_l or (desc.comb_op and not build.enable_comb)):
                 assert job["expect_status"] == ST_INVALID, (name, job["name"])
 
         # A build with the encoder finds hits in at least one search, and one without rejects every search
