@@ -4,10 +4,13 @@ Mutants
 The mutants are deliberate test bugs. Each is a one-line fault in the RTL,
 planted in a copy of the RTL under ``build/mutants/<id>/`` and never in
 ``rtl/`` itself, and the test named for it must fail. The table
-``dv/mutants/mutants.tsv`` holds 93 of them. The first draw gave 30, 15 in
+``dv/mutants/mutants.tsv`` holds 111 of them. The first draw gave 30, 15 in
 control logic and 15 in the datapath, later draws added rows of the
-combining store, of adaptive list size and of the top-L filter, and the last
-one added 16 rows over the lines of simplified-node decoding.
+combining store, of adaptive list size, of the top-L filter, of
+simplified-node decoding and of the downlink search, and the last one added
+18 rows over the lines of short-code decoding (``ogc_rmd``, the short-code
+side of the sequencer and the job queues). The short-code decoder's rows run
+``test-rmd`` and ``test-rmd-random-state``.
 
 Drawing the table
 -----------------
