@@ -163,6 +163,10 @@ module ogc_seq_short_chk (
   a_wr_done_rmd: assert property (rmd_wr_done_valid |-> rmd_wr_open_reg && wr_done_valid);
   a_wr_done_owned: assert property (wr_done_valid |-> be_wr_done_valid || rmd_wr_done_valid);
 
+  // Job that ogc_rmd holds, from its start to its completion
+  reg [`OGC_JOB_W-1:0] rmd_job_reg;
+  reg                  rmd_busy_reg;
+
   // Exactly one completion per dispatched decode, from the engine that ran
   // it: the back end for a polar job or search, ogc_rmd for a short-code job
   reg [15:0] held_reg;
@@ -184,9 +188,6 @@ module ogc_seq_short_chk (
     if (dispatch) short_reg[dec_job_id] <= dec_job_short;
   end
 
-  // Job that ogc_rmd holds, from its start to its completion
-  reg [`OGC_JOB_W-1:0] rmd_job_reg;
-  reg                  rmd_busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
