@@ -58,15 +58,19 @@ module ogc_axi_chk #(
   wire r_hs = m_axi_rvalid && m_axi_rready;
 
   // Payload holds until the handshake
-  a_aw_stable: assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+  //
+  // Each antecedent takes the sampled reset too. disable iff reads the reset
+  // as it stands after the edge where a reset of one cycle ends, which would
+  // start an attempt there from a beat that the reset took away.
+  a_aw_stable: assert property (rst_n && m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
       $stable({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}));
-  a_w_stable: assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
+  a_w_stable: assert property (rst_n && m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
       $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
-  a_ar_stable: assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+  a_ar_stable: assert property (rst_n && m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
       $stable({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}));
-  a_r_stable: assert property (m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid &&
+  a_r_stable: assert property (rst_n && m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid &&
       $stable({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}));
-  a_b_stable: assert property (m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid &&
+  a_b_stable: assert property (rst_n && m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid &&
       $stable({m_axi_bid, m_axi_bresp}));
 
   // Burst shape
