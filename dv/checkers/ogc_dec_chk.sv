@@ -218,10 +218,12 @@ module ogc_dec_chk #(
   assert property (verdict_valid |-> dec_busy);
   a_tb_busy :
   assert property (tb_valid |-> dec_busy);
+  // The traceback antecedents take the sampled reset, because disable iff
+  // reads the reset after the edge where it ends
   a_tb_step :
-  assert property (!dl_reg && tb_valid && tb_index != 0 |=> tb_valid && tb_index == $past(tb_index) - 1);
+  assert property (rst_n && !dl_reg && tb_valid && tb_index != 0 |=> tb_valid && tb_index == $past(tb_index) - 1);
   a_tb_last :
-  assert property (!dl_reg && tb_valid && tb_index == 0 |=> tb_done && !tb_valid);
+  assert property (rst_n && !dl_reg && tb_valid && tb_index == 0 |=> tb_done && !tb_valid);
 
   // A downlink hit gives K beats back to back, in pattern order, and a miss none
   integer beats;
