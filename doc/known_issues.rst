@@ -140,15 +140,45 @@ to the small build, which no longer has it:
 Soak runs
 ---------
 
-On this revision ``make -j2 soak SOAK_SEEDS="301 302 303 304 305"`` ran the
-29 tests of the soak list with five seeds each, 145 runs, and all of them
-passed. The list now holds the node tests of both builds
-(``top-node-wide``, ``top-node-wide-small``, ``top-node-wide-pc``), the reset
-test and the result-write abort sweep with ``LEAF`` jobs, beside the abort,
-error, reset, load and adaptive tests, which decode with simplified nodes
-unless a job sets ``LEAF``. The full 20 seeds were not run on this revision.
-On the revision before simplified nodes all 480 runs of seeds 301 to 320
-passed.
+``make -j3 soak`` ran the whole list of this revision: 50 tests with the
+seeds 301 to 320, 1,000 runs. The list now holds the short-code tests
+(``top-short-codes``, ``top-short-invalid``, ``top-short-order``, the
+short-code abort sweep, error and reset tests, each on both builds) beside
+the abort, error, reset, load, adaptive, node and search tests. 982 runs
+passed and 18 failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Cause
+     - State
+   * - ``top-reset-short`` and ``-small``, 16 seeds
+     - ``a_r_stable`` and ``a_ar_stable`` of ``ogc_axi_chk`` fired after a
+       reset of one cycle in the middle of a read burst. ``disable iff``
+       reads the reset after the edge where the reset ends, so an attempt
+       started there from the beat that the reset took away.
+     - The checker's payload-hold assertions take the sampled reset in
+       their antecedents. The 16 runs pass again with the same seeds.
+   * - ``top-reset-small``, seed 310
+     - ``a_tb_step`` of ``ogc_dec_chk`` fired the same way after a reset in
+       the middle of a traceback.
+     - Fixed the same way. The run passes again.
+   * - ``top-search-reset-small``, seed 311
+     - The testbench draws the reset 100 to 1,500 cycles after the doorbell.
+       In the small build every search of the list completes ``INVALID`` at
+       once, and with this seed all eight jobs had completed (by cycle
+       5,955) before the reset came, so the test reports that the reset
+       was not in mid-traffic. No design check failed. The revision before
+       passed the same seed, because its timing differed.
+     - Open. The draw would need to follow the length of the traffic. It
+       fails only in the soak, whose seeds ``make test`` does not use.
+
+The first 16 causes are checker faults of the same kind as the one that
+``test-top-reset`` met in ``ogc_froz_chk``, which is fixed too. Other
+assertions with ``|=>`` that are not guarded this way could still fire after
+a reset of one cycle; only these three fired in the 1,000 runs. The soak ran
+on the RTL of this revision. The reruns used the fixed checkers.
 
 Weaknesses
 ----------
