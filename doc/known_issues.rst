@@ -174,7 +174,7 @@ passed and 18 failed:
      - Open. The draw would need to follow the length of the traffic. It
        fails only in the soak, whose seeds ``make test`` does not use.
 
-The first 16 causes are checker faults of the same kind as the one that
+The first two causes are checker faults of the same kind as the one that
 ``test-top-reset`` met in ``ogc_froz_chk``, which is fixed too. Other
 assertions with ``|=>`` that are not guarded this way could still fire after
 a reset of one cycle; only these three fired in the 1,000 runs. The soak ran
