@@ -1580,8 +1580,8 @@ the payload that was sent.
        ``ADAPT``, ``COMB_CTX`` with ``COMB_OP`` 0, and ``QM`` of 0, 3, 5
        and 15 at A of 3 or more. Each completes ``OK`` with the model's
        payload and word 3. The log gives ``CYCLES`` for each A
-     - None of their own. The cover points of ``ogc_rmd`` are counted by
-       its unit test
+     - None of their own. The cover points of the short-code decoder are
+       counted by its unit test
    * - ``test-top-short-invalid``, ``test-top-short-invalid-small``
      - ``short_invalid.steps``: a polar first transmission that fails keeps
        context 3, and contexts 3 and 4 are read. Then every ``INVALID``

@@ -2448,12 +2448,19 @@ module tb_top #(
     axil_expect(ring_reg(0, `OGC_RING_BASE_LO), 32'hFFFF_FFC0, '1, "RING_BASE_LO 0 after writes to unmapped aliases");
     axil_expect(`OGC_REG_IRQ_STATUS, 0, '1, "IRQ_STATUS after writes to unmapped addresses");
 
-    // A read and a write together
-    fork
-      axil_expect(`OGC_REG_ID, `OGC_ID_VALUE, '1, "ID read beside a write");
-      axil_write(ring_reg(2, `OGC_RING_BASE_LO), 32'h7700);
-    join
-    axil_expect(ring_reg(2, `OGC_RING_BASE_LO), 32'h7700, '1, "RING_BASE_LO 2 written beside a read");
+    // Offer a read 0 to 3 cycles after a write, so that one pair meets in
+    // the cycle the write is taken, which is not visible at the ports
+    for (int lag = 0; lag < 4; lag++) begin
+      fork
+        begin
+          repeat (lag) @(posedge clk);
+          axil_expect(`OGC_REG_ID, `OGC_ID_VALUE, '1, "ID read beside a write");
+        end
+        axil_write(ring_reg(2, `OGC_RING_BASE_LO), 32'h7700 + 32'h1000 * lag);
+      join
+      axil_expect(ring_reg(2, `OGC_RING_BASE_LO), 32'h7700 + 32'h1000 * lag, '1,
+                  "RING_BASE_LO 2 written beside a read");
+    end
 
     // Abort of nothing reports not found and raises interrupt bit 6
     $display("[tb] abort status and interrupt");
