@@ -595,3 +595,11 @@ Weaknesses
      - ``test-rmd`` fills the lanes of the last beat past E with noise, so a
        unit that summed them would fail. The top-level tests cannot show it,
        because the DMA delivers those lanes as 0.
+   * - Proofs and short-code jobs
+     - The job-queue proofs (``make formal``) tie the short-code result
+       fields ``dec_done_corr`` and ``dec_done_margin`` to 0 and leave the
+       new dispatch fields unread, so no proof covers the validation of
+       short-code descriptors, their dispatch fields or the packing of
+       ``CORR`` and ``MARGIN`` into the result store. ``test-jobq`` and the
+       top-level short-code tests check them in simulation. ``ogc_rmd`` and
+       the short-code side of the sequencer have no proof.
