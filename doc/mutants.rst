@@ -145,8 +145,9 @@ Results
 The table's status column holds the result of each row from ``make mutants``.
 Rows m73 to m91 were run on their own with the runner's ``--update-table``
 before they were committed, and each of them was killed (m77 once the
-search mixes joined its tests). Rows m92 to m107 were run on their own with
-the runner's ``--ids`` and each of them was killed.
+search mixes joined its tests). Rows m92 to m107, and later m108 to m125,
+were run on their own with the runner's ``--ids`` and each of them was
+killed. A clean-clone run of ``.ci/run`` then ran every row.
 
 .. list-table::
    :header-rows: 1
@@ -154,7 +155,7 @@ the runner's ``--ids`` and each of them was killed.
    * - Result
      - Rows
    * - killed
-     - 90
+     - 108
    * - equivalent (eqy)
      - 2 (m03, m14)
    * - survived, waived
@@ -233,6 +234,17 @@ also names ``test-froz-uplink``, which builds the unit without the encoder.
 Two rows (m93, m107) invert the condition of a generate block, so that a
 build compiles the branch of the other kind of build, and the decoder unit
 tests kill both.
+
+Rows m108 to m125 were drawn with ``--add 18 --units rmd seq jobq --since``
+the revision before short-code decoding, over the lines that it added or
+changed: eleven in ``ogc_rmd``, five in ``ogc_seq_short`` and two in
+``ogc_jobq_cpl``, nine in control logic and nine in the datapath. A row of
+``ogc_rmd`` names ``test-rmd`` and ``test-rmd-random-state``, and from then
+on a sequencer row also names ``test-top-short-codes``,
+``test-top-short-order`` and ``test-top-errors-short``. ``test-rmd`` killed
+every row of ``ogc_rmd``, ``test-jobq`` both rows of the job queues, and
+``test-top-dec-mix`` the five rows of the sequencer, because every decode now
+passes through ``ogc_seq_short``.
 
 Rows m05 and m25 name ``ogc_dma_wr_client.v`` and ``ogc_dma_rd_client.v``.
 Their lines moved there unchanged when the DMA engines were split at their
