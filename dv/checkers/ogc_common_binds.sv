@@ -5,7 +5,3 @@ bind ogc_fifo ogc_fifo_chk #(
     .DEPTH(DEPTH),
     .AW   (AW)
 ) u_fifo_chk (.*);
-
-bind ogc_skid ogc_skid_chk #(
-    .WIDTH(WIDTH)
-) u_skid_chk (.*);

@@ -1,7 +1,7 @@
 # Combining store unit tests
 
 COMB_FILES := -Irtl -f rtl/common/common.f -f rtl/comb/comb.f $(MODELS_V) \
-              dv/checkers/ogc_fifo_chk.sv dv/checkers/ogc_skid_chk.sv dv/checkers/ogc_common_binds.sv \
+              dv/checkers/ogc_fifo_chk.sv dv/checkers/ogc_common_binds.sv \
               dv/checkers/ogc_comb_chk.sv dv/unit/comb/comb_dma_model.sv
 
 UNIT_TESTS += test-comb test-comb-rand

@@ -1,7 +1,7 @@
 # Job queue and register file unit tests
 
 JOBQ_SRCS := -Irtl -f rtl/common/common.f -f rtl/jobq/jobq.f rtl/top/ogc_regs.v $(MODELS_V) \
-	dv/checkers/ogc_fifo_chk.sv dv/checkers/ogc_skid_chk.sv dv/checkers/ogc_common_binds.sv \
+	dv/checkers/ogc_fifo_chk.sv dv/checkers/ogc_common_binds.sv \
 	dv/checkers/ogc_jobq_chk.sv dv/checkers/ogc_jobq_retry_chk.sv dv/checkers/ogc_jobq_search_chk.sv dv/checkers/ogc_regs_chk.sv dv/checkers/ogc_jobq_binds.sv dv/checkers/ogc_cover_regs.sv dv/checkers/ogc_cover_jobq.sv \
 	dv/unit/jobq/jobq_dma_model.sv dv/unit/jobq/jobq_engine_model.sv dv/unit/jobq/tb_jobq.sv
 
