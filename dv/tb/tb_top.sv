@@ -3545,6 +3545,7 @@ module tb_top #(
   `include "dv/tb/tb_top_abort_tests.svh"
   `include "dv/tb/tb_top_search_tests.svh"
   `include "dv/tb/tb_top_short_tests.svh"
+  `include "dv/tb/tb_top_abort_wait_tests.svh"
 
   function automatic string pad_name(string name, int width);
     string padded = name;
@@ -3813,6 +3814,11 @@ module tb_top #(
       "abort_fetch": begin
         load_jobs(jobs_path);
         test_abort_fetch();
+      end
+
+      "abort_wait": begin
+        load_jobs(jobs_path);
+        test_abort_wait();
       end
 
       "abort_seg", "abort_sweep": begin
