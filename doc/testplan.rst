@@ -457,6 +457,28 @@ Tests
        abort the context is read and one more job is posted on it (see Abort
        sweep of adaptive decodes)
      - ``cp_seq_abort_retry_acc_wait``
+   * - ``test-top-abort-behind``, ``test-top-abort-behind-small``
+     - Aborts of ring 1 index 0 while it waits in the block behind ring 0,
+       with the jobs of ``abort_wait.txt``, each case from a reset. In the
+       default build a broadcast encode (A = 32, E = 864) and then a DCI
+       encode (A = 40, E = 200) wait behind a DCI encode with A = 140 and
+       E = 8,192, aborted once that encode's payload has been read. In both
+       builds a short-code decode (A = 8, E = 1,311, ``QM`` = 4) waits
+       behind one polar decode (A = 501, E = 1,024, L = 4, ``LEAF``),
+       aborted when its input read begins, and behind three, aborted once
+       ``LAST_DEC_CYCLES`` shows the first verdict and again when the third
+       begins its input read. Encodes and short-code decodes on rings 1 to
+       3 follow the target. The test fails unless, at the found answer, the
+       target's descriptor read has ended, no burst has met its buffers, the
+       first job of ring 0 has begun its input read and not its output
+       write, and for a decode the last polar decode of ring 0 has not ended
+       its input read. A short-code decode reads its input only after the
+       decodes taken before it, so it cannot have begun. From the found
+       answer on, no burst may meet the target's input or output, and its
+       record must be ``ABORTED`` with ``CYCLES`` 0 and every flag and word 3
+       0, its output unchanged, ``CNT_SHORT`` counting only the other
+       decisions, and every other job complete as the job file gives it.
+     - none
    * - ``test-top-fatal``
      - A completion-record write error: ``FATAL``, interrupt bit 5,
        ``RING_STATUS`` bit 1 on every ring, ``CQ_PROD`` stays, no later record
