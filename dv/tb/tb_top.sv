@@ -3545,6 +3545,7 @@ module tb_top #(
   `include "dv/tb/tb_top_abort_tests.svh"
   `include "dv/tb/tb_top_search_tests.svh"
   `include "dv/tb/tb_top_short_tests.svh"
+  `include "dv/tb/tb_top_comb_abort_tests.svh"
 
   function automatic string pad_name(string name, int width);
     string padded = name;
@@ -3819,6 +3820,11 @@ module tb_top #(
         load_jobs(jobs_path);
         if (test_name == "abort_seg") test_abort_seg();
         else test_abort_sweep();
+      end
+
+      "comb_abort": begin
+        load_jobs(jobs_path);
+        test_comb_abort();
       end
 
       default: abort_test($sformatf("unknown test %s", test_name));
