@@ -457,6 +457,14 @@ Tests
        abort the context is read and one more job is posted on it (see Abort
        sweep of adaptive decodes)
      - ``cp_seq_abort_retry_acc_wait``
+   * - ``test-top-comb-abort-late``, ``test-top-comb-abort-late-seg``
+     - ``comb_abort_late.steps``: an accumulate that fails its CRC and keeps
+       its context, one codeword on context 4 (A = 100, E = 300, L = 2) or
+       two on context 13 (A = 360, E = 1,088, L = 2) of which the first
+       fails, swept with the abort across its payload write and record (see
+       Late abort of a combining accumulate)
+     - none. The coverage build does not run these sweeps, and the test
+       itself counts the aborts of each phase.
    * - ``test-top-fatal``
      - A completion-record write error: ``FATAL``, interrupt bit 5,
        ``RING_STATUS`` bit 1 on every ring, ``CQ_PROD`` stays, no later record
@@ -833,6 +841,70 @@ the second codeword, so the spacing is now 512 (229,441 cycles and 97
 seconds on the default build). The accumulate took 41 aborts and 113,634
 cycles (46 seconds) before simplified nodes. Each reached every cover point
 that its full sweep aims at.
+
+Late abort of a combining accumulate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``+test=comb_abort`` sweeps the abort of an accumulate whose CRC fails, so
+that the job would keep its context if it completed. ``+comb_late=plain``
+takes the one-codeword jobs of ``comb_abort_late.steps`` and
+``+comb_late=seg`` the segmented ones, whose first codeword carries noise
+in every transmission and fails while the second passes. Each group has
+four jobs on one context: ``late_<kind>_after``, an accumulate on the
+empty context that completes ``COMB_ERR``, and ``late_<kind>_first``,
+``late_<kind>_acc`` and ``late_<kind>_third``, a first transmission and two
+accumulates that all complete ``CRC_FAIL`` in the model. The memory runs
+at the fixed timing of the other sweeps, ``COMB_TIMEOUT`` is written with
+the step file's 65,535 and no slot tick is written.
+
+The test first runs the four jobs once in file order and reads
+``COMB_CTX_STATE`` and ``COMB_CTX_TICK`` after each record. The run of the
+accumulate calibrates the port events, and the third job checks the stored
+sums that a completed accumulate leaves, because its payload and context
+depend on them. The specification gives the value of the stored sums and
+not their layout, so they are checked only through such a decode. The
+calibration must show the spill answered before the payload write starts.
+
+Each sweep point then posts the first transmission, which overwrites the
+context, and the accumulate with the abort offered at its offset from the
+doorbell, then reads the context and posts one more job on it. The offsets
+are every 16th cycle from the doorbell (``+sweep_step``), every cycle from
+48 cycles before the payload AW (``+sweep_before``) to 24 cycles after the
+record's B (``+sweep_after``), and every cycle within 4 of each calibrated
+port event (``+sweep_fine``). Every run must write one record, and the
+rules of the record, output and context are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Abort
+     - Expected result
+   * - Found before the descriptor was read
+     - ``ABORTED``, output unchanged, the context as the first transmission
+       left it, and the accumulate behind it completes as the job file gives
+   * - Found, offered at or after the first read of the stored sums or the
+       input
+     - ``ABORTED``, output unchanged or whole (whole when offered after the
+       payload AW), both context registers 0, and an accumulate behind it
+       completes ``COMB_ERR``
+   * - Found, offered between the two
+     - Either of the two rows above
+   * - Not found
+     - ``CRC_FAIL`` with the model's payload, the context kept with count 2,
+       and the third accumulate behind it completes as the job file gives,
+       with count 3
+   * - Offered at or after the record's AW
+     - Not found
+
+Each phase from the first read of the sums to the payload write must have
+a found abort, and one abort at least must be offered after the record's
+AW. The port events before each abort must fall on their calibrated cycle.
+The log gives the aborts, the found ones and the failing offsets of each
+phase, and the failing offsets split by whether the register port took
+``ABORT_REQ`` before or after the payload write's response. The plain sweep
+takes 265 aborts and 839,000 cycles (9 seconds in the simulator of
+``make test``), and the segmented one 340 aborts and 1.85 million cycles
+(14 seconds).
 
 Directed aborts of sequencer states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
