@@ -63,9 +63,11 @@ endef
 # Every top-level test but the slot-tick wrap, which spends 3 million cycles on
 # ticks, the segmented abort sweeps, whose 13.4 million cycles a build take
 # about an hour in the coverage build, and the adaptive abort sweeps, whose
-# coarser runs (top-abort-adapt-coarse and the like) stand in for them
+# coarser runs (top-abort-adapt-coarse and the like) stand in for them, and
+# the late-abort sweeps of combining accumulates, of 0.8 and 1.9 million cycles
 COV_LEFT_OUT := top-comb-tick-wrap top-abort-seg top-abort-seg-small top-abort-adapt top-abort-adapt-small \
-                top-abort-adapt-seg top-abort-adapt-seg-small top-abort-adapt-comb
+                top-abort-adapt-seg top-abort-adapt-seg-small top-abort-adapt-comb \
+                top-comb-abort-late top-comb-abort-late-seg
 COV_TOP_RUNS := $(filter-out $(COV_LEFT_OUT),$(TOP_RUNS))
 $(foreach run,$(COV_TOP_RUNS),$(eval $(call cov_test,$(run))))
 
