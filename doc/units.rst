@@ -4,8 +4,11 @@ Unit interfaces
 This is the contract between the units of ``ogc_top``. Every unit is one
 module with the prefix ``ogc_``, and the names below are its port names. All
 handshakes use valid and ready. The payload is held stable while valid is high
-and ready is low, and a transfer happens in a cycle where both are high. A
-pulse is high for exactly one cycle. RAM reads have one cycle of latency.
+and ready is low, and a transfer happens in a cycle where both are high. Valid
+falls without a transfer only where an abort withdraws an offer, which the
+sections below state for the job offers of ``ogc_jobq`` and the rows of
+``ogc_rrec``. A pulse is high for exactly one cycle. RAM reads have one cycle
+of latency.
 ``AW`` is the build's ``ADDR_WIDTH``. Widths and codes come from
 ``rtl/ogc_defines.vh``.
 
@@ -634,6 +637,16 @@ otherwise. Once ``ABORT_STATUS`` has reported a job as found, ``ogc_jobq``
 writes its record as ``ABORTED`` with the CRC, ``SEG`` and retry flags 0,
 whatever status the engine returns, because the engine may finish the job
 before the request reaches it.
+
+A job whose abort is found before an engine has taken it is never handed
+over. ``ogc_jobq`` acts on an abort only in a cycle without a hand-over, and
+from the cycle in which ``dec_abort_valid`` or ``enc_abort_valid`` names the
+job it no longer offers it. An offer that is up then falls without a
+transfer, and the job is dropped and completes ``ABORTED`` like a job
+aborted in its queue. No other offer of ``dec_job_valid`` or
+``enc_job_valid`` falls without a transfer. ``ogc_seq`` passes the offer of
+a short-code job, and so its withdrawal, straight on to ``start_valid`` of
+``ogc_rmd``. Every engine acts on a job only at its handshake.
 
 ``ogc_enc`` holds at most three jobs: one whose payload is fetched and whose
 code is constructed, one that is encoded and written, and one whose write
@@ -1723,7 +1736,8 @@ handshake of its completion.
      - 1
      - Job handshake. Ready while the unit holds no job, from the ninth
        cycle after reset, because the unit clears its accumulators in the
-       eight cycles before.
+       eight cycles before. The offer can fall without a transfer in the
+       cycle that ``abort_valid`` names ``start_id``.
    * - ``start_id``
      - 4
      - Job table entry

@@ -12,6 +12,8 @@ module ogc_enc_chk #(
     input wire [          10:0] enc_job_a,
     input wire [          13:0] enc_job_e,
     input wire [ADDR_WIDTH-1:0] enc_job_out_addr,
+    input wire                  enc_abort_valid,
+    input wire [           3:0] enc_abort_id,
     input wire                  enc_done_valid,
     input wire                  enc_done_ready,
     input wire [           3:0] enc_done_id,
@@ -76,9 +78,11 @@ module ogc_enc_chk #(
     end
   end
 
-  // Every handshake holds its payload until it is taken
-  a_job_hold: assert property (enc_job_valid && !enc_job_ready |=> enc_job_valid &&
-      $stable({enc_job_id, enc_job_bch, enc_job_a, enc_job_e, enc_job_out_addr}));
+  // Every handshake holds its payload until it is taken. A job offer may
+  // also be withdrawn in the cycle that the abort names its job.
+  a_job_hold: assert property (enc_job_valid && !enc_job_ready |=> (enc_job_valid &&
+      $stable({enc_job_id, enc_job_bch, enc_job_a, enc_job_e, enc_job_out_addr})) ||
+      (!enc_job_valid && enc_abort_valid && enc_abort_id == $past(enc_job_id)));
   a_done_hold: assert property (enc_done_valid && !enc_done_ready |=> enc_done_valid &&
       $stable({enc_done_id, enc_done_status}));
   a_rd_cmd_hold: assert property (rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid &&

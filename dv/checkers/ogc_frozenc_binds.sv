@@ -34,6 +34,8 @@ bind ogc_enc ogc_enc_chk #(
     .enc_job_a       (enc_job_a),
     .enc_job_e       (enc_job_e),
     .enc_job_out_addr(enc_job_out_addr),
+    .enc_abort_valid (enc_abort_valid),
+    .enc_abort_id    (enc_abort_id),
     .enc_done_valid  (enc_done_valid),
     .enc_done_ready  (enc_done_ready),
     .enc_done_id     (enc_done_id),

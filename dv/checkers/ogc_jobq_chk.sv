@@ -60,7 +60,9 @@ module ogc_jobq_chk #(
     input wire [           3:0] enc_done_id,
     input wire [           3:0] enc_done_status,
     input wire                  dec_abort_valid,
+    input wire [           3:0] dec_abort_id,
     input wire                  enc_abort_valid,
+    input wire [           3:0] enc_abort_id,
     input wire                  abort_req_valid,
     input wire [           1:0] abort_req_ring,
     input wire [           7:0] abort_req_index,
@@ -76,6 +78,7 @@ module ogc_jobq_chk #(
     input wire [           3:0] entry_index_reg  [0:15],
     input wire [          15:0] entry_enc_reg,
     input wire [          15:0] entry_invalid_reg,
+    input wire [          15:0] entry_abort_reg,
     input wire [          15:0] occupancy_flat,
     input wire [          11:0] waiting_flat,
     input wire                  commit,
@@ -153,8 +156,11 @@ module ogc_jobq_chk #(
   ) && $stable(
       wr_data_last
   ));
+
+  // A job offer holds until it is taken, or is withdrawn in the cycle that
+  // the engine abort names its job
   a_dec_job_stable :
-  assert property (dec_job_valid && !dec_job_ready |=> dec_job_valid && $stable(
+  assert property (dec_job_valid && !dec_job_ready |=> (dec_job_valid && $stable(
       dec_job_id
   ) && $stable(
       dec_job_a
@@ -164,9 +170,11 @@ module ogc_jobq_chk #(
       dec_job_in_addr
   ) && $stable(
       dec_job_adapt
-  ));
+  )) || (!dec_job_valid && dec_abort_valid && dec_abort_id == $past(
+      dec_job_id
+  )));
   a_enc_job_stable :
-  assert property (enc_job_valid && !enc_job_ready |=> enc_job_valid && $stable(
+  assert property (enc_job_valid && !enc_job_ready |=> (enc_job_valid && $stable(
       enc_job_id
   ) && $stable(
       enc_job_a
@@ -174,7 +182,9 @@ module ogc_jobq_chk #(
       enc_job_e
   ) && $stable(
       enc_job_in_addr
-  ));
+  )) || (!enc_job_valid && enc_abort_valid && enc_abort_id == $past(
+      enc_job_id
+  )));
 
   // Handshake stability, inputs from the DMA and the engines
   a_rd_data_stable :
@@ -215,6 +225,12 @@ module ogc_jobq_chk #(
   assert property (enc_job_valid |->
       entry_state_reg[enc_job_id] == ST_ACTIVE && !running_reg[enc_job_id] &&
       !entry_invalid_reg[enc_job_id] && entry_enc_reg[enc_job_id]);
+
+  // A job whose abort bit is set is never offered, so no engine takes it
+  a_dec_offer_not_aborted :
+  assert property (dec_job_valid |-> !entry_abort_reg[dec_job_id]);
+  a_enc_offer_not_aborted :
+  assert property (enc_job_valid |-> !entry_abort_reg[enc_job_id]);
 
   // A combining decode is never offered on a busy context, including the
   // cycle of its handshake

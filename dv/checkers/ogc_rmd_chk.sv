@@ -181,11 +181,14 @@ module ogc_rmd_chk #(
     end
   end
 
-  // Handshakes hold valid and payload until ready
+  // Handshakes hold valid and payload until ready. A job offer may also be
+  // withdrawn in the cycle that the abort names its job.
   a_start_hold :
-  assert property (start_valid && !start_ready |=> start_valid && $stable(
+  assert property (start_valid && !start_ready |=> (start_valid && $stable(
       {start_id, start_a, start_qm, start_e, start_scale, start_in_addr, start_out_addr}
-  ));
+  )) || (!start_valid && abort_valid && abort_id == $past(
+      start_id
+  )));
   a_rd_cmd_hold :
   assert property (rd_cmd_valid && !rd_cmd_ready && !abort_hit |=> rd_cmd_valid && $stable(
       {rd_cmd_addr, rd_cmd_len}

@@ -592,7 +592,9 @@ module ogc_jobq #(
   wire             commit_abort;
 
   // Act only in a cycle in which nothing else moves a job between states,
-  // and not next to a commit, so that abort-bit updates are two cycles apart
+  // and not next to a commit, so that abort-bit updates are two cycles apart.
+  // A withdrawn offer may still be dropped in that cycle, which is safe
+  // because its job is flagged already.
   reg              commit_last_reg;
 
   always @(posedge clk) begin
@@ -626,7 +628,6 @@ module ogc_jobq #(
       .entry_ring_flat   (entry_ring_flat),
       .entry_tag_flat    (entry_index_flat),
       .entry_enc         (entry_enc_reg),
-      .entry_abort       (entry_abort_reg),
       .stall             (abort_stall),
       .flag_valid        (abort_flag),
       .flag_id           (abort_flag_id),
@@ -636,10 +637,6 @@ module ogc_jobq #(
       .commit_abort_valid(commit_abort_valid),
       .commit_abort      (commit_abort),
       .bits_ready        (bits_ready),
-      .dec_accept        (dec_accept),
-      .dec_id            (dec_job_id),
-      .enc_accept        (enc_accept),
-      .enc_id            (enc_job_id),
       .dec_abort_valid   (dec_abort_valid),
       .dec_abort_id      (dec_abort_id),
       .enc_abort_valid   (enc_abort_valid),

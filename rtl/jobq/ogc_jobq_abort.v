@@ -24,7 +24,6 @@ module ogc_jobq_abort #(
     input  wire [`OGC_JOBS*`OGC_RING_W-1:0] entry_ring_flat,
     input  wire [ `OGC_JOBS*`OGC_JOB_W-1:0] entry_tag_flat,
     input  wire [            `OGC_JOBS-1:0] entry_enc,
-    input  wire [            `OGC_JOBS-1:0] entry_abort,
     input  wire                             stall,
     output wire                             flag_valid,
     output wire [           `OGC_JOB_W-1:0] flag_id,
@@ -35,11 +34,6 @@ module ogc_jobq_abort #(
     output wire                             commit_abort_valid,
     output wire                             commit_abort,
     output wire                             bits_ready,
-    // Dispatch handshakes
-    input  wire                             dec_accept,
-    input  wire [           `OGC_JOB_W-1:0] dec_id,
-    input  wire                             enc_accept,
-    input  wire [           `OGC_JOB_W-1:0] enc_id,
     // Engine aborts
     output wire                             dec_abort_valid,
     output wire [           `OGC_JOB_W-1:0] dec_abort_id,
@@ -169,42 +163,32 @@ module ogc_jobq_abort #(
       .read_bit   (commit_abort)
   );
 
-  // Engine aborts
+  // Engine aborts, in the cycle the job's abort bit is set. A job still
+  // offered is withdrawn then, so an engine never takes an aborted job.
   reg             dec_abort_reg;
-  reg [JOB_W-1:0] dec_abort_id_reg;
   reg             enc_abort_reg;
-  reg [JOB_W-1:0] enc_abort_id_reg;
+  reg [JOB_W-1:0] engine_abort_id_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dec_abort_reg <= 1'b0;
       enc_abort_reg <= 1'b0;
     end else begin
-      dec_abort_reg <= (abort_flag && !entry_enc[abort_hit_id]) ||
-          (dec_accept && entry_abort[dec_id]);
-      enc_abort_reg <= (abort_flag && entry_enc[abort_hit_id]) ||
-          (enc_accept && entry_abort[enc_id]);
+      dec_abort_reg <= abort_flag && !entry_enc[abort_hit_id];
+      enc_abort_reg <= abort_flag && entry_enc[abort_hit_id];
     end
   end
 
   always @(posedge clk) begin
     if (abort_flag) begin
-      dec_abort_id_reg <= abort_hit_id;
-      enc_abort_id_reg <= abort_hit_id;
-    end else begin
-      if (dec_accept) begin
-        dec_abort_id_reg <= dec_id;
-      end
-      if (enc_accept) begin
-        enc_abort_id_reg <= enc_id;
-      end
+      engine_abort_id_reg <= abort_hit_id;
     end
   end
 
   assign dec_abort_valid  = rst_n && dec_abort_reg;
-  assign dec_abort_id     = dec_abort_id_reg;
+  assign dec_abort_id     = engine_abort_id_reg;
   assign enc_abort_valid  = rst_n && enc_abort_reg;
-  assign enc_abort_id     = enc_abort_id_reg;
+  assign enc_abort_id     = engine_abort_id_reg;
   assign flag_valid       = abort_flag;
   assign flag_id          = abort_hit_id;
   assign abort_status     = abort_status_reg;

@@ -272,14 +272,23 @@ module ogc_jobq_dispatch #(
   wire [HIGH_W-1:0] enc_high;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A decode head is read out first and popped only once its context is free
+  // Withdraw an offered job once its abort bit is set, and drop it. The bit
+  // comes with the engine abort that names the job, so no engine takes it
+  // after the abort is found.
+  wire dec_withdraw = dec_valid_reg && entry_abort[dec_id_reg];
+  wire enc_withdraw = enc_valid_reg && entry_abort[enc_id_reg];
+  wire dec_offered = dec_valid_reg && !entry_abort[dec_id_reg];
+  wire enc_offered = enc_valid_reg && !entry_abort[enc_id_reg];
+
+  // A decode head is read out first and popped only once its context is free.
+  // An encode head skip waits for a withdrawal, which takes the drop port.
   wire dec_idle = !dec_read_reg && !dec_valid_reg;
   wire dec_any = |dec_ready_ring;
   wire enc_any = |enc_queue_valid;
   assign dec_head = dec_queue_head[dec_ring];
   wire [JOB_W-1:0] enc_head = enc_queue_head[enc_ring];
   wire dec_skip = dec_idle && dec_any && entry_abort[dec_head];
-  wire enc_skip = enc_any && entry_abort[enc_head];
+  wire enc_skip = enc_any && entry_abort[enc_head] && !enc_withdraw;
   assign dec_take = dec_idle && dec_any && !entry_abort[dec_head];
   wire enc_take = enc_any && !entry_abort[enc_head] && !enc_read_reg && !enc_valid_reg && !dec_take;
 
@@ -323,12 +332,12 @@ module ogc_jobq_dispatch #(
       enc_read_reg <= enc_take;
       if (dec_offer) begin
         dec_valid_reg <= 1'b1;
-      end else if (dec_accept) begin
+      end else if (dec_accept || dec_withdraw) begin
         dec_valid_reg <= 1'b0;
       end
       if (enc_read_reg) begin
         enc_valid_reg <= 1'b1;
-      end else if (enc_accept) begin
+      end else if (enc_accept || enc_withdraw) begin
         enc_valid_reg <= 1'b0;
       end
     end
@@ -378,14 +387,14 @@ module ogc_jobq_dispatch #(
     end
   endgenerate
 
-  assign dec_accept       = dec_valid_reg && dec_job_ready;
-  assign enc_accept       = enc_valid_reg && enc_job_ready;
-  assign dec_drop         = dec_skip;
-  assign dec_drop_id      = dec_head;
-  assign enc_drop         = enc_skip;
-  assign enc_drop_id      = enc_head;
+  assign dec_accept       = dec_offered && dec_job_ready;
+  assign enc_accept       = enc_offered && enc_job_ready;
+  assign dec_drop         = dec_skip || dec_withdraw;
+  assign dec_drop_id      = dec_withdraw ? dec_id_reg : dec_head;
+  assign enc_drop         = enc_skip || enc_withdraw;
+  assign enc_drop_id      = enc_withdraw ? enc_id_reg : enc_head;
 
-  assign dec_job_valid    = rst_n && dec_valid_reg;
+  assign dec_job_valid    = rst_n && dec_offered;
   assign dec_job_id       = dec_id_reg;
   assign dec_job_log2l    = dec_low[LOW_LOG2L+:2];
   assign dec_job_scale    = dec_low[LOW_SCALE+:3];
@@ -430,7 +439,7 @@ module ogc_jobq_dispatch #(
   assign dec_job_short    = (dec_job_a < `OGC_DEC_A_MIN) && !dec_job_search;
   assign dec_job_qm       = dec_low[LOW_RNTI+:`OGC_QM_W];
 
-  assign enc_job_valid    = rst_n && enc_valid_reg;
+  assign enc_job_valid    = rst_n && enc_offered;
   assign enc_job_id       = enc_id_reg;
   assign enc_job_bch      = enc_high[HIGH_BCH];
   // A valid encode has A of at most 140, which fits in 8 bits
