@@ -2509,6 +2509,7 @@ module tb_jobq;
   task automatic test_abort();
     int number;
     int running_job;
+    int offered_job;
     logic [31:0] value;
     $display("[tb] abort: jobs in the ring, waiting in the table, offered, running, and not found");
     system_reset();
@@ -2540,6 +2541,7 @@ module tb_jobq;
     u_dec.hold = 0;
     run_until_complete(7, 20000, "abort in table");
     if (jobs[6].dispatched) fail("aborted waiting job was dispatched");
+    if (jobs[4].dispatched) fail("aborted offered job was dispatched");
     if (u_dec.abort_log.size() == 0) fail("offered job did not get an engine abort");
 
     // Abort of a running job
@@ -2562,7 +2564,43 @@ module tb_jobq;
     abort_and_wait(0, 1, 3);
     reg_read(R_IRQ_STATUS, value);
     if (!value[6]) fail("abort interrupt bit not set");
+
+    // Aborts of an offered short-code decode and an offered encode, each
+    // held by its engine until the abort is found
+    u_dec.hold = 1;
+    post_job(2, 1, 8, 1311, 2, 0, 0, offered_job);
+    doorbell(2);
+    wait_offered(offered_job, 0);
+    abort_and_wait(2, jobs[offered_job].index, 2);
+    jobs[offered_job].expect_status = S_ABORTED;
+    repeat (50) @(posedge clk);
+    u_dec.hold = 0;
+    run_until_complete(jobs.size(), 20000, "abort of an offered short-code decode");
+    if (jobs[offered_job].dispatched) fail("aborted offered short-code job was dispatched");
+    if (ENABLE_ENC) begin
+      u_enc.hold = 1;
+      post_job(1, 2, 140, 8192, 0, 0, 0, offered_job);
+      doorbell(1);
+      wait_offered(offered_job, 1);
+      abort_and_wait(1, jobs[offered_job].index, 2);
+      jobs[offered_job].expect_status = S_ABORTED;
+      repeat (50) @(posedge clk);
+      u_enc.hold = 0;
+      run_until_complete(jobs.size(), 20000, "abort of an offered encode");
+      if (jobs[offered_job].dispatched) fail("aborted offered encode was dispatched");
+    end
     check_counters("abort");
+  endtask
+
+  // Wait until a job is offered to its engine
+  task automatic wait_offered(input int number, input bit encode);
+    longint unsigned start;
+    start = cycle;
+    while (!(encode ? (enc_job_valid && ((enc_job_in_addr >> 12) & 16'hFFFF) == number) :
+                      (dec_job_valid && ((dec_job_in_addr >> 12) & 16'hFFFF) == number)) &&
+           cycle - start < 5000)
+      @(posedge clk);
+    if (cycle - start >= 5000) fail($sformatf("job %0d was not offered", number));
   endtask
 
   // Aborts at random times of random jobs, one at a time
