@@ -843,6 +843,16 @@ module ogc_jobq_formal #(
         a_one_slot : assert (dec_job_slot != enc_job_slot);
       end
 
+      // No engine takes a job once its abort has been reported found
+      if (dec_accept) begin
+        a_dec_not_found :
+        assert (!found_reg[dec_job_slot] && !(abort_found && abort_slot == dec_job_slot));
+      end
+      if (enc_accept) begin
+        a_enc_not_found :
+        assert (!found_reg[enc_job_slot] && !(abort_found && abort_slot == enc_job_slot));
+      end
+
       // An answered job's record leaves within a bound once the ring's
       // earlier records have left, counted in cycles the writer does not wait
       a_progress_ring0 : assert (progress_reg[0] <= PROGRESS_CYCLES);

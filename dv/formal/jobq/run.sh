@@ -9,7 +9,7 @@ cd "$here/../../.." || exit 1
 mkdir -p "$(dirname "$out_dir")"
 case $task in
   bmc) name=formal-jobq
-    what="one record per posted job in index order with its own tag, dispatch once, record after the engine's answer, bounded progress, abort reports, free contexts claimed, each job's own ADAPT and retry flags" ;;
+    what="one record per posted job in index order with its own tag, dispatch once and never after a found abort, record after the engine's answer, bounded progress, abort reports, free contexts claimed, each job's own ADAPT and retry flags" ;;
   small) name=formal-jobq-small
     what="the checks of formal-jobq without the downlink side, where no search is offered and every search record is INVALID, FETCH_ERR or ABORTED" ;;
   found) name=formal-jobq-found
