@@ -1734,6 +1734,9 @@ other abort waits for its answer: a job reported found must complete
        records are ready (no further record command, ``CQ_PROD`` at the
        failed record), and ``CNT_RETRY`` counting retries that meet a completion,
        runs of completions and a clear in the same cycle, and saturating.
+       Aborts found while a polar decode, a short-code decode and, with the
+       encoder, an encode are each offered to an engine that holds its ready
+       low, after which no engine takes the job.
        Search jobs: every ``INVALID`` rule of opcode 4 at its boundary
        (``NENT`` 14 and 15, ``NRNTI`` 0, 4 and 5, ``ALC`` 4, 5 and 7,
        ``CCE`` 127 at AL 1 and 2 and 112 and 113 at AL 16, A 84 and 85 at AL
@@ -2458,9 +2461,10 @@ run to run. Before the retry flags were freed, the same targets took 51 to
        index of its ring and the tag of its own descriptor (0 after a failed
        descriptor read), so the records of one ring leave once each and in
        index order. Engines are offered only fetched, posted jobs, each at
-       most once, and a job that an engine took is recorded only after the
-       engine answered. Once the oldest unrecorded job of a ring has been
-       answered, its record leaves within 4 cycles per ring in use in which
+       most once and never after the job's abort was reported found, and a
+       job that an engine took is recorded only after the engine answered.
+       Once the oldest unrecorded job of a ring has been answered, its
+       record leaves within 4 cycles per ring in use in which
        the writer waits neither for memory nor for room in the completion
        ring (8 cycles here). A record is ``ABORTED`` only for a job whose
        abort was reported found or is being worked on. Found names a posted
@@ -2735,7 +2739,9 @@ that does not flag its job, and ``a_held_busy`` fires in ``test-comb`` with a
 claim that does not set busy. The three retry bugs below fire
 ``a_retry_cleared``, ``a_retry_kept`` and ``a_dec_adapt`` (with
 ``a_retry_adapt``) of ``ogc_jobq_retry_chk`` in ``test-jobq``, and the
-swapped flags fire ``a_retry_kept`` in ``test-top-adapt`` as well.
+swapped flags fire ``a_retry_kept`` in ``test-top-adapt`` as well. The two
+offer bugs fire ``a_dec_offer_not_aborted`` and ``a_dec_job_stable``, and
+``a_enc_offer_not_aborted`` and ``a_enc_job_stable``, in ``test-jobq``.
 
 .. list-table::
    :header-rows: 1
@@ -2766,6 +2772,14 @@ swapped flags fire ``a_retry_kept`` in ``test-top-adapt`` as well.
      - ``ogc_jobq_dispatch``: ``dec_job_adapt`` taken from the descriptor
        store bit below ``ADAPT``
      - Fails, ``a_dec_adapt`` at cycle 13 (26 s)
+   * - ``formal-jobq``
+     - ``ogc_jobq_dispatch``: a decode stays offered after its abort bit is
+       set (``dec_offered`` without the abort bit)
+     - Fails, ``a_dec_not_found`` at cycle 13 (13 s)
+   * - ``formal-jobq``
+     - ``ogc_jobq_dispatch``: an encode stays offered after its abort bit is
+       set (``enc_offered`` without the abort bit)
+     - Fails, ``a_enc_not_found`` at cycle 13 (14 s)
    * - ``formal-jobq-deep``
      - ``ogc_jobq``: a decode answered ``OK`` leaves its entry active, so
        its record never leaves
