@@ -633,7 +633,12 @@ completes that job as ``ABORTED`` if it holds it, and ignores the request
 otherwise. Once ``ABORT_STATUS`` has reported a job as found, ``ogc_jobq``
 writes its record as ``ABORTED`` with the CRC, ``SEG`` and retry flags 0,
 whatever status the engine returns, because the engine may finish the job
-before the request reaches it.
+before the request reaches it. ``ogc_jobq`` acts on an abort request only in
+a cycle without a completion handshake, and it raises ``dec_abort_valid`` for
+a decode it has flagged in the next cycle, or in the cycle after its dispatch
+handshake when the decode was flagged before it. A decode's record therefore
+says ``ABORTED`` exactly when ``dec_abort_valid`` has named the job after it
+was dispatched and no later than its completion handshake.
 
 ``ogc_enc`` holds at most three jobs: one whose payload is fetched and whose
 code is constructed, one that is encoded and written, and one whose write
@@ -898,11 +903,12 @@ codeword is done when the spill has its answer, and only then does
    * - ``comb_end_valid``, ``comb_end_ctx``, ``comb_end_code``
      - in
      - 1, 5, 2
-     - Pulse once for every dispatched combining job, with its completion.
-       ``OGC_COMB_END_RELEASE`` clears busy only (``COMB_ERR``, or a job
-       stopped before its check), ``OGC_COMB_END_FREE`` also clears valid
-       (CRC pass, error or abort after the check), ``OGC_COMB_END_KEEP``
-       sets valid and the context's tick (CRC fail).
+     - Pulse once for every dispatched combining job, in the cycle that its
+       completion is handed to the job queues. ``OGC_COMB_END_RELEASE``
+       clears busy only (``COMB_ERR``, or a job stopped before its check),
+       ``OGC_COMB_END_FREE`` also clears valid (CRC pass, or an error or an
+       abort found after the check), ``OGC_COMB_END_KEEP`` sets valid and
+       the context's tick (CRC fail of a job that no abort found).
 
 ``ogc_seq`` sends ``rr_abort`` and ``comb_abort`` together when a codeword
 stops, and waits for both ``rr_done_valid`` and ``comb_done_valid`` before it
@@ -1515,6 +1521,19 @@ its spill error flag instead of its status, and the status is formed again
 from that flag, the CRC flags and the segmented flag when the write is
 answered.
 
+Each completion carries its context end through the queue, and
+``comb_end_*`` gives it in the cycle that the completion is handed to the
+job queues. The end code is formed from the status at the push, but an
+abort can still find the job after that, or while its payload write runs,
+and the job queues then record it ``ABORTED``. The back end therefore keeps
+an aborted flag for each of the 16 job entries, cleared when ``ogc_seq``
+takes the job and set by ``dec_abort_valid``. At the hand-over a
+``OGC_COMB_END_KEEP`` becomes ``OGC_COMB_END_FREE`` when the flag of the
+job's entry is set or when ``dec_abort_valid`` names the job in that cycle.
+Because ``ogc_jobq`` sends the engine abort at most one cycle after it
+flags the job and never flags it in a hand-over cycle, the context is freed
+exactly when the record says ``ABORTED``.
+
 A segmented job decodes its first codeword, and ``ogc_rrec_join`` holds that
 payload while the second one decodes. The join then packs both payloads
 into one, without the filler bit, and writes it. When the second codeword
@@ -1696,9 +1715,10 @@ Each codeword of the job acts on it where it stands:
      - Traceback runs to its end and the join drops the payload instead of
        writing it. The back end completes the job ``ABORTED``. A first
        codeword is held as usual and cancelled through its second codeword.
-   * - Write command raised, or data sent
+   * - Write command raised, or data sent, up to the hand-over of the completion
      - The write runs to its last beat and the job completes with its own
-       status, which ``ogc_jobq`` records as ``ABORTED``.
+       status, which ``ogc_jobq`` records as ``ABORTED``. A combining job
+       frees its context at the hand-over.
 
 The output buffer of an aborted job is thus unchanged unless the abort comes
 after the write command was raised. In that case it holds the whole payload.

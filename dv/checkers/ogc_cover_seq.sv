@@ -202,30 +202,12 @@ module ogc_cover_seq #(
     end
   end
 
-  // Hold the end of each context until its job's completion is taken, which
-  // comes a cycle or more after the end
-  reg [31:0] end_held_reg;
-  reg [ 1:0] end_code_reg[0:31];
+  // End of a retried accumulate at its completion, which carries the end
   wire done_fire = dec_done_valid && dec_done_ready;
-  wire [4:0] done_ctx = job_ctx_reg[dec_done_id];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      end_held_reg <= 32'd0;
-    end else begin
-      if (done_fire && acc_job_reg[dec_done_id]) end_held_reg[done_ctx] <= 1'b0;
-      if (comb_end_valid) begin
-        end_held_reg[comb_end_ctx] <= 1'b1;
-        end_code_reg[comb_end_ctx] <= comb_end_code;
-      end
-    end
-  end
-
-  // End of a retried accumulate at its completion
-  wire retry_acc_end = done_fire && dec_done_retry != 2'b00 && acc_job_reg[dec_done_id] && end_held_reg[done_ctx];
-  wire retry_acc_free = retry_acc_end && end_code_reg[done_ctx] == `OGC_COMB_END_FREE &&
-                        dec_done_status == `OGC_ST_OK;
-  wire retry_acc_keep = retry_acc_end && end_code_reg[done_ctx] == `OGC_COMB_END_KEEP &&
+  wire retry_acc_end = done_fire && dec_done_retry != 2'b00 && acc_job_reg[dec_done_id] && comb_end_valid &&
+                       comb_end_ctx == job_ctx_reg[dec_done_id];
+  wire retry_acc_free = retry_acc_end && comb_end_code == `OGC_COMB_END_FREE && dec_done_status == `OGC_ST_OK;
+  wire retry_acc_keep = retry_acc_end && comb_end_code == `OGC_COMB_END_KEEP &&
                         dec_done_status == `OGC_ST_CRC_FAIL;
   cp_comb_retry_end_free: cover property (retry_acc_free);
   cp_comb_retry_end_keep: cover property (retry_acc_keep);

@@ -22,7 +22,8 @@ module ogc_seq_chk #(
     input wire dec_done_ready,
     input wire be_done_valid,
     input wire be_done_ready,
-    input wire [28:0] done_out_data,
+    input wire [36:0] done_out_data,
+    input wire comb_end_valid,
     input wire tb_valid,
     input wire join_ready,
     input wire [3:0] join_state,
@@ -192,6 +193,9 @@ module ogc_seq_chk #(
 
   // Completion held until taken
   a_done_stable: assert property (be_done_valid && !be_done_ready |=> be_done_valid && $stable(done_out_data));
+
+  // A context end goes out only with the hand-over of its completion
+  a_end_at_handover: assert property (comb_end_valid |-> be_done_valid && be_done_ready);
 
   // Beats owed on the accepted write command
   wire cmd_done = wr_cmd_valid && wr_cmd_ready;
@@ -577,7 +581,8 @@ bind ogc_seq ogc_seq_chk #(
     .dec_done_ready(dec_done_ready),
     .be_done_valid (be_done_valid),
     .be_done_ready (be_done_ready),
-    .done_out_data (u_back.done_out_data[28:0]),
+    .done_out_data (u_back.done_out_data[36:0]),
+    .comb_end_valid(comb_end_valid),
     .tb_valid      (tb_valid),
     .join_ready    (u_back.join_ready),
     .join_state    (u_back.u_join.state_reg),

@@ -933,6 +933,8 @@ module ogc_seq #(
       .rst_n           (rst_n),
       .dec_abort_valid (dec_abort_valid),
       .dec_abort_id    (dec_abort_id),
+      .job_taken       (dec_job_valid && dec_job_ready),
+      .job_taken_id    (dec_job_id),
       .slot_ready      ({ready1, ready0}),
       .slot0_younger   (slot_younger_reg[0]),
       .pick_slot       (pick_slot),

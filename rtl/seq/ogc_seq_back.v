@@ -13,6 +13,10 @@ module ogc_seq_back #(
     input wire                  dec_abort_valid,
     input wire [`OGC_JOB_W-1:0] dec_abort_id,
 
+    // Jobs taken by the sequencer
+    input wire                  job_taken,
+    input wire [`OGC_JOB_W-1:0] job_taken_id,
+
     // Slot table, ready slots and the picked slot
     input  wire [1:0] slot_ready,
     input  wire       slot0_younger,
@@ -66,7 +70,7 @@ module ogc_seq_back #(
     output wire [              3:0] dec_done_hits,
     output wire [              3:0] dec_done_early,
 
-    // Context release with the completion
+    // Context release at the hand-over of the completion
     output wire       comb_end_valid,
     output wire [4:0] comb_end_ctx,
     output wire [1:0] comb_end_code,
@@ -121,7 +125,8 @@ module ogc_seq_back #(
   localparam CYCLE_W = 16;
   localparam RESULT_W = `OGC_JOB_W + `OGC_STATUS_W + 5 + CYCLE_W;
   localparam COUNTS_W = (ENABLE_SRCH != 0) ? 8 : 0;
-  localparam DONE_W = COUNTS_W + RESULT_W;
+  localparam END_W = 8;
+  localparam DONE_W = COUNTS_W + END_W + RESULT_W;
 
   // A pending write keeps its spill error instead of its status, because the
   // status follows from that flag and the CRC flags
@@ -169,6 +174,7 @@ module ogc_seq_back #(
   wire                     done_in_valid;
   wire                     done_in_ready;
   wire [       DONE_W-1:0] done_in_data;
+  wire [        END_W-1:0] done_end;
   wire [       DONE_W-1:0] done_out_data;
   wire [              2:0] done_count;
 
@@ -290,7 +296,7 @@ module ogc_seq_back #(
 
   assign done_in_valid = push_wr || push_drop || push_srch || push_fe || push_be || push_skip;
 
-  // Release the combining context with the completion
+  // Context end of each push, queued with its completion
   wire push_comb = push_wr ? pend_out_data[5] :
                    push_drop ? be_comb_reg :
                    push_srch ? 1'b0 :
@@ -298,14 +304,45 @@ module ogc_seq_back #(
                    push_be ? be_comb : pick_comb;
   wire push_touched = push_fe ? report_touched : 1'b1;
   wire [`OGC_STATUS_W-1:0] push_status = done_result[RESULT_W-`OGC_JOB_W-1-:`OGC_STATUS_W];
+  wire [4:0] push_ctx = push_wr ? pend_out_data[4:0] :
+                        push_drop ? be_ctx_reg :
+                        push_fe ? report_ctx :
+                        push_be ? be_ctx : pick_ctx;
+  wire [1:0] push_code = (!push_touched || push_status == `OGC_ST_COMB_ERR) ? `OGC_COMB_END_RELEASE :
+                         (push_status == `OGC_ST_CRC_FAIL) ? `OGC_COMB_END_KEEP : `OGC_COMB_END_FREE;
 
-  assign comb_end_valid = done_in_valid && push_comb;
-  assign comb_end_ctx   = push_wr ? pend_out_data[4:0] :
-                          push_drop ? be_ctx_reg :
-                          push_fe ? report_ctx :
-                          push_be ? be_ctx : pick_ctx;
-  assign comb_end_code  = (!push_touched || push_status == `OGC_ST_COMB_ERR) ? `OGC_COMB_END_RELEASE :
-                          (push_status == `OGC_ST_CRC_FAIL) ? `OGC_COMB_END_KEEP : `OGC_COMB_END_FREE;
+  assign done_end = {push_comb, push_code, push_ctx};
+
+  // Jobs named by an engine abort since they were taken
+  reg [`OGC_JOBS-1:0] aborted_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aborted_reg <= {`OGC_JOBS{1'b0}};
+    end else begin
+      if (job_taken) begin
+        aborted_reg[job_taken_id] <= 1'b0;
+      end
+      if (dec_abort_valid) begin
+        aborted_reg[dec_abort_id] <= 1'b1;
+      end
+    end
+  end
+
+  // Release the context when the completion is handed over
+  //
+  // An abort found after the job pushed its completion, or while its payload
+  // write ran, still makes the job queues record it ABORTED. The end is
+  // therefore given at the hand-over, where no later abort can reach the job,
+  // and a kept context is freed when an engine abort named the job, including
+  // one that arrives in the hand-over cycle.
+  wire end_comb = done_out_data[RESULT_W+END_W-1];
+  wire [1:0] end_code = done_out_data[RESULT_W+5+:2];
+  wire end_aborted = aborted_reg[dec_done_id] || (dec_abort_valid && dec_abort_id == dec_done_id);
+
+  assign comb_end_valid = dec_done_valid && dec_done_ready && end_comb;
+  assign comb_end_ctx   = done_out_data[RESULT_W+:5];
+  assign comb_end_code  = (end_aborted && end_code == `OGC_COMB_END_KEEP) ? `OGC_COMB_END_FREE : end_code;
 
   // Decode start when the decoder, the payload buffer and the queues allow it
   assign start = be_pick && !pick_skip && join_ready &&
@@ -523,7 +560,7 @@ module ogc_seq_back #(
       assign record_open = record_open_reg;
 
       // Hit and early counts travel beside the result, 0 for every other job
-      assign done_in_data = {push_srch ? {srch_hits_reg, srch_early_reg} : 8'd0, done_result};
+      assign done_in_data = {push_srch ? {srch_hits_reg, srch_early_reg} : 8'd0, done_end, done_result};
       assign dec_done_hits = done_out_data[DONE_W-1-:4];
       assign dec_done_early = done_out_data[DONE_W-5-:4];
 
@@ -538,7 +575,7 @@ module ogc_seq_back #(
       assign srch_hits        = 4'd0;
       assign srch_summed      = 1'b0;
       assign record_open      = 1'b0;
-      assign done_in_data     = done_result;
+      assign done_in_data     = {done_end, done_result};
       assign dec_done_hits    = 4'd0;
       assign dec_done_early   = 4'd0;
       assign join_addr        = be_out_addr;
