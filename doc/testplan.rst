@@ -113,6 +113,13 @@ the armed faults use:
        read and write in the first cycle after it. Every context then reads
        0, and the model's store starts empty.
 
+In every top-level test the checker ``ogc_comb_end_chk`` compares each
+context end with the job table of ``ogc_jobq`` at the hand-over of the job's
+completion. A job that an abort found never keeps its context
+(``a_end_aborted_free``), and a ``CRC_FAIL`` that no abort found keeps it
+(``a_end_fail_keep``). ``ogc_seq_chk`` asserts that an end goes out only
+with the hand-over of its completion (``a_end_at_handover``).
+
 The testbench places each job's input at a random byte address in its own
 16-byte words, fills words 4 to 7 of the descriptor (with random junk above
 ``ADDR_WIDTH`` in half of the runs and addresses above 4 GiB in half of the

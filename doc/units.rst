@@ -1530,9 +1530,9 @@ an aborted flag for each of the 16 job entries, cleared when ``ogc_seq``
 takes the job and set by ``dec_abort_valid``. At the hand-over a
 ``OGC_COMB_END_KEEP`` becomes ``OGC_COMB_END_FREE`` when the flag of the
 job's entry is set or when ``dec_abort_valid`` names the job in that cycle.
-Because ``ogc_jobq`` sends the engine abort at most one cycle after it
-flags the job and never flags it in a hand-over cycle, the context is freed
-exactly when the record says ``ABORTED``.
+With the abort timing of ``ogc_jobq`` (section Parts and stores), the
+context is then freed exactly when the record says ``ABORTED``.
+``ogc_comb_end_chk`` asserts this against the job table.
 
 A segmented job decodes its first codeword, and ``ogc_rrec_join`` holds that
 payload while the second one decodes. The join then packs both payloads
