@@ -452,6 +452,13 @@ Weaknesses
        and does not prove that every context end is applied. The bound for the context
        ends did not finish under abc ``pdr``. ``ogc_comb_owner_chk`` covers
        it at full size in every test.
+   * - Context end of a failing job aborted late
+     - A combining job whose CRC fails and which an abort finds while its
+       payload write runs, or between the push of its completion and its
+       hand-over, must free its context. ``ogc_comb_end_chk`` asserts the end
+       against the job table in every top-level test, but none of the
+       combining and abort tests aborts such a job in that window, and no
+       cover point counts it.
    * - Expected values of the combining unit test
      - ``test-comb`` and ``test-comb-rand`` compute the expected sums and
        context states in the testbench. The top-level combining tests take
