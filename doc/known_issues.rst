@@ -456,9 +456,10 @@ Weaknesses
      - A combining job whose CRC fails and which an abort finds while its
        payload write runs, or between the push of its completion and its
        hand-over, must free its context. ``ogc_comb_end_chk`` asserts the end
-       against the job table in every top-level test, but none of the
-       combining and abort tests aborts such a job in that window, and no
-       cover point counts it.
+       against the job table in every top-level test, and only
+       ``test-top-comb-abort-late`` and ``test-top-comb-abort-late-seg``
+       abort such a job in that window. Coverage leaves both sweeps out, so
+       no cover point counts the case.
    * - Expected values of the combining unit test
      - ``test-comb`` and ``test-comb-rand`` compute the expected sums and
        context states in the testbench. The top-level combining tests take

@@ -638,8 +638,7 @@ writes its record as ``ABORTED`` with the CRC, ``SEG`` and retry flags 0,
 whatever status the engine returns, because the engine may finish the job
 before the request reaches it. ``ogc_jobq`` acts on an abort request only in
 a cycle without a completion handshake, and it raises ``dec_abort_valid`` for
-a decode it has flagged in the next cycle, or in the cycle after its dispatch
-handshake when the decode was flagged before it. A decode's record therefore
+a decode it has flagged in the next cycle. A decode's record therefore
 says ``ABORTED`` exactly when ``dec_abort_valid`` has named the job after it
 was dispatched and no later than its completion handshake.
 
