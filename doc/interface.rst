@@ -173,7 +173,8 @@ Ports
    * - ``irq``
      - out
      - 1
-     - Level interrupt, high while ``IRQ_STATUS & IRQ_MASK`` is nonzero
+     - Level interrupt, high from the cycle after ``IRQ_STATUS & IRQ_MASK``
+       becomes nonzero until the cycle after it becomes zero
 
 The register slave accepts one read and one write at a time. A read and a
 write may be in progress together, and their order is free. The slave takes
@@ -191,7 +192,8 @@ Master port rules
 Every burst is an INCR burst of 1 to 16 beats with ``AxSIZE`` = 4 (16 bytes),
 and it never crosses a 4 KiB boundary. Addresses of bursts are 16-byte
 aligned. Writes to a buffer that starts or ends inside a 16-byte word use
-``WSTRB`` so that no byte outside the buffer is written. At most eight read
+``WSTRB`` so that no byte outside the buffer is written. Reads of a buffer
+touch only the 16-byte words that hold its bytes. At most eight read
 bursts are outstanding. ``m_axi_rready`` and ``m_axi_bready`` are held high
 outside reset, from the second cycle with ``rst_n`` high. A read burst is
 issued only when its data has room, so the block never stalls the R or B
@@ -1160,10 +1162,13 @@ running job stops at its next step, waits for its outstanding bursts, releases
 its combining context and completes ``ABORTED``. A job whose completion record
 is already being written completes normally, and the abort reports "not
 found". The abort also reports "not found" for a job that has finished and
-waits for an earlier job of its ring to complete, and for an index that no
-posted job has. The block works on one abort request at a time. A further
-write to ``ABORT_REQ`` takes effect, and gets its write response, once the
-previous request has finished (``ABORT_STATUS`` is 2 or 3).
+waits for its record, behind an earlier job of its ring or another record,
+and for an index that no posted job has. A job has finished once its
+completion reaches the job queues. For a decode or an encode that writes its
+output, this is at most 19 cycles after the response to that write. The
+block works on one abort request at a time. A further write to
+``ABORT_REQ`` takes effect, and gets its write response, once the previous
+request has finished (``ABORT_STATUS`` is 2 or 3).
 
 A job whose record says ``ABORTED`` leaves its output buffer either as it was
 or holding its whole output, byte for byte what the same job writes when it
@@ -1182,15 +1187,20 @@ the abort took effect:
    * - Running, before its output write has started (code construction,
        input read, rate recovery, a combining check or spill, decoding,
        either pass of an adaptive decode and the restart between them,
-       traceback, encoding, the sums and decision of a short-code decode)
+       traceback, encoding before rate matching, the sums and decision of a
+       short-code decode)
      - Unchanged
-   * - Output write started, or finished with the record not yet written
+   * - Output write started (an encode once rate matching begins, a decode
+       once traceback has assembled its payload)
      - The whole output
    * - A search job, at any point
      - The hit records of the first ``HITS`` hits, each whole, and nothing
        else. A record whose write has started is written to its end and
        counted. A hit that has not started its record write when the abort
        takes effect writes none.
+
+The first burst of a started write can reach the master port after the abort
+is reported found.
 
 Bytes outside the job's output buffer are never written by an aborted job,
 except the stored sums of its combining context (see Soft combining). The
@@ -1202,7 +1212,8 @@ Soft combining
 
 Context c keeps the stored 8-bit sums of a transmission in memory at
 ``COMB_BASE + 2048 c``, and those of the second codeword of a segmented job
-at offset 1024. Only polar decodes combine. A short-code decode with
+at offset 1024. The order of the sums within this space is internal to the
+block. Only polar decodes combine. A short-code decode with
 ``COMB_OP`` nonzero completes ``INVALID`` and leaves every context as it was.
 A decode with ``COMB_OP`` = 1 overwrites the context. One with ``COMB_OP`` = 2
 adds the stored sums to the new ones (saturating to 8 bits), decodes the
@@ -1248,7 +1259,8 @@ context. An abort that arrives while a codeword's spill write is in flight
 lets that write finish before the job completes ``ABORTED``. A spill write
 answered with an error does not stop the job. The job decodes, writes its
 payload and completes ``WRITE_ERR`` with its CRC flags, and its context is
-freed.
+freed. A stored-sum read answered with an error completes the job
+``READ_ERR`` with no output and frees its context.
 
 ``COMB_CTX_STATE`` shows the job's N, E, segmented flag, ``SCALE`` and
 transmission count from the moment its check passes, while the context is
