@@ -45,7 +45,7 @@ in one adder tree per path and wrote survivor rows two a cycle. The node
 registers of every slot with their clone selects, the ranking searches of
 every entry slot and the node LLR register still take most of it. These
 figures are from the revision that added simplified nodes. On this revision
-the node units hold 13,993 and 6,470 cells (``make synth-default``, ``make
+the node units hold 14,005 and 6,455 cells (``make synth-default``, ``make
 synth-small``), and both block targets are met.
 
 Units over their allocations
@@ -63,23 +63,36 @@ search added to them:
      - Default build (allocation)
      - Small build (allocation)
    * - ``ogc_psum``
-     - 15,143 (12,000)
-     - 7,756 (6,700)
+     - 15,092 (12,000)
+     - 7,808 (6,700)
    * - ``ogc_prune``, ``ogc_dec_sched``
-     - 9,297 (8,000)
-     - 3,856 (3,000)
+     - 9,302 (8,000)
+     - 3,865 (3,000)
    * - ``ogc_seq``, ``ogc_rrec_join``
-     - 6,476 (4,000)
-     - 4,912 (4,000)
+     - 6,643 (4,000)
+     - 5,109 (4,000)
    * - Simplified nodes
-     - 13,958 (12,000)
-     - 6,460 (6,000)
+     - 14,005 (12,000)
+     - 6,455 (6,000)
    * - ``ogc_regs``
-     - 3,224 (3,000)
+     - 3,257 (3,000)
      - within
    * - Glue in ``ogc_dec`` and ``ogc_top``
-     - 650 (500)
+     - 647 (500)
      - within
+   * - ``ogc_jobq``
+     - 7,002 (7,000)
+     - within
+
+``ogc_jobq`` is over by 2 cells since an offered job whose abort is found is
+withdrawn. Its dispatch grew by 53 cells and its abort logic shrank by 50,
+and cells of unchanged sub-units moved by up to 11 between runs. No trim was
+tried, because the RTL would then have needed a second layout run. The
+sequencer grew by 167 cells in the default build and 197 in the small build
+with the context end that travels with each completion and the per-job
+abort flags. In the small build, which has no combining store, that logic
+drives nothing. Its netlist of layout grew by 228 cells in all, against 819
+in the default build.
 
 The trims of this revision took the slot index of the small build to 2 bits,
 the split penalties to their value widths, the encode dispatch and the
@@ -89,7 +102,7 @@ with their clone selects, the node registers and ranking searches of every
 slot, and the sequencer's record and entry state still hold most of the
 excess. Every block target is met in synthesis and after layout.
 
-Short-code decoding is within its 6,000 cells when it is counted as the
+Measured on release 1.3, short-code decoding is within its 6,000 cells when it is counted as the
 difference between the builds (5,901 in the default build and 5,630 in the
 small build against the revision before, units kept apart) or as
 ``ogc_rmd`` with the growth of the sequencer (5,899 and 5,929). Counted by
@@ -103,7 +116,7 @@ the synthesis that keeps the units apart. The netlist of layout folds them.
 Every other target is met. Both builds meet 320 MHz at the slow corner in
 synthesis and after layout, lay out with no DRC violation and pass sign-off
 (``make pnr``, ``make signoff``, see the synthesis guide). After layout the
-default build holds 137,823 standard cells and the small build 71,370, under
+default build holds 139,383 standard cells and the small build 72,340, under
 the block targets of 150,000 and 80,000 (``make pnr``). The latency job decodes in
 2,232 cycles with simplified nodes and 4,009 with ``LEAF``
 (``make test-top-latency``, targets 2,300 and 4,600).
@@ -382,13 +395,17 @@ Weaknesses
        placer can still put two macros with their pin edges facing across a
        narrow channel, which no run of this revision showed.
    * - Timing margin before placement
-     - The default build meets the clock before placement by 195.1 ps and
-       the small build by 68.3 ps (``make synth``). The path from the
+     - The default build meets the clock before placement by 6.2 ps and
+       the small build by 229.1 ps (``make synth``). The path from the
        filter to the partial sums has shown -81.2 ps in one run of the
        default build while ``ogc_rmd`` was changed, and +77.9 ps and +237.2
-       ps in others. Synthesis trades spare time for area, so a small change
-       elsewhere can show a miss here. After layout the worst setup slack at
-       WC is 451.3 ps and 740.9 ps (``make pnr``).
+       ps in others. A run of release 1.3 with only the reset false path
+       removed from the synthesis constraints missed by 56.7 ps, from the
+       sequencer's slot state through the decode start to the partial sums,
+       a path that met by more than 190 ps in release 1.3. Synthesis trades
+       spare time for area, so a small change elsewhere can show a miss
+       here. After layout the worst setup slack at WC is 389.9 ps and 872.4
+       ps (``make pnr``).
    * - Descriptor reads after a fatal error
      - A descriptor read requested before a completion-record write is
        answered with an error can still start on the master port after the
@@ -460,6 +477,25 @@ Weaknesses
        ``test-top-comb-abort-late`` and ``test-top-comb-abort-late-seg``
        abort such a job in that window. Coverage leaves both sweeps out, so
        no cover point counts the case.
+       The sweeps reach the window between the push and the hand-over at one
+       abort cycle each, and neither aborts an adaptive accumulate whose
+       retry also fails. The end depends on two timings of the job queues
+       (no abort acts in a hand-over cycle, and the engine abort follows the
+       flag by one cycle), which ``ogc_comb_end_chk`` asserts in simulation
+       and no proof covers.
+   * - Aborts of jobs that wait behind a busy engine
+     - ``test-top-abort-behind`` and ``-small`` abort an encode or a
+       short-code decode while an earlier job of its kind runs. The
+       specification does not say when an encode is taken. The encoder takes
+       the next encode and reads its payload while it still encodes the one
+       before, so the test aborts before that point. In the case that aborts
+       a short-code decode behind three polar decodes, the abort is found
+       about 110 cycles before the first decode's output write. The test
+       fails on its precondition if that margin closes.
+   * - Second codeword of an aborted job
+     - A second codeword that waits for code construction when its job's
+       abort arrives still runs code construction before it ends the job. It
+       reads nothing, but it holds the construction unit for that time.
    * - Expected values of the combining unit test
      - ``test-comb`` and ``test-comb-rand`` compute the expected sums and
        context states in the testbench. The top-level combining tests take
