@@ -23,7 +23,7 @@ seed_queue_word := 213
 seed_queue_word_small := 214
 # A completion beside an error response (cp_cnt_cpl_beside_err) comes only by chance. With
 # simplified nodes seed 215 no longer gave one, and 223 does.
-seed_queue_counters := 228
+seed_queue_counters := 233
 seed_queue_counters_small := 216
 seed_queue_dma := 217
 seed_queue_dma_small := 218
