@@ -2509,7 +2509,6 @@ module tb_jobq;
   task automatic test_abort();
     int number;
     int running_job;
-    int offered_job;
     logic [31:0] value;
     $display("[tb] abort: jobs in the ring, waiting in the table, offered, running, and not found");
     system_reset();
@@ -2567,29 +2566,27 @@ module tb_jobq;
 
     // Aborts of an offered short-code decode and an offered encode, each
     // held by its engine until the abort is found
-    u_dec.hold = 1;
-    post_job(2, 1, 8, 1311, 2, 0, 0, offered_job);
-    doorbell(2);
-    wait_offered(offered_job, 0);
-    abort_and_wait(2, jobs[offered_job].index, 2);
+    abort_offered(2, 8, 1311, 2, 0, "short-code decode");
+    if (ENABLE_ENC) abort_offered(1, 140, 8192, 0, 1, "encode");
+    check_counters("abort");
+  endtask
+
+  // Abort a job while its engine holds it offered, and check that it never runs
+  task automatic abort_offered(input int ring, input int a, input int e, input int log2l, input bit encode,
+                               input string what);
+    int offered_job;
+    if (encode) u_enc.hold = 1;
+    else u_dec.hold = 1;
+    post_job(ring, encode ? 2 : 1, a, e, log2l, 0, 0, offered_job);
+    doorbell(ring);
+    wait_offered(offered_job, encode);
+    abort_and_wait(ring, jobs[offered_job].index, 2);
     jobs[offered_job].expect_status = S_ABORTED;
     repeat (50) @(posedge clk);
-    u_dec.hold = 0;
-    run_until_complete(jobs.size(), 20000, "abort of an offered short-code decode");
-    if (jobs[offered_job].dispatched) fail("aborted offered short-code job was dispatched");
-    if (ENABLE_ENC) begin
-      u_enc.hold = 1;
-      post_job(1, 2, 140, 8192, 0, 0, 0, offered_job);
-      doorbell(1);
-      wait_offered(offered_job, 1);
-      abort_and_wait(1, jobs[offered_job].index, 2);
-      jobs[offered_job].expect_status = S_ABORTED;
-      repeat (50) @(posedge clk);
-      u_enc.hold = 0;
-      run_until_complete(jobs.size(), 20000, "abort of an offered encode");
-      if (jobs[offered_job].dispatched) fail("aborted offered encode was dispatched");
-    end
-    check_counters("abort");
+    if (encode) u_enc.hold = 0;
+    else u_dec.hold = 0;
+    run_until_complete(jobs.size(), 20000, {"abort of an offered ", what});
+    if (jobs[offered_job].dispatched) fail({"aborted offered ", what, " was dispatched"});
   endtask
 
   // Wait until a job is offered to its engine
