@@ -276,14 +276,14 @@ Weaknesses
        already started are not compared.
    * - CI time
      - ``.ci/run`` runs its stages side by side. On a clean clone of this
-       revision with an empty ``HOME`` it took 34m25s on 8 cores, against
-       21m01s on the revision before and the aim of about half an hour, so
-       the aim is missed. The coverage builds (32m30s, of which 1,949 s for
-       the default build's testbench and 1,521 s for the small build's) are
-       the critical path. The short-code decoder, its checkers and the
-       grown testbench lengthened them. ``make test`` took 15m01s and the
-       mutants 18m10s beside them. On a machine with 2 cores it will take far
-       longer, and no run there was made.
+       revision with an empty ``HOME`` it took 43m24s on 8 cores, against
+       34m25s on release 1.3 and the aim of about half an hour, so the aim
+       is missed. The coverage builds (41m17s, of which 2,476 s for the
+       default build's testbench and 1,501 s for the small build's) are the
+       critical path. The default build's testbench grew with the new abort
+       and combining tests and checkers. ``make test`` took 13m21s and the
+       mutants 16m43s beside them. On a machine with 2 cores it will take
+       far longer, and no run there was made.
    * - Cells per unit from a second synthesis
      - The netlist that layout takes is optimized over the unit borders,
        so its cells cannot be given to units. ``make synth`` therefore runs a
