@@ -1990,8 +1990,11 @@ module tb_top #(
     ring_cons[r] = int'(cons[7:0]) % size;
   endtask
 
-  // A job found before its descriptor was read never runs, so its buffers must stay untouched
-  function automatic void note_abort_found(int inst);
+  // Record the answer to an abort. A job found before its descriptor was read never runs, so its buffers
+  // must stay untouched.
+  function automatic void note_abort_answer(int inst, int answer);
+    inst_abort[inst] = (answer == 2) ? 2 : 3;
+    if (answer != 2) return;
     inst_found_cycle[inst] = cycle;
     if (desc_read[inst_ring[inst]][inst_index[inst]]) return;
     inst_early[inst] = 1;
@@ -2042,11 +2045,8 @@ module tb_top #(
       $display("[tb] @%0d abort of ring %0d index %0d: %s", cycle, r, index, status[1:0] == 2 ? "found" : "not found");
       if (status[1:0] == 2) begin
         check(inst_state[inst] != STATE_DONE, $sformatf("abort found ring %0d index %0d after its record", r, index));
-        inst_abort[inst] = 2;
-        note_abort_found(inst);
-      end else begin
-        inst_abort[inst] = 3;
       end
+      note_abort_answer(inst, status[1:0]);
     end
   endtask
 
@@ -2890,12 +2890,7 @@ module tb_top #(
     status = int'(data[1:0]);
     $display("[tb] @%0d abort of %s (ring %0d index %0d): status %0d", cycle, def_name[inst_def[inst]], r,
              inst_index[inst], status);
-    if (status == 2) begin
-      inst_abort[inst] = 2;
-      note_abort_found(inst);
-    end else begin
-      inst_abort[inst] = 3;
-    end
+    note_abort_answer(inst, status);
   endtask
 
   // Wait for a stored-sum burst of a context that began after the given count

@@ -209,12 +209,7 @@
     axil_read(`OGC_REG_ABORT_STATUS, data);
     answer = int'(data[1:0]);
     check(answer >= 2, $sformatf("IRQ_STATUS bit 6 set but ABORT_STATUS is %0d", answer));
-    if (answer == 2) begin
-      inst_abort[inst] = 2;
-      note_abort_found(inst);
-    end else begin
-      inst_abort[inst] = 3;
-    end
+    note_abort_answer(inst, answer);
   endtask
 
   // Collect records until every job of the run has completed once

@@ -184,12 +184,7 @@
     axil_no_delay = 0;
     answer = int'(data[1:0]);
     found = last_read_taken;
-    if (answer == 2) begin
-      inst_abort[inst] = 2;
-      note_abort_found(inst);
-    end else begin
-      inst_abort[inst] = 3;
-    end
+    note_abort_answer(inst, answer);
   endtask
 
   // Whether the abort may be written: the target's descriptor has been answered, and the job on ring 0
