@@ -1182,6 +1182,11 @@ the clamp to 4,095. Two assertions check that copy:
        ``info_done``)
    * - ``cp_node_leaf_job``
      - A decode start with ``dec_leaf`` set
+   * - ``cp_node_step_at_stop``
+     - A rate-0 step or a single step in the cycle of an early stop. Only
+       where the search is built. The
+       module counts these steps (``stop_steps``) for
+       ``test-top-search-stop-step``
 
 No UCI code has a simplified node at level 9. The root is never simplified,
 so a level-9 node is a half of an N = 1,024 code, and the left half of every
@@ -1598,6 +1603,14 @@ record writes as ID 3 bursts.
        without ``FULL``. Every record is checked as above, and
        ``LAST_DEC_CYCLES`` after each search must equal ``CYCLES`` when it
        has one entry, and be nonzero and below ``CYCLES`` otherwise
+   * - ``test-top-search-stop-step``
+     - Default build. The four lists of ``search_stop_step.srch`` (L = 1,
+       seven entries, two DCIs for the first of three RNTIs, five noise
+       entries), one at a time with fixed memory latency. Each completes
+       ``OK`` with every record, ``HITS`` and ``EARLY`` equal to the model's,
+       and each must have at least one single step in the cycle of an early
+       stop, as the node checker counts them
+     - ``cp_node_step_at_stop``
      - None
 
 ``test-top-load`` also runs three random searches of 12 entries at L = 8

@@ -12,6 +12,8 @@ module ogc_cover_node #(
     input wire                             dec_start,
     input wire                             dec_leaf,
     input wire                             dec_abort,
+    input wire                             verdict_valid,
+    input wire                             verdict_early,
     input wire [                      1:0] log2l_reg,
     input wire [                MAX_L-1:0] live,
     input wire [         `OGC_PM_W*MAX_L-1:0] pm,
@@ -298,9 +300,18 @@ module ogc_cover_node #(
 
   wire wide_bits = nc_valid || (wide_bits_reg && rows_pending);
 
+  // Rate-0 steps and single steps in the cycle of an early stop; the top-level
+  // test that makes them meet reads the count
+  wire step_at_stop = verdict_valid && verdict_early && (rate0_step || sp_zero);
+  int stop_steps = 0;
+
+  always @(posedge clk) if (rst_n && reset_seen && step_at_stop) stop_steps++;
+
   // Downlink CRC steps and holds, only where the search is built
   generate
     if (ENABLE_SRCH != 0) begin : g_search
+      cp_node_step_at_stop: cover property (step_at_stop);
+
       cp_dl_crc_rep: cover property (dl_reg && rep_open_reg && info_done && walk_check);
       cp_dl_crc_rate1: cover property (dl_reg && wide_bits && !nc_spc && walk_check);
       cp_dl_crc_spc: cover property (dl_reg && wide_bits && nc_spc && walk_check);

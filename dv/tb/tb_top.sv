@@ -3796,13 +3796,14 @@ module tb_top #(
         else test_queue_fatal_next();
       end
 
-      "search_errors", "search_abort", "search_loop", "search_cycles": begin
+      "search_errors", "search_abort", "search_loop", "search_cycles", "search_stop_step": begin
         load_jobs(jobs_path);
         configure_memory(mem_latency, mem_stall, mem_reorder);
         setup_all(cq_log2_arg > 0 ? cq_log2_arg : 6, ring_log2_arg > 0 ? ring_log2_arg : 4);
         if (test_name == "search_errors") test_search_errors();
         else if (test_name == "search_abort") test_search_abort();
         else if (test_name == "search_loop") test_search_loop();
+        else if (test_name == "search_stop_step") test_search_stop_step();
         else test_search_cycles();
         check_status_counters();
       end

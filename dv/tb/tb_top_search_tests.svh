@@ -232,3 +232,34 @@
     end
     if (runs == 0) abort_test("search_cycles: no search job that completes OK in the job file");
   endtask
+
+  // Early stops in the cycle of a metric step: each search list runs alone, completes as the model says, and
+  // the node checker counts the rate-0 steps and single steps that fall in the cycle of an early stop. The
+  // lists are chosen so that, with the memory timing of this test, every one of them meets at least once.
+  task automatic test_search_stop_step();
+    int inst;
+    int steps_before;
+    int met;
+    int lists = 0;
+    int total = 0;
+    if (ENABLE_ENC == 0) abort_test("search_stop_step: this build has no search");
+`ifdef OGC_NODE_CHECKERS
+    for (int d = 0; d < def_name.size(); d++) begin
+      if (!search_ok(d)) continue;
+      lists++;
+      steps_before = u_dut.u_dec.u_cover_node.stop_steps;
+      search_alone(d, PLAN_NONE, 0, inst);
+      met = u_dut.u_dec.u_cover_node.stop_steps - steps_before;
+      total += met;
+      check(inst_status[inst] == ST_OK, $sformatf("%s: status %0d", def_name[d], inst_status[inst]));
+      check(met > 0, $sformatf("%s: no rate-0 step or single step fell in the cycle of an early stop",
+                               def_name[d]));
+      $display("[tb] %s: L %0d, %0d entries, %0d early, %0d steps in the cycle of an early stop", def_name[d],
+               1 << def_w0[d][5:4], def_nent(d), entries_with(d, def_nent(d), "e"), met);
+    end
+    if (lists == 0) abort_test("search_stop_step: no search job that completes OK in the job file");
+    $display("[tb] search stop-step: %0d lists, %0d steps in the cycle of an early stop", lists, total);
+`else
+    abort_test("search_stop_step: the node checkers are not compiled in");
+`endif
+  endtask

@@ -30,6 +30,7 @@ seed_search_mix_small := 613
 seed_search_errmix := 614
 seed_search_abortmix := 615
 seed_search_cycles := 616
+seed_search_stop_step := 617
 
 # The small build has no search, so its tests run the same job streams and expect every search job to
 # complete INVALID with no data touched and the search counters at 0
@@ -62,6 +63,10 @@ $(eval $(call top_test,top-search-mix,default,$(seed_search_mix),+test=jobs $(TB
 $(eval $(call top_test,top-search-mix-small,small,$(seed_search_mix_small),+test=jobs $(TB_STRESS) +ring_mode=spread,$(addprefix $(TB_JOBS)/,search_random.jobs random_decode.jobs random_short.jobs),$(TB_SEARCH_STAMP) $(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-search-errmix,default,$(seed_search_errmix),+test=jobs $(TB_STRESS) $(TB_ERRORS),$(addprefix $(TB_JOBS)/,search_random.jobs random_encode.jobs),$(TB_SEARCH_STAMP) $(TB_MODEL_STAMP)))
 $(eval $(call top_test,top-search-abortmix,default,$(seed_search_abortmix),+test=jobs $(TB_STRESS) +abort=20 +toggle=10 +ring_mode=spread,$(addprefix $(TB_JOBS)/,search_random.jobs random_decode.jobs),$(TB_SEARCH_STAMP) $(TB_MODEL_STAMP)))
+
+# Noise entries at L = 1 that stop early in the cycle of a single step: each list completes as the model
+# says, and the node checker counts at least one such step in each
+$(eval $(call top_test,top-search-stop-step,default,$(seed_search_stop_step),+test=search_stop_step $(TBS_MEM),$(TB_JOBS)/search_stop_step.jobs,$(TB_SEARCH_STAMP)))
 
 # Figures: cycles of one entry at N = 512 with K = 164 and 64, and mean cycles of noise-only entries at every
 # list size, with and without FULL
