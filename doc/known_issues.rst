@@ -219,6 +219,16 @@ Weaknesses
        ``cp_node_rows_at_step`` takes a decision step from the ``info_done``
        three cycles later, because no signal of ``ogc_dec`` that the unit
        interfaces name marks an information leaf by itself.
+   * - Steps in the cycle of an early stop
+     - ``test-top-search-stop-step`` meets an early stop with a single step
+       through four lists picked on the decoder timing of this revision (24
+       of 2,400 random lists at L = 1 met). A change of the decoder's cycle
+       timing can move the stops off the steps; the test then fails on its
+       own count and the lists must be picked again. No probe run (these
+       2,400 lists, 1,500 more at L = 1 and 500 at L of 1 to 8) met a
+       rate-0 step or an ``info_done`` at an early stop, so the early-stop
+       skips of ``a_live_count`` and ``a_wide_entry_copy`` come from reading
+       the RTL and no test reaches them.
    * - Reach of the node saturation points
      - ``cp_node_rep_both_saturate`` and ``cp_node_rate0_saturate`` are each
        reached by two or three steps of the jobs of ``node_levels.txt`` that

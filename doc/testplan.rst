@@ -1134,6 +1134,15 @@ the clamp to 4,095. Two assertions check that copy:
   mask equals ``info_live`` and every live slot holds the clamped keep or
   flip metric of its parent slot (``info_parent``).
 
+A decode ends at an abort (``dec_abort``) or at the early stop of a search
+entry (``verdict_valid`` with ``verdict_early``). Either restarts the
+metrics and the live mask at the next edge, so a step in the cycle of the
+end has no effect. Both assertions skip such a step, are off in the cycle
+of an end, the cycle after it and a cycle with ``dec_start``, and the copy of
+M restarts at a start and at an end. For the same reason ``a_live_count``
+and ``a_wide_entry_copy`` of ``ogc_dec_chk`` skip an ``info_done`` in the
+cycle of an early stop, as their default disable skips one at an abort.
+
 .. list-table::
    :header-rows: 1
 
@@ -1183,8 +1192,8 @@ the clamp to 4,095. Two assertions check that copy:
    * - ``cp_node_leaf_job``
      - A decode start with ``dec_leaf`` set
    * - ``cp_node_step_at_stop``
-     - A rate-0 step or a single step in the cycle of an early stop. Only
-       where the search is built. The
+     - A rate-0 step or a single step in the cycle of an early stop, which
+       the metric assertions skip. Only where the search is built. The
        module counts these steps (``stop_steps``) for
        ``test-top-search-stop-step``
 

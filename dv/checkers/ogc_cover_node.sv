@@ -48,11 +48,16 @@ module ogc_cover_node #(
   bit reset_seen = 1'b0;
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
-  // Hold the disable one cycle past an abort, whose effect shows a cycle later
-  reg abort_reg;
+  // A decode ends at an abort, or at the early stop of a search entry (a verdict
+  // with verdict_early). Either restarts the metrics and the live mask at the
+  // next edge, so a metric step in the cycle of the end has no effect to check.
+  // Hold the disable one cycle past the end, whose effect shows a cycle later.
+  wire early_stop = verdict_valid && verdict_early;
+  wire dec_end = dec_abort || early_stop;
+  reg end_reg;
 
   always @(posedge clk) begin
-    abort_reg <= rst_n && dec_abort;
+    end_reg <= rst_n && dec_end;
   end
 
   default clocking cb @(posedge clk);
@@ -86,8 +91,10 @@ module ogc_cover_node #(
       if (live[min_slot] && pm[min_slot*PM_W+:PM_W] < live_min) live_min = pm[min_slot*PM_W+:PM_W];
   end
 
+  // It restarts at a start and at the end of a decode, where the decoder
+  // restarts its own, so a step in the cycle of the end changes nothing.
   always @(posedge clk) begin
-    if (!rst_n || dec_start) norm_reg <= {PM_W{1'b0}};
+    if (!rst_n || dec_start || dec_end) norm_reg <= {PM_W{1'b0}};
     else if (metric_step) norm_reg <= live_min - norm_reg;
   end
 
@@ -151,14 +158,15 @@ module ogc_cover_node #(
   end
 
   always @(posedge clk) begin
-    plain_check_reg  <= rst_n && !dec_abort && (rate0_step || sp_zero);
+    plain_check_reg  <= rst_n && !dec_end && (rate0_step || sp_zero);
     plain_expect_reg <= plain_expect;
     plain_live_reg   <= live;
   end
 
-  // An abort drops a step in flight, so the checks skip the cycles around one
+  // The end of a decode drops a step in flight, so the checks skip the cycles
+  // around one, and a cycle that starts the next decode
   a_node_rate0_metric :
-  assert property (disable iff (!rst_n || !reset_seen || dec_abort || abort_reg) plain_check_reg |-> (live == plain_live_reg) &&
+  assert property (disable iff (!rst_n || !reset_seen || dec_end || end_reg || dec_start) plain_check_reg |-> (live == plain_live_reg) &&
                    ((pm ^ plain_expect_reg) & live_bits(live)) == 0);
 
   // Check every split: each survivor holds the keep or the flip metric of its parent
@@ -177,10 +185,10 @@ module ogc_cover_node #(
         flip_reg[split_slot*PM_W+:PM_W] <= clamp(metric1[split_slot*SUM_W+:SUM_W]);
       end
     end
-    if (!rst_n || dec_start || dec_abort) split_wait_reg <= 1'b0;
+    if (!rst_n || dec_start || dec_end) split_wait_reg <= 1'b0;
     else if (sp_valid) split_wait_reg <= 1'b1;
     else if (info_done) split_wait_reg <= 1'b0;
-    split_check_reg <= rst_n && !dec_abort && info_done && split_wait_reg;
+    split_check_reg <= rst_n && !dec_end && info_done && split_wait_reg;
     parent_reg <= info_parent;
     survivor_reg <= info_live;
   end
@@ -199,7 +207,7 @@ module ogc_cover_node #(
   endfunction
 
   a_node_split_metric :
-  assert property (disable iff (!rst_n || !reset_seen || dec_abort || abort_reg) split_check_reg |-> live == survivor_reg &&
+  assert property (disable iff (!rst_n || !reset_seen || dec_end || end_reg || dec_start) split_check_reg |-> live == survivor_reg &&
                    split_metrics_ok(pm, live, parent_reg, keep_reg, flip_reg));
 
   // Kind of the rate-1 or SPC node that has entered and not committed
@@ -302,7 +310,7 @@ module ogc_cover_node #(
 
   // Rate-0 steps and single steps in the cycle of an early stop; the top-level
   // test that makes them meet reads the count
-  wire step_at_stop = verdict_valid && verdict_early && (rate0_step || sp_zero);
+  wire step_at_stop = early_stop && (rate0_step || sp_zero);
   int stop_steps = 0;
 
   always @(posedge clk) if (rst_n && reset_seen && step_at_stop) stop_steps++;

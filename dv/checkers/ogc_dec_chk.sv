@@ -88,8 +88,13 @@ module ogc_dec_chk #(
     end
   end
 
+  // A search entry that stops early restarts the metrics and the live mask at
+  // the next edge, as an abort does, so a decision step in the cycle of the
+  // early stop has no effect to check
+  wire early_stop = verdict_valid && verdict_early;
+
   a_live_count :
-  assert property (info_done |=> $countones(live) == live_expect);
+  assert property (info_done && !early_stop |=> $countones(live) == live_expect);
   a_live_below_l :
   assert property (info_done |-> (info_live >> (1 << log2l_reg)) == 0);
 
@@ -192,7 +197,7 @@ module ogc_dec_chk #(
   endfunction
 
   a_wide_entry_copy :
-  assert property (info_done && node_active |=> entry_copied(
+  assert property (info_done && node_active && !early_stop |=> entry_copied(
       nc_entry, $past(nc_entry), $past(info_parent), $past(info_live)
   ));
 
