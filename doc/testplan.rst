@@ -1612,6 +1612,7 @@ record writes as ID 3 bursts.
        without ``FULL``. Every record is checked as above, and
        ``LAST_DEC_CYCLES`` after each search must equal ``CYCLES`` when it
        has one entry, and be nonzero and below ``CYCLES`` otherwise
+     - None
    * - ``test-top-search-stop-step``
      - Default build. The four lists of ``search_stop_step.srch`` (L = 1,
        seven entries, two DCIs for the first of three RNTIs, five noise
@@ -1620,7 +1621,6 @@ record writes as ID 3 bursts.
        and each must have at least one single step in the cycle of an early
        stop, as the node checker counts them
      - ``cp_node_step_at_stop``
-     - None
 
 ``test-top-load`` also runs three random searches of 12 entries at L = 8
 (``search_load.jobs``: mixed levels, both sizes, some entries holding DCIs)
