@@ -286,13 +286,13 @@ Weaknesses
        already started are not compared.
    * - CI time
      - ``.ci/run`` runs its stages side by side. On a clean clone of this
-       revision with an empty ``HOME`` it took 43m24s on 8 cores, against
+       revision with an empty ``HOME`` it took 40m29s on 8 cores, against
        34m25s on release 1.3 and the aim of about half an hour, so the aim
-       is missed. The coverage builds (41m17s, of which 2,476 s for the
-       default build's testbench and 1,501 s for the small build's) are the
-       critical path. The default build's testbench grew with the new abort
-       and combining tests and checkers. ``make test`` took 13m21s and the
-       mutants 16m43s beside them. On a machine with 2 cores it will take
+       is missed. The coverage builds (38m35s, of which 2,315 s for the
+       default build's testbench and 1,428 s for the small build's) are the
+       critical path. The default build's testbench grew with the abort and
+       combining tests and checkers of release 1.3.1. ``make test`` took
+       13m25s and the mutants 16m58s beside them. On a machine with 2 cores it will take
        far longer, and no run there was made.
    * - Cells per unit from a second synthesis
      - The netlist that layout takes is optimized over the unit borders,
