@@ -1137,9 +1137,10 @@ the clamp to 4,095. Two assertions check that copy:
 A decode ends at an abort (``dec_abort``) or at the early stop of a search
 entry (``verdict_valid`` with ``verdict_early``). Either restarts the
 metrics and the live mask at the next edge, so a step in the cycle of the
-end has no effect. Both assertions skip such a step, are off in the cycle
-of an end, the cycle after it and a cycle with ``dec_start``, and the copy of
-M restarts at a start and at an end. For the same reason ``a_live_count``
+end has no effect. Both assertions arm no check from a step or an
+``info_done`` in the cycle of an end, and are off in the cycle of an end and
+in a cycle with ``dec_start``. The copy of M restarts at a start and at an
+end. For the same reason ``a_live_count``
 and ``a_wide_entry_copy`` of ``ogc_dec_chk`` skip an ``info_done`` in the
 cycle of an early stop, as their default disable skips one at an abort.
 

@@ -51,14 +51,8 @@ module ogc_cover_node #(
   // A decode ends at an abort, or at the early stop of a search entry (a verdict
   // with verdict_early). Either restarts the metrics and the live mask at the
   // next edge, so a metric step in the cycle of the end has no effect to check.
-  // Hold the disable one cycle past the end, whose effect shows a cycle later.
   wire early_stop = verdict_valid && verdict_early;
   wire dec_end = dec_abort || early_stop;
-  reg end_reg;
-
-  always @(posedge clk) begin
-    end_reg <= rst_n && dec_end;
-  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -163,10 +157,10 @@ module ogc_cover_node #(
     plain_live_reg   <= live;
   end
 
-  // The end of a decode drops a step in flight, so the checks skip the cycles
-  // around one, and a cycle that starts the next decode
+  // The end of a decode drops a step in flight: no check is armed in its cycle,
+  // and the checks are off in the cycle of an end and of the next decode's start
   a_node_rate0_metric :
-  assert property (disable iff (!rst_n || !reset_seen || dec_end || end_reg || dec_start) plain_check_reg |-> (live == plain_live_reg) &&
+  assert property (disable iff (!rst_n || !reset_seen || dec_end || dec_start) plain_check_reg |-> (live == plain_live_reg) &&
                    ((pm ^ plain_expect_reg) & live_bits(live)) == 0);
 
   // Check every split: each survivor holds the keep or the flip metric of its parent
@@ -207,7 +201,7 @@ module ogc_cover_node #(
   endfunction
 
   a_node_split_metric :
-  assert property (disable iff (!rst_n || !reset_seen || dec_end || end_reg || dec_start) split_check_reg |-> live == survivor_reg &&
+  assert property (disable iff (!rst_n || !reset_seen || dec_end || dec_start) split_check_reg |-> live == survivor_reg &&
                    split_metrics_ok(pm, live, parent_reg, keep_reg, flip_reg));
 
   // Kind of the rate-1 or SPC node that has entered and not committed
