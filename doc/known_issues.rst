@@ -286,13 +286,14 @@ Weaknesses
        already started are not compared.
    * - CI time
      - ``.ci/run`` runs its stages side by side. On a clean clone of this
-       revision with an empty ``HOME`` it took 40m29s on 8 cores, against
+       revision with an empty ``HOME`` it took 34m36s on 8 cores, against
        34m25s on release 1.3 and the aim of about half an hour, so the aim
-       is missed. The coverage builds (38m35s, of which 2,315 s for the
-       default build's testbench and 1,428 s for the small build's) are the
-       critical path. The default build's testbench grew with the abort and
-       combining tests and checkers of release 1.3.1. ``make test`` took
-       13m25s and the mutants 16m58s beside them. On a machine with 2 cores it will take
+       is missed. The run before it, on the revision before this checker
+       change, took 40m29s on the same machine, so the time varies by
+       minutes from run to run. The coverage builds (32m38s, of which
+       1,958 s for the default build's testbench and 1,130 s for the small
+       build's) are the critical path. ``make test`` took 12m20s and the
+       mutants 14m40s beside them. On a machine with 2 cores it will take
        far longer, and no run there was made.
    * - Cells per unit from a second synthesis
      - The netlist that layout takes is optimized over the unit borders,
